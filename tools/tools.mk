@@ -1,0 +1,35 @@
+# commands of the tools, called by the Makefile through these variables
+
+REQUIRED_TOOLS := poppy verilator slang gatesyn rumur cc
+
+# simulation, for a test folder $(1), testbench top $(2), seed $(3), plusargs $(4),
+# instances $(5) that start from a random state, C sources $(6) and build folder $(7)
+SIM_DEFAULT := poppy
+SIM_TIMESCALE := 1ns/1ps
+
+SIM_BUILD_poppy = true
+SIM_RUN_poppy = poppy sim --timescale $(SIM_TIMESCALE) -F $(1)/files.f $(6) --top $(2) --seed $(3) \
+  --two-state=random:$(3) $(foreach s,$(5),--two-state-scope $(2).$(s)) $(4)
+
+SIM_BUILD_verilator = verilator --binary --timing --assert --timescale $(SIM_TIMESCALE) \
+  -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique \
+  -F $(1)/files.f $(6) --top-module $(2) -Mdir $(7)/obj -o sim --build-jobs 2
+SIM_RUN_verilator = $(7)/obj/sim +verilator+seed+$(3) +verilator+rand+reset+2 $(4)
+
+# lint of file lists $(1) with top $(2)
+LINT_VERILATOR = verilator --lint-only -Wall --quiet rtl/ppl_lint.vlt $(addprefix -F ,$(1)) --top-module $(2)
+LINT_SLANG = slang -q -Wextra $(addprefix -F ,$(1)) $(addprefix --top ,$(2))
+
+# synthesis lint of file lists $(1) with top $(2), the macro models $(3) read as trusted black boxes
+ELAB_RUN = gatesyn lint --rules chip --no-latches --portable $(addprefix -F ,$(1)) $(addprefix --ours ,$(3)) --top $(2)
+
+# synthesis of file lists $(1) with top $(2) against Liberty files $(3) and constraints $(4) into netlist $(5)
+SYNTH_RUN = gatesyn --top $(2) $(addprefix --lib ,$(3)) --sdc $(4) --same-polarity \
+  --threads $(JOBS) $(addprefix -F ,$(1)) -o $(5)
+
+# equivalence of a netlist and its RTL, from a job file $(1)
+EQUIV_RUN = eqcheck --config $(1)
+
+# protocol models: the checker source $(2) of model $(1), then its binary $(2) from that source $(1)
+MODEL_GEN = rumur $(1) --output $(2)
+MODEL_CC = cc -O2 -mcx16 -o $(2) $(1) -lpthread
