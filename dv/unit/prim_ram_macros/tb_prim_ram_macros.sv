@@ -1,0 +1,5 @@
+module tb_prim_ram_macros;
+
+  tb_prim_ram #(.NAME("tb_prim_ram_macros")) bench ();
+
+endmodule

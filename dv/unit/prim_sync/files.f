@@ -1,0 +1,2 @@
+-F ../../../rtl/ppl_prim.f
+tb_prim_sync.sv

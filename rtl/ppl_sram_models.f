@@ -1,0 +1,7 @@
+prim/macro_models/fakeram7_256x32.sv
+prim/macro_models/fakeram7_2048x39.sv
+prim/macro_models/fakeram7_128x64.sv
+prim/macro_models/fakeram7_64x256.sv
+prim/macro_models/fakeram7_256x256.sv
+prim/macro_models/fakeregfile_64x64.sv
+prim/macro_models/fakeregfile_128x64.sv
