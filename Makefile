@@ -1,0 +1,114 @@
+SHELL := /bin/bash
+.DEFAULT_GOAL := ci
+
+include tools/tools.mk
+
+JOBS ?= $(shell nproc)
+SIM ?= $(SIM_DEFAULT)
+BUILD := build
+OUT := $(BUILD)/$(SIM)
+TEST_TIMEOUT ?= 900
+MODEL_TIMEOUT ?= 300
+
+# builds checked by lint and elab, as name:file list[+file list...]:top[+top...]
+PRIM_TOPS := ppl_handshake_check+ppl_sync+ppl_rr_arb+ppl_ram_1p+ppl_ram_1r1w+ppl_fifo+ppl_crc32c+ppl_axi_arb
+LINT_BUILDS ?= prim:rtl/ppl_prim.f:$(PRIM_TOPS)
+ELAB_BUILDS ?= $(LINT_BUILDS)
+
+SRAM_MODELS := $(addprefix rtl/,$(shell cat rtl/ppl_sram_models.f))
+
+field = $(word $(2),$(subst :, ,$(1)))
+entry = $(filter $(1):%,$(2))
+tops = $(subst +, ,$(call field,$(1),3))
+lists = $(subst +, ,$(call field,$(1),2))
+
+.PHONY: ci check-tools lint elab test model clean lint.% elab.% model.%
+
+# every step runs, any failure fails the whole, and the tests go last so that their summary closes the output
+CI_TARGETS ?= lint elab test
+
+ci:
+	@rc=0; for t in $(CI_TARGETS); do $(MAKE) --no-print-directory $$t || rc=1; done; exit $$rc
+
+check-tools:
+	@rc=0; for t in $(REQUIRED_TOOLS); do command -v $$t > /dev/null || { echo "missing tool: $$t"; rc=1; }; done; exit $$rc
+
+# lint
+lint:
+	@$(MAKE) -k --no-print-directory $(foreach b,$(LINT_BUILDS),lint.$(call field,$(b),1))
+
+lint.%: ENTRY = $(call entry,$*,$(LINT_BUILDS))
+lint.%:
+	@$(foreach t,$(call tops,$(ENTRY)),echo "lint $* $(t)" && $(call LINT_VERILATOR,$(call lists,$(ENTRY)),$(t)) &&) true
+	@$(call LINT_SLANG,$(call lists,$(ENTRY)),$(call tops,$(ENTRY)))
+	@echo "lint $*: clean"
+
+# synthesis lint
+elab:
+	@$(MAKE) -k --no-print-directory $(foreach b,$(ELAB_BUILDS),elab.$(call field,$(b),1))
+
+elab.%: ENTRY = $(call entry,$*,$(ELAB_BUILDS))
+elab.%:
+	@mkdir -p $(BUILD)/elab/$*
+	@$(foreach t,$(call tops,$(ENTRY)),echo "elab $* $(t)" && { $(call ELAB_RUN,$(call lists,$(ENTRY)),$(t),$(SRAM_MODELS)) \
+	  > $(BUILD)/elab/$*/$(t).log 2>&1 || { cat $(BUILD)/elab/$*/$(t).log; exit 1; }; } &&) true
+	@echo "elab $*: clean"
+
+# tests: every folder under dv/unit, and each name in dv/top/tests.list
+UNIT_TESTS := $(patsubst dv/unit/%/,%,$(wildcard dv/unit/*/))
+TOP_TESTS := $(addprefix top/,$(shell sed -e 's/#.*//' dv/top/tests.list 2>/dev/null))
+T ?= $(UNIT_TESTS) $(TOP_TESTS)
+
+test_dir = $(if $(filter top/%,$(1)),dv/top,dv/unit/$(1))
+folder_top = $(if $(filter dv/top,$(1)),tb,tb_$(notdir $(1)))
+test_args = $(if $(filter top/%,$(1)),+test=$(patsubst top/%,%,$(1)))
+test_seeds = $(or $(shell sed -e 's/#.*//' $(call test_dir,$(1))/seeds 2>/dev/null),none)
+test_scopes = $(or $(shell cat $(call test_dir,$(1))/random_state 2>/dev/null),dut)
+folder_build = $(OUT)/build/$(patsubst dv/%,%,$(1))
+c_sources = $(abspath $(wildcard $(1)/*.c))
+run_test = $(firstword $(subst @, ,$(1)))
+run_seed = $(lastword $(subst @, ,$(1)))
+
+# simulator call for test $(1) and seed $(2)
+sim_build = $(call SIM_BUILD_$(SIM),$(abspath $(1)),$(call folder_top,$(1)),,,,$(call c_sources,$(1)),$(abspath \
+  $(call folder_build,$(1))))
+sim_run = $(call SIM_RUN_$(SIM),$(abspath $(call test_dir,$(1))),$(call folder_top,$(call test_dir,$(1))),$(2),$(call \
+  test_args,$(1)),$(call test_scopes,$(1)),$(call c_sources,$(call test_dir,$(1))),$(abspath $(call folder_build,$(call \
+  test_dir,$(1)))))
+
+RUNS := $(foreach t,$(T),$(foreach s,$(call test_seeds,$(t)),$(t)@$(s)))
+
+test:
+	@rm -rf $(addprefix $(OUT)/,$(RUNS)) $(OUT)/build/*/status $(OUT)/build/*/*/status
+	@$(MAKE) -j$(JOBS) --no-print-directory $(addprefix $(OUT)/,$(addsuffix /result,$(RUNS))) > /dev/null
+	@dv/scripts/summary.sh $(OUT) dv/known_failures.txt $(RUNS)
+
+$(OUT)/build/%/status:
+	@mkdir -p $(@D)
+	@if $(call sim_build,dv/$*) > $(@D)/build.log 2>&1; then echo ok; else echo failed; fi > $@
+
+.SECONDEXPANSION:
+$(OUT)/%/result: $$(call folder_build,$$(call test_dir,$$(call run_test,$$*)))/status
+	@dv/scripts/run_test.sh $(@D) $(TEST_TIMEOUT) $(abspath $<) -- $(call sim_run,$(call run_test,$*),$(call run_seed,$*))
+
+# protocol models
+MODELS := $(wildcard dv/murphi/*.m)
+
+model:
+	@if [ -z "$(MODELS)" ]; then echo "model: no Murphi models in dv/murphi"; exit 1; fi
+	@$(MAKE) -k --no-print-directory $(patsubst dv/murphi/%.m,model.%,$(MODELS))
+
+model.%:
+	@mkdir -p $(BUILD)/model/$*
+	@echo "model $*"
+	@$(call MODEL_GEN,dv/murphi/$*.m,$(BUILD)/model/$*/$*.c) > $(BUILD)/model/$*/build.log 2>&1 && \
+	  $(call MODEL_CC,$(BUILD)/model/$*/$*.c,$(BUILD)/model/$*/$*) >> $(BUILD)/model/$*/build.log 2>&1 || \
+	  { cat $(BUILD)/model/$*/build.log; exit 1; }
+	@timeout $(MODEL_TIMEOUT) $(BUILD)/model/$*/$* > $(BUILD)/model/$*/log 2>&1; rc=$$?; \
+	  sed -n '/^Status:/,$$p' $(BUILD)/model/$*/log; \
+	  if [ $$rc -eq 124 ]; then echo "model $*: timed out after $(MODEL_TIMEOUT) s"; exit 1; fi; \
+	  [ $$rc -eq 0 ] && grep -q "No error found" $(BUILD)/model/$*/log || \
+	  { grep -m1 -B2 -A30 "error trace" $(BUILD)/model/$*/log | head -40; echo "model $*: failed"; exit 1; }
+
+clean:
+	rm -rf $(BUILD)

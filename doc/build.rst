@@ -1,0 +1,109 @@
+Build and test flow
+===================
+
+The Makefile at the top of the repository runs every check. It reaches the
+tools only through the variables of ``tools/tools.mk``, and ``tools/README.rst``
+names the tool behind each step. Everything generated goes under ``build/``.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - Action
+   * - ``make ci``
+     - Runs every target of ``CI_TARGETS`` (``lint elab test``), all of them
+       even after a failure, and fails if any failed
+   * - ``make lint``
+     - Verilator with ``-Wall`` on each top, and slang, for every build of
+       ``LINT_BUILDS``
+   * - ``make elab``
+     - The synthesis lint on each top of ``ELAB_BUILDS``, which refuses
+       latches, combinational loops, undriven and multiply driven nets
+   * - ``make test``
+     - Every unit test and every top-level test, each seed in its own folder,
+       in parallel
+   * - ``make test T="NAME ..."``
+     - The named tests only
+   * - ``make test SIM=verilator``
+     - The same tests in the Verilator build, which coverage uses
+   * - ``make model``
+     - Every Murphi model in ``dv/murphi``, each with a limit of
+       ``MODEL_TIMEOUT`` seconds (300); fails if there is none
+   * - ``make check-tools``
+     - Fails with the name of every tool that is missing
+
+A build of ``LINT_BUILDS`` and ``ELAB_BUILDS`` is written as
+``name:lists:tops``, where ``lists`` is one or more file lists joined by
+``+`` and ``tops`` one or more top modules joined by ``+``, for example
+``top:rtl/ppl_top.f:ppl_top``. Waivers of Verilator warnings stand in
+``rtl/ppl_lint.vlt`` with a reason each, or inline with a reason.
+
+File lists
+----------
+
+Every file list names its files relative to itself and is read with ``-F``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - List
+     - Contents
+   * - ``rtl/ppl_prim.f``
+     - The package and the primitives
+   * - ``rtl/<unit>/ppl_<unit>.f``
+     - The files of one unit, without the package and the primitives
+   * - ``rtl/ppl_top.f``
+     - Everything under the top, one ``-F`` line per list
+   * - ``rtl/ppl_sram_models.f``
+     - Simulation models of the SRAM macros, for builds with
+       ``+define+PPL_SRAM_MACROS``
+
+Unit tests
+----------
+
+A unit test lives in ``dv/unit/<name>/``. Every folder there is a test, and
+a folder that lacks a part fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - File
+     - Contents
+   * - ``tb_<name>.sv``
+     - The testbench, top module ``tb_<name>``
+   * - ``files.f``
+     - Everything the test compiles, relative to the folder, with ``-F``
+       lines for the RTL lists; C sources for DPI may be listed here
+   * - ``*.c``
+     - Optional C sources, compiled in for DPI
+   * - ``seeds``
+     - One integer seed per line, each above zero
+   * - ``random_state``
+     - Optional instance paths below the testbench top that start from a
+       random state, one per line; without the file it is ``dut``
+
+The seed sets ``$urandom`` and the random start state. Top-level tests live
+in ``dv/top``, with ``tb.sv`` (top module ``tb``), ``files.f``, ``seeds``,
+the optional ``random_state`` and ``tests.list``. Each name in
+``tests.list`` is a test ``top/NAME`` that runs with ``+test=NAME`` and
+every seed.
+
+A run passes when the simulator exits with status 0, its output has a line
+that begins with ``PASS`` and none that begins with ``FAIL``. A testbench
+therefore ends with a ``PASS`` or ``FAIL`` line, calls ``$fatal`` on a
+failure and counts cycles in a watchdog of its own. A missing simulator, a
+compile error, a crash and a run over ``TEST_TIMEOUT`` seconds (900) fail.
+The Verilator build randomizes every variable at start, so testbench
+variables are given a value before they are read.
+
+``make test`` prints one line per run (``PASS``, ``FAIL``, ``XFAIL`` or
+``XPASS``), then ``known failures: N`` and last ``N passed, N failed``. It
+fails if any run failed that is not listed in ``dv/known_failures.txt``. That
+file holds one test name per line, followed by ``#`` and the reason. A listed
+test that fails counts as a known failure, not as failed.

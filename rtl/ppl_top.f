@@ -1,0 +1,1 @@
+-F ppl_prim.f
