@@ -1,0 +1,1060 @@
+Pipal-PLP design
+================
+
+Pipal-PLP maps 4 KiB logical pages (LPAs) to flash, keeps the map durable
+through a metadata log, and acknowledges a write only when the holdup energy
+covers everything a dump would then have to do. It runs on one clock of
+320 MHz with one active-low asynchronous reset. What is seen at the ports and
+registers is specified in :doc:`interface` and :doc:`registers`. This document
+describes how the units produce it.
+
+The map as a renaming table
+---------------------------
+
+The map is treated as a register renaming table. LPAs play the part of
+architectural registers and flash units the part of physical registers. The
+design applies three ideas from the reference documents.
+
+A buffered write installs a buffer tag in the map in place of a physical
+address, the way a reorder buffer hands out a tag in lieu of a value that has
+not been computed yet (Brian Case, "Aggressive Superscalar Techniques",
+sections "Implementing Register Renaming" and "Reorder Buffer for Renaming,
+Prediction"). A READ that finds the tag is served
+from the buffer slot, as a dependent instruction takes its operand from the
+reorder buffer. When the program of the slot completes, the commit replaces
+the tag only if the map still holds that tag. Out-of-order completions and GC
+relocations therefore never overwrite a newer mapping, which is the property
+that renaming gives to output dependencies (same article, section "Register
+Renaming Breaks Dependencies").
+
+Every map delta carries the old physical address next to the new one, as a
+history buffer entry keeps the old value of the register an instruction
+overwrites (lecture notes "History Buffer and Future File", sections "History
+buffer (HB)" and "Operation of HB").
+The DRAM map is the future file of those notes (section "Future file (FF)"). It
+is updated out of order and serves every lookup. The durable state is the
+architectural file, made of segment checkpoints and the log after them, and a
+mount copies it back into the DRAM map as the notes copy the architectural
+file into the future file after an exception. Segment snapshots are the
+checkpoints of the notes' section "Branch Mispredictions", taken one segment at
+a time. Unlike a processor, the block never rolls back. Recovery always goes
+forward from a checkpoint, and every record is an absolute assignment.
+
+A block is erased only when no durable checkpoint plus log can still reference
+it, just as a physical register is reused only when no recovery can need its
+value (Case, section "Register Renaming Breaks Dependencies").
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Unit
+     - Function
+     - Main storage
+   * - ``ppl_cmd``
+     - Command intake and checks, slot ownership, trim expansion, admission
+       requests, hazard tracker, arbitration of map requests, completion
+       stream
+     - Hazard entries in flops, completion and release FIFOs
+   * - ``ppl_map``
+     - Map pipeline over DRAM with read, evaluate, write and retire stages
+     - In-flight table in flops
+   * - ``ppl_wbuf``
+     - Write buffer ledger, stripe assembly per stream, release gate,
+       pending-commit accounting
+     - Ledger RAM, stream queues
+   * - ``ppl_jrnl``
+     - Log writer, sequence numbers, CRC-32C, segment snapshots, summaries,
+       anchors, durable sequence, log reclaim
+     - Staging SRAM (two 64 KiB pages)
+   * - ``ppl_blk``
+     - Superblock table, free pool, placement, valid counts, release and
+       erase, block events, summary export and import
+     - Table RAM
+   * - ``ppl_gc``
+     - Victim sweep, relocation through GC slots, conditional remap
+     - GC slot table
+   * - ``ppl_fop``
+     - Per-die queues, sequencer credits, channel arbitration, status routing
+       and failure reports
+     - Per-die queues, op id table
+   * - ``ppl_nrg``
+     - Estimator, dump debt, admission, health test
+     - Registers
+   * - ``ppl_dump``
+     - Dump sequencing in five phases
+     - Registers
+   * - ``ppl_rcv``
+     - Format, mount, log read-ahead, replay, valid-count rebuild
+     - Uses the staging SRAM while unmounted
+   * - ``ppl_csr``
+     - APB4 registers, interrupts, event counters
+     - Registers
+
+Shared primitives sit beside the units: FIFO, RAM wrappers (one-port and
+1R1W, each with its own simulation model), synchronizer, round-robin arbiter,
+CRC-32C and the AXI arbiter. The AXI arbiter gives each DRAM client the ID of
+its index (map 0, log writer 1, block manager 2, recovery 3) and keeps write
+data in address order.
+
+Conventions
+~~~~~~~~~~~
+
+Every unit takes ``clk``, ``rst_n`` and the configuration struct ``Cfg``, and
+its request and response structs as type parameters with ``ppl_pkg`` defaults.
+A valid and ready pair transfers when both are high, and a valid request is
+held with a stable payload until it transfers. A port marked push has no
+ready, and its receiver takes one item per cycle in every cycle, either
+because it is sized for the worst case or because the sender holds a credit. A
+credit port returns one credit per single-cycle pulse.
+
+Inter-unit ports
+----------------
+
+The tables list the ports of each unit to other units. The
+top-level ports are in :doc:`interface`.
+
+.. list-table:: ``ppl_cmd``
+   :header-rows: 1
+   :widths: 34 8 20 38
+
+   * - Signals
+     - Dir
+     - Peer
+     - Meaning
+   * - ``adm_req_valid``, ``adm_req_kind``, ``adm_req_amount[15:0]``,
+       ``adm_gnt``
+     - out, in
+     - ``ppl_nrg``
+     - Admission of a host write, host read (amount 1) or trim chunk (amount
+       in LPAs). Held until the grant pulse
+   * - ``hold_blk``, ``hold_log``
+     - in
+     - ``ppl_blk``, ``ppl_jrnl``
+     - Hold WRITE and TRIM at intake
+   * - ``wq_valid``, ``wq_slot``, ``wq_stream``
+     - out, push
+     - ``ppl_wbuf``
+     - Stream of an admitted WRITE, sent before its install can retire
+   * - ``cq_valid``, ``cq_ready``, ``cq_req``
+     - in
+     - ``ppl_wbuf``
+     - Commit requests (``MOP_COMMIT``, source commit or dump)
+   * - ``gq_valid``, ``gq_ready``, ``gq_req``
+     - in
+     - ``ppl_gc``
+     - GC checks and remaps
+   * - ``rq_valid``, ``rq_ready``, ``rq_req``
+     - in
+     - ``ppl_rcv``
+     - Replay writes
+   * - ``lock_req_valid``, ``lock_req_seg``, ``lock_granted``,
+       ``lock_release``
+     - in, in, out, in
+     - ``ppl_jrnl``
+     - Segment lock for a snapshot
+   * - ``map_req_valid``, ``map_req_ready``, ``map_req``
+     - out
+     - ``ppl_map``
+     - One map operation per cycle, with its hazard index
+   * - ``map_rsp_valid``, ``map_rsp``
+     - in, push
+     - ``ppl_map``
+     - Retired operations, in pipeline order
+   * - ``hrd_sts_valid``, ``hrd_sts_cmd_id``, ``hrd_sts_ok``
+     - in, push
+     - ``ppl_fop``
+     - Host read status, context restored to the command id
+   * - ``unpin_valid``, ``unpin_slot``
+     - out, push
+     - ``ppl_wbuf``
+     - A buffer-hit completion, or the ``ST_OK`` completion of a WRITE, has
+       transferred
+   * - ``rel_valid``, ``rel_slot``
+     - in, push
+     - ``ppl_wbuf``
+     - Slot released
+   * - ``mounted``, ``dump_active``, ``fatal``
+     - in
+     - ``ppl_csr``, ``ppl_dump``, ``ppl_map``
+     - Intake state
+   * - ``intake_idle``, ``map_ops_in_flight``
+     - out
+     - ``ppl_dump``, ``ppl_csr``
+     - Intake empty, operations in flight
+
+.. list-table:: ``ppl_map``
+   :header-rows: 1
+   :widths: 34 8 20 38
+
+   * - Signals
+     - Dir
+     - Peer
+     - Meaning
+   * - ``dram_req``, ``dram_rsp``
+     - out, in
+     - AXI arbiter
+     - Client 0. Single-beat reads, single-beat writes with a 4-byte strobe
+   * - ``frd_req_valid``, ``frd_req_ready``, ``frd_req_data``,
+       ``frd_req_last``
+     - out
+     - ``ppl_fop`` (host read port)
+     - One-unit flash read, context = command id
+   * - ``dur_rd_valid``, ``dur_rd_slot``, ``dur_rd_data``
+     - out, out, in
+     - ``ppl_wbuf``
+     - Durable old value of a slot, data exactly 2 cycles later
+   * - ``sevt_valid``, ``sevt``
+     - out, push
+     - ``ppl_wbuf``
+     - Slot events in pipeline order
+   * - ``delta_valid``, ``delta``, ``delta_credit``
+     - out, out, in
+     - ``ppl_jrnl``, ``ppl_blk``
+     - Deltas in pipeline order. A delta is sent only against a credit from
+       the log writer
+   * - ``map_rsp_valid``, ``map_rsp``
+     - out, push
+     - ``ppl_cmd``, ``ppl_wbuf``, ``ppl_gc``, ``ppl_blk``, ``ppl_rcv``
+     - Retired operations
+   * - ``rd_lookup_count[15:0]``, ``rd_queued_count[15:0]``
+     - out
+     - ``ppl_blk``
+     - Host lookups that found a PPA, and those whose read the flash
+       scheduler has taken. Both wrap
+   * - ``fatal``
+     - out
+     - all
+     - Set by a DRAM error, cleared by reset
+   * - ``map_base``, ``inflight_count``
+     - in, out
+     - ``ppl_csr``
+     - Map region base, operations in flight
+
+.. list-table:: ``ppl_wbuf``
+   :header-rows: 1
+   :widths: 34 8 20 38
+
+   * - Signals
+     - Dir
+     - Peer
+     - Meaning
+   * - ``snap_dur_rd_valid``, ``snap_dur_rd_slot``, ``snap_dur_rd_data``
+     - in, in, out
+     - ``ppl_jrnl``
+     - Durable value of a slot for a snapshot, 2 cycles later
+   * - ``place_req_valid``, ``place_req_ready``, ``place_req``,
+       ``place_rsp_valid``, ``place_rsp``
+     - out, in, out, in, in
+     - ``ppl_blk``
+     - Placement of one stripe of a stream
+   * - ``prg_req_valid``, ``prg_req_ready``, ``prg_req_data``,
+       ``prg_req_last``, ``prg_sts_valid``, ``prg_sts_data``,
+       ``prg_sts_last``
+     - out, in
+     - ``ppl_fop``
+     - Data programs and their statuses, context = stripe id
+   * - ``cq_valid``, ``cq_ready``, ``cq_req``
+     - out
+     - ``ppl_cmd``
+     - Commits, 16 per successful program
+   * - ``rel_valid``, ``rel_slot``
+     - out, push
+     - ``ppl_cmd``
+     - Released slot
+   * - ``pend_add_valid``, ``pend_add_sb``, ``pend_add_count``,
+       ``pend_sub_valid``, ``pend_sub_sb``, ``pend_sub_count``,
+       ``pend_dec_valid``, ``pend_dec_sb``
+     - out, push
+     - ``ppl_blk``
+     - Programs and commits outstanding per superblock
+   * - ``flush_req``, ``flush_stream``
+     - in
+     - ``ppl_dump``, ``ppl_gc``
+     - Pad and issue the partial stripe of a stream, or of every stream
+   * - ``dump_mode``
+     - in
+     - ``ppl_dump``
+     - Route every queued slot to the dump stream
+   * - ``live_slots``, ``pending_commits``
+     - out
+     - ``ppl_dump``
+     - Acknowledged slots not yet durable, commits outstanding
+   * - ``nrg_stripe_valid``, ``nrg_stripe_stream``, ``nrg_stripe_live``,
+       ``nrg_drop_valid``, ``nrg_drop_stream``, ``nrg_return_valid``,
+       ``nrg_return_stream``, ``nrg_return_count``
+     - out, push
+     - ``ppl_nrg``
+     - Slots leaving or returning to the buffered term of a stream
+
+.. list-table:: ``ppl_blk``
+   :header-rows: 1
+   :widths: 34 8 20 38
+
+   * - Signals
+     - Dir
+     - Peer
+     - Meaning
+   * - ``ers_req_*``, ``ers_sts_*``
+     - out, in
+     - ``ppl_fop``
+     - One erase per good die, statuses
+   * - ``adm_req_valid``, ``adm_req_kind``, ``adm_req_amount``, ``adm_gnt``
+     - out, in
+     - ``ppl_nrg``
+     - Admission of each die erase
+   * - ``bad_valid``, ``bad_sb``, ``bad_die``
+     - in, push
+     - ``ppl_fop``
+     - Die failed a program or erase in a superblock
+   * - ``bevt_valid``, ``bevt_ready``, ``bevt``
+     - out
+     - ``ppl_jrnl``
+     - Block events to log
+   * - ``durable_seq``, ``cur_seq``
+     - in
+     - ``ppl_jrnl``
+     - Durable sequence, sequence of the newest record numbered
+   * - ``log_erase_valid``, ``log_erase_ready``, ``log_erase_sb``,
+       ``log_erase_done``
+     - in, out, in, out
+     - ``ppl_jrnl``
+     - Erase of a reclaimed log superblock or an anchor block pair
+   * - ``hold_blk``, ``free_count``
+     - out
+     - ``ppl_cmd``, ``ppl_gc``, ``ppl_csr``
+     - Free superblocks at or below ``HOST_RESERVE``, free count
+   * - ``sum_*``
+     - out, in
+     - ``ppl_jrnl``, ``ppl_rcv``
+     - Summary export to a log page buffer and import from staging
+   * - ``sweep_*``
+     - out
+     - ``ppl_gc``
+     - Table entries streamed for the victim sweep
+
+.. list-table:: ``ppl_fop``
+   :header-rows: 1
+   :widths: 34 8 20 38
+
+   * - Signals
+     - Dir
+     - Peer
+     - Meaning
+   * - ``<r>_req_valid``, ``<r>_req_ready``, ``<r>_req_data[63:0]``,
+       ``<r>_req_last``
+     - in, out
+     - requesters ``jrnl``, ``hrd``, ``prg``, ``gc``, ``ers``, ``rcv``
+     - Header beat (``op_id`` = requester context), then unit beats
+   * - ``<r>_sts_valid``, ``<r>_sts_data[63:0]``, ``<r>_sts_last``
+     - out, push
+     - the same requesters
+     - Status header with the context restored, then unit beats of a read
+   * - ``bad_valid``, ``bad_sb``, ``bad_die``
+     - out, push
+     - ``ppl_blk``
+     - Program or erase failure of a die
+   * - ``nrg_issue_valid``, ``nrg_issue_class``, ``nrg_done_valid[7:0]``,
+       ``nrg_done_class[8]``
+     - out, push
+     - ``ppl_nrg``
+     - Operation without admission entered the scheduler, status returned per
+       channel
+   * - ``data_busy``
+     - out
+     - ``ppl_dump``
+     - A data program is queued or at a sequencer
+
+.. list-table:: ``ppl_jrnl``
+   :header-rows: 1
+   :widths: 34 8 20 38
+
+   * - Signals
+     - Dir
+     - Peer
+     - Meaning
+   * - ``dram_req``, ``dram_rsp``
+     - out, in
+     - AXI arbiter
+     - Client 1
+   * - ``durable_seq``, ``durable_valid``, ``cur_seq``
+     - out
+     - ``ppl_blk``, ``ppl_csr``
+     - Durable sequence, newest sequence numbered
+   * - ``hold_log``, ``log_free``
+     - out
+     - ``ppl_cmd``, ``ppl_csr``
+     - Free log pages at or below ``LOG_RESERVE``, free count
+   * - ``nrg_rec_valid``, ``nrg_page_valid``, ``nrg_page_records``
+     - out, push
+     - ``ppl_nrg``
+     - Block event staged, log page with its records handed to the scheduler
+   * - ``flush_req``, ``flush_done``, ``commit_req``, ``commit_done``
+     - in, out
+     - ``ppl_dump``
+     - Dump phases 3 and 5
+
+.. list-table:: ``ppl_nrg``
+   :header-rows: 1
+   :widths: 34 8 20 38
+
+   * - Signals
+     - Dir
+     - Peer
+     - Meaning
+   * - ``cmd_adm_*``, ``gc_adm_*``, ``blk_adm_*``
+     - in, out
+     - ``ppl_cmd``, ``ppl_gc``, ``ppl_blk``
+     - Admission requests and grants
+   * - ``rec_drop_valid``, ``rec_drop_count``
+     - in, push
+     - ``ppl_map``, ``ppl_wbuf``, ``ppl_gc``
+     - Expected records that will not be produced
+   * - ``read_skip_valid``
+     - in, push
+     - ``ppl_map``
+     - Admitted host read found no PPA
+   * - ``estimate``, ``debt``, ``energy_low``
+     - out
+     - ``ppl_dump``, ``ppl_csr``
+     - Live values
+   * - ``holdup_load_en``
+     - out
+     - top
+     - Health test load
+
+.. list-table:: ``ppl_gc``
+   :header-rows: 1
+   :widths: 34 8 20 38
+
+   * - Signals
+     - Dir
+     - Peer
+     - Meaning
+   * - ``gq_valid``, ``gq_ready``, ``gq_req``
+     - out
+     - ``ppl_cmd``
+     - ``MOP_GC_CHECK`` and ``MOP_REMAP``
+   * - ``gc_req_*``, ``gc_sts_*``
+     - out, in
+     - ``ppl_fop``
+     - Victim page reads into GC slots, statuses with spare LPAs
+   * - ``adm_req_valid``, ``adm_req_kind``, ``adm_req_amount``, ``adm_gnt``
+     - out, in
+     - ``ppl_nrg``
+     - Admission of GC reads and GC programs
+   * - ``gcu_valid``, ``gcu_ready``, ``gcu_gc_slot``, ``gcu_lpa``,
+       ``gcu_old_ppa``, ``gcu_last``
+     - out
+     - ``ppl_wbuf``
+     - Live units into the GC stream, ``gcu_last`` closes an admitted group
+   * - ``gcd_valid``, ``gcd_gc_slot``, ``gcd_ppa``
+     - in, push
+     - ``ppl_wbuf``
+     - GC unit programmed at a new PPA, to be remapped
+   * - ``flush_req``, ``flush_stream``
+     - out
+     - ``ppl_wbuf``
+     - Pad the partial stripe of a stream holding a victim's slot
+   * - ``sweep_*``, ``free_count``
+     - in
+     - ``ppl_blk``
+     - Table entries for the sweep, free superblocks
+   * - ``victim_valid``, ``victim_sb``, ``victim_done``
+     - out
+     - ``ppl_blk``, ``ppl_csr``
+     - Victim chosen, victim pass ended
+
+.. list-table:: ``ppl_dump``
+   :header-rows: 1
+   :widths: 34 8 20 38
+
+   * - Signals
+     - Dir
+     - Peer
+     - Meaning
+   * - ``power_fail``
+     - in
+     - top
+     - Through ``ppl_sync`` and the filter to ``pf_latched``
+   * - ``pf_latched``, ``dump_active``, ``dump_phase``
+     - out
+     - all units, ``ppl_csr``
+     - Power-fail latch, dump started, running phase
+   * - ``shutdown_req``, ``filter_cycles``
+     - in
+     - ``ppl_csr``
+     - ``CTRL.SHUTDOWN``, ``POWER_FAIL_FILTER``
+   * - ``dump_mode``, ``flush_req``
+     - out
+     - ``ppl_wbuf``
+     - Dump stream on, flush every partial stripe
+   * - ``data_busy``, ``live_slots``, ``pending_commits``, ``intake_idle``
+     - in
+     - ``ppl_fop``, ``ppl_wbuf``, ``ppl_cmd``
+     - Phase 1 and 2 end conditions
+   * - ``jrnl_flush_req``, ``jrnl_flush_done``, ``jrnl_commit_req``,
+       ``jrnl_commit_summary``, ``jrnl_commit_done``
+     - out, in
+     - ``ppl_jrnl``
+     - Phases 3 and 5
+   * - ``sum_req``, ``sum_done``
+     - out, in
+     - ``ppl_blk``
+     - Phase 4
+   * - ``estimate``, ``debt``
+     - in
+     - ``ppl_nrg``
+     - Phase 4 decision
+
+.. list-table:: ``ppl_rcv``
+   :header-rows: 1
+   :widths: 34 8 20 38
+
+   * - Signals
+     - Dir
+     - Peer
+     - Meaning
+   * - ``format_req``, ``mount_req``, ``mounted``, ``rcv_status``
+     - in, in, out, out
+     - ``ppl_csr``
+     - Commands and state
+   * - ``dram_req``, ``dram_rsp``
+     - out, in
+     - AXI arbiter
+     - Client 3
+   * - ``rcv_req_*``, ``rcv_sts_*``
+     - out, in
+     - ``ppl_fop``
+     - Anchor and log page reads, format erases
+   * - ``rq_valid``, ``rq_ready``, ``rq_req``
+     - out
+     - ``ppl_cmd``
+     - Replay writes
+   * - ``replay_writes_idle``
+     - in
+     - ``ppl_map``
+     - No replay write waits for its response
+   * - ``stage_*``
+     - out, in
+     - ``ppl_jrnl``
+     - Staging SRAM access while unmounted
+   * - ``sum_*``, ``bevt_apply_*``
+     - out
+     - ``ppl_blk``
+     - Summary import and block events during replay
+   * - ``resume_valid``, ``resume_page_no``, ``resume_position``,
+       ``resume_seq``, ``resume_mount``
+     - out
+     - ``ppl_jrnl``
+     - Where the log continues, and the new mount number
+
+``ppl_csr`` decodes APB, drives ``irq``, and holds the registers of
+:doc:`registers`. It sends each unit its register values and takes status
+levels and single-cycle event pulses for the counters from every unit.
+
+Write, read and trim
+--------------------
+
+A WRITE is checked at intake, admitted by ``ppl_nrg`` and then takes its slot
+from the host. Intake pushes the slot and its stream to ``ppl_wbuf``, reserves
+a hazard entry and issues ``MOP_INSTALL``. ``ppl_map`` reads the entry and
+writes the tag. If the old entry was a PPA or unmapped, the slot event
+carries it as the slot's durable old value. If it was the tag of slot S, the
+new slot inherits S's durable value and S is marked superseded. The install
+retires after its write response, and intake queues the ``ST_OK`` completion.
+The slot holds one pin from the install until that completion has
+transferred, so its release beat can never overtake it.
+
+``ppl_wbuf`` queues the slot on its stream. Sixteen live slots form a stripe.
+A superseded slot is dropped when it is popped. The block manager places the
+stripe at the next (die, page) of the stream's open superblock, and the
+program enters ``ppl_fop`` with 16 unit entries (slot address, unit index,
+LPA). When it succeeds, each unit becomes ``MOP_COMMIT`` with the new PPA. A
+commit that finds its own tag writes the PPA and emits a delta from the
+slot's durable value to the PPA. A commit that finds anything else changes
+nothing. The slot then leaves through the release gate, which requires zero
+pins and no queue, stripe or pending commit referring to the slot, and a
+commit hit, a commit miss, or superseding.
+
+A READ is admitted and issues ``MOP_LOOKUP``. An unmapped entry completes at
+retire. A tag pins its slot (``SEV_PIN``) before the lookup retires, and the
+completion names the slot. The pin is dropped when that completion transfers.
+A PPA becomes a one-unit read, which ``ppl_map`` hands to the flash scheduler
+before the lookup retires. The status returns to intake by command id.
+
+A TRIM is expanded by intake in chunks of at most ``TRIM_CHUNK`` LPAs. Each
+chunk is admitted for its LPA count and then issues one ``MOP_TRIM`` per LPA.
+The hazard tracker holds the rest of the range as a range entry. A trim of a
+PPA writes unmapped and emits a delta from the PPA. A trim of the tag of slot
+S writes unmapped, supersedes S (``SEV_TRIM_TAG``) and emits a delta from S's
+durable value, or none when that value is unmapped. The trim completes when
+the operations of its last chunk have retired.
+
+Map pipeline and hazards
+------------------------
+
+Every map operation passes the hazard tracker in ``ppl_cmd``. It has
+``map_inflight`` entries (64 in production), one segment lock and one trim
+range. An operation waits while its LPA matches an entry in flight, lies in
+the locked segment, or lies in the remaining trim range (unless it is that
+trim's own operation). Host descriptors issue in arrival order. Commits, GC
+operations and replay have their own queues, so a blocked head of one source
+never blocks another. Eligible heads are served round robin, one issue per
+cycle. An entry frees when its operation retires.
+
+``ppl_map`` reads the 32-byte beat holding the entry, evaluates, writes the
+entry with a 4-byte strobe if it changes, and retires the operation after the
+write response, or at evaluate when nothing is written. A waiting operation
+therefore always reads the current value. Responses of one ID return in order,
+so the pipeline retires in issue order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Operation
+     - Behaviour
+   * - ``MOP_LOOKUP``
+     - A tag emits ``SEV_PIN``. A PPA becomes a one-unit read, handed to the
+       flash scheduler before retire
+   * - ``MOP_INSTALL``
+     - Writes the tag and emits ``SEV_INSTALL`` with the old value, or with
+       ``inherit`` and the superseded slot. No delta. The slot holds one pin
+       until the WRITE completion transfers
+   * - ``MOP_COMMIT``
+     - If it finds its own tag, writes the PPA and emits ``SEV_COMMIT_HIT``
+       and a delta (reason commit, or dump commit for the dump source).
+       Otherwise ``SEV_COMMIT_MISS``
+   * - ``MOP_REMAP``
+     - If it finds the expected PPA, writes the new PPA and emits a delta
+       with reason GC remap. Otherwise nothing
+   * - ``MOP_GC_CHECK``
+     - ``applied`` when the expected PPA is found. Writes nothing
+   * - ``MOP_TRIM``
+     - Writes unmapped unless already unmapped, as described above
+   * - ``MOP_REPLAY``
+     - Writes the entry without reading it. No delta
+
+A replay operation frees its hazard entry when its write has been accepted on
+the write data channel, not at the response. During replay nothing reads the
+map, and writes of one ID reach memory in order, so two replays of one LPA
+land in order. This keeps 64 entries from limiting replay to 64 writes per
+DRAM round trip.
+
+Deltas and slot events leave in pipeline order. The log writer numbers deltas
+as they arrive, and the block manager takes the same stream for valid counts
+(the old PPA's superblock minus one, the new one plus one). Valid counts
+therefore count the durable map, in which a tag stands for its slot's durable
+value. Every requester reserves room for its result before it issues, so the
+pipeline never stalls on a consumer.
+
+Write buffer
+------------
+
+The ledger holds per slot the LPA, the durable old entry, the stream, the
+superseded flag, the pin count and where the slot is (queued, in a stripe,
+committing). Each host stream, the GC stream (6) and the dump stream (7) has
+its own queue. A stripe takes the next 16 live slots of one stream. A stream
+whose queue holds 1 to 15 live slots and has taken none for ``IDLE_TIMEOUT``
+cycles is padded. Its live units take units 0 onward and the rest name
+``PAD_ADDR`` with ``spare_valid`` clear. ``flush_req`` pads at once.
+
+When a program fails, its units go back to the head of their queue and are
+placed again, the die is marked bad by ``ppl_fop`` and the pending count of
+the superblock drops by the stripe's live units. The pending count of a
+superblock rises by the live units of every stripe placed in it and falls by
+one for each commit hit or miss of those units.
+
+In dump mode every queued slot, including the units of a failed program, is
+moved to the dump stream, whose stripes are SLC programs in the dump
+superblock, committed with the dump source.
+
+Block manager
+-------------
+
+The table holds per superblock the state, mode, stream, valid count, erase
+count, close sequence, release sequence, bad-die mask and pending count. The
+superblock states are those of the summary entry. Reserved superblocks are
+superblock 0 (anchors), the log superblocks and one erased dump superblock.
+
+Placement serves one stream at a time and returns the next (page, die) of the
+stream's open superblock, skipping bad dies, die-major within a page row (dies
+0 to D−1 for page p, then page p+1), so consecutive stripes go to different
+channels. When a superblock is full it closes and records the current
+sequence as its close sequence. The next superblock is the least-worn erased
+one, and opening it logs ``REC_SB_OPEN``. Host streams and the GC stream use
+TLC mode, and the dump stream uses SLC mode in the dump superblock.
+
+A closed superblock whose valid count and pending count are both zero takes
+``cur_seq`` as its release sequence, at least one cycle after the event that
+made it empty. Taking the release sequence only with no program or commit
+outstanding prevents a superblock from being freed while its last stripes
+still have to commit. The superblock becomes free when ``durable_seq`` reaches
+its release sequence. It is erased only when it is needed, after its read
+drain. The block manager captures ``rd_lookup_count`` at release and starts the
+erase only after ``rd_queued_count`` has passed that value, so every host read
+that found a PPA in it is already queued to its die. Each die erase is
+admitted on its own. When every good die's erase has succeeded, the block
+manager logs ``REC_SB_ERASED``, and only then may the superblock open. An
+erase failure marks the die bad and logs ``REC_DIE_BAD``. A superblock with no good die left is retired.
+
+``hold_blk`` is high while the free and erased data superblocks are at or
+below ``HOST_RESERVE``. GC and the dump may allocate below it.
+
+Metadata log
+------------
+
+The log writer stages records in SRAM and assembles 64 KiB pages in the log
+page buffers in DRAM, from which the sequencers program them. Deltas and block
+events are numbered with one 64-bit sequence in arrival order. A page is
+closed when it is full, when a snapshot attaches to the next page, or on a
+flush. Its CRC-32C is computed as the page streams into the buffer, and the
+trailer goes at offset 65,472.
+
+Up to one log page per channel is programmed at a time, each on a different
+die, and positions follow the order given in :doc:`interface` (section Log
+positions). Pages take consecutive page numbers. The durable sequence is the
+last record of the longest run of pages, in page number order, whose programs
+have all succeeded. A failed page is rewritten with the same content (same
+page number, records and mount number) at the next free position. When the
+last allowed rewrite of a page also fails (the third in production), the
+writer stops and the block becomes fatal.
+
+Checkpoints
+~~~~~~~~~~~
+
+Segments are snapshotted round robin, one each time ``SNAP_INTERVAL`` records
+have been staged since the last one started. A snapshot locks its segment in
+the hazard tracker, waits for the segment's operations in flight to retire,
+takes the next sequence as its snapshot sequence, streams the segment from the
+map through the ledger (a tag is written as its slot's durable value) into the
+page buffer at offset 0, and releases the lock. It attaches to the open page,
+ahead of that page's records. Replay applies a segment and then every record
+of that page and of later pages, in order. Records are absolute assignments,
+so a record older than the snapshot that is applied again after it leaves the
+same value, and every record newer than the snapshot lies after it.
+
+Each checkpoint round starts with a summary page of the block table. Its
+valid counts are not trusted by recovery, but its erase counts, bad-die masks,
+modes and states are, brought up to date by the block events after it. Events
+numbered before the summary's ``first_seq`` are in it, and events numbered
+during the export may or may not be, which is harmless because they are
+applied again.
+
+The replay start is the lower of the position of the oldest of the latest
+snapshots of all segments (the format point while a segment has none) and the
+position of the newest summary. It is recorded in an anchor whenever it moves
+past a log superblock. A log superblock is erased for reuse only after an
+anchor whose start lies beyond it is durable on both mirrors. Free log space
+is the number of positions between the write position and the replay start,
+and ``hold_log`` is high while it is at or below ``LOG_RESERVE``.
+
+Anchors
+~~~~~~~
+
+Anchors are written in SLC mode to superblock 0, each to the same page of a
+mirror pair of dies (dies 2k and 2k+1, which sit on different channels). When
+a pair's blocks are full, the next good pair is erased and used. A block that
+holds the newest durable anchor is never erased. A failure in superblock 0
+marks the die bad there and the next good die not in a pair takes its place.
+Each anchor also carries the bad-die masks of the log superblocks, and a new
+anchor is written whenever a log superblock gains a bad die. A die that goes
+bad after the newest durable anchor makes recovery count one position more
+than the writer used in each affected page row, which the window absorbs.
+Every erase, including those of log superblocks and anchor blocks, goes
+through the block manager and its admission.
+
+Erase safety
+------------
+
+A block is erased only when no durable checkpoint plus log can still
+reference it. For a data superblock this follows from three rules. Its
+release sequence is taken only when its valid count and its pending count are
+both zero, so every delta that moved an LPA out of it has been numbered. It
+is freed only when the durable sequence reaches that number, so those deltas
+are durable and replay ends with no entry in it. It is erased only after its
+read drain, so no host read that looked it up is still to be queued. A log
+superblock is erased only after a durable anchor starts replay beyond it. A
+freed superblock is opened only after its erase has succeeded, and an erase
+keeps queue order with every other operation on its (die, block), so no
+program can run before an erase of its block that was queued earlier.
+
+Flash scheduling
+----------------
+
+``ppl_fop`` keeps a queue per die (``fop_queue_depth`` entries) and allows at
+most two operations per die at the sequencer, plus a third place that only
+the log class may use. Per die it picks in class order: log and dump pages,
+host reads, host programs, GC reads and programs, erases. An operation is
+never picked ahead of an older erase of its (die, block), and an erase is
+never picked ahead of an older operation of its (die, block). Each channel
+then serves its dies round robin, one request at a time.
+
+Op ids come from a free list and are unique among outstanding operations. The
+op id table keeps the requester, its context, the class and the die, and
+routes each status back with the context restored. A data program failure
+sends a bad-die event to the block manager and the status to the writer. An
+erase failure does the same. An uncorrectable host read becomes
+``ST_MEDIA_ERROR``. The status streams of the 8 channels are taken round
+robin into one routing stage.
+
+Energy
+------
+
+Estimator
+~~~~~~~~~
+
+The estimator keeps the minimum of the current window and of the last complete
+window. The difference of squares ``code² − VMIN²`` is exact in 24 bits, and
+the product with ``ADC_LSB²`` and ``CAP`` is pipelined over several stages of
+16×16 partial products, then shifted right by 57 and saturated to 48 bits.
+No intermediate bit is dropped, so the only rounding is the final floor. The
+ceiling ``floor(ESTIMATE × HEADROOM / 2^16)`` is a further pipelined product.
+
+Debt bookkeeping
+~~~~~~~~~~~~~~~~
+
+``ppl_nrg`` keeps the debt of :doc:`interface` (section Debt and admission) in
+a register that events add to and subtract from. It keeps the counts ``B_s``
+and ``R`` with their remainders modulo 16 and 4,092, so the ceiling terms
+change only when a remainder wraps. The internal sum is wide enough never to
+overflow, and ``DEBT`` shows it saturated to 48 bits. Cost registers are
+locked while mounted, so every cost leaves the debt exactly as it entered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Event
+     - Reported by
+     - Change
+   * - Grant of a host write, trim chunk, host read, GC read, GC program or
+       die erase
+     - ``ppl_nrg``
+     - Its cost, in the grant cycle
+   * - Stripe of a host or dump stream handed to the scheduler
+     - ``ppl_wbuf`` and ``ppl_fop``, same cycle
+     - ``B_s`` falls by the live units, program cost added. A GC stripe adds
+       nothing here, since its program was admitted
+   * - Superseded slot dropped from a queue
+     - ``ppl_wbuf``
+     - ``B_s`` and ``R`` fall by one
+   * - Failed program
+     - ``ppl_wbuf``, ``ppl_fop``
+     - Program cost removed, ``B_s`` rises by the live units
+   * - Host lookup without a PPA
+     - ``ppl_map``
+     - ``COST_READ`` removed
+   * - Commit miss, trim without delta, remap miss, abandoned GC copy
+     - ``ppl_map``, ``ppl_gc``
+     - ``R`` falls
+   * - Block event staged
+     - ``ppl_jrnl``
+     - ``R`` rises by one
+   * - Log, summary, commit or anchor page handed to the scheduler
+     - ``ppl_jrnl``, ``ppl_fop``
+     - ``R`` falls by its records, page cost added
+   * - Status of any operation
+     - ``ppl_fop``
+     - Its class cost removed
+
+Admission serves ``ppl_cmd``, ``ppl_gc`` and ``ppl_blk`` round robin with at
+most one grant per cycle, and adds the cost in the grant cycle. Erases need
+``ERASE_MARGIN`` more room, so they are the first steps held as the debt
+rises.
+
+Health test
+~~~~~~~~~~~
+
+The health test is a small state machine in ``ppl_nrg``. It lowers the
+ceiling to the energy at ``HT_THRESH_LOW`` less ``HT_MARGIN``, waits for the
+debt to fall below it, turns the load on, times the fall between the
+thresholds on raw samples while tracking the longest sample gap, turns the
+load off and runs an iterative restoring divider of 48 quotient bits for the
+capacitance. The divider takes one quotient bit per cycle, which is far
+shorter than any fall. Abort conditions and rounding are in :doc:`interface`.
+
+Dump
+----
+
+``ppl_dump`` starts on the first cycle of ``PF_LATCHED`` while mounted, or on
+``CTRL.SHUTDOWN``. It raises ``dump_active``, which stops intake at once, stops
+GC from starting a relocation, stops snapshots and erase requests, and aborts
+the health test. It then runs five phases, each after the previous one has
+finished.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 50 42
+
+   * - Phase
+     - Work
+     - Finished when
+   * - 1
+     - Flash operations already handed to the scheduler run. Their commits and
+       remaps produce records. ``dump_mode`` rises, so no new TLC stripe forms
+     - ``data_busy`` is low and every commit and remap has retired
+   * - 2
+     - Every acknowledged live slot not yet durable, including the units of a
+       failed program, is written in SLC stripes into the dump superblock and
+       committed from tag to dump PPA. A failed program marks the die bad in
+       the dump superblock and the units go to the next position
+     - ``live_slots`` and ``pending_commits`` are zero
+   * - 3
+     - All staged records are written as log pages
+     - Every page is durable
+   * - 4
+     - The block summary is written if ``ESTIMATE`` is at least ``DEBT`` when
+       the phase starts, otherwise skipped
+     - The summary page is durable, or it was skipped
+   * - 5
+     - The commit page is written, naming the summary page if phase 4 wrote
+       one
+     - The commit page is durable
+
+The dump superblock's SLC capacity must exceed the slot count plus one stripe
+per die for retries. A dump cannot be interrupted. After phase 5 the block
+waits for reset.
+
+Recovery
+--------
+
+Format
+~~~~~~
+
+Format fills the map with unmapped entries, erases superblock 0, the log
+superblocks and the first dump superblock, picks the first good anchor pair,
+and writes page 0 (the summary) and page 1 (``REC_DUMP_RESERVED``) followed by
+the first anchor, whose replay start is page 0. Every other superblock is
+left free. The mount number is 1.
+
+Mount
+~~~~~
+
+Recovery runs in these steps.
+
+1. Anchor search. Recovery reads the first unit of page 0 of superblock 0 on
+   every die, which shows the pair started last. It finds the last programmed
+   page of that pair by a binary search on the erased flag, and takes the
+   newest anchor (highest ``anchor_no``) with a valid magic and CRC among the
+   last pages of both mirrors, falling back to the previous page and to the
+   previous pair.
+2. Map fill. The map region is filled with unmapped entries in 16-beat bursts.
+3. Replay. Recovery reads the log from the anchor's start position with at
+   least eight page reads in flight on different channels. Pages land in the
+   staging region. For each page it reads the trailer, and it picks the page
+   with the next expected page number from a window around the position of
+   the page accepted last (the anchor's start position for the first page).
+   With ``W = channels × (rewrite_limit + 2)``, the window reaches ``W``
+   positions before that position and ``W + 1`` after it, which covers the
+   pages in flight at a cut, their rewrites, and the first page of a later
+   mount that continued the log after a discarded page. Among the pages with
+   the expected number it takes the one with the highest mount number, and it
+   rejects a page whose mount number is below that of the page accepted
+   before it. The chosen page is streamed once from staging into the staging
+   SRAM while its CRC is checked. A page that fails the CRC, or whose records' ``seq_low`` do not
+   follow ``first_seq``, is rejected and the next candidate is tried. Checked
+   pages are applied from the SRAM, one while the next is checked. A segment
+   is copied into the map with full-strobe bursts, a map delta becomes a
+   ``MOP_REPLAY`` of its new entry, and a block event or summary updates the
+   block table.
+4. Log end. The log ends at the first page number that the window cannot
+   supply. A torn page and every record after it are discarded, while a
+   rewritten page is still found. The durable sequence is the last record
+   applied.
+5. Valid counts. They come from a summary only when the last page of the
+   recovered log is a commit page with ``summary_written`` set, and the page
+   it names was applied in this recovery with the same mount number.
+   Otherwise recovery waits for every replay write to complete and scans the
+   whole map, adding one to the superblock of every PPA.
+6. Block states. Superblocks that were open at the cut are closed. Closed
+   superblocks with a valid count of zero are released at once, and free ones
+   are erased before use.
+7. New mount. The mount number becomes one more than the highest mount
+   number seen in the anchor and in every page read. The log continues at the
+   first position after the last programmed position in the final window.
+   Recovery
+   reserves the least-worn free superblock as the dump superblock, erases it,
+   logs ``REC_DUMP_RESERVED``, waits until that record is durable and sets
+   ``MOUNTED``.
+
+Recovery writes nothing to flash before step 7, so a cut during replay leaves
+the state that the next mount finds. Each mount raises the mount number, and
+every page trailer carries it. A page that an earlier recovery discarded, and
+that still sits in the window, is therefore either beaten by the newer page of
+the same number or rejected because its mount number is below its
+predecessor's. Requiring the commit page to be the last recovered page keeps
+an old dump's summary from supplying counts after a later unclean stop.
+
+A segment copy (client 3) and replay writes (client 0) use different IDs, so
+recovery orders them itself. Before it copies a segment it waits until the map
+has no replay write without a response, and it issues the records of a page
+only after every write of that page's segment has its response.
+
+GC
+--
+
+When the free superblocks fall below ``GC_WATERMARK``, ``ppl_gc`` takes the best
+victim of the last complete sweep. The sweep walks the table in the background
+and compares cost-benefit scores ``age × (1 − u) / 2u`` by cross
+multiplication, with ``u`` the valid count over the superblock's capacity and
+the age measured in records since the superblock closed. It also notes the
+least-worn free superblock. A superblock with a valid count of zero is never a
+victim, because the release rule frees it, and neither is a superblock that is
+open, reserved, retired or excluded.
+
+The victim's pages are read into GC slots, several dies at a time, each read
+admitted. Each unit with ``spare_valid`` becomes ``MOP_GC_CHECK`` with its PPA.
+A unit whose entry still holds that PPA goes to the GC stream. Each group of
+up to 16 such units is admitted as a GC program before it enters the stream.
+When the program succeeds, each unit becomes ``MOP_REMAP`` from the old PPA to
+the new one, so a host write or trim in between wins.
+
+A unit whose entry holds a tag is not copied, because its slot will commit
+over it. Its superblock keeps the unit in its valid count until that commit,
+since the count follows the durable map. When a pass leaves such units in its
+victim, ``ppl_gc`` asks ``ppl_wbuf`` to pad and issue the partial stripes of the
+streams that hold those slots, and excludes the victim until the commits of
+those slots have retired. A single idle partial stripe can then never keep a
+victim from emptying. An uncorrectable GC read retires the victim with its
+remaining units in place.
+
+Flow control and deadlock rules
+-------------------------------
+
+* Intake holds WRITE and TRIM at the host reserve and the log reserve. GC,
+  checkpoints, commits and log pages keep running, so both conditions clear.
+* A stripe, a log page, a commit and a remap never wait for admission, so the
+  debt can always fall. Only new host work, GC work and erases wait.
+* Each stream owns its queue and its room for results. A blocked source of
+  map operations never blocks another source.
+* Completion backpressure holds only the completion port. The completion FIFO
+  is reserved at intake and the release FIFO holds every slot.
+* The log and dump pages have a sequencer place of their own on every die.
+* A superblock is released only with no program or commit outstanding, and
+  GC pads the partial stripes that hold its victim's remaining slots.
+* A trim expands in admitted chunks of at most one log page of records, and a
+  dump drops its remaining range, so the dump's commits are never held.
+* The health test waits for the debt under a lowered ceiling but never holds a
+  stripe or a log page, so the debt can always fall below it.
+
+Errors and reset
+----------------
+
+A DRAM error response on any client sets ``fatal``. The map operation that saw
+it writes nothing, emits ``SEV_ERROR`` and no delta, and releases no slot.
+Every later map operation except those of the dump source is dropped with
+``error`` set, so the hazard entries still free. A slot whose commit was
+dropped stays live and is written again by the dump. A log page that exceeds
+the rewrite limit also sets ``fatal``.
+
+Every control flop is reset by ``rst_n``. RAM contents are not, and no RAM is
+read before it has been written since reset. The block table is written by
+format or mount, a ledger entry by its slot's install, and an op id table
+entry by the issue of its operation. Ready outputs at the top are gated by a flop that
+sets at the first clock edge after reset, so no port takes a transfer in
+reset or at that edge.

@@ -1,0 +1,201 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and who worked concrete cases through it: operations meeting on the same
+state, full queues, errors and resets in mid-operation, and the budgets. Each
+row gives the failing case, its severity, the fix now in the design, and the
+test that covers it. The last six rows come from a second reading of the
+fixed plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 9 33 20
+
+   * - No.
+     - Case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - After a full 8 MiB admission the debt equals the estimate. GC
+       programs, erases and stripes issued as TLC programs then reach the
+       sequencers unchecked, the debt climbs toward twice the estimate, and
+       a cut runs out of energy before the commit record
+     - critical
+     - Every step that raises the debt (host write, trim chunk, host read, GC
+       read, GC program, erase) passes one admission check and adds its cost
+       in the grant cycle. Steps that lower or keep the debt never wait.
+       Erases need an extra margin, so they are held first
+     - ``top_admission_saturate_gc``, ``top_dump_energy_8mib``,
+       ``nrg_admission``, not yet run
+   * - 2
+     - A first cut writes a summary and a commit record. A superblock free in
+       that summary fills, and a second cut skips its summary. Recovery takes
+       the old counts, sees the superblock empty and erases live data
+     - critical
+     - The commit record states whether its own dump wrote a summary. Counts
+       come from a summary only when the newest commit record names one of
+       the same dump, tightened further by row 15. Otherwise the map is
+       scanned
+     - ``top_two_cuts_summary_skipped``, not yet run
+   * - 3
+     - At full admission the test load brings the estimate close to the
+       debt, the health test aborts every time, and the capacitance is never
+       measured again as the capacitor ages
+     - major
+     - The test first lowers the admission ceiling to the energy at its lower
+       threshold less a margin and waits for the debt to fall below it
+     - ``top_health_test_under_load``, ``top_health_test_aged``, not yet run
+   * - 4
+     - Two log page programs fail in a row. The rewritten page lands two
+       positions later, recovery looks only one position ahead, ends the log
+       early and drops durable records
+     - critical
+     - Rewrites are limited to the rewrite limit. Recovery takes the next
+       page number from a window of channels × (limit + 2) positions on
+       either side of the page accepted last
+     - ``top_log_rewrite_window``, ``top_log_rewrite_limit``, not yet run
+   * - 5
+     - One anchor block is bad. The other fills and has to be erased, which
+       destroys the only valid anchor, and a cut during that erase leaves
+       none
+     - critical
+     - Anchors go to mirror pairs of dies in superblock 0. The next good pair
+       is used when one fills, a block holding the newest durable anchor is
+       never erased, and a bad die is replaced by the next good one
+     - ``top_anchor_rollover_cut``, not yet run
+   * - 6
+     - A freed superblock is reopened while its erase is still queued. Host
+       programs rank above erases, so the program runs first and the erase
+       then wipes committed data. A reclaimed log superblock has the same
+       fault
+     - critical
+     - A superblock opens only after its erase has succeeded on every good
+       die. An erase and every other operation on the same (die, block) keep
+       their queue order
+     - ``top_freed_superblock_reuse``, ``fop_order``, not yet run
+   * - 7
+     - A read hits slot 7 and its completion is held by backpressure. A
+       rewrite supersedes slot 7, which is released at once and reused by the
+       NVMe layer, so the read returns other data. The stale queue entry also
+       programs the slot twice
+     - critical
+     - Slots leave through one release gate that needs zero pins and no
+       queue, stripe or commit referring to the slot. The stripe assembler
+       drops superseded slots when it pops them
+     - ``top_read_hit_backpressure``, ``wbuf_ledger``, not yet run
+   * - 8
+     - Every unit of a superblock is trimmed before it closes. It reaches
+       zero while open, records no release sequence and never frees, and GC
+       keeps choosing it with nothing to move
+     - major
+     - A superblock that is empty when it closes records the current
+       sequence as its release sequence. GC never chooses a victim with no
+       valid units
+     - ``top_trim_open_superblock``, not yet run
+   * - 9
+     - A trim of 16 M LPAs needs more log pages than any estimate admits, so
+       it is never granted and in-order intake hangs
+     - major
+     - Trims expand in the background in chunks of at most one log page of
+       records, each admitted on its own. The remaining range is a range
+       entry, so commands outside it go ahead
+     - ``top_trim_long``, not yet run
+   * - 10
+     - A derate factor on the estimate breaks the 0.25% bound. If the granted
+       energy is taken as the debt and costs are accurate, a dump uses about
+       98% of it against a limit of 85%
+     - major
+     - No derate. Costs are upper bounds, admission keeps the debt within the
+       estimate times a headroom fraction, and the granted energy is the
+       estimate at the cut
+     - ``nrg_estimator_every_code``, ``top_dump_energy_8mib``, not yet run
+   * - 11
+     - Replay reads every page twice from DRAM, once for its CRC and once to
+       apply it, which limits pages with a segment to about 0.4996 deltas
+       per cycle
+     - major
+     - Each page is read once into the staging SRAM while its CRC is checked
+       and applied from there, double-buffered, with at least eight page
+       reads in flight. Replay writes free their hazard entries at issue
+     - ``top_replay_rate_segments``, not yet run
+   * - 12
+     - With one log page programmed at a time behind busy dies, the log
+       drains fewer records than steady GC produces, staging backs up and
+       intake stalls
+     - major
+     - One log page per channel is in flight on different dies, every die
+       keeps a sequencer place for log and dump pages, and the durable
+       sequence advances over the longest completed run
+     - ``top_steady_state_op7``, not yet run
+   * - 13
+     - A DRAM read error on a commit makes it compare against garbage,
+       retire and release its slot. The tag stays in the map, a later dump
+       skips the slot and the write reverts
+     - major
+     - A DRAM error is fatal. The operation that saw it neither commits nor
+       releases its slot, and the dump after the shutdown writes every slot
+       not yet durable
+     - ``top_dram_error``, not yet run
+   * - 14
+     - A reset in mid-traffic without a dump loses writes that were
+       acknowledged but not yet durable
+     - major
+     - None in hardware, because a block held in reset cannot run a dump.
+       Firmware must request a shutdown before a planned reset, and the next
+       mount recovers the last durable state
+     - ``top_reset_mid_traffic``, not yet run
+   * - 15
+     - A shutdown writes a summary and a commit record, the next mount takes
+       its counts, and traffic follows. A reset without a dump then leaves
+       that commit record as the newest, and the next mount imports its stale
+       valid counts
+     - critical
+     - Summary counts are used only when the commit page is the last page of
+       the recovered log and its summary was applied in the same recovery
+       with the same mount number. Otherwise the map is scanned
+     - ``top_remount_unclean_reset``, not yet run
+   * - 16
+     - Issuing a buffered stripe as a TLC program raised the debt and needed
+       admission, so with the debt at the ceiling, or during a health test,
+       the buffer could never drain
+     - major
+     - A write is charged its share of the dearer of an SLC and a TLC stripe
+       program, rounded up to whole stripes per stream. Issuing a stripe then
+       never raises the debt and never waits
+     - ``top_admission_stripe_drain``, not yet run
+   * - 17
+     - A long trim is expanding at a cut. Its range entry holds the dump's
+       commits for LPAs inside it, so the dump cannot finish
+     - critical
+     - The trim finishes its admitted chunk, drops the rest of the range and
+       completes with ``ST_POWER_FAIL``
+     - ``top_trim_long_power_fail``, not yet run
+   * - 18
+     - A closed superblock whose valid count reads zero is released and
+       erased while its last stripes are still to commit, and the commits
+       then point into an erased block
+     - critical
+     - Each superblock counts its outstanding programs and commits. The
+       empty test and the release sequence are taken only when that count is
+       zero
+     - ``top_close_pending_commit``, not yet run
+   * - 19
+     - One partial stripe sits idle. Its slots hold tags for LPAs of the GC
+       victim, whose valid count cannot reach zero, so GC reclaims nothing
+       and writes hang at the host reserve
+     - major
+     - An idle timeout pads partial stripes. GC also pads and issues the
+       partial stripes holding its victim's remaining slots and excludes that
+       victim until their commits have retired
+     - ``top_idle_partial_stripe_gc``, ``top_gc_victim_tags``, not yet run
+   * - 20
+     - A recovery discards log pages after a torn page, and the pages written after
+       that mount reuse their page numbers. The next recovery finds the discarded pages
+       in its window and replays them
+     - critical
+     - Every page trailer carries the mount number, which rises at every
+       mount. The page with the highest mount number wins, and a page whose
+       mount number is below its predecessor's is rejected
+     - ``top_discarded_pages_remount``, not yet run

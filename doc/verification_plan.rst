@@ -1,0 +1,580 @@
+Pipal-PLP verification plan
+===========================
+
+The block is verified against one transaction-level reference model, written
+in C from :doc:`interface`, :doc:`registers` and :doc:`design` by engineers who
+do not read the RTL. Where the model and the RTL disagree, the specification
+decides which one is fixed. Expected values always come from the model or
+from an independent implementation in the testbench, never from the design.
+
+Testbench
+---------
+
+The testbench is SystemVerilog, made of plain classes, and runs in the
+simulator and in Verilator, which also measures line and branch coverage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Component
+     - Function
+   * - Reference model (C over DPI)
+     - Predicts the logical content of every LPA, meaning which acknowledged
+       write it holds, and every completion and release. Decodes every log
+       page, anchor and summary the DUT writes, replays them independently with
+       the recovery rules of the design, and compares the result with the DUT's
+       map and valid counts after every checkpoint. Computes the energy formula
+       in double precision
+   * - Host driver
+     - Plays the NVMe layer: owns slots, fills them with tokens that identify
+       each write, sends WRITE, READ and TRIM, reads buffer hits from the slot
+       and read data from the destination, and applies random
+       ``m_cpl_tready`` backpressure
+   * - DRAM slave model
+     - AXI4 slave with a 120-cycle latency, random ready backpressure on every
+       channel, in-order return per ID and random interleaving across IDs,
+       error responses on request, and a discard of its whole content at a
+       power cut
+   * - NAND and sequencer model
+     - One model per channel with 8 dies at most. Program, erase and read
+       times per mode, operations of one die in queue order, spare areas,
+       torn pages for the programs in progress when power drops, injected
+       program, erase and read failures, factory and grown bad blocks. Flash
+       state persists across DUT restarts
+   * - Capacitor and ADC model
+     - Discharges a capacitor through the holdup load, the test load and the
+       energy of each flash operation during a dump. Samples
+       ``floor(V / LSB)`` at a random rate with optional noise. Drives
+       ``power_fail`` and drops NAND power when the voltage reaches Vmin
+   * - APB driver
+     - Register accesses with random idle cycles, checks ``apb_pready``
+       timing and ``apb_pslverr``
+   * - Checkers
+     - Protocol checkers on every port, the scoreboards of the model, and
+       the concurrent assertions of the RTL
+
+A power cut in a test runs as follows. At a seeded cycle the capacitor model
+stops charging and raises ``power_fail``. The dump runs on the energy the
+model holds. When the voltage reaches Vmin the NAND model tears the programs
+in progress, the DRAM model discards its content and the DUT is restarted from
+random state (two-state random initialization of every flop, then reset).
+Firmware steps reprogram the registers, mount, and the host driver reads back
+every LPA. Every read must return its last acknowledged content, or for an
+LPA written after the last durable point, an acknowledged version no older
+than its last durable one.
+
+Configurations
+~~~~~~~~~~~~~~
+
+Unit and top-level tests run on ``PPL_CFG_TEST`` unless stated. The 8 MiB dump
+energy test needs 2,048 slots and a dump superblock of at least 2,176 SLC
+units, and runs on a testbench configuration that differs from ``PPL_CFG_TEST`` only by
+2,048 slots, 64 superblocks, and 192 TLC and 64 SLC pages per block. The steady-state test sets the LPA count of
+``PPL_CFG_TEST`` to 49,764, so that the 26 data superblocks left after the
+reserved ones hold 1.07 times the LPAs in TLC mode. Formal proofs run on
+``PPL_CFG_FORMAL``.
+
+Unit tests
+----------
+
+Only the primitives and the hardest units have testbenches of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Checks
+   * - ``prim_fifo``
+     - Ordering, full and empty, random backpressure, from random state
+   * - ``prim_rr_arb``
+     - Fairness bound and one grant per cycle
+   * - ``prim_crc32c``
+     - Against a bitwise C implementation on random data and the
+       ``123456789`` check value
+   * - ``prim_sync``
+     - Two-stage latency and no glitch propagation
+   * - ``prim_ram_1p``, ``prim_ram_1r1w``
+     - Wrapper behaviour against the macro models
+   * - ``prim_axi_arb``
+     - ID assignment, write data order, response routing with backpressure
+   * - ``prim_divider``
+     - Iterative divider against integer division, rounding down
+   * - ``map_hazard``
+     - ``ppl_cmd`` hazard tracker with ``ppl_map`` over the DRAM model. Random
+       operations of every kind and source on 8 LPAs with 64 in flight, segment
+       lock and trim range, checked against the model's map after every retire
+   * - ``wbuf_ledger``
+     - ``ppl_wbuf`` alone: supersede and drop, pins, release gate, idle
+       padding, program failure requeue, pending-commit accounting, dump mode
+   * - ``nrg_estimator_every_code``
+     - Every ADC code from 0 to 4,095 with 64 random ``CAP``, ``ADC_LSB`` and
+       ``VMIN`` sets, against the double-precision model
+   * - ``nrg_admission``
+     - Random grants from three requesters against an independent debt
+       computation in the testbench, including erase margin and program
+       failures
+   * - ``nrg_health_test``
+     - Capacitor model from 20% to 100% of nominal, every abort reason
+   * - ``fop_order``
+     - ``ppl_fop`` pick order, per-die limits, the erase order rule and status
+       routing with the sequencer model
+
+Top-level tests
+---------------
+
+Every top-level test runs with backpressure on every port, from random
+initial state and with assertions on. Random tests run on fixed seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Checks
+   * - ``top_format_mount``
+     - Format with factory bad blocks, mount of an empty volume, geometry
+   * - ``top_write_read_random``
+     - Mixed random WRITE, READ and TRIM over all LPAs on all streams, GC
+       active
+   * - ``top_lpa_collisions``
+     - All traffic on 4 LPAs: write-write, write-read, write-trim, commits
+       against rewrites and trims, two commits of one LPA
+   * - ``top_read_hit_backpressure``
+     - Read hit, completion held for thousands of cycles, rewrite and commit
+       of the LPA, slot release order and slot content
+   * - ``top_completion_backpressure``
+     - ``m_cpl_tready`` low for long stretches while commits, GC and the log
+       keep running and releases queue up
+   * - ``top_slot_ownership``
+     - WRITE naming a slot not yet released, reuse after release, WRITE
+       refused before admission keeps its slot
+   * - ``top_error_status``
+     - Every check and its status, and that nothing changes
+   * - ``top_trim_buffered``
+     - TRIM of LPAs that are buffered, queued, in a stripe and committing
+   * - ``top_trim_long``
+     - TRIM far larger than the energy for its records, with writes inside
+       and outside the range
+   * - ``top_trim_open_superblock``
+     - A whole open superblock trimmed before it closes, then released
+   * - ``top_trim_long_power_fail``
+     - Cut during a long trim. The admitted chunk finishes, the TRIM
+       completes with ``ST_POWER_FAIL``, the dump completes
+   * - ``top_program_fail``
+     - Program failures on host and GC stripes, requeue, bad die skipped
+   * - ``top_erase_fail``
+     - Erase failures, superblocks with bad dies, a retired superblock
+   * - ``top_read_uncorrectable``
+     - ``ST_MEDIA_ERROR`` for uncorrectable and erased reads
+   * - ``top_freed_superblock_reuse``
+     - Long erase times and a tiny free pool that force immediate reuse
+   * - ``top_read_drain_erase``
+     - Host reads of a superblock that empties and is erased behind them
+   * - ``top_close_pending_commit``
+     - A superblock closes while its last stripes still have to commit
+   * - ``top_idle_partial_stripe_gc``
+     - One partial stripe left idle while GC needs its victim, with the idle
+       timeout on and off
+   * - ``top_gc_victim_tags``
+     - GC victims whose LPAs hold tags, padding, exclusion and reselection
+   * - ``top_gc_host_rewrite_cut``
+     - Cut while GC relocates an LPA that the host has just rewritten
+   * - ``top_snapshot_collisions``
+     - Snapshots of segments under heavy traffic, tags in the segment
+   * - ``top_multi_stream``
+     - Streams fill separate superblocks, GC stream separate
+   * - ``top_map_inflight``
+     - Random reads and writes on distinct LPAs that keep 64 map operations in
+       flight. Reports ``MAP_INFLIGHT.PEAK`` and operations per cycle
+   * - ``top_log_rewrite_window``
+     - Back-to-back log program failures up to the rewrite limit, then cut
+       and recovery
+   * - ``top_log_rewrite_limit``
+     - One more failure than the limit makes the block fatal
+   * - ``top_dram_error``
+     - DRAM error responses on R and B of each client during commits, then
+       ``ST_FATAL`` completions, shutdown, reset, mount and readback
+   * - ``top_admission_saturate_gc``
+     - Saturating writes with GC active. Asserts that ``DEBT`` never exceeds
+       the ceiling after a grant
+   * - ``top_admission_stripe_drain``
+     - Debt held at the ceiling and a health test started, while every
+       buffered stripe must still drain without admission
+   * - ``top_dump_energy_8mib``
+     - Full 8 MiB admission with GC in flight, cut, energy used by the dump
+       from the capacitor model against the estimate at the cut
+   * - ``top_dump_program_fail``
+     - Program failures on a die during dump phase 2
+   * - ``top_shutdown_remount``
+     - Shutdown, reset, mount with valid counts from the summary
+   * - ``top_power_cut_random``
+     - Seeded random cuts under mixed random writes, trims and GC. 20 cuts
+       per seed
+   * - ``top_cut_during_replay``
+     - A second cut at random points of the replay, then a clean mount
+   * - ``top_two_cuts_summary_skipped``
+     - Two cuts in a row, the second with the summary skipped, then readback
+       and block state check
+   * - ``top_remount_unclean_reset``
+     - Shutdown with a summary, mount, traffic, reset without a dump, mount.
+       Valid counts must come from the scan
+   * - ``top_discarded_pages_remount``
+     - Cut with log pages in flight after a torn page, mount, new traffic,
+       cut, mount. Pages discarded by the first recovery are never replayed
+   * - ``top_anchor_rollover_cut``
+     - Cuts during anchor pair rollover with a factory-bad block in
+       superblock 0
+   * - ``top_health_test_under_load``
+     - Health test under saturating writes completes within 1%
+   * - ``top_health_test_aged``
+     - Capacitance from 20% to 100% of nominal, measurement and the
+       admission that follows it
+   * - ``top_cut_during_health_test``
+     - Cut during a health test with the capacitor partly drained
+   * - ``top_replay_rate_segments``
+     - Recovery of a log in which every page carries a segment, against
+       120-cycle DRAM. Reports deltas per cycle from ``RCV_RECORDS`` and
+       ``RCV_CYCLES``
+   * - ``top_steady_state_op7``
+     - Seeded random writes at 7% overprovisioning. Map and block states
+       against the model after every checkpoint. Reports staging occupancy
+       and log throughput
+   * - ``top_reset_mid_traffic``
+     - Reset at random points of traffic, GC and the dump, with the
+       sequencers and DRAM reset with it, then mount. Every LPA returns an
+       acknowledged version no older than its last durable one
+   * - ``top_first_cycle_after_reset``
+     - A descriptor, an APB setup phase and flash statuses presented in the
+       first cycle after reset. Nothing transfers before E1
+   * - ``top_power_fail_filter``
+     - Pulses of ``POWER_FAIL_FILTER − 2`` and ``+ 3`` periods, latch until
+       reset
+   * - ``top_registers``
+     - Reset values, access types, locks, PSLVERR causes, ``CTRL`` refusals,
+       64-bit latching
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - No.
+     - Event
+   * - 1
+     - 64 map operations in flight
+   * - 2
+     - A host operation waits on an entry of each other source (trim, commit,
+       GC, dump)
+   * - 3
+     - Commit miss after a rewrite, and after a trim
+   * - 4
+     - Remap miss after a host write, and after a trim
+   * - 5
+     - Install over a tag whose slot is queued, in a stripe, and committing
+   * - 6
+     - Superseded slot dropped at pop
+   * - 7
+     - Read hit completion held for more than 1,000 cycles while its LPA is
+       rewritten and committed
+   * - 8
+     - 128 releases queued while ``m_cpl_tready`` is low
+   * - 9
+     - Command inside the trim range waits while one outside passes
+   * - 10
+     - Trim of a tag whose durable value is unmapped
+   * - 11
+     - Segment lock granted while commits for the segment wait
+   * - 12
+     - Snapshot of a segment that holds tags
+   * - 13
+     - Idle padding with 1 and with 15 live units
+   * - 14
+     - GC flush for a victim with tag-held units, victim excluded and chosen
+       again
+   * - 15
+     - Program failure in a host stream, the GC stream and dump phase 2
+   * - 16
+     - Erase failure, and a superblock with two bad dies
+   * - 17
+     - Log page failure once, and rewrite-limit failures in a row
+   * - 18
+     - Erase held by the read drain
+   * - 19
+     - Erase and a later program of one (die, block) queued together
+   * - 20
+     - Third sequencer place taken by a log page while two data operations
+       are outstanding on the die
+   * - 21
+     - Status valid on all 8 channels in one cycle
+   * - 22
+     - Each admission kind held, an erase held by its margin while a write is
+       granted, a zero-cost write granted, two requests in one cycle
+   * - 23
+     - ``ESTIMATE`` below ``DEBT`` after a program failure
+   * - 24
+     - Health test success under load, and each abort reason
+   * - 25
+     - Dump by power-fail and by shutdown, with the summary written and
+       skipped
+   * - 26
+     - Power-fail while a descriptor waits for admission, during trim
+       expansion, during a health test, during format, during mount, and while
+       intake is held
+   * - 27
+     - Recovery candidate rejected for its mount number, and one chosen by
+       the higher mount number
+   * - 28
+     - Recovery candidate failing its CRC with another copy taken
+   * - 29
+     - Rewritten page found at the far edge of the window
+   * - 30
+     - Valid counts from the summary, and from the scan
+   * - 31
+     - Anchor pair rollover, and fallback to the previous pair
+   * - 32
+     - Reset with every unit busy
+   * - 33
+     - A transfer at E1 on the command, status, APB and AXI ports
+   * - 34
+     - DRAM error on R and on B for each client
+   * - 35
+     - PSLVERR for each cause
+   * - 36
+     - ``_LO`` then ``_HI`` read of a 64-bit register whose value changes in
+       between
+   * - 37
+     - Superblock closing with pending commits, released after the last one
+   * - 38
+     - Superblock closing empty
+   * - 39
+     - Dump superblock using its retry stripes
+   * - 40
+     - Health test, GC and a snapshot active together
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 28 22 14 16
+
+   * - Target
+     - Figure
+     - Test
+     - Make target
+     - Result
+   * - Clock
+     - 320 MHz at the ASAP7 slow corner, no negative setup or hold slack at
+       slow and fast corners
+     - synthesis and layout
+     - ``synth``, ``pnr``
+     - not yet measured
+   * - Map operations in flight
+     - 64
+     - ``top_map_inflight``
+     - ``test``
+     - not yet measured
+   * - Map throughput
+     - Reported in operations per cycle against 120-cycle DRAM (no customer
+       figure)
+     - ``top_map_inflight``
+     - ``test``
+     - not yet measured
+   * - Replay rate
+     - At least 0.5 deltas per cycle against 120-cycle DRAM, every page with
+       a segment
+     - ``top_replay_rate_segments``
+     - ``test``
+     - not yet measured
+   * - Energy estimate
+     - Within 0.25% of the double model and never above it, every code
+     - ``nrg_estimator_every_code``
+     - ``test``
+     - not yet measured
+   * - Dump energy
+     - At most 85% of the granted energy, full 8 MiB admission with GC in
+       flight
+     - ``top_dump_energy_8mib``
+     - ``test``
+     - not yet measured
+   * - Capacitance measurement
+     - Within 1% from 20% to 100% of nominal, never high
+     - ``top_health_test_aged``
+     - ``test``
+     - not yet measured
+   * - Power cuts
+     - 2,000 seeded cuts, every acknowledged LPA reads back its last content
+     - ``top_power_cut_random`` (100 seeds)
+     - ``cuts``
+     - not yet measured
+   * - Steady state
+     - 7% overprovisioning, map and block states match after every
+       checkpoint
+     - ``top_steady_state_op7``
+     - ``test``
+     - not yet measured
+   * - Coverage
+     - 90% of lines and branches, every cover point hit
+     - all tests
+     - ``coverage``
+     - not yet measured
+
+``make test`` runs ``top_power_cut_random`` on 2 seeds (40 cuts) to stay within
+the CI time. ``make cuts`` runs the full 2,000 and is required for a release.
+
+Assertions
+----------
+
+Concurrent assertions sit at the end of each module. The list below is the
+minimum.
+
+* Every valid and ready interface: valid held and payload stable until
+  ready. Every FIFO: no push when full, no pop when empty.
+* Hazard tracker: no two operations in flight on one LPA. No operation issues
+  into the locked segment or the trim range except the trim's own.
+* Map: an entry write has a strobe of exactly one entry. A commit writes only
+  when it found its own tag, a remap only when it found the expected PPA. A
+  replay never reads. Deltas never carry a tag.
+* Write buffer: a release only with zero pins and no queue, stripe or pending
+  commit referring to the slot, and exactly one release per taken slot.
+  Pending counts never go negative.
+* Intake: a WRITE is admitted only for a host-owned slot. Exactly one
+  completion per descriptor. No admission after ``dump_active``.
+* Block manager: a release sequence only with valid and pending counts zero.
+  No erase of a superblock whose release sequence is above the durable
+  sequence, or before its read drain. No superblock opens before every good
+  die's erase has succeeded. Valid counts stay within the superblock's
+  capacity.
+* Log writer: sequences contiguous, page numbers consecutive, at most one page
+  in flight per channel. No log superblock erased before a durable anchor
+  starts beyond it. No anchor block holding the newest durable anchor erased.
+* Flash scheduler: at most three operations outstanding per die and at most
+  two outside the log class. No operation passes an older erase of its (die,
+  block), and no erase passes an older operation of its (die, block). Op ids
+  unique among outstanding operations.
+* Energy: after every grant ``DEBT`` is at most the ceiling. Handing a stripe
+  to the scheduler never raises ``DEBT``. ``holdup_load_en`` only in the load
+  phase of the test, and low in the cycle after ``PF_LATCHED``.
+* Dump: phases start in order, each after the previous one finished.
+* Ports: AXI bursts INCR, 32-byte size, at most 16 beats, within 4 KiB, IDs
+  0 to 3. Flash requests have the ``unit_count`` of their operation and
+  ``tlast`` on the last beat. Every ready and valid output low in reset and
+  at E0.
+
+The formal properties below are also written as concurrent assertions and run
+in every simulation.
+
+Formal proofs
+-------------
+
+SymbiYosys proves three properties at ``PPL_CFG_FORMAL`` sizes. Each is stated
+as a clocked assertion of one expression for the proof and as concurrent SVA
+for simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Proof
+     - Property
+     - Method and depth
+   * - No stale overwrite
+     - On ``ppl_cmd`` and ``ppl_map`` with an abstract DRAM of free latency and
+       free commit and remap order, the entry of a watched LPA changes only
+       by an install, a trim, a commit whose slot's tag it holds, a remap that
+       finds its expected PPA, or a replay
+     - k-induction, depth 20. If induction does not close, bounded to depth
+       40, and the report says so
+   * - No erase of referenced block
+     - On ``ppl_blk`` with an abstract log writer and map delta stream, no
+       erase is issued to a superblock whose valid or pending count is
+       non-zero, whose release sequence is above the durable sequence, or
+       whose read drain has not finished
+     - k-induction, depth 24. Otherwise bounded to depth 48
+   * - Bounded dump progress
+     - On ``ppl_dump`` with abstract units that finish each request within 16
+       cycles, every phase starts within 32 cycles after the previous one
+       finished, and the commit page is requested within 160 cycles of the
+       start
+     - Bounded, depth 200
+
+``make formal`` runs the three proofs. None has been run yet.
+
+Protocol models
+---------------
+
+The slot, tag, commit, release, GC and recovery rules are model-checked with
+Murphi before their RTL lands, at the smallest size at which requests collide.
+One model covers the messages between units, and one the map pipeline cycle by
+cycle with its tables and only the stalls and bypasses described in
+:doc:`design`. ``make model`` runs them outside CI. Each counterexample becomes
+a top-level test, and what a model leaves out is stated with its results.
+
+Mutants
+-------
+
+Thirty one-line faults are drawn once, across the units, by a script that
+picks lines with ``shuf`` from a fixed random source over the logic lines of
+each unit, and takes each fault from a fixed list of operators: invert a
+condition, replace ``==`` by ``!=``, replace ``<`` by ``<=`` or the reverse,
+change a constant by one, drop one term of an ``&&`` or ``||``, swap two
+operands, and tie an assignment to zero. Half of the lines are drawn from
+control logic (state machines, handshakes, conditions) and half from
+datapaths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Unit
+     - Mutants
+     - Control and data
+   * - ``ppl_cmd``, ``ppl_map``, ``ppl_wbuf``
+     - 4 each
+     - 2 and 2 each
+   * - ``ppl_jrnl``, ``ppl_blk``, ``ppl_fop``, ``ppl_nrg``
+     - 3 each
+     - 2 and 1, or 1 and 2, alternating
+   * - ``ppl_dump``, ``ppl_rcv``, ``ppl_gc``
+     - 2 each
+     - 1 and 1 each
+
+A unit's share is drawn in the landing where its own tests first pass, and
+its rows join the table below before any mutant runs. Each mutant is applied
+to a copy and run against the test in its row. A surviving mutant gets a new
+test or is proved equivalent with eqy or mcy, and at most two may be waived,
+each with a reason. A row leaves the table only if its mutant does not build
+or its line is gone, and later draws only add rows. ``make mutants`` runs the
+table.
+
+.. list-table:: Mutant table
+   :header-rows: 1
+   :widths: 6 14 30 30 20
+
+   * - No.
+     - Unit
+     - Old text
+     - New text
+     - Killing test
+   * - \-
+     - \-
+     - not yet drawn
+     - \-
+     - \-
+
+Coverage
+--------
+
+``make coverage`` runs every test in Verilator with line, branch and
+functional coverage, and requires 90% of the RTL's lines and branches and
+every cover point above. Each exclusion is listed with its reason.
+
+Status
+------
+
+No test, proof, model or mutant has been run against the units yet. Every
+result above is not yet measured.
