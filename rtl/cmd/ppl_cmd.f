@@ -1,0 +1,6 @@
+ppl_cmd_src.sv
+ppl_cmd_hazard.sv
+ppl_cmd_trim.sv
+ppl_cmd_intake.sv
+ppl_cmd_cpl.sv
+ppl_cmd.sv

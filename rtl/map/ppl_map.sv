@@ -1,0 +1,544 @@
+module ppl_map #(
+    parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
+    parameter type map_req_t = ppl_pkg::map_req_t,
+    parameter type map_rsp_t = ppl_pkg::map_rsp_t,
+    parameter type slot_evt_t = ppl_pkg::slot_evt_t,
+    parameter type delta_t = ppl_pkg::delta_t,
+    parameter type axi_req_t = ppl_pkg::axi_req_t,
+    parameter type axi_rsp_t = ppl_pkg::axi_rsp_t,
+    parameter int unsigned DELTA_CREDITS = 64,
+    localparam int unsigned COUNT_W = ppl_pkg::HZ_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic map_req_valid,
+    output logic map_req_ready,
+    input map_req_t map_req,
+
+    output axi_req_t dram_req,
+    input axi_rsp_t dram_rsp,
+    // the map base is 4 KiB aligned, so its low bits are not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [ppl_pkg::AXI_ADDR_W-1:0] map_base,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic dur_rd_valid,
+    output ppl_pkg::slot_t dur_rd_slot,
+    input ppl_pkg::entry_t dur_rd_data,
+
+    output logic frd_req_valid,
+    input logic frd_req_ready,
+    output logic [ppl_pkg::FL_DATA_W-1:0] frd_req_data,
+    output logic frd_req_last,
+
+    input logic frd_sts_valid,
+    input logic [ppl_pkg::FL_DATA_W-1:0] frd_sts_data,
+    input logic frd_sts_last,
+
+    output logic hrd_sts_valid,
+    output logic [ppl_pkg::CMD_ID_W-1:0] hrd_sts_cmd_id,
+    output logic hrd_sts_ok,
+
+    output logic map_rsp_valid,
+    output map_rsp_t map_rsp,
+
+    output logic sevt_valid,
+    output slot_evt_t sevt,
+
+    output logic   delta_valid,
+    output delta_t delta,
+    input  logic   delta_credit,
+
+    output logic [15:0] rd_lookup_count,
+    output logic [15:0] rd_queued_count,
+
+    output logic rec_drop_valid,
+    output logic [15:0] rec_drop_count,
+    output logic read_skip_valid,
+
+    output logic fatal,
+    output logic [COUNT_W-1:0] inflight_count
+);
+
+  import ppl_pkg::*;
+  import ppl_map_pkg::*;
+
+  localparam int unsigned ENTRIES = Cfg.map_inflight;
+  localparam int unsigned CREDIT_W = $clog2(DELTA_CREDITS + 1);
+
+  if (ENTRIES < 2 || ENTRIES > (1 << HZ_W)) begin : g_entries_check
+    $error("ppl_map needs between 2 and 2**HZ_W operations in flight");
+  end
+
+  typedef struct packed {
+    logic [ORDER_W-1:0] order;
+    map_req_t req;
+  } pend_t;
+
+  typedef struct packed {
+    beat_t beat;
+    word_t word;
+  } read_addr_t;
+
+  typedef struct packed {
+    logic   error;
+    entry_t value;
+  } read_data_t;
+
+  logic  active_q;
+  logic  fatal_q;
+  beat_t map_beat;
+
+  assign map_beat = map_base[AXI_ADDR_W-1:BEAT_SHIFT];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // accept
+  logic [COUNT_W-1:0] inflight_q;
+  logic accept;
+  logic retire;
+  logic early_full;
+  logic a_valid_q;
+  map_req_t a_req_q;
+  logic [ORDER_W-1:0] accept_order_q;
+  logic [ORDER_W-1:0] a_order_q;
+
+  assign map_req_ready = active_q && (inflight_q < COUNT_W'(ENTRIES)) && !early_full;
+  assign accept = map_req_valid && map_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q <= '0;
+      a_valid_q <= 1'b0;
+      accept_order_q <= '0;
+    end else begin
+      inflight_q <= inflight_q + COUNT_W'(accept) - COUNT_W'(retire);
+      a_valid_q  <= accept;
+      if (accept) begin
+        accept_order_q <= accept_order_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      a_req_q   <= map_req;
+      a_order_q <= accept_order_q;
+    end
+  end
+
+  // entry address, and the read request for every op but a replay
+  logic a_reads;
+  pend_t pend_in;
+  read_addr_t read_addr_in;
+  logic pend_in_ready;
+  logic read_addr_in_ready;
+
+  assign a_reads = a_req_q.op != MOP_REPLAY;
+  assign pend_in.order = a_order_q;
+  assign pend_in.req = a_req_q;
+  assign read_addr_in.beat = map_beat + beat_t'(a_req_q.lpa[LPA_W-1:WORD_W]);
+  assign read_addr_in.word = a_req_q.lpa[WORD_W-1:0];
+
+  logic pend_valid;
+  logic pend_pop;
+  pend_t pend_head;
+  logic read_addr_valid;
+  logic read_addr_pop;
+  read_addr_t read_addr_head;
+  logic word_valid;
+  word_t word_head;
+  logic word_in_ready;
+  logic read_data_in_valid;
+  logic read_data_in_ready;
+  logic read_data_valid;
+  logic read_data_pop;
+  read_data_t read_data_in;
+  read_data_t read_data_head;
+
+  ppl_fifo #(
+      .DEPTH  (ENTRIES),
+      .data_t (pend_t),
+      .USE_RAM(1'b1)
+  ) u_pend (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(a_valid_q),
+      .in_ready(pend_in_ready),
+      .in_data(pend_in),
+      .out_valid(pend_valid),
+      .out_ready(pend_pop),
+      .out_data(pend_head),
+      .count()
+  );
+
+  ppl_fifo #(
+      .DEPTH (ENTRIES),
+      .data_t(read_addr_t)
+  ) u_read_addr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(a_valid_q && a_reads),
+      .in_ready(read_addr_in_ready),
+      .in_data(read_addr_in),
+      .out_valid(read_addr_valid),
+      .out_ready(read_addr_pop),
+      .out_data(read_addr_head),
+      .count()
+  );
+
+  // word offsets of the reads in flight, in issue order
+  ppl_fifo #(
+      .DEPTH (ENTRIES),
+      .data_t(word_t)
+  ) u_read_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(read_addr_pop),
+      .in_ready(word_in_ready),
+      .in_data(read_addr_head.word),
+      .out_valid(word_valid),
+      .out_ready(read_data_in_valid),
+      .out_data(word_head),
+      .count()
+  );
+
+  // read response, registered before the word is picked out of the beat
+  logic r_take;
+  logic r_valid_q;
+  logic [AXI_DATA_W-1:0] r_data_q;
+  logic r_error_q;
+
+  assign r_take = dram_rsp.r_valid && active_q;
+  assign read_addr_pop = read_addr_valid && dram_rsp.ar_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+      r_error_q <= 1'b0;
+    end else begin
+      r_valid_q <= r_take;
+      r_error_q <= r_take && (dram_rsp.r.resp != AXI_RESP_OKAY);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_take) begin
+      r_data_q <= dram_rsp.r.data;
+    end
+  end
+
+  assign read_data_in_valid = r_valid_q;
+  assign read_data_in.error = r_error_q;
+  assign read_data_in.value = r_data_q[word_head*ENTRY_W+:ENTRY_W];
+
+  ppl_fifo #(
+      .DEPTH (ENTRIES),
+      .data_t(read_data_t)
+  ) u_read_data (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(read_data_in_valid),
+      .in_ready(read_data_in_ready),
+      .in_data(read_data_in),
+      .out_valid(read_data_valid),
+      .out_ready(read_data_pop),
+      .out_data(read_data_head),
+      .count()
+  );
+
+  // delta credits, taken before evaluation by every op that can log a change
+  logic [CREDIT_W-1:0] credit_q;
+  logic credit_take;
+  logic credit_give;
+  logic e0_needs_credit;
+  logic e0_reads;
+  logic e0_go;
+
+  assign e0_reads = pend_head.req.op != MOP_REPLAY;
+  assign e0_needs_credit = (pend_head.req.op == MOP_COMMIT) || (pend_head.req.op == MOP_REMAP) ||
+      (pend_head.req.op == MOP_TRIM);
+  assign e0_go = pend_valid && (!e0_reads || read_data_valid) &&
+      (!e0_needs_credit || credit_q != '0);
+  assign pend_pop = e0_go;
+  assign read_data_pop = e0_go && e0_reads;
+  assign credit_take = e0_go && e0_needs_credit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= CREDIT_W'(DELTA_CREDITS);
+    end else begin
+      credit_q <= credit_q - CREDIT_W'(credit_take) + CREDIT_W'(delta_credit) +
+          CREDIT_W'(credit_give);
+    end
+  end
+
+  // evaluate
+  logic eval_valid;
+  retire_t eval_result;
+  write_t eval_write;
+
+  ppl_map_eval #(
+      .map_req_t(map_req_t)
+  ) u_eval (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(e0_go),
+      .in_order(pend_head.order),
+      .in_req(pend_head.req),
+      .in_found(e0_reads ? read_data_head.value : ENTRY_UNMAPPED),
+      .in_error(e0_reads && read_data_head.error),
+      .in_credit(e0_needs_credit),
+      .map_beat(map_beat),
+      .fatal(fatal_q),
+      .dur_rd_valid(dur_rd_valid),
+      .dur_rd_slot(dur_rd_slot),
+      .dur_rd_data(dur_rd_data),
+      .out_valid(eval_valid),
+      .out_result(eval_result),
+      .out_write(eval_write)
+  );
+
+  // writes and their responses
+  logic aw_valid;
+  beat_t aw_beat;
+  logic w_valid;
+  write_data_t w_data;
+  logic b_valid;
+  logic b_error;
+  logic b_pop;
+  logic replay_taken;
+  logic write_fault;
+  retire_t head;
+
+  ppl_map_write #(
+      .Cfg(Cfg)
+  ) u_write (
+      .clk(clk),
+      .rst_n(rst_n),
+      .active(active_q),
+      .in_valid(eval_valid && eval_result.write),
+      .in_write(eval_write),
+      .aw_valid(aw_valid),
+      .aw_ready(dram_rsp.aw_ready),
+      .aw_beat(aw_beat),
+      .w_valid(w_valid),
+      .w_ready(dram_rsp.w_ready),
+      .w_data(w_data),
+      .b_valid(dram_rsp.b_valid),
+      .b_resp(dram_rsp.b.resp),
+      .resp_valid(b_valid),
+      .resp_error(b_error),
+      .resp_pop(b_pop),
+      .replay_taken(replay_taken),
+      .replay_retire(retire && head.early),
+      .early_full(early_full),
+      .fault(write_fault)
+  );
+
+  always_comb begin
+    dram_req = '0;
+    dram_req.ar_valid = read_addr_valid;
+    dram_req.ar.addr = {read_addr_head.beat, BEAT_SHIFT'(0)};
+    dram_req.ar.len = 8'd0;
+    dram_req.ar.size = AXI_SIZE_32B;
+    dram_req.ar.burst = AXI_BURST_INCR;
+    dram_req.r_ready = active_q;
+    dram_req.aw_valid = aw_valid;
+    dram_req.aw.addr = {aw_beat, BEAT_SHIFT'(0)};
+    dram_req.aw.len = 8'd0;
+    dram_req.aw.size = AXI_SIZE_32B;
+    dram_req.aw.burst = AXI_BURST_INCR;
+    dram_req.w_valid = w_valid;
+    dram_req.w.data = {(AXI_DATA_W / ENTRY_W) {w_data.value}};
+    dram_req.w.strb = AXI_STRB_W'(4'hf) << {w_data.word, 2'b00};
+    dram_req.w.last = 1'b1;
+    dram_req.b_ready = active_q;
+  end
+
+  // ops in pipeline order, waiting to retire
+  logic retire_in_ready;
+  logic retire_valid;
+
+  ppl_fifo #(
+      .DEPTH  (ENTRIES),
+      .data_t (retire_t),
+      .USE_RAM(1'b1)
+  ) u_retire (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(eval_valid),
+      .in_ready(retire_in_ready),
+      .in_data(eval_result),
+      .out_valid(retire_valid),
+      .out_ready(retire),
+      .out_data(head),
+      .count()
+  );
+
+  // retire
+  logic frd_in_ready;
+  logic frd_push;
+  logic frd_queued;
+  logic retire_error;
+  logic delta_out;
+  logic sevt_out;
+  logic [ORDER_W-1:0] retire_order_q;
+
+  assign retire = retire_valid && (!head.flash_read || frd_in_ready) &&
+      (head.early ? replay_taken : (!head.write || b_valid));
+  assign b_pop = retire && head.write && !head.early;
+  assign retire_error = head.error || (fatal_q && head.src != MSRC_DUMP) ||
+      (head.write && !head.early && b_error);
+  assign delta_out = !retire_error && head.delta_valid;
+  assign sevt_out = retire_error ? (head.op == MOP_INSTALL || head.op == MOP_COMMIT) :
+      head.sevt_valid;
+  assign frd_push = retire && head.flash_read && !retire_error;
+  assign credit_give = retire && head.credit && !delta_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_rsp_valid <= 1'b0;
+      sevt_valid <= 1'b0;
+      delta_valid <= 1'b0;
+      rec_drop_valid <= 1'b0;
+      read_skip_valid <= 1'b0;
+      retire_order_q <= '0;
+      fatal_q <= 1'b0;
+      rd_lookup_count <= '0;
+      rd_queued_count <= '0;
+    end else begin
+      map_rsp_valid <= retire;
+      sevt_valid <= retire && sevt_out;
+      delta_valid <= retire && delta_out;
+      rec_drop_valid <= credit_give;
+      read_skip_valid <= retire && head.src == MSRC_HOST && head.op == MOP_LOOKUP && !frd_push;
+      if (retire) begin
+        retire_order_q <= retire_order_q + 1'b1;
+      end
+      if ((r_take && dram_rsp.r.resp != AXI_RESP_OKAY) || write_fault) begin
+        fatal_q <= 1'b1;
+      end
+      rd_lookup_count <= rd_lookup_count + 16'(frd_push);
+      rd_queued_count <= rd_queued_count + 16'(frd_queued);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire) begin
+      map_rsp <= '0;
+      map_rsp.op <= head.op;
+      map_rsp.src <= head.src;
+      map_rsp.hz <= head.hz;
+      map_rsp.lpa <= head.lpa;
+      map_rsp.slot <= head.slot;
+      map_rsp.gc_slot <= head.gc_slot;
+      map_rsp.found <= head.found;
+      map_rsp.applied <= head.applied && !retire_error;
+      map_rsp.error <= retire_error;
+      map_rsp.cmd_id <= head.cmd_id;
+      map_rsp.trim_last <= head.trim_last;
+
+      sevt <= '0;
+      sevt.kind <= retire_error ? SEV_ERROR : head.sevt_kind;
+      sevt.slot <= retire_error ? head.slot : head.sevt_slot;
+      sevt.lpa <= head.lpa;
+      sevt.durable <= head.found;
+      sevt.inherit <= !retire_error && head.sevt_inherit;
+      sevt.superseded <= (!retire_error && head.sevt_inherit) ? entry_slot(head.found) : '0;
+
+      delta <= '0;
+      delta.reason <= head.delta_reason;
+      delta.lpa <= head.lpa;
+      delta.old_entry <= head.delta_old;
+      delta.new_entry <= head.delta_new;
+    end
+  end
+
+  ppl_map_frd u_frd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(frd_push),
+      .in_ready(frd_in_ready),
+      .in_cmd_id(head.cmd_id),
+      .in_ppa(entry_ppa(head.found)),
+      .in_lpa(head.lpa),
+      .in_dest(head.dest),
+      .frd_req_valid(frd_req_valid),
+      .frd_req_ready(frd_req_ready),
+      .frd_req_data(frd_req_data),
+      .frd_req_last(frd_req_last),
+      .queued(frd_queued),
+      .frd_sts_valid(frd_sts_valid),
+      .frd_sts_data(frd_sts_data),
+      .frd_sts_last(frd_sts_last),
+      .hrd_sts_valid(hrd_sts_valid),
+      .hrd_sts_cmd_id(hrd_sts_cmd_id),
+      .hrd_sts_ok(hrd_sts_ok)
+  );
+
+  // expected records not produced
+  assign rec_drop_count = 16'd1;
+  assign fatal = fatal_q;
+  assign inflight_count = inflight_q;
+
+  // queue capacity
+  a_pend_room :
+  assert property (@(posedge clk) disable iff (!rst_n) a_valid_q |-> pend_in_ready);
+  a_read_addr_room :
+  assert property (@(posedge clk) disable iff (!rst_n) a_valid_q && a_reads |-> read_addr_in_ready);
+  a_word_room :
+  assert property (@(posedge clk) disable iff (!rst_n) read_addr_pop |-> word_in_ready);
+  a_read_data_room :
+  assert property (@(posedge clk) disable iff (!rst_n) read_data_in_valid |-> read_data_in_ready);
+  a_read_matched :
+  assert property (@(posedge clk) disable iff (!rst_n) read_data_in_valid |-> word_valid);
+  a_retire_room :
+  assert property (@(posedge clk) disable iff (!rst_n) eval_valid |-> retire_in_ready);
+  a_inflight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) inflight_q <= COUNT_W'(ENTRIES));
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_q <= CREDIT_W'(DELTA_CREDITS));
+
+  // handshakes
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dram_req.ar_valid && !dram_rsp.ar_ready |=> dram_req.ar_valid && $stable(
+      dram_req.ar
+  ));
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dram_req.aw_valid && !dram_rsp.aw_ready |=> dram_req.aw_valid && $stable(
+      dram_req.aw
+  ));
+  a_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dram_req.w_valid && !dram_rsp.w_ready |=> dram_req.w_valid && $stable(
+      dram_req.w
+  ));
+  a_map_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      map_req_valid && !map_req_ready |=> map_req_valid && $stable(
+      map_req
+  ));
+  a_no_transfer_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+      !map_req_ready && !dram_req.ar_valid && !dram_req.aw_valid && !dram_req.w_valid &&
+      !dram_req.r_ready && !dram_req.b_ready);
+
+  // order
+  a_retire_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) retire |-> head.order == retire_order_q);
+  a_delta_credit_held :
+  assert property (@(posedge clk) disable iff (!rst_n) retire && delta_out |-> head.credit);
+  a_single_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) r_take |-> dram_rsp.r.last);
+
+endmodule

@@ -1,0 +1,54 @@
+package ppl_map_pkg;
+
+  import ppl_pkg::*;
+
+  // DRAM beats and entries within them
+  localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
+  localparam int unsigned BEAT_W = AXI_ADDR_W - BEAT_SHIFT;
+  localparam int unsigned WORD_W = $clog2(BEAT_BYTES / (ENTRY_W / 8));
+  localparam int unsigned ORDER_W = HZ_W + 1;
+
+  typedef logic [BEAT_W-1:0] beat_t;
+  typedef logic [WORD_W-1:0] word_t;
+
+  typedef struct packed {
+    word_t  word;
+    entry_t value;
+  } write_data_t;
+
+  typedef struct packed {
+    logic early;
+    beat_t beat;
+    write_data_t data;
+  } write_t;
+
+  // an evaluated op, waiting to retire
+  typedef struct packed {
+    logic [ORDER_W-1:0] order;
+    logic [2:0] op;
+    logic [2:0] src;
+    logic [HZ_W-1:0] hz;
+    lpa_t lpa;
+    slot_t slot;
+    logic [GC_SLOT_W-1:0] gc_slot;
+    logic [CMD_ID_W-1:0] cmd_id;
+    logic trim_last;
+    unit_addr_t dest;
+    entry_t found;
+    logic applied;
+    logic error;
+    logic write;
+    logic early;
+    logic credit;
+    logic delta_valid;
+    logic [2:0] delta_reason;
+    entry_t delta_old;
+    entry_t delta_new;
+    logic sevt_valid;
+    logic [2:0] sevt_kind;
+    slot_t sevt_slot;
+    logic sevt_inherit;
+    logic flash_read;
+  } retire_t;
+
+endpackage

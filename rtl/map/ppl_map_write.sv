@@ -1,0 +1,214 @@
+module ppl_map_write #(
+    parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
+    localparam int unsigned ENTRIES = Cfg.map_inflight,
+    localparam int unsigned EARLY_MAX = 2 * ENTRIES,
+    localparam int unsigned EARLY_W = $clog2(EARLY_MAX + ENTRIES + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic active,
+
+    input logic in_valid,
+    input ppl_map_pkg::write_t in_write,
+
+    output logic aw_valid,
+    input logic aw_ready,
+    output ppl_map_pkg::beat_t aw_beat,
+    output logic w_valid,
+    input logic w_ready,
+    output ppl_map_pkg::write_data_t w_data,
+    input logic b_valid,
+    input logic [1:0] b_resp,
+
+    output logic resp_valid,
+    output logic resp_error,
+    input  logic resp_pop,
+    output logic replay_taken,
+    input  logic replay_retire,
+    output logic early_full,
+    output logic fault
+);
+
+  import ppl_pkg::*;
+  import ppl_map_pkg::*;
+
+  localparam int unsigned UNACKED_DEPTH = EARLY_MAX + 2 * ENTRIES;
+
+  // write queue, split onto the address and data channels
+  logic   in_ready;
+  logic   write_valid;
+  write_t write_head;
+  logic   write_pop;
+  logic   aw_in_ready;
+  logic   w_in_ready;
+  logic   pair_in_ready;
+
+  assign write_pop = write_valid && aw_in_ready && w_in_ready && pair_in_ready;
+
+  ppl_fifo #(
+      .DEPTH  (ENTRIES),
+      .data_t (write_t),
+      .USE_RAM(1'b1)
+  ) u_write (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(in_valid),
+      .in_ready(in_ready),
+      .in_data(in_write),
+      .out_valid(write_valid),
+      .out_ready(write_pop),
+      .out_data(write_head),
+      .count()
+  );
+
+  ppl_fifo #(
+      .DEPTH (2),
+      .data_t(beat_t)
+  ) u_aw (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(write_pop),
+      .in_ready(aw_in_ready),
+      .in_data(write_head.beat),
+      .out_valid(aw_valid),
+      .out_ready(aw_ready),
+      .out_data(aw_beat),
+      .count()
+  );
+
+  ppl_fifo #(
+      .DEPTH (2),
+      .data_t(write_data_t)
+  ) u_w (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(write_pop),
+      .in_ready(w_in_ready),
+      .in_data(write_head.data),
+      .out_valid(w_valid),
+      .out_ready(w_ready),
+      .out_data(w_data),
+      .count()
+  );
+
+  // A replay retires once its address and data have both been taken, so it holds its
+  // hazard entry for a few cycles rather than a DRAM round trip. Nothing reads the map
+  // during replay, so no read can pass it. Its response is still counted, in order.
+  logic aw_take;
+  logic w_take;
+  logic b_take;
+  logic [2:0] aw_ahead_q;
+  logic [2:0] w_ahead_q;
+  logic pair;
+  logic pair_valid;
+  logic pair_early;
+  logic kind_in_ready;
+  logic kind_valid;
+  logic kind_early;
+  logic [EARLY_W-1:0] taken_q;
+  logic [EARLY_W-1:0] early_q;
+
+  assign aw_take = aw_valid && aw_ready;
+  assign w_take = w_valid && w_ready;
+  assign b_take = b_valid && active;
+  assign pair = (aw_ahead_q != '0 || aw_take) && (w_ahead_q != '0 || w_take);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_ahead_q <= '0;
+      w_ahead_q  <= '0;
+    end else begin
+      aw_ahead_q <= aw_ahead_q + 3'(aw_take) - 3'(pair);
+      w_ahead_q  <= w_ahead_q + 3'(w_take) - 3'(pair);
+    end
+  end
+
+  ppl_fifo #(
+      .DEPTH (8),
+      .data_t(logic)
+  ) u_pair (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(write_pop),
+      .in_ready(pair_in_ready),
+      .in_data(write_head.early),
+      .out_valid(pair_valid),
+      .out_ready(pair),
+      .out_data(pair_early),
+      .count()
+  );
+
+  ppl_fifo #(
+      .DEPTH (UNACKED_DEPTH),
+      .data_t(logic)
+  ) u_kind (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(write_pop),
+      .in_ready(kind_in_ready),
+      .in_data(write_head.early),
+      .out_valid(kind_valid),
+      .out_ready(b_take),
+      .out_data(kind_early),
+      .count()
+  );
+
+  // replays whose write was taken, waiting to retire and waiting for a response
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= '0;
+      early_q <= '0;
+    end else begin
+      taken_q <= taken_q + EARLY_W'(pair && pair_early) - EARLY_W'(replay_retire);
+      early_q <= early_q + EARLY_W'(pair && pair_early) - EARLY_W'(b_take && kind_early);
+    end
+  end
+
+  assign replay_taken = taken_q != '0;
+  assign early_full   = early_q >= EARLY_W'(EARLY_MAX);
+
+  // write responses of ops still waiting to retire, in issue order
+  logic b_in_ready;
+
+  ppl_fifo #(
+      .DEPTH (ENTRIES),
+      .data_t(logic)
+  ) u_b (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(b_take && !kind_early),
+      .in_ready(b_in_ready),
+      .in_data(b_resp != AXI_RESP_OKAY),
+      .out_valid(resp_valid),
+      .out_ready(resp_pop),
+      .out_data(resp_error),
+      .count()
+  );
+
+  assign fault = b_take && (b_resp != AXI_RESP_OKAY);
+
+  a_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_ready);
+  a_b_room :
+  assert property (@(posedge clk) disable iff (!rst_n) b_take && !kind_early |-> b_in_ready);
+  a_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) b_take |-> kind_valid);
+  a_kind_room :
+  assert property (@(posedge clk) disable iff (!rst_n) write_pop |-> kind_in_ready);
+  a_pair_known :
+  assert property (@(posedge clk) disable iff (!rst_n) pair |-> pair_valid);
+  a_early_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) early_q <= EARLY_W'(EARLY_MAX + ENTRIES));
+  a_replay_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_retire |-> replay_taken);
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid && !aw_ready |=> aw_valid && $stable(
+      aw_beat
+  ));
+  a_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n) w_valid && !w_ready |=> w_valid && $stable(
+      w_data
+  ));
+
+endmodule
