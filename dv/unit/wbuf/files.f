@@ -1,0 +1,2 @@
+-F ../../../rtl/wbuf/ppl_wbuf.f
+tb_wbuf.sv

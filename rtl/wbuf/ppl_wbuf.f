@@ -1,0 +1,15 @@
+../ppl_pkg.sv
+../prim/ppl_rr_arb.sv
+../prim/ppl_ram_1r1w.sv
+../prim/ppl_fifo.sv
+ppl_wbuf_pkg.sv
+ppl_wbuf_relq.sv
+ppl_wbuf_durable.sv
+ppl_wbuf_ledger.sv
+ppl_wbuf_queues.sv
+ppl_wbuf_assembler.sv
+ppl_wbuf_fetch.sv
+ppl_wbuf_program.sv
+ppl_wbuf_retire.sv
+ppl_wbuf_account.sv
+ppl_wbuf.sv

@@ -1,0 +1,164 @@
+module ppl_wbuf_durable
+  import ppl_pkg::*;
+#(
+    parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
+    localparam int unsigned ADDR_W = $clog2(Cfg.slots)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic   wr_valid,
+    input slot_t  wr_slot,
+    input entry_t wr_data,
+
+    input  logic   inherit_rd_valid,
+    input  slot_t  inherit_rd_slot,
+    output entry_t inherit_rd_data,
+
+    input  logic   dur_rd_valid,
+    input  slot_t  dur_rd_slot,
+    output entry_t dur_rd_data,
+    input  logic   snap_dur_rd_valid,
+    input  slot_t  snap_dur_rd_slot,
+    output entry_t snap_dur_rd_data
+);
+
+  typedef logic [ADDR_W-1:0] addr_t;
+
+  // slot numbers stay below the configured count
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic addr_t slot_addr(slot_t slot);
+    return addr_t'(slot);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // one copy per reader
+  entry_t inherit_rd;
+  entry_t map_rd;
+  entry_t snap_rd;
+
+  ppl_ram_1r1w #(
+      .WORDS (Cfg.slots),
+      .data_t(entry_t),
+      .MASK_W(1)
+  ) u_inherit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(inherit_rd_valid),
+      .rd_addr(slot_addr(inherit_rd_slot)),
+      .rd_data(inherit_rd),
+      .wr_en(wr_valid),
+      .wr_addr(slot_addr(wr_slot)),
+      .wr_data(wr_data),
+      .wr_mask(1'b1)
+  );
+
+  ppl_ram_1r1w #(
+      .WORDS (Cfg.slots),
+      .data_t(entry_t),
+      .MASK_W(1)
+  ) u_map (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(dur_rd_valid),
+      .rd_addr(slot_addr(dur_rd_slot)),
+      .rd_data(map_rd),
+      .wr_en(wr_valid),
+      .wr_addr(slot_addr(wr_slot)),
+      .wr_data(wr_data),
+      .wr_mask(1'b1)
+  );
+
+  ppl_ram_1r1w #(
+      .WORDS (Cfg.slots),
+      .data_t(entry_t),
+      .MASK_W(1)
+  ) u_snap (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(snap_dur_rd_valid),
+      .rd_addr(slot_addr(snap_dur_rd_slot)),
+      .rd_data(snap_rd),
+      .wr_en(wr_valid),
+      .wr_addr(slot_addr(wr_slot)),
+      .wr_data(wr_data),
+      .wr_mask(1'b1)
+  );
+
+  // the RAMs read first, so the previous cycle's write is forwarded to an inheritance read
+  logic   last_wr_q;
+  slot_t  last_wr_slot_q;
+  entry_t last_wr_data_q;
+  slot_t  inherit_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_wr_q <= 1'b0;
+      last_wr_slot_q <= '0;
+      inherit_slot_q <= '0;
+    end else begin
+      last_wr_q <= wr_valid;
+      if (wr_valid) begin
+        last_wr_slot_q <= wr_slot;
+      end
+      if (inherit_rd_valid) begin
+        inherit_slot_q <= inherit_rd_slot;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_valid) begin
+      last_wr_data_q <= wr_data;
+    end
+  end
+
+  assign inherit_rd_data = (last_wr_q && (last_wr_slot_q == inherit_slot_q)) ?
+      last_wr_data_q : inherit_rd;
+
+  // a read in the cycle of an install's write returns the new value
+  logic   map_read_q;
+  logic   snap_read_q;
+  logic   map_bypass_q;
+  logic   snap_bypass_q;
+  entry_t bypass_data_q;
+  entry_t dur_rd_data_q;
+  entry_t snap_dur_rd_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_read_q <= 1'b0;
+      snap_read_q <= 1'b0;
+      map_bypass_q <= 1'b0;
+      snap_bypass_q <= 1'b0;
+    end else begin
+      map_read_q <= dur_rd_valid;
+      snap_read_q <= snap_dur_rd_valid;
+      map_bypass_q <= dur_rd_valid && wr_valid && (wr_slot == dur_rd_slot);
+      snap_bypass_q <= snap_dur_rd_valid && wr_valid && (wr_slot == snap_dur_rd_slot);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bypass_data_q <= wr_data;
+    if (map_read_q) begin
+      dur_rd_data_q <= map_bypass_q ? bypass_data_q : map_rd;
+    end
+    if (snap_read_q) begin
+      snap_dur_rd_data_q <= snap_bypass_q ? bypass_data_q : snap_rd;
+    end
+  end
+
+  assign dur_rd_data = dur_rd_data_q;
+  assign snap_dur_rd_data = snap_dur_rd_data_q;
+
+  a_reads_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!dur_rd_valid || (32'(dur_rd_slot) < Cfg.slots))
+      && (!snap_dur_rd_valid || (32'(snap_dur_rd_slot) < Cfg.slots)));
+  a_controls_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {wr_valid, inherit_rd_valid, dur_rd_valid, snap_dur_rd_valid}
+  ));
+
+endmodule

@@ -1,0 +1,528 @@
+module ppl_wbuf_ledger
+  import ppl_pkg::*;
+  import ppl_wbuf_pkg::*;
+#(
+    parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
+    parameter type slot_evt_t = ppl_pkg::slot_evt_t,
+    localparam int unsigned ADDR_W = $clog2(Cfg.slots)
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic ready,
+
+    input logic sevt_valid,
+    input slot_evt_t sevt,
+    input logic unpin_valid,
+    input slot_t unpin_slot,
+    input logic wq_valid,
+    input slot_t wq_slot,
+    input stream_t wq_stream,
+
+    input  logic   dur_rd_valid,
+    input  slot_t  dur_rd_slot,
+    output entry_t dur_rd_data,
+    input  logic   snap_dur_rd_valid,
+    input  slot_t  snap_dur_rd_slot,
+    output entry_t snap_dur_rd_data,
+
+    output logic   push_valid,
+    output queue_t push_queue,
+    output slot_t  push_slot,
+
+    output logic   pop_ready,
+    input  logic   pop_valid,
+    input  queue_t pop_queue,
+    input  slot_t  pop_slot,
+    output logic   pop_done_valid,
+    output logic   pop_done_live,
+    output queue_t pop_done_queue,
+    output slot_t  pop_done_slot,
+
+    input  logic  lpa_rd_valid,
+    input  slot_t lpa_rd_slot,
+    output lpa_t  lpa_rd_data,
+
+    output logic  rel_valid,
+    output slot_t rel_slot
+);
+
+  localparam queue_t DUMP_QUEUE = queue_t'(Cfg.host_streams);
+  typedef logic [ADDR_W-1:0] addr_t;
+
+  // slot numbers stay below the configured count
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic addr_t slot_addr(slot_t slot);
+    return addr_t'(slot);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic ctrl_half_t combine(ctrl_half_t event_half, ctrl_half_t unpin_half);
+    ctrl_half_t state;
+    state.superseded = event_half.superseded ^ unpin_half.superseded;
+    state.done = event_half.done ^ unpin_half.done;
+    state.pins = event_half.pins - unpin_half.pins;
+    return state;
+  endfunction
+
+  // each lane flips only its own half of a flag
+  function automatic ctrl_half_t flip(ctrl_half_t half, logic [1:0] old_flags,
+                                      logic [1:0] new_flags, logic [PIN_W-1:0] delta);
+    ctrl_half_t updated;
+    {updated.superseded, updated.done} = {half.superseded, half.done} ^ old_flags ^ new_flags;
+    updated.pins = half.pins + delta;
+    return updated;
+  endfunction
+
+  // a released slot keeps the pin that its next install holds until the write completion, so an
+  // install writes only the superseded slot's word and one event still needs one write
+  localparam ctrl_half_t FRESH_EVENT_HALF = '{superseded: 1'b0, done: 1'b0, pins: PIN_W'(1)};
+
+  // ledger init sweep
+  logic  init_q;
+  addr_t init_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_q <= 1'b1;
+      init_addr_q <= '0;
+    end else if (init_q) begin
+      init_addr_q <= init_addr_q + 1'b1;
+      if (init_addr_q == addr_t'(Cfg.slots - 1)) begin
+        init_q <= 1'b0;
+      end
+    end
+  end
+
+  assign ready = !init_q;
+  assign pop_ready = ready && !unpin_valid;
+
+  // event lane, stage 0
+  logic  e_install;
+  logic  e_inherit;
+  logic  e_pin;
+  logic  e_commit;
+  logic  e_trim;
+  logic  e_ctrl;
+  slot_t e_ctrl_slot;
+
+  assign e_install = sevt_valid && (sevt.kind == SEV_INSTALL);
+  assign e_inherit = e_install && sevt.inherit;
+  assign e_pin = sevt_valid && (sevt.kind == SEV_PIN);
+  assign e_commit = sevt_valid && ((sevt.kind == SEV_COMMIT_HIT) || (sevt.kind == SEV_COMMIT_MISS));
+  assign e_trim = sevt_valid && (sevt.kind == SEV_TRIM_TAG);
+  assign e_ctrl = e_inherit || e_pin || e_commit || e_trim;
+  assign e_ctrl_slot = e_install ? sevt.superseded : sevt.slot;
+
+  // event lane, stage 1
+  logic   e1_ctrl_q;
+  logic   e1_install_q;
+  logic   e1_inherit_q;
+  logic   e1_pin_q;
+  logic   e1_commit_q;
+  logic   e1_supersede_q;
+  slot_t  e1_ctrl_slot_q;
+  slot_t  e1_new_slot_q;
+  entry_t e1_durable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e1_ctrl_q <= 1'b0;
+      e1_install_q <= 1'b0;
+      e1_inherit_q <= 1'b0;
+      e1_pin_q <= 1'b0;
+      e1_commit_q <= 1'b0;
+      e1_supersede_q <= 1'b0;
+    end else begin
+      e1_ctrl_q <= e_ctrl;
+      e1_install_q <= e_install;
+      e1_inherit_q <= e_inherit;
+      e1_pin_q <= e_pin;
+      e1_commit_q <= e_commit;
+      e1_supersede_q <= e_inherit || e_trim;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sevt_valid) begin
+      e1_ctrl_slot_q <= e_ctrl_slot;
+      e1_new_slot_q  <= sevt.slot;
+      e1_durable_q   <= sevt.durable;
+    end
+  end
+
+  // unpin lane, stage 0
+  logic  u_unpin;
+  logic  u_pop;
+  slot_t u_slot;
+
+  assign u_unpin = unpin_valid;
+  assign u_pop   = pop_valid && pop_ready;
+  assign u_slot  = u_unpin ? unpin_slot : pop_slot;
+
+  // unpin lane, stage 1
+  logic   u1_unpin_q;
+  logic   u1_pop_q;
+  slot_t  u1_slot_q;
+  queue_t u1_queue_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      u1_unpin_q <= 1'b0;
+      u1_pop_q   <= 1'b0;
+    end else begin
+      u1_unpin_q <= u_unpin;
+      u1_pop_q   <= u_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (u_unpin || u_pop) begin
+      u1_slot_q  <= u_slot;
+      u1_queue_q <= pop_queue;
+    end
+  end
+
+  // control halves
+  ctrl_half_t event_half_for_event;
+  ctrl_half_t event_half_for_unpin;
+  ctrl_half_t unpin_half_for_event;
+  ctrl_half_t unpin_half_for_unpin;
+  logic event_half_wr;
+  addr_t event_half_wr_addr;
+  ctrl_half_t event_half_wr_data;
+  logic unpin_half_wr;
+  addr_t unpin_half_wr_addr;
+  ctrl_half_t unpin_half_wr_data;
+
+  ppl_ram_1r1w #(
+      .WORDS (Cfg.slots),
+      .data_t(ctrl_half_t),
+      .MASK_W(1)
+  ) u_event_half_e (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(e_ctrl),
+      .rd_addr(slot_addr(e_ctrl_slot)),
+      .rd_data(event_half_for_event),
+      .wr_en(event_half_wr),
+      .wr_addr(event_half_wr_addr),
+      .wr_data(event_half_wr_data),
+      .wr_mask(1'b1)
+  );
+
+  ppl_ram_1r1w #(
+      .WORDS (Cfg.slots),
+      .data_t(ctrl_half_t),
+      .MASK_W(1)
+  ) u_event_half_u (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(u_unpin || u_pop),
+      .rd_addr(slot_addr(u_slot)),
+      .rd_data(event_half_for_unpin),
+      .wr_en(event_half_wr),
+      .wr_addr(event_half_wr_addr),
+      .wr_data(event_half_wr_data),
+      .wr_mask(1'b1)
+  );
+
+  ppl_ram_1r1w #(
+      .WORDS (Cfg.slots),
+      .data_t(ctrl_half_t),
+      .MASK_W(1)
+  ) u_unpin_half_e (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(e_ctrl),
+      .rd_addr(slot_addr(e_ctrl_slot)),
+      .rd_data(unpin_half_for_event),
+      .wr_en(unpin_half_wr),
+      .wr_addr(unpin_half_wr_addr),
+      .wr_data(unpin_half_wr_data),
+      .wr_mask(1'b1)
+  );
+
+  ppl_ram_1r1w #(
+      .WORDS (Cfg.slots),
+      .data_t(ctrl_half_t),
+      .MASK_W(1)
+  ) u_unpin_half_u (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(u_unpin || u_pop),
+      .rd_addr(slot_addr(u_slot)),
+      .rd_data(unpin_half_for_unpin),
+      .wr_en(unpin_half_wr),
+      .wr_addr(unpin_half_wr_addr),
+      .wr_data(unpin_half_wr_data),
+      .wr_mask(1'b1)
+  );
+
+  // last write of each half
+  logic last_event_q;
+  addr_t last_event_addr_q;
+  ctrl_half_t last_event_data_q;
+  logic last_unpin_q;
+  addr_t last_unpin_addr_q;
+  ctrl_half_t last_unpin_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_event_q <= 1'b0;
+      last_unpin_q <= 1'b0;
+    end else begin
+      last_event_q <= event_half_wr;
+      last_unpin_q <= unpin_half_wr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (event_half_wr) begin
+      last_event_addr_q <= event_half_wr_addr;
+      last_event_data_q <= event_half_wr_data;
+    end
+    if (unpin_half_wr) begin
+      last_unpin_addr_q <= unpin_half_wr_addr;
+      last_unpin_data_q <= unpin_half_wr_data;
+    end
+  end
+
+  // event lane, update
+  ctrl_half_t e_event_half;
+  ctrl_half_t e_unpin_half;
+  ctrl_half_t e_state;
+  ctrl_half_t e_after;
+  logic [1:0] e_final_flags;
+  ctrl_half_t e_event_half_next;
+  logic joint;
+  logic e_release;
+
+  assign e_event_half = (last_event_q && (last_event_addr_q == slot_addr(
+      e1_ctrl_slot_q
+  ))) ? last_event_data_q : event_half_for_event;
+  assign e_unpin_half = (last_unpin_q && (last_unpin_addr_q == slot_addr(
+      e1_ctrl_slot_q
+  ))) ? last_unpin_data_q : unpin_half_for_event;
+  assign e_state = combine(e_event_half, e_unpin_half);
+  assign joint = e1_ctrl_q && (u1_unpin_q || u1_pop_q) && (u1_slot_q == e1_ctrl_slot_q);
+
+  always_comb begin
+    e_after = e_state;
+    if (e1_pin_q) begin
+      e_after.pins = e_state.pins + 1'b1;
+    end
+    if (e1_supersede_q) begin
+      e_after.superseded = 1'b1;
+    end
+    if (e1_commit_q) begin
+      e_after.done = 1'b1;
+      e_after.superseded = 1'b0;
+    end
+  end
+
+  // with both lanes on one slot the unpin lane decides the release, so it is sent once
+  assign e_release = e1_ctrl_q && !joint && e_after.done && (e_after.pins == '0);
+
+  assign e_final_flags = {e_after.superseded, e_after.done && !e_release};
+  assign e_event_half_next = flip(
+      e_event_half,
+      {
+        e_state.superseded, e_state.done
+      },
+      e_final_flags,
+      PIN_W'(e1_pin_q) + PIN_W'(e_release)
+  );
+
+  // unpin lane, update
+  ctrl_half_t u_event_half;
+  ctrl_half_t u_unpin_half;
+  ctrl_half_t u_state;
+  ctrl_half_t u_after;
+  logic [1:0] u_final_flags;
+  ctrl_half_t u_unpin_half_next;
+  logic u_drop;
+  logic u_release;
+
+  always_comb begin
+    if (joint) begin
+      u_event_half = e_event_half_next;
+    end else if (last_event_q && (last_event_addr_q == slot_addr(u1_slot_q))) begin
+      u_event_half = last_event_data_q;
+    end else begin
+      u_event_half = event_half_for_unpin;
+    end
+  end
+
+  assign u_unpin_half = (last_unpin_q && (last_unpin_addr_q == slot_addr(
+      u1_slot_q
+  ))) ? last_unpin_data_q : unpin_half_for_unpin;
+  assign u_state = combine(u_event_half, u_unpin_half);
+  assign u_drop = u1_pop_q && u_state.superseded;
+
+  always_comb begin
+    u_after = u_state;
+    if (u1_unpin_q) begin
+      u_after.pins = u_state.pins - 1'b1;
+    end
+    if (u_drop) begin
+      u_after.done = 1'b1;
+      u_after.superseded = 1'b0;
+    end
+  end
+
+  assign u_release = (u1_unpin_q || u1_pop_q) && u_after.done && (u_after.pins == '0);
+
+  assign u_final_flags = {u_after.superseded, u_after.done && !u_release};
+  assign u_unpin_half_next = flip(
+      u_unpin_half,
+      {
+        u_state.superseded, u_state.done
+      },
+      u_final_flags,
+      PIN_W'(u1_unpin_q) - PIN_W'(u_release)
+  );
+
+  // half writes
+  always_comb begin
+    if (init_q) begin
+      event_half_wr = 1'b1;
+      event_half_wr_addr = init_addr_q;
+      event_half_wr_data = FRESH_EVENT_HALF;
+      unpin_half_wr = 1'b1;
+      unpin_half_wr_addr = init_addr_q;
+      unpin_half_wr_data = '0;
+    end else begin
+      event_half_wr = e1_ctrl_q;
+      event_half_wr_addr = slot_addr(e1_ctrl_slot_q);
+      event_half_wr_data = e_event_half_next;
+      unpin_half_wr = u1_unpin_q || u1_pop_q;
+      unpin_half_wr_addr = slot_addr(u1_slot_q);
+      unpin_half_wr_data = u_unpin_half_next;
+    end
+  end
+
+  assign pop_done_valid = u1_pop_q;
+  assign pop_done_live  = !u_drop;
+  assign pop_done_queue = u1_queue_q;
+  assign pop_done_slot  = u1_slot_q;
+
+  // stream per slot
+  stream_t stream_rd;
+
+  ppl_ram_1r1w #(
+      .WORDS (Cfg.slots),
+      .data_t(stream_t),
+      .MASK_W(1)
+  ) u_stream (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(e_install),
+      .rd_addr(slot_addr(sevt.slot)),
+      .rd_data(stream_rd),
+      .wr_en(wq_valid),
+      .wr_addr(slot_addr(wq_slot)),
+      .wr_data(wq_stream),
+      .wr_mask(1'b1)
+  );
+
+  assign push_valid = e1_install_q;
+  assign push_queue = queue_of_stream(stream_rd, DUMP_QUEUE);
+  assign push_slot  = e1_new_slot_q;
+
+  // spare lpa per slot
+  ppl_ram_1r1w #(
+      .WORDS (Cfg.slots),
+      .data_t(lpa_t),
+      .MASK_W(1)
+  ) u_lpa (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(lpa_rd_valid),
+      .rd_addr(slot_addr(lpa_rd_slot)),
+      .rd_data(lpa_rd_data),
+      .wr_en(e_install),
+      .wr_addr(slot_addr(sevt.slot)),
+      .wr_data(sevt.lpa),
+      .wr_mask(1'b1)
+  );
+
+  // durable old entries
+  entry_t inherited;
+  entry_t durable_wr_data;
+
+  assign durable_wr_data = e1_inherit_q ? inherited : e1_durable_q;
+
+  ppl_wbuf_durable #(
+      .Cfg(Cfg)
+  ) u_durable (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_valid(e1_install_q),
+      .wr_slot(e1_new_slot_q),
+      .wr_data(durable_wr_data),
+      .inherit_rd_valid(e_inherit),
+      .inherit_rd_slot(sevt.superseded),
+      .inherit_rd_data(inherited),
+      .dur_rd_valid(dur_rd_valid),
+      .dur_rd_slot(dur_rd_slot),
+      .dur_rd_data(dur_rd_data),
+      .snap_dur_rd_valid(snap_dur_rd_valid),
+      .snap_dur_rd_slot(snap_dur_rd_slot),
+      .snap_dur_rd_data(snap_dur_rd_data)
+  );
+
+  // release queue
+  ppl_wbuf_relq #(
+      .DEPTH(Cfg.slots)
+  ) u_relq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .first_valid(e_release),
+      .first_slot(e1_ctrl_slot_q),
+      .second_valid(u_release),
+      .second_slot(u1_slot_q),
+      .rel_valid(rel_valid),
+      .rel_slot(rel_slot)
+  );
+
+  a_no_event_during_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_q |-> !sevt_valid && !unpin_valid && !wq_valid);
+  a_no_pop_during_init :
+  assert property (@(posedge clk) disable iff (!rst_n) init_q |-> !pop_valid);
+  a_slots_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!sevt_valid || ((32'(sevt.slot) < Cfg.slots) && (32'(sevt.superseded) < Cfg.slots)))
+      && (!unpin_valid || (32'(unpin_slot) < Cfg.slots))
+      && (!wq_valid || (32'(wq_slot) < Cfg.slots)));
+  a_stream_before_install :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      e_install |-> !(wq_valid && (wq_slot == sevt.slot)));
+  a_inherit_other_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) e_inherit |-> sevt.superseded != sevt.slot);
+  a_host_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wq_valid |-> wq_stream < stream_t'(Cfg.host_streams));
+  a_pin_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      e1_pin_q |-> !e_state.done && (e_state.pins != '1));
+  a_supersede_live :
+  assert property (@(posedge clk) disable iff (!rst_n) e1_supersede_q |-> !e_state.done);
+  a_commit_once :
+  assert property (@(posedge clk) disable iff (!rst_n) e1_commit_q |-> !e_state.done);
+  a_pins_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n) u1_unpin_q |-> u_state.pins != '0);
+  a_popped_slot_live :
+  assert property (@(posedge clk) disable iff (!rst_n) u1_pop_q |-> !u_state.done);
+  a_release_unpinned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (e_release -> e_after.pins == '0) && (u_release -> u_after.pins == '0));
+  a_release_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      e_release && u_release |-> e1_ctrl_slot_q != u1_slot_q);
+  a_lanes_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {sevt_valid, unpin_valid, wq_valid, pop_valid, lpa_rd_valid, dur_rd_valid, snap_dur_rd_valid}
+  ));
+
+endmodule
