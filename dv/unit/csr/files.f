@@ -1,0 +1,3 @@
+-F ../../../rtl/ppl_prim.f
+-F ../../../rtl/csr/ppl_csr.f
+tb_csr.sv
