@@ -1,0 +1,2 @@
+-F ../../../rtl/dump/ppl_dump.f
+tb_dump.sv
