@@ -7,7 +7,7 @@ REQUIRED_TOOLS := poppy verilator slang gatesyn rumur cc
 SIM_DEFAULT := poppy
 SIM_TIMESCALE := 1ns/1ps
 
-SIM_BUILD_poppy = true
+SIM_BUILD_poppy = poppy sim --timescale $(SIM_TIMESCALE) -F $(1)/files.f $(6) --top $(2) --lint-only
 SIM_RUN_poppy = poppy sim --timescale $(SIM_TIMESCALE) -F $(1)/files.f $(6) --top $(2) --seed $(3) \
   --two-state=random:$(3) $(foreach s,$(5),--two-state-scope $(2).$(s)) $(4)
 
@@ -23,12 +23,20 @@ LINT_SLANG = slang -q -Wextra $(addprefix -F ,$(1)) $(addprefix --top ,$(2))
 # synthesis lint of file lists $(1) with top $(2), the macro models $(3) read as trusted black boxes
 ELAB_RUN = gatesyn lint --rules chip --no-latches --portable $(addprefix -F ,$(1)) $(addprefix --ours ,$(3)) --top $(2)
 
-# synthesis of file lists $(1) with top $(2) against Liberty files $(3) and constraints $(4) into netlist $(5)
-SYNTH_RUN = gatesyn --top $(2) $(addprefix --lib ,$(3)) --sdc $(4) --same-polarity \
-  --threads $(JOBS) $(addprefix -F ,$(1)) -o $(5)
+# synthesis of file lists $(1) with top $(2) against Liberty files $(3), standard cells first, and constraints $(4),
+# with defines $(6) and cells $(7) left unused, into folder $(5): netlist $(5)/$(2).v, the stages that guide the
+# equivalence check in $(5)/stages, and the reports on standard output
+SYNTH_RUN = gatesyn tools/synth.tcl $(2) $(5) $(4) "$(1)" "$(3)" "$(6)" "$(7)" $(JOBS)
 
-# equivalence of a netlist and its RTL, from a job file $(1)
-EQUIV_RUN = eqcheck --config $(1)
+# one line of cells, area, slack and latest path for each synthesis folder $(2) of $(1)
+SYNTH_TABLE = tools/synth_table.sh $(1) $(2)
+
+# the router, run by the layout flow in place of openroad
+ROUTER_EXE := $(shell command -v laypnr)
+
+# equivalence of netlist $(1) with top $(2) and the RTL of file lists $(3), defines $(4) and Liberty files $(5),
+# guided by the stages $(6) of its synthesis, checked in folder $(7)
+EQUIV_RUN = tools/equiv.sh $(1) $(2) "$(3)" "$(4)" "$(5)" $(6) $(7)
 
 # protocol models: the checker source $(2) of model $(1), then its binary $(2) from that source $(1)
 MODEL_GEN = rumur $(1) --output $(2)
