@@ -22,10 +22,10 @@ entry = $(filter $(1):%,$(2))
 tops = $(subst +, ,$(call field,$(1),3))
 lists = $(subst +, ,$(call field,$(1),2))
 
-.PHONY: ci check-tools lint elab test model clean lint.% elab.% model.%
+.PHONY: ci check-tools lint elab test mutants synth pnr model clean lint.% elab.% model.% synth.%
 
 # every step runs, any failure fails the whole, and the tests go last so that their summary closes the output
-CI_TARGETS ?= lint elab test
+CI_TARGETS ?= lint elab mutants test
 
 ci:
 	@rc=0; for t in $(CI_TARGETS); do $(MAKE) --no-print-directory $$t || rc=1; done; exit $$rc
@@ -91,6 +91,14 @@ $(OUT)/build/%/status:
 $(OUT)/%/result: $$(call folder_build,$$(call test_dir,$$(call run_test,$$*)))/status
 	@dv/scripts/run_test.sh $(@D) $(TEST_TIMEOUT) $(abspath $<) -- $(call sim_run,$(call run_test,$*),$(call run_seed,$*))
 
+# mutants of the units whose own tests pass, each on a copy of the tree
+MUTANT_UNITS ?= ppl_cmd ppl_map ppl_wbuf
+MUTANT_DIR ?= $(BUILD)/mut
+MUTANT_TIMEOUT ?= 300
+
+mutants:
+	@dv/mutants/run.sh dv/mutants/mutants.tsv $(abspath $(MUTANT_DIR)) "$(MUTANT_UNITS)" $(JOBS) $(MUTANT_TIMEOUT) $(SIM)
+
 # protocol models
 MODELS := $(wildcard dv/murphi/*.m)
 
@@ -109,6 +117,45 @@ model.%:
 	  if [ $$rc -eq 124 ]; then echo "model $*: timed out after $(MODEL_TIMEOUT) s"; exit 1; fi; \
 	  [ $$rc -eq 0 ] && grep -q "No error found" $(BUILD)/model/$*/log || \
 	  { grep -m1 -B2 -A30 "error trace" $(BUILD)/model/$*/log | head -40; echo "model $*: failed"; exit 1; }
+
+# synthesis and layout, outside CI: the whole design once ppl_top exists, until then each unit as its own top
+SYN_DIR ?= $(BUILD)/syn
+SYN_UNITS := $(patsubst rtl/%/,%,$(sort $(dir $(wildcard rtl/*/ppl_*.f))))
+SYN_TOPS ?= $(if $(shell grep -ls '^module ppl_top\b' rtl/*.sv rtl/*/*.sv),ppl_top,$(addprefix ppl_,$(SYN_UNITS)))
+SYN_DEFINES := PPL_SRAM_MACROS
+syn_lists = $(if $(filter ppl_top,$(1)),rtl/ppl_top.f,rtl/ppl_prim.f rtl/$(patsubst ppl_%,%,$(1))/$(1).f)
+layout_var = $(shell MAKEFLAGS= $(MAKE) -s --no-print-directory -f syn/platform.mk print-$(1))
+
+synth:
+	@rc=0; for t in $(SYN_TOPS); do $(MAKE) --no-print-directory synth.$$t || rc=1; done; \
+	  $(call SYNTH_TABLE,$(SYN_DIR),$(SYN_TOPS)); exit $$rc
+
+synth.%:
+	@mkdir -p $(SYN_DIR)/$*
+	@echo "synth $*"
+	@$(call SYNTH_RUN,$(call syn_lists,$*),$*,$(call layout_var,WC_LIB_FILES),syn/ppl_synth.sdc,$(SYN_DIR)/$*,$(SYN_DEFINES),$(call \
+	  layout_var,DONT_USE_CELLS)) > $(SYN_DIR)/$*/synth.log 2>&1 || { tail -20 $(SYN_DIR)/$*/synth.log; exit 1; }
+
+# one unit through the layout flow, then the routed netlist against its RTL
+PNR_UNIT ?= ppl_map
+PNR_DIR ?= $(BUILD)/pnr/$(PNR_UNIT)
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
+
+PNR_FLOW = cd $(PNR_DIR) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  PNR_UNIT=$(PNR_UNIT) PPL_NETLIST=$(abspath $(SYN_DIR)/$(PNR_UNIT)/$(PNR_UNIT).v) OPENROAD_EXE=$(ROUTER_EXE) \
+  NUM_CORES=$(JOBS)
+
+pnr: synth.$(PNR_UNIT)
+	@mkdir -p $(PNR_DIR)
+	@echo "pnr $(PNR_UNIT)"
+	@$(PNR_FLOW) > flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
+	@$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl > report.log 2>&1 || { tail -5 $(PNR_DIR)/report.log; exit 1; }
+	@grep '^pnr ' $(PNR_DIR)/report.log
+	@$(call EQUIV_RUN,$(PNR_RESULTS)/6_final.v,$(PNR_UNIT),$(call syn_lists,$(PNR_UNIT)),$(SYN_DEFINES),$(call \
+	  layout_var,WC_LIB_FILES),$(SYN_DIR)/$(PNR_UNIT)/stages,$(PNR_DIR)/equiv)
+	@awk '/^pnr .* unrouted/ { bad += $$6 + $$8 } /^pnr .* corner/ { bad += ($$6 == "" || $$6 < 0) + ($$8 == "" || $$8 < 0) } \
+	  END { exit bad > 0 }' \
+	  $(PNR_DIR)/report.log || { echo "pnr $(PNR_UNIT): unrouted nets, router violations or negative slack"; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

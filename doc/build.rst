@@ -15,8 +15,8 @@ Targets
    * - Target
      - Action
    * - ``make ci``
-     - Runs every target of ``CI_TARGETS`` (``lint elab test``), all of them
-       even after a failure, and fails if any failed
+     - Runs every target of ``CI_TARGETS`` (``lint elab mutants test``), all
+       of them even after a failure, and fails if any failed
    * - ``make lint``
      - Verilator with ``-Wall`` on each top, and slang, for every build of
        ``LINT_BUILDS``
@@ -30,6 +30,18 @@ Targets
      - The named tests only
    * - ``make test SIM=verilator``
      - The same tests in the Verilator build, which coverage uses
+   * - ``make mutants``
+     - Every row of the mutant table whose unit is in ``MUTANT_UNITS``, each
+       on its own copy of the tree, in parallel, with a limit of
+       ``MUTANT_TIMEOUT`` seconds (300) per run
+   * - ``make synth``
+     - Synthesis of ``ppl_top`` at full size once it exists, until then of
+       every unit as its own top, at the ASAP7 slow corner. Prints cells,
+       macros, area, worst slack and the latest path of each top
+   * - ``make pnr PNR_UNIT=ppl_map``
+     - Synthesis of one unit, the layout flow with the router, a report of
+       unrouted nets, router violations and setup and hold slack at both
+       corners, and the equivalence check of the routed netlist. Outside CI
    * - ``make model``
      - Every Murphi model in ``dv/murphi``, each with a limit of
        ``MODEL_TIMEOUT`` seconds (300); fails if there is none
@@ -107,3 +119,29 @@ variables are given a value before they are read.
 fails if any run failed that is not listed in ``dv/known_failures.txt``. That
 file holds one test name per line, followed by ``#`` and the reason. A listed
 test that fails counts as a known failure, not as failed.
+
+Synthesis and layout
+--------------------
+
+``syn/`` holds the constraints and the layout configuration. ``ppl.sdc``
+defines the clock ``clk`` at 3.125 ns (320 MHz) and input and output delays
+on every port, 40% of the period as maximum and 5% as minimum. ``power_fail``
+is a false path because it only feeds a synchronizer. Synthesis reads
+``ppl_synth.sdc``, which adds a false path from ``rst_n`` because the reset
+net is not buffered until placement. The layout times it.
+
+Synthesis reads the RTL with ``PPL_SRAM_MACROS`` defined, so that the RAM
+wrappers place the fakeram macros, and takes the slow corner Liberty files
+and the cells left unused from the layout configuration, as the flow itself
+reads them from the platform. ``make synth`` reports two slacks for each top.
+The estimate includes the wires, clock tree and buffers that layout will add,
+and the bare netlist slack has none of them, so a net with a large fan-out
+that layout buffers can make the second far worse than the first.
+
+``config.mk`` is the configuration of OpenROAD-flow-scripts for one unit at a
+time on asap7, with the macros, the corners ``WC`` and ``BC`` and the
+synthesized netlist as input. The flow runs with the router in place of
+``openroad``. Units are laid out one at a time. A unit over 40,000 cells
+needs a reduced configuration, which is not set up yet. The tool behind each
+step is named in the README of the tools folder.
+

@@ -372,7 +372,10 @@ Targets
        slow and fast corners
      - synthesis and layout
      - ``synth``, ``pnr``
-     - not yet measured
+     - ``ppl_map`` routed with no violation, setup and hold slack of 386
+       and 46 ps at the slow corner and 1,157 and 9 ps at the fast one, and
+       proved equal to its RTL. ``ppl_wbuf`` does not route (21,749 router
+       violations left). Other units are synthesized only
    * - Map operations in flight
      - 64
      - ``top_map_inflight``
@@ -517,54 +520,97 @@ a top-level test, and what a model leaves out is stated with its results.
 Mutants
 -------
 
-Thirty one-line faults are drawn once, across the units, by a script that
-picks lines with ``shuf`` from a fixed random source over the logic lines of
-each unit, and takes each fault from a fixed list of operators: invert a
-condition, replace ``==`` by ``!=``, replace ``<`` by ``<=`` or the reverse,
-change a constant by one, drop one term of an ``&&`` or ``||``, swap two
-operands, and tie an assignment to zero. Half of the lines are drawn from
-control logic (state machines, handshakes, conditions) and half from
-datapaths.
+Thirty one-line faults are drawn once across the units. The draw script
+takes the lines of ``always_ff``, ``always_comb`` and ``assign`` statements in
+each unit's own files, leaving out reset conditions, loops, system tasks and
+lines with comments, and keeps only lines to which an operator below applies.
+A line is control when it is a condition or a comparison, or when it drives
+a one-bit signal or a state, valid, ready, grant, enable or similar flag.
+Every other line is datapath. Lines are drawn with ``shuf`` from a random
+source seeded by a fixed string, the unit and the class, and each line's
+fault is drawn the same way from the operators that apply to it:
+
+* ``==`` and ``!=`` swapped, ``<`` and ``<=`` or ``>`` and ``>=`` swapped
+* ``&&`` and ``||`` swapped
+* ``1'b0`` and ``1'b1`` swapped, ``'0`` and ``'1`` swapped, which also
+  changes reset values
+* ``+ 1`` and ``- 1`` swapped
+* one term of a sum or difference dropped
+* a constant raised by one
+* an ``if`` condition, or the value of a one-bit signal, inverted
+* a value tied to zero
+
+Operators inside bit selects are left alone, so that a fault does not
+change a width.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 40 20 40
 
    * - Unit
      - Mutants
-     - Control and data
-   * - ``ppl_cmd``, ``ppl_map``, ``ppl_wbuf``
+     - Control and datapath
+   * - ``ppl_map``, ``ppl_wbuf``, ``ppl_jrnl``
      - 4 each
-     - 2 and 2 each
-   * - ``ppl_jrnl``, ``ppl_blk``, ``ppl_fop``, ``ppl_nrg``
+     - 2 and 2
+   * - ``ppl_cmd``, ``ppl_fop``
      - 3 each
-     - 2 and 1, or 1 and 2, alternating
-   * - ``ppl_dump``, ``ppl_rcv``, ``ppl_gc``
+     - 2 and 1
+   * - ``ppl_blk``, ``ppl_nrg``
+     - 3 each
+     - 1 and 2
+   * - ``ppl_gc``, ``ppl_dump``
      - 2 each
-     - 1 and 1 each
+     - 1 and 1
+   * - ``ppl_rcv``
+     - 1
+     - 1 and 0
+   * - ``ppl_csr``
+     - 1
+     - 0 and 1
 
 A unit's share is drawn in the landing where its own tests first pass, and
-its rows join the table below before any mutant runs. Each mutant is applied
-to a copy and run against the test in its row. A surviving mutant gets a new
-test or is proved equivalent with eqy or mcy, and at most two may be waived,
-each with a reason. A row leaves the table only if its mutant does not build
-or its line is gone, and later draws only add rows. ``make mutants`` runs the
-table.
+only then, so the draw refuses a unit whose test fails or whose rows are
+already there. The rows are kept in a tab-separated table beside the draw
+script, one row per mutant with its number, unit, file, line, class, old
+text, new text, the test expected to kill it and a waiver reason or ``-``.
+The table is committed before any mutant runs. A row leaves it only if its
+mutant does not build or its line is gone, which is noted in a ``#`` line of
+the table, and later draws only add rows. The rows of ``ppl_cmd`` name the
+``map`` test, which runs the hazard tracker with the map pipeline.
 
-.. list-table:: Mutant table
+``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS``. Each
+row is applied to its own copy of the tree, after its old text has been
+checked against the line, and the named test then runs on its first seed.
+The unchanged tree runs each test first and must pass. A mutant is killed
+only when its test fails, by a check, an assertion or its cycle watchdog. A
+mismatch of the old text, a build error, a time-out and a crash of the
+simulator are errors of the run. The target fails on any error and on any
+survivor that is not waived, and at most two rows may be waived, each with a
+reason. A survivor gets a new test or is proved equivalent with eqy or mcy.
+
+The first draw covers ``ppl_cmd``, ``ppl_map`` and ``ppl_wbuf`` (11 rows, 6
+control and 5 datapath). On that run 9 were killed and 2 survived:
+
+.. list-table::
    :header-rows: 1
-   :widths: 6 14 30 30 20
+   :widths: 8 30 62
 
-   * - No.
-     - Unit
-     - Old text
-     - New text
-     - Killing test
-   * - \-
-     - \-
-     - not yet drawn
-     - \-
-     - \-
+   * - Row
+     - Fault
+     - Finding
+   * - 8
+     - ``requeue_pending`` default set to 1 in the queue lookup of
+       ``ppl_wbuf``
+     - The default is used only for a queue number of 5 or more. A requeue
+       names a host queue or the dump queue, since a failed GC program is
+       placed again rather than requeued, so the fault cannot be reached
+       from the ports. Not yet proved equivalent
+   * - 11
+     - Reset value of the energy return count of ``ppl_wbuf`` set to all
+       ones
+     - The count is read only with its valid, which is low from reset until
+       the count is loaded, so no test can see it. Not yet proved or waived
 
 Coverage
 --------
@@ -576,5 +622,6 @@ every cover point above. Each exclusion is listed with its reason.
 Status
 ------
 
-No test, proof, model or mutant has been run against the units yet. Every
-result above is not yet measured.
+The mutants of ``ppl_cmd``, ``ppl_map`` and ``ppl_wbuf`` have been run, with
+the results given under Mutants. No other test, proof or model result has
+been recorded here yet, and every other result above is not yet measured.

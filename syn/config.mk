@@ -1,0 +1,23 @@
+# layout of one unit (PNR_UNIT) from its synthesized netlist (PPL_NETLIST) on asap7
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export SYNTH_NETLIST_FILES = $(PPL_NETLIST)
+export SDC_FILE = $(dir $(DESIGN_CONFIG))ppl.sdc
+
+# SRAM macros behind the RAM wrappers, built with PPL_SRAM_MACROS
+PPL_MACROS = fakeram7_256x32 fakeram7_2048x39 fakeram7_128x64 fakeram7_64x256 fakeram7_256x256 \
+  fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(PPL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PPL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# slow corner for synthesis and repair, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55

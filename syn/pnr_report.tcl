@@ -1,0 +1,54 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+
+# worst slack of any path group at one corner
+proc corner_slack {corner delay} {
+  set file [file join $::env(REPORTS_DIR) slack_${corner}_$delay.rpt]
+  report_checks -path_delay $delay -scenes $corner -format slack_only > $file
+  set handle [open $file]
+  set worst ""
+  foreach line [split [read $handle] "\n"] {
+    if {[llength $line] == 2 && [string is double -strict [lindex $line 1]]} {
+      set slack [lindex $line 1]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+  }
+  close $handle
+  return $worst
+}
+
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] > 1 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+
+# the router writes one violation per line that names its type
+set violations 0
+set report $::env(REPORTS_DIR)/5_route_drc.rpt
+if {[file exists $report]} {
+  set handle [open $report]
+  foreach line [split [read $handle] "\n"] {
+    if {[string match "violation type:*" [string trim $line]]} {
+      incr violations
+    }
+  }
+  close $handle
+}
+
+puts "pnr $::env(DESIGN_NAME) instances [llength [[ord::get_db_block] getInsts]] unrouted $unrouted drc $violations"
+
+foreach corner $::env(CORNERS) {
+  puts "pnr $::env(DESIGN_NAME) corner $corner setup [corner_slack $corner max] hold [corner_slack $corner min]"
+}
+report_checks -path_delay max -group_path_count 1 -format full_clock_expanded
+report_checks -path_delay min -group_path_count 1 -format full_clock_expanded
