@@ -1,0 +1,140 @@
+package ppl_jrnl_pkg;
+
+  // page buffers in the log region; the one after the ring holds the anchor unit
+  localparam int unsigned LOG_BUFFERS = 16;
+  localparam int unsigned BUF_W = 4;
+  localparam int unsigned ANCHOR_BUFFER = LOG_BUFFERS;
+
+  // page layout in 32-byte beats
+  localparam int unsigned PAGE_BEATS = ppl_pkg::LOG_PAGE_BYTES / ppl_pkg::BEAT_BYTES;
+  localparam int unsigned BEAT_IDX_W = 11;
+  localparam int unsigned BURST_BEATS = 16;
+  localparam int unsigned BURST_BYTES = BURST_BEATS * ppl_pkg::BEAT_BYTES;
+  localparam int unsigned PAGE_BURSTS = PAGE_BEATS / BURST_BEATS;
+  localparam int unsigned BURST_IDX_W = 7;
+  localparam int unsigned TRAILER_BEAT = PAGE_BEATS - 2;
+  localparam int unsigned LAST_BEAT = PAGE_BEATS - 1;
+  localparam int unsigned CRC_LAST_BYTES = ppl_pkg::BEAT_BYTES - 4;
+  localparam int unsigned CRC_BYTES_W = 6;
+  localparam int unsigned UNIT_BEATS = 4096 / ppl_pkg::BEAT_BYTES;
+  localparam int unsigned UNIT_BURSTS = UNIT_BEATS / BURST_BEATS;
+
+  // records
+  localparam int unsigned RECORD_BYTES = ppl_pkg::RECORD_W / 8;
+  localparam int unsigned BODY_BYTES = ppl_pkg::LOG_PAGE_BYTES - ppl_pkg::TRAILER_BYTES;
+  localparam int unsigned FULL_RECORDS = BODY_BYTES / RECORD_BYTES;
+  localparam int unsigned COUNT_W = 13;
+  localparam int unsigned RECORDS_PER_BEAT = ppl_pkg::AXI_DATA_W / ppl_pkg::RECORD_W;
+
+  // staging: one bank per page, two records per word
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned STAGE_WORDS = ppl_pkg::LOG_PAGE_BYTES / ppl_pkg::BEAT_BYTES;
+  localparam int unsigned STAGE_ADDR_W = 11;
+
+  // assembly lanes: one per staging bank, one for summary and commit pages
+  localparam int unsigned LANES = 3;
+  localparam int unsigned LANE_W = 2;
+  localparam int unsigned SUMMARY_LANE = 2;
+  localparam int unsigned WRITE_SOURCES = LANES + 1;
+  localparam int unsigned ANCHOR_SOURCE = LANES;
+
+  localparam int unsigned PAGE_VERSION = 1;
+  localparam int unsigned DIE_MASK_W = ppl_pkg::MAX_DIES;
+  localparam int unsigned PAIR_W = ppl_pkg::DIE_W - 1;
+  localparam int unsigned REWRITE_W = 3;
+
+  typedef logic [BUF_W-1:0] buf_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [ppl_pkg::PAGENO_W-1:0] page_no_t;
+  typedef logic [DIE_MASK_W-1:0] die_mask_t;
+  typedef logic [ppl_pkg::AXI_DATA_W-1:0] beat_t;
+  typedef logic [ppl_pkg::RECORD_W-1:0] record_t;
+
+  // a log position; index counts log superblocks from the first one
+  typedef struct packed {
+    logic [ppl_pkg::SB_W-1:0] index;
+    logic [ppl_pkg::PAGE_W-1:0] page;
+    logic [ppl_pkg::DIE_W-1:0] die;
+  } log_pos_t;
+
+  // a flash position as other units name it
+  typedef struct packed {
+    logic [ppl_pkg::SB_W-1:0] sb;
+    logic [ppl_pkg::PAGE_W-1:0] page;
+    logic [ppl_pkg::DIE_W-1:0] die;
+  } flash_pos_t;
+
+  typedef enum logic [1:0] {
+    BODY_STAGE = 2'd0,
+    BODY_SUMMARY = 2'd1,
+    BODY_COMMIT = 2'd2
+  } body_e;
+
+  // everything the trailer and the program scheduler need to know of a page
+  typedef struct packed {
+    page_no_t page_no;
+    logic [7:0] ptype;
+    logic last_of_dump;
+    logic has_segment;
+    logic [ppl_pkg::SEG_W-1:0] segment;
+    ppl_pkg::seq_t first_seq;
+    ppl_pkg::seq_t last_seq;
+    count_t record_count;
+    logic round_summary;
+    logic round_end;
+    body_e body;
+  } page_info_t;
+
+  // op id context of a journal program: kind, then the channel or the mirror
+  localparam int unsigned CTX_KIND_BIT = 15;
+
+  function automatic logic [ppl_pkg::CTX_W-1:0] ctx_log(logic [ppl_pkg::CHAN_W-1:0] channel);
+    return {1'b0, 12'd0, channel};
+  endfunction
+
+  function automatic logic [ppl_pkg::CTX_W-1:0] ctx_anchor(logic mirror);
+    return {1'b1, 14'd0, mirror};
+  endfunction
+
+  // each helper reads only the sizes it needs from the configuration
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned die_count(ppl_pkg::ppl_cfg_t cfg);
+    return cfg.channels * cfg.dies_per_channel;
+  endfunction
+
+  function automatic die_mask_t present_dies(ppl_pkg::ppl_cfg_t cfg);
+    die_mask_t mask;
+    mask = '0;
+    for (int unsigned d = 0; d < DIE_MASK_W; d++) begin
+      mask[d] = d < die_count(cfg);
+    end
+    return mask;
+  endfunction
+
+  function automatic int unsigned segment_beats(ppl_pkg::ppl_cfg_t cfg);
+    return cfg.segment_entries * (ppl_pkg::ENTRY_W / 8) / ppl_pkg::BEAT_BYTES;
+  endfunction
+
+  function automatic int unsigned segment_records(ppl_pkg::ppl_cfg_t cfg);
+    return (BODY_BYTES - cfg.segment_entries * (ppl_pkg::ENTRY_W / 8)) / RECORD_BYTES;
+  endfunction
+
+  function automatic int unsigned segment_count(ppl_pkg::ppl_cfg_t cfg);
+    return (cfg.lpas + cfg.segment_entries - 1) / cfg.segment_entries;
+  endfunction
+
+  // entries of the last segment that name an LPA, and the beats that hold them
+  function automatic int unsigned last_segment_entries(ppl_pkg::ppl_cfg_t cfg);
+    return cfg.lpas - (segment_count(cfg) - 1) * cfg.segment_entries;
+  endfunction
+
+  function automatic int unsigned summary_beats(ppl_pkg::ppl_cfg_t cfg);
+    return (cfg.superblocks + RECORDS_PER_BEAT - 1) / RECORDS_PER_BEAT;
+  endfunction
+
+  function automatic int unsigned clog2_min1(int unsigned value);
+    return (value > 1) ? $clog2(value) : 1;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
