@@ -1,5 +1,3 @@
-../ppl_pkg.sv
-../prim/ppl_sync.sv
 ppl_dump_pkg.sv
 ppl_dump_pf.sv
 ppl_dump.sv

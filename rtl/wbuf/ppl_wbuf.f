@@ -1,7 +1,3 @@
-../ppl_pkg.sv
-../prim/ppl_rr_arb.sv
-../prim/ppl_ram_1r1w.sv
-../prim/ppl_fifo.sv
 ppl_wbuf_pkg.sv
 ppl_wbuf_relq.sv
 ppl_wbuf_durable.sv

@@ -1,2 +1,3 @@
+-F ../../../rtl/ppl_prim.f
 -F ../../../rtl/dump/ppl_dump.f
 tb_dump.sv

@@ -1,0 +1,246 @@
+module ppl_nrg_debt
+  import ppl_nrg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [COST_CLASSES-1:0][COST_W-1:0] class_cost,
+    input acc_t fixed_debt,
+    input acc_t page_stripe_cost[PAGE_STEPS][STRIPE_STEPS],
+
+    input logic [REQUESTERS-1:0] grant,
+    input nrg_step_t step[REQUESTERS],
+
+    input acc_t applied_linear,
+    input logic [COST_CLASSES-1:0][3:0] applied_class_add,
+    input logic [COST_CLASSES-1:0][3:0] applied_class_remove,
+    input logic applied_record_add,
+    input logic [ROOM_W-1:0] applied_record_remainder,
+    input logic [PAGE_QUOTIENT_W-1:0] applied_record_pages,
+    input logic [STREAMS-1:0][LIVE_W:0] applied_buffer_remove,
+    input logic [STREAMS-1:0][LIVE_W-1:0] applied_buffer_add,
+
+    output acc_t debt_base,
+    output acc_t debt_pending_step,
+    output acc_t debt_pending_linear,
+    output logic [ROOM_W-1:0] record_room,
+    output logic [STREAMS-1:0][BUF_ROOM_W-1:0] buffer_room,
+    output logic [ENERGY_W-1:0] debt
+);
+
+  localparam int unsigned ROOM_SUM_W = ROOM_W + 2;
+  localparam int unsigned BUF_SUM_W = LIVE_W + 2;
+  localparam int unsigned STEP_W = 4;
+  localparam logic [ROOM_SUM_W-1:0] PAGE = ROOM_SUM_W'(RECORDS_PER_PAGE);
+
+  // debt in units of 2^-32 J, as base plus pending parts plus fixed part
+  // the pending parts are picked late in a cycle, so they join the base one cycle later
+  acc_t base_q;
+  acc_t pending_step_q;
+  acc_t pending_linear_q;
+  logic [ROOM_W-1:0] record_room_q;
+  logic [PAGES_W-1:0] pages_q;
+  logic [STREAMS-1:0][BUF_ROOM_W-1:0] buffer_room_q;
+  logic [STREAMS-1:0][BUF_STRIPES_W-1:0] stripes_q;
+  logic [COST_CLASSES-1:0][OP_COUNT_W-1:0] op_count_q;
+
+  // records after the events of this cycle
+  logic signed [ROOM_SUM_W-1:0] record_sum;
+  logic [ROOM_W-1:0] event_room;
+  logic signed [1:0] event_page_step;
+
+  assign record_sum = $signed(
+      ROOM_SUM_W'(record_room_q)
+  ) + $signed(
+      ROOM_SUM_W'(applied_record_remainder)
+  ) - $signed(
+      ROOM_SUM_W'(applied_record_add)
+  );
+
+  always_comb begin
+    if (record_sum >= $signed(PAGE)) begin
+      event_room = ROOM_W'(record_sum - $signed(PAGE));
+      event_page_step = -2'sd1;
+    end else if (record_sum < 0) begin
+      event_room = ROOM_W'(record_sum + $signed(PAGE));
+      event_page_step = 2'sd1;
+    end else begin
+      event_room = ROOM_W'(record_sum);
+      event_page_step = '0;
+    end
+  end
+
+  // buffered units after the events of this cycle
+  // a stripe is 16 units, so the stripe count changes by the arithmetic shift of the room sum
+  logic [STREAMS-1:0][BUF_ROOM_W-1:0] event_buffer_room;
+  logic signed [STREAMS-1:0][STEP_W-1:0] event_stripe_step;
+  logic signed [STEP_W-1:0] event_stripe_total;
+  logic signed [BUF_SUM_W-1:0] buffer_sum[STREAMS];
+
+  always_comb begin
+    event_stripe_total = '0;
+    for (int s = 0; s < STREAMS; s++) begin
+      buffer_sum[s] = $signed(BUF_SUM_W'(buffer_room_q[s])) + $signed(
+          BUF_SUM_W'(applied_buffer_remove[s])) - $signed(BUF_SUM_W'(applied_buffer_add[s]));
+      event_buffer_room[s] = buffer_sum[s][BUF_ROOM_W-1:0];
+      event_stripe_step[s] = -STEP_W'(buffer_sum[s] >>> BUF_ROOM_W);
+      event_stripe_total = event_stripe_total + $signed(event_stripe_step[s]);
+    end
+  end
+
+  // each requester's step on top of the events
+  logic [REQUESTERS-1:0] page_inc;
+  logic [REQUESTERS-1:0] stripe_inc;
+  logic [REQUESTERS-1:0][ROOM_W-1:0] step_room;
+
+  always_comb begin
+    for (int r = 0; r < REQUESTERS; r++) begin
+      page_inc[r] = step[r].records > AMOUNT_W'(event_room);
+      step_room[r] = page_inc[r] ? ROOM_W'(AMOUNT_W'(event_room) + AMOUNT_W'(RECORDS_PER_PAGE) - step[r].records)
+          : ROOM_W'(AMOUNT_W'(event_room) - step[r].records);
+      stripe_inc[r] = step[r].buffered && event_buffer_room[step[r].stream] == '0;
+    end
+  end
+
+  // the granted step, chosen late
+  logic granted;
+  nrg_step_t granted_step;
+  logic granted_page_inc;
+  logic granted_stripe_inc;
+  logic [ROOM_W-1:0] granted_room;
+  logic signed [STEP_W-1:0] page_step;
+  logic signed [STEP_W-1:0] stripe_step;
+  logic [1:0] page_index;
+  logic [2:0] stripe_index;
+
+  always_comb begin
+    granted = 1'b0;
+    granted_step = '0;
+    granted_page_inc = 1'b0;
+    granted_stripe_inc = 1'b0;
+    granted_room = event_room;
+    for (int r = 0; r < REQUESTERS; r++) begin
+      if (grant[r]) begin
+        granted = 1'b1;
+        granted_step = step[r];
+        granted_page_inc = page_inc[r];
+        granted_stripe_inc = stripe_inc[r];
+        granted_room = step_room[r];
+      end
+    end
+  end
+
+  logic [STREAMS-1:0] stream_inc;
+
+  for (genvar s = 0; s < STREAMS; s++) begin : g_stream_inc
+    assign stream_inc[s] = granted && granted_step.buffered
+        && granted_step.stream == ppl_pkg::STREAM_W'(s);
+  end
+
+  logic [COST_W-1:0] granted_cost;
+
+  always_comb begin
+    granted_cost = '0;
+    for (int k = 0; k < COST_CLASSES; k++) begin
+      if (granted_step.cost_class == CLASS_W'(k)) begin
+        granted_cost = class_cost[k];
+      end
+    end
+  end
+
+  assign page_step = STEP_W'(event_page_step) + STEP_W'(granted_page_inc);
+  assign stripe_step = event_stripe_total + STEP_W'(granted_stripe_inc);
+  assign page_index = 2'(page_step + STEP_W'(PAGE_STEP_MIN));
+  assign stripe_index = 3'(stripe_step + STEP_W'(STRIPE_STEP_MIN));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_q <= '0;
+      pending_step_q <= '0;
+      pending_linear_q <= '0;
+      record_room_q <= '0;
+      pages_q <= '0;
+      buffer_room_q <= '0;
+      stripes_q <= '0;
+      op_count_q <= '0;
+    end else begin
+      base_q <= base_q + pending_step_q + pending_linear_q + applied_linear;
+      pending_step_q <= (32'(stripe_index) < STRIPE_STEPS) ? page_stripe_cost[page_index][stripe_index] : '0;
+      pending_linear_q <= (granted && granted_step.counted) ? acc_t'(granted_cost) : '0;
+      record_room_q <= granted_room;
+      pages_q <= pages_q - PAGES_W'(applied_record_pages) + PAGES_W'($signed(page_step));
+      for (int s = 0; s < STREAMS; s++) begin
+        buffer_room_q[s] <= event_buffer_room[s] - BUF_ROOM_W'(stream_inc[s]);
+        stripes_q[s] <= stripes_q[s] + BUF_STRIPES_W'($signed(
+            event_stripe_step[s]
+        )) + BUF_STRIPES_W'(stream_inc[s] && event_buffer_room[s] == '0);
+      end
+      for (int k = 0; k < COST_CLASSES; k++) begin
+        op_count_q[k] <= op_count_q[k] + OP_COUNT_W'(applied_class_add[k]) - OP_COUNT_W'(applied_class_remove[k])
+            + OP_COUNT_W'(granted && granted_step.counted && granted_step.cost_class == CLASS_W'(k));
+      end
+    end
+  end
+
+  assign debt_base = base_q;
+  assign debt_pending_step = pending_step_q;
+  assign debt_pending_linear = pending_linear_q;
+  assign record_room = record_room_q;
+  assign buffer_room = buffer_room_q;
+
+  // visible debt, one cycle after the value the comparisons use, in units of 2^-40 J
+  acc_t debt_units;
+  logic [ENERGY_W-1:0] debt_q;
+
+  assign debt_units = base_q + pending_step_q + pending_linear_q + fixed_debt;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      debt_q <= '0;
+    end else begin
+      debt_q <= (debt_units[ACC_W-1:CEILING_U_W] != '0) ? '1
+          : {debt_units[CEILING_U_W-1:0], {(CEILING_UNIT_SHIFT) {1'b0}}};
+    end
+  end
+
+  assign debt = debt_q;
+
+  a_records_in_page :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(record_room_q) < RECORDS_PER_PAGE);
+  a_records_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pages_q[PAGES_W-1] && (pages_q != '0 || record_room_q == '0));
+  a_debt_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n) debt_units >= 0);
+  a_step_records :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      granted |-> 32'(granted_step.records) <= RECORDS_PER_PAGE);
+  a_step_range :
+  assert property (@(posedge clk) disable iff (!rst_n) page_step >= -$signed(
+      STEP_W'(PAGE_STEP_MIN)
+  ) && page_step < $signed(
+      STEP_W'(PAGE_STEPS - PAGE_STEP_MIN)
+  ) && stripe_step >= -$signed(
+      STEP_W'(STRIPE_STEP_MIN)
+  ) && stripe_step < $signed(
+      STEP_W'(STRIPE_STEPS - STRIPE_STEP_MIN)
+  ));
+  a_granted_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) granted |-> granted_step.legal);
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
+
+  for (genvar s = 0; s < STREAMS; s++) begin : g_stream_check
+    a_buffered_not_negative :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !stripes_q[s][BUF_STRIPES_W-1] && (stripes_q[s] != '0 || buffer_room_q[s] == '0));
+  end
+
+  for (genvar k = 0; k < COST_CLASSES; k++) begin : g_class_check
+    a_ops_not_negative :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        {1'b0, op_count_q[k]} + (OP_COUNT_W + 1)'(applied_class_add[k])
+        >= (OP_COUNT_W + 1)'(applied_class_remove[k]));
+  end
+
+endmodule

@@ -1,0 +1,325 @@
+module ppl_nrg_events
+  import ppl_nrg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [COST_W-1:0] cost_tlc_prog,
+    input logic [COST_W-1:0] cost_slc_prog,
+    input logic [COST_W-1:0] cost_read,
+    input logic [COST_W-1:0] cost_erase,
+    input logic [COST_W-1:0] cost_log_page,
+
+    input logic stripe_valid,
+    input logic [ppl_pkg::STREAM_W-1:0] stripe_stream,
+    input logic [LIVE_W-1:0] stripe_live,
+    input logic drop_valid,
+    input logic [ppl_pkg::STREAM_W-1:0] drop_stream,
+    input logic return_valid,
+    input logic [ppl_pkg::STREAM_W-1:0] return_stream,
+    input logic [LIVE_W-1:0] return_count,
+    input logic [FLASH_LANES-1:0] issue_valid,
+    input logic [FLASH_LANES-1:0][CLASS_W-1:0] issue_class,
+    input logic [FLASH_LANES-1:0] done_valid,
+    input logic [FLASH_LANES-1:0][CLASS_W-1:0] done_class,
+    input logic rec_valid,
+    input logic page_valid,
+    input logic [PAGE_RECORDS_W-1:0] page_records,
+    input logic [DROP_SOURCES-1:0] rec_drop_valid,
+    input logic [DROP_SOURCES-1:0][DROP_COUNT_W-1:0] rec_drop_count,
+    input logic read_skip_valid,
+
+    output logic applied_valid,
+    output acc_t applied_linear,
+    output logic [COST_CLASSES-1:0][3:0] applied_class_add,
+    output logic [COST_CLASSES-1:0][3:0] applied_class_remove,
+    output logic applied_record_add,
+    output logic [ROOM_W-1:0] applied_record_remainder,
+    output logic [PAGE_QUOTIENT_W-1:0] applied_record_pages,
+    output logic [STREAMS-1:0][LIVE_W:0] applied_buffer_remove,
+    output logic [STREAMS-1:0][LIVE_W-1:0] applied_buffer_add
+);
+
+  localparam int unsigned LANE_COUNT_W = 4;
+  localparam int unsigned CLASS_PRODUCT_W = COST_W + LANE_COUNT_W + 2;
+  localparam int unsigned SCALED_W = DEC_W + 19;
+
+  typedef struct packed {
+    logic stripe_valid;
+    logic [ppl_pkg::STREAM_W-1:0] stripe_stream;
+    logic [LIVE_W-1:0] stripe_live;
+    logic drop_valid;
+    logic [ppl_pkg::STREAM_W-1:0] drop_stream;
+    logic return_valid;
+    logic [ppl_pkg::STREAM_W-1:0] return_stream;
+    logic [LIVE_W-1:0] return_count;
+  } buffer_event_t;
+
+  // capture
+  buffer_event_t buffer1_q;
+  logic [FLASH_LANES-1:0] issue1_q;
+  logic [FLASH_LANES-1:0][CLASS_W-1:0] issue_class1_q;
+  logic [FLASH_LANES-1:0] done1_q;
+  logic [FLASH_LANES-1:0][CLASS_W-1:0] done_class1_q;
+  logic rec1_q;
+  logic [PAGE_RECORDS_W-1:0] page_records1_q;
+  logic [DROP_SOURCES-1:0][DROP_COUNT_W-1:0] rec_drop1_q;
+  logic read_skip1_q;
+  logic any1_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer1_q <= '0;
+      issue1_q <= '0;
+      issue_class1_q <= '0;
+      done1_q <= '0;
+      done_class1_q <= '0;
+      rec1_q <= 1'b0;
+      page_records1_q <= '0;
+      rec_drop1_q <= '0;
+      read_skip1_q <= 1'b0;
+      any1_q <= 1'b0;
+    end else begin
+      buffer1_q.stripe_valid <= stripe_valid;
+      buffer1_q.stripe_stream <= stripe_stream;
+      buffer1_q.stripe_live <= stripe_valid ? stripe_live : '0;
+      buffer1_q.drop_valid <= drop_valid;
+      buffer1_q.drop_stream <= drop_stream;
+      buffer1_q.return_valid <= return_valid;
+      buffer1_q.return_stream <= return_stream;
+      buffer1_q.return_count <= return_valid ? return_count : '0;
+      issue1_q <= issue_valid;
+      issue_class1_q <= issue_class;
+      done1_q <= done_valid;
+      done_class1_q <= done_class;
+      rec1_q <= rec_valid;
+      page_records1_q <= page_valid ? page_records : '0;
+      for (int s = 0; s < DROP_SOURCES; s++) begin
+        rec_drop1_q[s] <= rec_drop_valid[s] ? rec_drop_count[s] : '0;
+      end
+      read_skip1_q <= read_skip_valid;
+      any1_q <= stripe_valid || drop_valid || return_valid || (issue_valid != '0)
+          || (done_valid != '0) || rec_valid || page_valid || (rec_drop_valid != '0)
+          || read_skip_valid;
+    end
+  end
+
+  // counts per cost class, and the records leaving
+  logic [COST_CLASSES-1:0][LANE_COUNT_W-1:0] class_add;
+  logic [COST_CLASSES-1:0][LANE_COUNT_W-1:0] class_remove;
+  logic [DEC_W-1:0] record_remove;
+  logic [COST_CLASSES-1:0][LANE_COUNT_W-1:0] class_add2_q;
+  logic [COST_CLASSES-1:0][LANE_COUNT_W-1:0] class_remove2_q;
+  logic [DEC_W-1:0] record_remove2_q;
+  logic rec2_q;
+  buffer_event_t buffer2_q;
+  logic any2_q;
+
+  always_comb begin
+    for (int k = 0; k < COST_CLASSES; k++) begin
+      class_add[k] = '0;
+      class_remove[k] = '0;
+      for (int lane = 0; lane < FLASH_LANES; lane++) begin
+        class_add[k] = class_add[k]
+            + LANE_COUNT_W'(issue1_q[lane] && issue_class1_q[lane] == CLASS_W'(k));
+        class_remove[k] = class_remove[k]
+            + LANE_COUNT_W'(done1_q[lane] && done_class1_q[lane] == CLASS_W'(k));
+      end
+    end
+    class_remove[NCOST_READ] = class_remove[NCOST_READ] + LANE_COUNT_W'(read_skip1_q);
+  end
+
+  always_comb begin
+    record_remove = DEC_W'(page_records1_q) + DEC_W'(buffer1_q.drop_valid);
+    for (int s = 0; s < DROP_SOURCES; s++) begin
+      record_remove = record_remove + DEC_W'(rec_drop1_q[s]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_add2_q <= '0;
+      class_remove2_q <= '0;
+      record_remove2_q <= '0;
+      rec2_q <= 1'b0;
+      buffer2_q <= '0;
+      any2_q <= 1'b0;
+    end else begin
+      class_add2_q <= class_add;
+      class_remove2_q <= class_remove;
+      record_remove2_q <= record_remove;
+      rec2_q <= rec1_q;
+      buffer2_q <= buffer1_q;
+      any2_q <= any1_q;
+    end
+  end
+
+  // cost of each class, and whole log pages leaving
+  logic [COST_CLASSES-1:0][COST_W-1:0] class_cost;
+  logic [COST_CLASSES-1:0][CLASS_PRODUCT_W-1:0] class_product3_q;
+  logic [SCALED_W-1:0] record_scaled;
+  logic [PAGE_QUOTIENT_W-1:0] record_pages3_q;
+  logic [DEC_W-1:0] record_remove3_q;
+  logic [COST_CLASSES-1:0][LANE_COUNT_W-1:0] class_add3_q;
+  logic [COST_CLASSES-1:0][LANE_COUNT_W-1:0] class_remove3_q;
+  logic rec3_q;
+  buffer_event_t buffer3_q;
+  logic any3_q;
+
+  assign class_cost[NCOST_TLC_PROG] = cost_tlc_prog;
+  assign class_cost[NCOST_SLC_PROG] = cost_slc_prog;
+  assign class_cost[NCOST_READ] = cost_read;
+  assign class_cost[NCOST_ERASE] = cost_erase;
+  assign class_cost[NCOST_LOG_PAGE] = cost_log_page;
+
+  assign record_scaled = (SCALED_W'(record_remove2_q) << 18) + (SCALED_W'(record_remove2_q) << 8)
+      + SCALED_W'(record_remove2_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_product3_q <= '0;
+      record_pages3_q <= '0;
+      record_remove3_q <= '0;
+      class_add3_q <= '0;
+      class_remove3_q <= '0;
+      rec3_q <= 1'b0;
+      buffer3_q <= '0;
+      any3_q <= 1'b0;
+    end else begin
+      for (int k = 0; k < COST_CLASSES; k++) begin
+        class_product3_q[k] <= (CLASS_PRODUCT_W'(class_add2_q[k]) - CLASS_PRODUCT_W'(class_remove2_q[k]))
+            * CLASS_PRODUCT_W'(class_cost[k]);
+      end
+      record_pages3_q <= PAGE_QUOTIENT_W'(record_scaled >> RECIPROCAL_SHIFT);
+      record_remove3_q <= record_remove2_q;
+      class_add3_q <= class_add2_q;
+      class_remove3_q <= class_remove2_q;
+      rec3_q <= rec2_q;
+      buffer3_q <= buffer2_q;
+      any3_q <= any2_q;
+    end
+  end
+
+  // sum over the classes, remainder of the records, and the pages they free
+  acc_t class_sum;
+  acc_t class_sum4_q;
+  acc_t page_cost4_q;
+  logic [ROOM_W-1:0] record_remainder4_q;
+  logic [PAGE_QUOTIENT_W-1:0] record_pages4_q;
+  logic [COST_CLASSES-1:0][LANE_COUNT_W-1:0] class_add4_q;
+  logic [COST_CLASSES-1:0][LANE_COUNT_W-1:0] class_remove4_q;
+  logic rec4_q;
+  buffer_event_t buffer4_q;
+  logic any4_q;
+
+  always_comb begin
+    class_sum = '0;
+    for (int k = 0; k < COST_CLASSES; k++) begin
+      class_sum = class_sum + ACC_W'($signed(class_product3_q[k]));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_sum4_q <= '0;
+      page_cost4_q <= '0;
+      record_remainder4_q <= '0;
+      record_pages4_q <= '0;
+      class_add4_q <= '0;
+      class_remove4_q <= '0;
+      rec4_q <= 1'b0;
+      buffer4_q <= '0;
+      any4_q <= 1'b0;
+    end else begin
+      class_sum4_q <= class_sum;
+      page_cost4_q <= ACC_W'(record_pages3_q) * ACC_W'(cost_log_page);
+      record_remainder4_q <= ROOM_W'(record_remove3_q - DEC_W'(record_pages3_q) * DEC_W'(RECORDS_PER_PAGE));
+      record_pages4_q <= record_pages3_q;
+      class_add4_q <= class_add3_q;
+      class_remove4_q <= class_remove3_q;
+      rec4_q <= rec3_q;
+      buffer4_q <= buffer3_q;
+      any4_q <= any3_q;
+    end
+  end
+
+  // linear part of the change, and the per-stream counts
+  acc_t linear5_q;
+  logic [ROOM_W-1:0] record_remainder5_q;
+  logic [PAGE_QUOTIENT_W-1:0] record_pages5_q;
+  logic [COST_CLASSES-1:0][LANE_COUNT_W-1:0] class_add5_q;
+  logic [COST_CLASSES-1:0][LANE_COUNT_W-1:0] class_remove5_q;
+  logic rec5_q;
+  logic [STREAMS-1:0][LIVE_W:0] buffer_remove5_q;
+  logic [STREAMS-1:0][LIVE_W-1:0] buffer_add5_q;
+  logic any5_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      linear5_q <= '0;
+      record_remainder5_q <= '0;
+      record_pages5_q <= '0;
+      class_add5_q <= '0;
+      class_remove5_q <= '0;
+      rec5_q <= 1'b0;
+      buffer_remove5_q <= '0;
+      buffer_add5_q <= '0;
+      any5_q <= 1'b0;
+    end else begin
+      linear5_q <= class_sum4_q - page_cost4_q;
+      record_remainder5_q <= record_remainder4_q;
+      record_pages5_q <= record_pages4_q;
+      class_add5_q <= class_add4_q;
+      class_remove5_q <= class_remove4_q;
+      rec5_q <= rec4_q;
+      for (int s = 0; s < STREAMS; s++) begin
+        buffer_remove5_q[s] <= (LIVE_W + 1)'(
+            (buffer4_q.stripe_valid && buffer4_q.stripe_stream == ppl_pkg::STREAM_W'(s))
+            ? buffer4_q.stripe_live : '0)
+            + (LIVE_W + 1)'(buffer4_q.drop_valid && buffer4_q.drop_stream == ppl_pkg::STREAM_W'(s));
+        buffer_add5_q[s] <= (buffer4_q.return_valid && buffer4_q.return_stream == ppl_pkg::STREAM_W'(s))
+            ? buffer4_q.return_count : '0;
+      end
+      any5_q <= any4_q;
+    end
+  end
+
+  assign applied_valid = any5_q;
+  assign applied_linear = linear5_q;
+  assign applied_class_add = class_add5_q;
+  assign applied_class_remove = class_remove5_q;
+  assign applied_record_add = rec5_q;
+  assign applied_record_remainder = record_remainder5_q;
+  assign applied_record_pages = record_pages5_q;
+  assign applied_buffer_remove = buffer_remove5_q;
+  assign applied_buffer_add = buffer_add5_q;
+
+  a_remainder_in_page :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(record_remainder4_q) < RECORDS_PER_PAGE);
+  a_pages_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(record_pages4_q) * RECORDS_PER_PAGE + 32'(record_remainder4_q) == 32'($past(
+      record_remove3_q
+  )));
+  a_live_in_stripe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stripe_valid |-> stripe_live <= LIVE_W'(UNITS_PER_STRIPE));
+  a_return_in_stripe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_valid |-> return_count <= LIVE_W'(UNITS_PER_STRIPE));
+  a_controls_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        stripe_valid,
+        drop_valid,
+        return_valid,
+        issue_valid,
+        done_valid,
+        rec_valid,
+        page_valid,
+        rec_drop_valid,
+        read_skip_valid
+      }
+  ));
+
+endmodule
