@@ -19,6 +19,7 @@ module ppl_cmd #(
     output logic adm_req_valid,
     output logic [2:0] adm_req_kind,
     output logic [15:0] adm_req_amount,
+    output logic [ppl_pkg::STREAM_W-1:0] adm_req_stream,
     input logic adm_gnt,
 
     input logic hold_blk,
@@ -212,6 +213,7 @@ module ppl_cmd #(
       (owner == OWNER_HOST) ? host_adm_valid : 1'b0;
   assign adm_req_kind = (owner == OWNER_TRIM) ? ADM_TRIM_CHUNK : host_adm_kind;
   assign adm_req_amount = (owner == OWNER_TRIM) ? trim_adm_amount : host_adm_amount;
+  assign adm_req_stream = (owner == OWNER_TRIM) ? '0 : wq_stream;
   assign trim_adm_gnt = adm_gnt && (owner == OWNER_TRIM) && trim_adm_valid;
   assign host_adm_gnt = adm_gnt && (owner == OWNER_HOST) && host_adm_valid;
 

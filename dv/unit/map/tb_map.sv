@@ -106,6 +106,7 @@ module tb_map;
       .adm_req_valid(adm_req_valid),
       .adm_req_kind(adm_req_kind),
       .adm_req_amount(adm_req_amount),
+      .adm_req_stream(),
       .adm_gnt(adm_gnt),
       .hold_blk(hold_blk),
       .hold_log(hold_log),
