@@ -1,0 +1,3 @@
+-F ../../../rtl/ppl_prim.f
+-F ../../../rtl/blk/ppl_blk.f
+tb_blk.sv

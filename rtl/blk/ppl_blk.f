@@ -1,0 +1,9 @@
+ppl_blk_pkg.sv
+ppl_blk_table.sv
+ppl_blk_count.sv
+ppl_blk_bank.sv
+ppl_blk_open.sv
+ppl_blk_erase.sv
+ppl_blk_release.sv
+ppl_blk_events.sv
+ppl_blk.sv

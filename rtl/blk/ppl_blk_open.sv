@@ -1,0 +1,663 @@
+module ppl_blk_open
+  import ppl_blk_pkg::*;
+#(
+  parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
+  parameter type place_req_t = ppl_pkg::place_req_t,
+  parameter type place_rsp_t = ppl_pkg::place_rsp_t,
+  parameter type blk_evt_t = ppl_pkg::blk_evt_t,
+  localparam int unsigned BANKS = 2 * (Cfg.host_streams + 2)
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic mounted,
+  input logic place_req_valid,
+  output logic place_req_ready,
+  input place_req_t place_req,
+  output logic place_rsp_valid,
+  output place_rsp_t place_rsp,
+  input logic old_valid,
+  input sb_t old_sb,
+  input logic new_valid,
+  input sb_t new_sb,
+  input logic add_valid,
+  input sb_t add_sb,
+  input pend_count_t add_count,
+  input logic sub_valid,
+  input sb_t sub_sb,
+  input pend_count_t sub_count,
+  input logic done_valid,
+  input sb_t done_sb,
+  input logic bad_valid,
+  input sb_t bad_sb,
+  input die_mask_t bad_dies,
+  output logic dec_valid,
+  output sb_t dec_sb,
+  output logic set_valid,
+  output sb_t set_sb,
+  output vcount_t set_added,
+  input logic erased_valid,
+  output logic erased_ready,
+  input sb_t erased_sb,
+  input logic dump_enable,
+  input logic dump_valid,
+  output logic dump_ready,
+  input sb_t dump_candidate,
+  output logic open_op_valid,
+  input logic open_op_ready,
+  output table_op_t open_op,
+  output logic close_op_valid,
+  input logic close_op_ready,
+  output table_op_t close_op,
+  input logic table_rsp_valid,
+  // the response is shared by every requester, and each reads only its own fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  input table_rsp_t table_rsp,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic evt_valid,
+  input logic evt_ready,
+  output blk_evt_t evt,
+  input ticket_t evt_pushed,
+  input ticket_t evt_sent,
+  output logic release_valid,
+  input logic release_ready,
+  output release_t release_rec,
+  input ppl_pkg::seq_t cur_seq,
+  input sb_t query_sb,
+  output logic query_hit,
+  output vcount_t query_count,
+  output logic opened,
+  output sb_t opened_sb,
+  output logic dump_open,
+  output sb_t dump_sb,
+  output logic [BANKS-1:0] bank_held,
+  output logic [BANKS-1:0] bank_member,
+  output sb_t bank_sb[BANKS]
+);
+
+  localparam int unsigned HOSTS = Cfg.host_streams;
+  localparam int unsigned SLOTS = HOSTS + 2;
+  localparam int unsigned GC_SLOT = HOSTS;
+  localparam int unsigned DUMP_SLOT = HOSTS + 1;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned BANK_W = $clog2(BANKS);
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [BANK_W-1:0] bank_t;
+
+  function automatic logic stream_known(stream_t stream);
+    return (stream < stream_t'(HOSTS)) || (stream == ppl_pkg::STREAM_GC) || (stream == ppl_pkg::STREAM_DUMP);
+  endfunction
+
+  function automatic slot_t stream_slot(stream_t stream);
+    slot_t slot;
+    if (stream == ppl_pkg::STREAM_GC) begin
+      slot = slot_t'(GC_SLOT);
+    end else if (stream == ppl_pkg::STREAM_DUMP) begin
+      slot = slot_t'(DUMP_SLOT);
+    end else if (stream < stream_t'(HOSTS)) begin
+      slot = slot_t'(stream);
+    end else begin
+      slot = '0;
+    end
+    return slot;
+  endfunction
+
+  function automatic stream_t slot_stream(slot_t slot);
+    stream_t stream;
+    if (slot == slot_t'(GC_SLOT)) begin
+      stream = ppl_pkg::STREAM_GC;
+    end else if (slot == slot_t'(DUMP_SLOT)) begin
+      stream = ppl_pkg::STREAM_DUMP;
+    end else begin
+      stream = stream_t'(slot);
+    end
+    return stream;
+  endfunction
+
+  function automatic bank_t bank_of(slot_t slot, logic which);
+    return bank_t'({slot, which});
+  endfunction
+
+  // Banks, two per stream, hold the counts of open superblocks in flops. Every new PPA of a delta
+  // points into a banked superblock, so only decrements of closed superblocks reach the count memories.
+  logic [BANKS-1:0] open_start;
+  logic [BANKS-1:0] open_load;
+  logic [BANKS-1:0] open_done;
+  logic [BANKS-1:0] place;
+  logic [BANKS-1:0] close_start;
+  logic [BANKS-1:0] close_done;
+  logic [BANKS-1:0] old_hits;
+  logic [BANKS-1:0] new_hits;
+  logic [BANKS-1:0] add_hits;
+  logic [BANKS-1:0] sub_hits;
+  logic [BANKS-1:0] done_hits;
+  logic [BANKS-1:0] query_hits;
+  logic [BANKS-1:0] drained;
+  logic [BANKS-1:0] slcs;
+  logic [BANKS-1:0] position_valid;
+  bank_state_e states[BANKS];
+  sb_t sbs[BANKS];
+  vcount_t valid_counts[BANKS];
+  vcount_t bases[BANKS];
+  page_t position_pages[BANKS];
+  die_t position_dies[BANKS];
+  sb_t open_sb_q;
+  logic open_dump_q;
+  die_mask_t table_bad;
+  logic table_bad_valid;
+
+  assign table_bad_valid = bad_valid;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    ppl_blk_bank #(
+      .Cfg(Cfg)
+    ) u_bank (
+      .clk(clk),
+      .rst_n(rst_n),
+      .open_start(open_start[b]),
+      .open_sb(open_sb_q),
+      .open_slc(open_dump_q),
+      .open_load(open_load[b]),
+      .open_bad(table_bad),
+      .open_base(table_rsp.entry.base),
+      .open_done(open_done[b]),
+      .place(place[b]),
+      .close_start(close_start[b]),
+      .close_done(close_done[b]),
+      .old_valid(old_valid),
+      .old_sb(old_sb),
+      .new_valid(new_valid),
+      .new_sb(new_sb),
+      .add_valid(add_valid),
+      .add_sb(add_sb),
+      .add_count(add_count),
+      .sub_valid(sub_valid),
+      .sub_sb(sub_sb),
+      .sub_count(sub_count),
+      .done_valid(done_valid),
+      .done_sb(done_sb),
+      .bad_valid(table_bad_valid),
+      .bad_sb(bad_sb),
+      .bad_dies(bad_dies),
+      .query_sb(query_sb),
+      .old_hit(old_hits[b]),
+      .new_hit(new_hits[b]),
+      .add_hit(add_hits[b]),
+      .sub_hit(sub_hits[b]),
+      .done_hit(done_hits[b]),
+      .query_hit(query_hits[b]),
+      .state(states[b]),
+      .sb(sbs[b]),
+      .slc(slcs[b]),
+      .drained(drained[b]),
+      .valid_count(valid_counts[b]),
+      .base(bases[b]),
+      .position_valid(position_valid[b]),
+      .position_page(position_pages[b]),
+      .position_die(position_dies[b])
+    );
+
+    assign bank_held[b] = states[b] != BANK_IDLE;
+    assign bank_member[b] = (states[b] == BANK_OPEN) || (states[b] == BANK_DRAINING);
+    assign bank_sb[b] = sbs[b];
+  end
+
+  assign table_bad = table_rsp.entry.bad_dies;
+
+  // old side of a delta: a bank takes it, otherwise the count memories do
+  assign dec_valid = old_valid && (old_hits == '0);
+  assign dec_sb = old_sb;
+
+  // current bank of each stream
+  logic [SLOTS-1:0] current_q;
+  // the dump stream is opened by the reservation alone, so its bit is never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SLOTS-1:0] active_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // placement
+  slot_t request_slot;
+  logic request_known;
+  logic request_current;
+  bank_t request_bank;
+  bank_state_e request_state;
+  logic request_position;
+  sb_t request_sb;
+  page_t request_page;
+  die_t request_die;
+  logic request_slc;
+  logic place_fire;
+
+  assign request_slot = stream_slot(place_req.stream);
+  assign request_known = stream_known(place_req.stream);
+
+  always_comb begin
+    request_current = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      request_current |= current_q[s] && request_slot == slot_t'(s);
+    end
+  end
+
+  assign request_bank = bank_of(request_slot, request_current);
+
+  always_comb begin
+    request_state = BANK_IDLE;
+    request_position = 1'b0;
+    request_sb = '0;
+    request_page = '0;
+    request_die = '0;
+    request_slc = 1'b0;
+    for (int b = 0; b < BANKS; b++) begin
+      if (request_bank == bank_t'(b)) begin
+        request_state = states[b];
+        request_position = position_valid[b];
+        request_sb = sbs[b];
+        request_page = position_pages[b];
+        request_die = position_dies[b];
+        request_slc = slcs[b];
+      end
+    end
+  end
+
+  assign place_req_ready = mounted && request_known && request_state == BANK_OPEN && request_position;
+  assign place_fire = place_req_valid && place_req_ready;
+
+  always_comb begin
+    place = '0;
+    place[request_bank] = place_fire;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_rsp_valid <= 1'b0;
+      place_rsp <= '0;
+    end else begin
+      place_rsp_valid <= place_fire;
+      if (place_fire) begin
+        place_rsp.sb <= request_sb;
+        place_rsp.page <= request_page;
+        place_rsp.die <= request_die;
+        place_rsp.slc <= request_slc;
+      end
+    end
+  end
+
+  // a stream that has placed once gets its next superblock opened as soon as the last one fills
+  logic [SLOTS-1:0] flip;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    bank_state_e now;
+    bank_state_e other;
+
+    assign now = states[bank_of(slot_t'(s), current_q[s])];
+    assign other = states[bank_of(slot_t'(s), !current_q[s])];
+    assign flip[s] = (now == BANK_DRAINING || now == BANK_CLOSING) && other == BANK_IDLE;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        current_q[s] <= 1'b0;
+        active_q[s] <= 1'b0;
+      end else begin
+        if (flip[s]) begin
+          current_q[s] <= !current_q[s];
+        end
+        if (place_fire && request_slot == slot_t'(s)) begin
+          active_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // open engine
+  typedef enum logic [2:0] {
+    OPEN_IDLE,
+    OPEN_TABLE,
+    OPEN_LOAD,
+    OPEN_EVENT,
+    OPEN_WAIT
+  } open_phase_e;
+
+  open_phase_e open_phase_q;
+  bank_t open_bank_q;
+  slot_t open_slot_q;
+  ticket_t ticket_q;
+  logic [SLOTS-1:0] need;
+  logic dump_need;
+  logic take_dump;
+  logic take_erased;
+  slot_t pick_slot;
+  logic pick_current;
+  ticket_t since_ticket;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_need
+    if (s == DUMP_SLOT) begin : g_dump
+      assign need[s] = 1'b0;
+    end else begin : g_data
+      logic requested;
+
+      assign requested = place_req_valid && request_known && request_slot == slot_t'(s);
+      assign need[s] = mounted && states[bank_of(slot_t'(s), current_q[s])] == BANK_IDLE && (active_q[s] || requested);
+    end
+  end
+
+  // gc goes first, because the space it frees is what the host streams wait for
+  always_comb begin
+    pick_slot = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (need[s]) begin
+        pick_slot = slot_t'(s);
+      end
+    end
+    if (need[GC_SLOT]) begin
+      pick_slot = slot_t'(GC_SLOT);
+    end
+  end
+
+  always_comb begin
+    pick_current = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      pick_current |= current_q[s] && pick_slot == slot_t'(s);
+    end
+  end
+
+  assign dump_need = states[bank_of(slot_t'(DUMP_SLOT), current_q[DUMP_SLOT])] == BANK_IDLE;
+  assign take_dump = open_phase_q == OPEN_IDLE && dump_enable && dump_valid && dump_need;
+  assign take_erased = open_phase_q == OPEN_IDLE && !take_dump && erased_valid && need != '0;
+  assign dump_ready = take_dump;
+  assign erased_ready = take_erased;
+  assign since_ticket = evt_sent - ticket_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_phase_q <= OPEN_IDLE;
+      open_bank_q <= '0;
+      open_slot_q <= '0;
+      open_sb_q <= '0;
+      open_dump_q <= 1'b0;
+      ticket_q <= '0;
+    end else begin
+      case (open_phase_q)
+        OPEN_IDLE: begin
+          if (take_dump) begin
+            open_phase_q <= OPEN_TABLE;
+            open_slot_q <= slot_t'(DUMP_SLOT);
+            open_bank_q <= bank_of(slot_t'(DUMP_SLOT), current_q[DUMP_SLOT]);
+            open_sb_q <= dump_candidate;
+            open_dump_q <= 1'b1;
+          end else if (take_erased) begin
+            open_phase_q <= OPEN_TABLE;
+            open_slot_q <= pick_slot;
+            open_bank_q <= bank_of(pick_slot, pick_current);
+            open_sb_q <= erased_sb;
+            open_dump_q <= 1'b0;
+          end
+        end
+        OPEN_TABLE: begin
+          if (open_op_ready) begin
+            open_phase_q <= OPEN_LOAD;
+          end
+        end
+        OPEN_LOAD: begin
+          if (table_rsp_valid && table_rsp.src == TSRC_OPEN) begin
+            open_phase_q <= OPEN_EVENT;
+          end
+        end
+        OPEN_EVENT: begin
+          if (evt_ready) begin
+            open_phase_q <= OPEN_WAIT;
+            ticket_q <= evt_pushed;
+          end
+        end
+        OPEN_WAIT: begin
+          if (since_ticket != '0 && !since_ticket[TICKET_W-1]) begin
+            open_phase_q <= OPEN_IDLE;
+          end
+        end
+        default: begin
+          open_phase_q <= OPEN_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // the bank is named in the cycle after the take, when the superblock number is registered
+  logic open_started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_started_q <= 1'b0;
+    end else begin
+      open_started_q <= take_dump || take_erased;
+    end
+  end
+
+  always_comb begin
+    open_start = '0;
+    open_load = '0;
+    open_done = '0;
+    open_start[open_bank_q] = open_started_q;
+    open_load[open_bank_q] = open_phase_q == OPEN_LOAD && table_rsp_valid && table_rsp.src == TSRC_OPEN;
+    open_done[open_bank_q] = open_phase_q == OPEN_WAIT && since_ticket != '0 && !since_ticket[TICKET_W-1];
+  end
+
+  assign opened = take_dump || take_erased;
+  assign opened_sb = take_dump ? dump_candidate : erased_sb;
+
+  always_comb begin
+    open_op = '0;
+    open_op.kind = TOP_USE;
+    open_op.sb = open_sb_q;
+    open_op.state = open_dump_q ? ppl_pkg::SBS_RESERVED : ppl_pkg::SBS_OPEN;
+    open_op.stream = slot_stream(open_slot_q);
+    open_op.slc = open_dump_q;
+  end
+
+  assign open_op_valid = open_phase_q == OPEN_TABLE && !open_started_q;
+
+  always_comb begin
+    evt = '0;
+    evt.rtype = open_dump_q ? ppl_pkg::REC_DUMP_RESERVED : ppl_pkg::REC_SB_OPEN;
+    evt.sb = open_sb_q;
+    evt.stream = slot_stream(open_slot_q);
+    evt.slc = open_dump_q;
+  end
+
+  assign evt_valid = open_phase_q == OPEN_EVENT;
+
+  // close engine: a full superblock is logged closed at once and merges its counts when drained
+  typedef enum logic [1:0] {
+    CLOSE_IDLE,
+    CLOSE_LOG,
+    CLOSE_WRITE,
+    CLOSE_RELEASE
+  } close_phase_e;
+
+  close_phase_e close_phase_q;
+  bank_t close_bank_q;
+  ppl_pkg::seq_t close_seq_q;
+  logic [BANKS-1:0] logged_q;
+  logic [BANKS-1:0] need_log;
+  logic [BANKS-1:0] need_merge;
+  bank_t log_first;
+  bank_t merge_first;
+  logic merge_take;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_close
+    assign need_log[b] = states[b] == BANK_DRAINING && !logged_q[b];
+    assign need_merge[b] = drained[b] && logged_q[b];
+  end
+
+  sb_t close_sb;
+  vcount_t close_count;
+  vcount_t close_base;
+  bank_state_e close_state;
+
+  always_comb begin
+    close_sb = '0;
+    close_count = '0;
+    close_base = '0;
+    close_state = BANK_IDLE;
+    for (int b = 0; b < BANKS; b++) begin
+      if (close_bank_q == bank_t'(b)) begin
+        close_sb = sbs[b];
+        close_count = valid_counts[b];
+        close_base = bases[b];
+        close_state = states[b];
+      end
+    end
+  end
+
+  always_comb begin
+    log_first = '0;
+    merge_first = '0;
+    for (int b = BANKS - 1; b >= 0; b--) begin
+      if (need_log[b]) begin
+        log_first = bank_t'(b);
+      end
+      if (need_merge[b]) begin
+        merge_first = bank_t'(b);
+      end
+    end
+  end
+
+  assign merge_take = close_phase_q == CLOSE_IDLE && need_log == '0 && need_merge != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_phase_q <= CLOSE_IDLE;
+      close_bank_q <= '0;
+      close_seq_q <= '0;
+    end else begin
+      case (close_phase_q)
+        CLOSE_IDLE: begin
+          if (need_log != '0) begin
+            close_phase_q <= CLOSE_LOG;
+            close_bank_q <= log_first;
+            close_seq_q <= cur_seq;
+          end else if (merge_take) begin
+            close_phase_q <= CLOSE_WRITE;
+            close_bank_q <= merge_first;
+          end
+        end
+        CLOSE_LOG: begin
+          if (close_op_ready) begin
+            close_phase_q <= CLOSE_IDLE;
+          end
+        end
+        CLOSE_WRITE: begin
+          close_phase_q <= (close_count == '0) ? CLOSE_RELEASE : CLOSE_IDLE;
+          close_seq_q <= cur_seq;
+        end
+        CLOSE_RELEASE: begin
+          if (release_ready) begin
+            close_phase_q <= CLOSE_IDLE;
+          end
+        end
+        default: begin
+          close_phase_q <= CLOSE_IDLE;
+        end
+      endcase
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_logged
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        logged_q[b] <= 1'b0;
+      end else if (open_start[b]) begin
+        logged_q[b] <= 1'b0;
+      end else if (close_phase_q == CLOSE_LOG && close_op_ready && close_bank_q == bank_t'(b)) begin
+        logged_q[b] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    close_op = '0;
+    close_op.kind = TOP_CLOSE;
+    close_op.sb = close_sb;
+    close_op.seq = close_seq_q;
+  end
+
+  assign close_op_valid = close_phase_q == CLOSE_LOG;
+
+  // The added count is written once the bank has stopped taking updates, so a decrement that
+  // follows reads it from the count memories with the write forwarded.
+  assign set_valid = close_phase_q == CLOSE_WRITE;
+  assign set_sb = close_sb;
+  assign set_added = close_base + close_count;
+
+  // a superblock that is empty when its last commit resolves is released at the newest sequence
+  assign release_valid = close_phase_q == CLOSE_RELEASE;
+  assign release_rec.sb = close_sb;
+  assign release_rec.seq = close_seq_q;
+  assign release_rec.base = close_base;
+
+  always_comb begin
+    close_start = '0;
+    close_done = '0;
+    close_start[merge_first] = merge_take;
+    close_done[close_bank_q] = (close_phase_q == CLOSE_WRITE && close_count != '0) ||
+        (close_phase_q == CLOSE_RELEASE && release_ready);
+  end
+
+  // table read
+  always_comb begin
+    query_count = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      query_count |= query_hits[b] ? valid_counts[b] : '0;
+    end
+  end
+
+  assign query_hit = query_hits != '0;
+
+  // dump superblock
+  localparam int unsigned DUMP_BANK = 2 * DUMP_SLOT;
+
+  assign dump_open = states[DUMP_BANK+int'(current_q[DUMP_SLOT])] == BANK_OPEN;
+  assign dump_sb = sbs[DUMP_BANK+int'(current_q[DUMP_SLOT])];
+
+  logic place_waiting;
+  logic open_waiting;
+  logic close_waiting;
+  logic release_waiting;
+
+  assign place_waiting = place_req_valid && !place_req_ready;
+  assign open_waiting = open_op_valid && !open_op_ready;
+  assign close_waiting = close_op_valid && !close_op_ready;
+  assign release_waiting = release_valid && !release_ready;
+
+  a_new_in_one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) new_valid |-> $onehot(new_hits));
+  a_old_in_one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(old_hits));
+  a_add_in_one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) add_valid |-> $onehot(add_hits));
+  a_sub_in_one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) sub_valid |-> $onehot(sub_hits));
+  a_done_in_one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> $onehot(done_hits));
+  a_place_stream_known :
+  assert property (@(posedge clk) disable iff (!rst_n) place_req_valid |-> stream_known(place_req.stream));
+  a_place_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n) place_waiting |=> place_req_valid && $stable(place_req));
+  a_open_op_held :
+  assert property (@(posedge clk) disable iff (!rst_n) open_waiting |=> open_op_valid && $stable(open_op));
+  a_close_op_held :
+  assert property (@(posedge clk) disable iff (!rst_n) close_waiting |=> close_op_valid && $stable(close_op));
+  a_evt_held :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_valid && !evt_ready |=> evt_valid && $stable(evt));
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n) release_waiting |=> release_valid && $stable(release_rec));
+  a_set_after_member :
+  assert property (@(posedge clk) disable iff (!rst_n) set_valid |-> close_state == BANK_CLOSING);
+
+  for (genvar first = 0; first < BANKS; first++) begin : g_distinct
+    for (genvar second = first + 1; second < BANKS; second++) begin : g_pair
+      a_banks_distinct :
+      assert property (@(posedge clk) disable iff (!rst_n)
+      bank_held[first] && bank_held[second] |-> sbs[first] != sbs[second]);
+    end
+  end
+
+endmodule

@@ -1,0 +1,152 @@
+module ppl_blk_release
+  import ppl_blk_pkg::*;
+#(
+  parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic empty_valid,
+  input release_t empty,
+  input logic close_valid,
+  output logic close_ready,
+  input release_t close_rec,
+  input ppl_pkg::seq_t durable_seq,
+  input logic durable_valid,
+  input rd_count_t rd_lookup_count,
+  input rd_count_t rd_queued_count,
+  output logic release_op_valid,
+  input logic release_op_ready,
+  output table_op_t release_op,
+  output logic free_op_valid,
+  input logic free_op_ready,
+  output table_op_t free_op,
+  output logic free_valid,
+  input logic free_ready,
+  output sb_t free_sb
+);
+
+  localparam int unsigned QUEUE_DEPTH = Cfg.superblocks;
+  localparam bit QUEUE_IN_RAM = QUEUE_DEPTH > 64;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned DRAIN_DEPTH = 4;
+  localparam int unsigned DRAIN_COUNT_W = $clog2(DRAIN_DEPTH + 1);
+
+  typedef struct packed {
+    sb_t sb;
+    rd_count_t lookups;
+  } drain_t;
+
+  // release queue, in the order the superblocks emptied
+  logic queue_in_valid;
+  logic queue_in_ready;
+  release_t queue_in;
+  logic queue_out_valid;
+  logic queue_pop;
+  release_t queue_head;
+  logic [QUEUE_COUNT_W-1:0] queue_count;
+
+  assign queue_in_valid = empty_valid || close_valid;
+  assign queue_in = empty_valid ? empty : close_rec;
+  assign close_ready = !empty_valid && queue_in_ready;
+
+  ppl_fifo #(
+    .DEPTH(QUEUE_DEPTH),
+    .data_t(release_t),
+    .USE_RAM(QUEUE_IN_RAM)
+  ) u_queue (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(queue_in_valid),
+    .in_ready(queue_in_ready),
+    .in_data(queue_in),
+    .out_valid(queue_out_valid),
+    .out_ready(queue_pop),
+    .out_data(queue_head),
+    .count(queue_count)
+  );
+
+  // the sequence compare is registered and is void for one cycle after a pop
+  logic head_durable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_durable_q <= 1'b0;
+    end else begin
+      head_durable_q <= queue_out_valid && !queue_pop && durable_valid && (durable_seq >= queue_head.seq);
+    end
+  end
+
+  // read drain guard
+  logic drain_in_ready;
+  drain_t drain_in;
+  logic drain_out_valid;
+  logic drain_pop;
+  drain_t drain_head;
+  logic [DRAIN_COUNT_W-1:0] drain_count;
+  rd_count_t drain_gap;
+
+  assign release_op_valid = head_durable_q && queue_out_valid && drain_in_ready;
+  assign queue_pop = release_op_valid && release_op_ready;
+  assign drain_in.sb = queue_head.sb;
+  assign drain_in.lookups = rd_lookup_count;
+
+  always_comb begin
+    release_op = '0;
+    release_op.kind = TOP_RELEASE;
+    release_op.sb = queue_head.sb;
+    release_op.seq = queue_head.seq;
+    release_op.base = queue_head.base;
+  end
+
+  ppl_fifo #(
+    .DEPTH(DRAIN_DEPTH),
+    .data_t(drain_t),
+    .USE_RAM(1'b0)
+  ) u_drain (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(queue_pop),
+    .in_ready(drain_in_ready),
+    .in_data(drain_in),
+    .out_valid(drain_out_valid),
+    .out_ready(drain_pop),
+    .out_data(drain_head),
+    .count(drain_count)
+  );
+
+  // every read that looked up a ppa before the release has been queued to its die
+  assign drain_gap = rd_queued_count - drain_head.lookups;
+  assign free_op_valid = drain_out_valid && !drain_gap[RD_COUNT_W-1] && free_ready;
+  assign drain_pop = free_op_valid && free_op_ready;
+  assign free_valid = drain_pop;
+  assign free_sb = drain_head.sb;
+
+  always_comb begin
+    free_op = '0;
+    free_op.kind = TOP_STATE;
+    free_op.sb = drain_head.sb;
+    free_op.state = ppl_pkg::SBS_FREE;
+  end
+
+  logic release_waiting;
+  logic free_waiting;
+
+  assign release_waiting = release_op_valid && !release_op_ready;
+  assign free_waiting = free_op_valid && !free_op_ready;
+
+  a_empty_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) empty_valid |-> queue_in_ready);
+  a_release_durable :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> durable_valid && durable_seq >= queue_head.seq);
+  a_release_op_held :
+  assert property (@(posedge clk) disable iff (!rst_n) release_waiting |=> release_op_valid && $stable(release_op));
+  a_free_op_held :
+  assert property (@(posedge clk) disable iff (!rst_n) free_waiting |=> free_op_valid && $stable(free_op));
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= QUEUE_COUNT_W'(QUEUE_DEPTH));
+  a_drain_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_count <= DRAIN_COUNT_W'(DRAIN_DEPTH));
+  a_durable_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(durable_valid));
+
+endmodule
