@@ -68,6 +68,10 @@ module ppl_cmd #(
     input logic dump_active,
     input logic fatal,
 
+    output logic evt_write_ok,
+    output logic evt_read_ok,
+    output logic evt_trim_ok,
+
     output logic intake_idle,
     output logic [ppl_pkg::HZ_W:0] map_ops_in_flight
 );
@@ -292,7 +296,10 @@ module ppl_cmd #(
       .unpin_valid(unpin_valid),
       .unpin_slot(unpin_slot),
       .own_set_valid(own_set_valid),
-      .own_set_slot(own_set_slot)
+      .own_set_slot(own_set_slot),
+      .evt_write_ok(evt_write_ok),
+      .evt_read_ok(evt_read_ok),
+      .evt_trim_ok(evt_trim_ok)
   );
 
   assign intake_idle = host_idle;

@@ -40,7 +40,11 @@ module ppl_cmd_cpl #(
     output ppl_pkg::slot_t unpin_slot,
 
     output logic own_set_valid,
-    output ppl_pkg::slot_t own_set_slot
+    output ppl_pkg::slot_t own_set_slot,
+
+    output logic evt_write_ok,
+    output logic evt_read_ok,
+    output logic evt_trim_ok
 );
 
   import ppl_pkg::*;
@@ -58,6 +62,7 @@ module ppl_cmd_cpl #(
     logic unmapped;
     logic buffer_hit;
     logic unpin;
+    logic write;
     logic [CMD_ID_W-1:0] cmd_id;
     slot_t slot;
   } host_cpl_t;
@@ -84,6 +89,7 @@ module ppl_cmd_cpl #(
   always_comb begin
     map_entry = '0;
     map_entry.cmd_id = map_rsp.cmd_id;
+    map_entry.write = map_rsp.op == MOP_INSTALL;
     if (map_rsp.error) begin
       map_entry.status = ST_FATAL;
     end else begin
@@ -172,6 +178,9 @@ module ppl_cmd_cpl #(
   cpl_t out_q;
   logic out_unpin_q;
   slot_t out_unpin_slot_q;
+  logic out_write_q;
+  logic out_read_q;
+  logic out_trim_q;
   cpl_t candidate[INPUTS];
   logic transfer;
 
@@ -244,6 +253,9 @@ module ppl_cmd_cpl #(
       out_q <= chosen;
       out_unpin_q <= grant[IN_MAP] && map_head.unpin;
       out_unpin_slot_q <= map_head.slot;
+      out_write_q <= grant[IN_MAP] && map_head.write;
+      out_read_q <= (grant[IN_MAP] && !map_head.write) || grant[IN_READ];
+      out_trim_q <= grant[IN_TRIM];
     end
   end
 
@@ -257,6 +269,11 @@ module ppl_cmd_cpl #(
   assign unpin_valid = transfer && out_unpin_q;
   assign unpin_slot = out_unpin_slot_q;
   assign own_set_valid = transfer && (out_q.kind == CPL_RELEASE);
+
+  // completed commands for the event counters
+  assign evt_write_ok = transfer && out_write_q && (out_q.status == ST_OK);
+  assign evt_read_ok = transfer && out_read_q && (out_q.status == ST_OK);
+  assign evt_trim_ok = transfer && out_trim_q && (out_q.status == ST_OK);
   assign own_set_slot = out_q.slot;
 
   // host completion credits, one per accepted descriptor

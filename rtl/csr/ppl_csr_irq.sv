@@ -98,12 +98,22 @@ module ppl_csr_irq
   assign irq_enable = enable_q;
   assign irq = irq_q;
 
+  // last cycle's events, for the check below
+  logic [IRQ_BITS-1:0] event_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_q <= '0;
+    end else begin
+      event_q <= irq_event;
+    end
+  end
+
   // verilog_format: off
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == ((status_q & enable_q) != '0));
   a_event_sets :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (irq_event != '0) |=> (status_q & $past(irq_event)) == $past(irq_event));
+  assert property (@(posedge clk) disable iff (!rst_n) (status_q & event_q) == event_q);
   a_clear_only_by_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       !status_write |=> (status_q & $past(status_q)) == $past(status_q));

@@ -469,7 +469,6 @@ module ppl_map #(
       .in_ready(frd_in_ready),
       .in_cmd_id(head.cmd_id),
       .in_ppa(entry_ppa(head.found)),
-      .in_lpa(head.lpa),
       .in_dest(head.dest),
       .frd_req_valid(frd_req_valid),
       .frd_req_ready(frd_req_ready),

@@ -11,7 +11,6 @@ module ppl_map_frd #(
     output logic in_ready,
     input logic [ppl_pkg::CMD_ID_W-1:0] in_cmd_id,
     input ppl_pkg::ppa_t in_ppa,
-    input ppl_pkg::lpa_t in_lpa,
     input ppl_pkg::unit_addr_t in_dest,
 
     output logic frd_req_valid,
@@ -54,7 +53,7 @@ module ppl_map_frd #(
     entry.hdr.unit_count = 5'd1;
     entry.unit.addr = in_dest;
     entry.unit.unit = in_ppa.unit;
-    entry.unit.spare_lpa = in_lpa;
+    entry.unit.spare_lpa = '0;
     entry.unit.spare_valid = 1'b0;
   end
 
