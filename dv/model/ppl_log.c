@@ -1,0 +1,545 @@
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "ppl_model.h"
+
+#define PAGE_BYTES 65536
+#define BEAT_BYTES 32
+#define TRAILER_OFFSET (PAGE_BYTES - 64)
+#define CRC_OFFSET (PAGE_BYTES - 4)
+#define RECORD_BYTES 16
+#define PAGE_MAGIC 0x474c5050u
+#define ANCHOR_BYTES 64
+#define ENTRY_UNMAPPED 0xffffffffu
+#define ENTRY_TAG_BIT 0x80000000u
+#define PPA_SB_SHIFT 21
+
+enum { PG_LOG = 1, PG_SUMMARY = 2, PG_COMMIT = 3, PG_ANCHOR = 4 };
+enum { REC_PAD = 0, REC_MAP_DELTA = 1, REC_SB_OPEN = 2, REC_SB_ERASED = 3, REC_DIE_BAD = 4,
+       REC_DUMP_RESERVED = 5 };
+enum { FLAG_SEGMENT = 1 };
+
+typedef struct {
+  int position;
+  unsigned type;
+  unsigned flags;
+  unsigned mount;
+  unsigned page_no;
+  unsigned long long first_seq;
+  unsigned record_count;
+  unsigned segment;
+  unsigned long long snapshot_seq;
+  unsigned char *data;
+} page_t;
+
+typedef struct {
+  int open;
+  unsigned stream;
+  unsigned mode;
+  unsigned erase_count;
+  unsigned long long bad_dies;
+} sb_info_t;
+
+/* one entry of the newest summary page applied */
+typedef struct {
+  unsigned valid_count;
+  unsigned erase_count;
+  unsigned stream;
+  unsigned slc;
+  unsigned state;
+  unsigned long long bad_dies;
+} summary_t;
+
+typedef struct {
+  int lpas;
+  int segment_entries;
+  int superblocks;
+  int positions;
+
+  unsigned char current[PAGE_BYTES];
+  int current_position;
+
+  page_t *pages;
+  int page_count;
+  int page_cap;
+
+  unsigned *map;
+  int *snapshot_seen;
+  unsigned long long *snapshot_seq;
+  sb_info_t *sb;
+  summary_t *summary;
+  unsigned summary_page_no;
+  int summary_seen;
+  unsigned *valid;
+  int dump_sb;
+  unsigned last_page_no;
+  unsigned long long last_seq;
+  int history_errors;
+  int rejected;
+
+  unsigned anchor_start_page_no;
+  unsigned long long anchor_number;
+
+  char message[512];
+} log_t;
+
+static log_t *lg;
+
+static void note(const char *format, ...)
+{
+  va_list args;
+  va_start(args, format);
+  vsnprintf(lg->message, sizeof(lg->message), format, args);
+  va_end(args);
+}
+
+static unsigned read16(const unsigned char *p) { return (unsigned)p[0] | ((unsigned)p[1] << 8); }
+
+static unsigned read32(const unsigned char *p)
+{
+  return (unsigned)p[0] | ((unsigned)p[1] << 8) | ((unsigned)p[2] << 16) |
+         ((unsigned)p[3] << 24);
+}
+
+static unsigned long long read64(const unsigned char *p)
+{
+  return (unsigned long long)read32(p) | ((unsigned long long)read32(p + 4) << 32);
+}
+
+static void log_free(void)
+{
+  int i;
+  if (!lg) {
+    return;
+  }
+  for (i = 0; i < lg->page_count; i++) {
+    free(lg->pages[i].data);
+  }
+  free(lg->pages);
+  free(lg->map);
+  free(lg->snapshot_seen);
+  free(lg->snapshot_seq);
+  free(lg->sb);
+  free(lg->summary);
+  free(lg->valid);
+  free(lg);
+  lg = NULL;
+}
+
+void ppl_log_reset(int lpas, int segment_entries, int superblocks, int positions)
+{
+  int segments = (lpas + segment_entries - 1) / segment_entries;
+  log_free();
+  lg = (log_t *)calloc(1, sizeof(log_t));
+  lg->lpas = lpas;
+  lg->segment_entries = segment_entries;
+  lg->superblocks = superblocks;
+  lg->positions = positions;
+  lg->map = (unsigned *)malloc((size_t)lpas * sizeof(unsigned));
+  lg->snapshot_seen = (int *)calloc((size_t)segments, sizeof(int));
+  lg->snapshot_seq = (unsigned long long *)calloc((size_t)segments, sizeof(unsigned long long));
+  lg->sb = (sb_info_t *)calloc((size_t)superblocks, sizeof(sb_info_t));
+  lg->summary = (summary_t *)calloc((size_t)superblocks, sizeof(summary_t));
+  lg->valid = (unsigned *)calloc((size_t)superblocks, sizeof(unsigned));
+  memset(lg->map, 0xff, (size_t)lpas * sizeof(unsigned));
+  lg->dump_sb = -1;
+}
+
+/* page intake */
+
+void ppl_log_page_begin(int position)
+{
+  lg->current_position = position;
+  memset(lg->current, 0, sizeof(lg->current));
+}
+
+void ppl_log_page_beat(int beat, const uint32_t *data)
+{
+  int word;
+  unsigned char *p;
+  if (beat < 0 || beat >= PAGE_BYTES / BEAT_BYTES) {
+    return;
+  }
+  p = lg->current + beat * BEAT_BYTES;
+  for (word = 0; word < BEAT_BYTES / 4; word++) {
+    p[4 * word] = (unsigned char)(data[word] & 0xffu);
+    p[4 * word + 1] = (unsigned char)((data[word] >> 8) & 0xffu);
+    p[4 * word + 2] = (unsigned char)((data[word] >> 16) & 0xffu);
+    p[4 * word + 3] = (unsigned char)(data[word] >> 24);
+  }
+}
+
+static int all_bytes(const unsigned char *p, int length, unsigned char value)
+{
+  int i;
+  for (i = 0; i < length; i++) {
+    if (p[i] != value) {
+      return 0;
+    }
+  }
+  return 1;
+}
+
+int ppl_log_page_end(void)
+{
+  const unsigned char *trailer = lg->current + TRAILER_OFFSET;
+  page_t *page;
+  unsigned crc;
+
+  if (all_bytes(lg->current, PAGE_BYTES, 0xff)) {
+    return PPL_PAGE_ERASED;
+  }
+  if (read32(trailer) != PAGE_MAGIC) {
+    note("page at position %d has no page magic", lg->current_position);
+    return PPL_PAGE_BAD_MAGIC;
+  }
+  crc = ppl_crc32c(lg->current, CRC_OFFSET);
+  if (crc != read32(lg->current + CRC_OFFSET)) {
+    note("page at position %d: CRC %08x, trailer says %08x", lg->current_position, crc,
+         read32(lg->current + CRC_OFFSET));
+    return PPL_PAGE_BAD_CRC;
+  }
+
+  if (lg->page_count == lg->page_cap) {
+    lg->page_cap = lg->page_cap ? lg->page_cap * 2 : 64;
+    lg->pages = (page_t *)realloc(lg->pages, (size_t)lg->page_cap * sizeof(page_t));
+  }
+  page = &lg->pages[lg->page_count++];
+  page->position = lg->current_position;
+  page->type = trailer[4];
+  page->flags = trailer[5];
+  page->mount = read32(trailer + 8);
+  page->page_no = read32(trailer + 12);
+  page->first_seq = read64(trailer + 16);
+  page->record_count = read16(trailer + 24);
+  page->segment = read32(trailer + 28);
+  page->snapshot_seq = read64(trailer + 32);
+  page->data = (unsigned char *)malloc(PAGE_BYTES);
+  memcpy(page->data, lg->current, PAGE_BYTES);
+  return page->type == PG_LOG ? PPL_PAGE_LOG : PPL_PAGE_OTHER;
+}
+
+int ppl_log_page_count(void) { return lg->page_count; }
+
+/* replay */
+
+/* signed distance from one log position to another, the short way round */
+static int position_delta(int from, int to)
+{
+  int delta = to - from;
+  if (lg->positions > 0) {
+    delta %= lg->positions;
+    if (delta > lg->positions / 2) {
+      delta -= lg->positions;
+    } else if (delta < -(lg->positions / 2)) {
+      delta += lg->positions;
+    }
+  }
+  return delta;
+}
+
+static int records_follow(const page_t *page)
+{
+  unsigned offset = (page->flags & FLAG_SEGMENT) ? (unsigned)lg->segment_entries * 4 : 0;
+  unsigned i;
+  if (page->record_count > (TRAILER_OFFSET - offset) / RECORD_BYTES) {
+    return 0;
+  }
+  for (i = 0; i < page->record_count; i++) {
+    const unsigned char *record = page->data + offset + i * RECORD_BYTES;
+    if (read16(record + 14) != (unsigned)((page->first_seq + i) & 0xffffu)) {
+      return 0;
+    }
+  }
+  return 1;
+}
+
+/*
+ * the next page lies inside the window around the page accepted last, is not
+ * older in mount number, has records that follow its first sequence, and of
+ * those has the highest mount number
+ */
+static const page_t *choose_page(unsigned page_no, int last_position, int window,
+                                 unsigned last_mount, int *ties)
+{
+  const page_t *best = NULL;
+  int i;
+  *ties = 0;
+  for (i = 0; i < lg->page_count; i++) {
+    const page_t *page = &lg->pages[i];
+    int delta;
+    if (page->page_no != page_no) {
+      continue;
+    }
+    delta = position_delta(last_position, page->position);
+    if (window > 0 && (delta < -window || delta > window + 1)) {
+      continue;
+    }
+    if (page->mount < last_mount || !records_follow(page)) {
+      lg->rejected++;
+      continue;
+    }
+    if (!best || page->mount > best->mount) {
+      best = page;
+      *ties = 0;
+    } else if (page->mount == best->mount && memcmp(best->data, page->data, PAGE_BYTES) != 0) {
+      (*ties)++;
+    }
+  }
+  return best;
+}
+
+static void apply_block_record(const unsigned char *record)
+{
+  unsigned type = record[0];
+  unsigned sb = read16(record + 1);
+  unsigned die = record[3];
+  if (sb >= (unsigned)lg->superblocks) {
+    lg->history_errors++;
+    note("block record names superblock %u", sb);
+    return;
+  }
+  if (type == REC_SB_OPEN) {
+    lg->sb[sb].open = 1;
+    lg->sb[sb].stream = record[4];
+    lg->sb[sb].mode = record[5];
+  } else if (type == REC_SB_ERASED) {
+    lg->sb[sb].open = 0;
+    lg->sb[sb].erase_count = read32(record + 6);
+  } else if (type == REC_DIE_BAD) {
+    if (die < 64) {
+      lg->sb[sb].bad_dies |= 1ull << die;
+    }
+  } else if (type == REC_DUMP_RESERVED) {
+    lg->dump_sb = (int)sb;
+  }
+}
+
+static void apply_summary(const page_t *page)
+{
+  int i;
+  for (i = 0; i < lg->superblocks; i++) {
+    const unsigned char *entry = page->data + 16 * i;
+    unsigned long long low = read64(entry);
+    summary_t *out = &lg->summary[i];
+    out->valid_count = (unsigned)(low & 0x3fffffu);
+    out->erase_count = (unsigned)((low >> 31) & 0xfffffu);
+    out->stream = (unsigned)((low >> 51) & 0x7u);
+    out->slc = (unsigned)((low >> 54) & 0x1u);
+    out->state = (unsigned)((low >> 55) & 0x7u);
+    out->bad_dies = read64(entry + 8);
+    lg->sb[i].erase_count = out->erase_count;
+    lg->sb[i].bad_dies = out->bad_dies;
+  }
+  lg->summary_seen = 1;
+  lg->summary_page_no = page->page_no;
+}
+
+static void apply_page(const page_t *page, int from_format)
+{
+  unsigned offset = 0;
+  unsigned i;
+  unsigned limit;
+
+  if (page->flags & FLAG_SEGMENT) {
+    unsigned segments = ((unsigned)lg->lpas + (unsigned)lg->segment_entries - 1) /
+                        (unsigned)lg->segment_entries;
+    unsigned base;
+    if (page->segment >= segments) {
+      lg->history_errors++;
+      note("page %u carries segment %u of %u", page->page_no, page->segment, segments);
+      return;
+    }
+    base = page->segment * (unsigned)lg->segment_entries;
+    for (i = 0; i < (unsigned)lg->segment_entries; i++) {
+      if (base + i < (unsigned)lg->lpas) {
+        lg->map[base + i] = read32(page->data + 4 * i);
+      }
+    }
+    lg->snapshot_seen[page->segment] = 1;
+    lg->snapshot_seq[page->segment] = page->snapshot_seq;
+    offset = (unsigned)lg->segment_entries * 4;
+  }
+
+  limit = (TRAILER_OFFSET - offset) / RECORD_BYTES;
+  if (page->record_count > limit) {
+    lg->history_errors++;
+    note("page %u claims %u records, room for %u", page->page_no, page->record_count, limit);
+    return;
+  }
+  for (i = 0; i < page->record_count; i++) {
+    const unsigned char *record = page->data + offset + i * RECORD_BYTES;
+    unsigned long long seq = page->first_seq + i;
+    unsigned type = record[0];
+    if (type == REC_MAP_DELTA) {
+      unsigned lpa = read32(record + 2);
+      unsigned old_entry = read32(record + 6);
+      unsigned new_entry = read32(record + 10);
+      unsigned segment;
+      if (lpa >= (unsigned)lg->lpas) {
+        lg->history_errors++;
+        note("page %u record %u names LPA %u", page->page_no, i, lpa);
+        continue;
+      }
+      segment = lpa / (unsigned)lg->segment_entries;
+      if ((from_format && !lg->snapshot_seen[segment]) ||
+          (lg->snapshot_seen[segment] && seq > lg->snapshot_seq[segment])) {
+        if (lg->map[lpa] != old_entry) {
+          lg->history_errors++;
+          note("page %u record %u: LPA %u old entry %08x, replayed map holds %08x",
+               page->page_no, i, lpa, old_entry, lg->map[lpa]);
+        }
+      }
+      lg->map[lpa] = new_entry;
+    } else if (type != REC_PAD) {
+      apply_block_record(record);
+    }
+    lg->last_seq = seq;
+  }
+}
+
+/*
+ * the log ends at the first page number the window cannot supply, which
+ * discards a torn page and every record after it but still finds a rewrite
+ */
+int ppl_log_replay(unsigned start_page_no, int start_position, int window, int from_format)
+{
+  unsigned expected = start_page_no;
+  int last_position = start_position;
+  unsigned last_mount = 0;
+  unsigned long long next_seq = 0;
+  int applied = 0;
+  int i;
+
+  memset(lg->map, 0xff, (size_t)lg->lpas * sizeof(unsigned));
+  memset(lg->snapshot_seen, 0, (size_t)((lg->lpas + lg->segment_entries - 1) /
+                                        lg->segment_entries) * sizeof(int));
+  lg->history_errors = 0;
+  lg->rejected = 0;
+  lg->summary_seen = 0;
+  lg->last_seq = 0;
+  lg->last_page_no = start_page_no - 1;
+  for (;;) {
+    int ties;
+    const page_t *page = choose_page(expected, last_position, window, last_mount, &ties);
+    if (!page) {
+      break;
+    }
+    if (ties) {
+      lg->history_errors++;
+      note("page number %u appears with one mount number and different contents", expected);
+    }
+    if (applied > 0 && page->first_seq != next_seq) {
+      lg->history_errors++;
+      note("page %u starts at sequence %llu, expected %llu", expected, page->first_seq, next_seq);
+    }
+    if (page->type == PG_LOG) {
+      apply_page(page, from_format);
+    } else if (page->type == PG_SUMMARY) {
+      apply_summary(page);
+    }
+    next_seq = page->first_seq + page->record_count;
+    last_position = page->position;
+    last_mount = page->mount;
+    lg->last_page_no = expected;
+    expected++;
+    applied++;
+  }
+
+  memset(lg->valid, 0, (size_t)lg->superblocks * sizeof(unsigned));
+  for (i = 0; i < lg->lpas; i++) {
+    unsigned entry = lg->map[i];
+    if (!(entry & ENTRY_TAG_BIT) && (entry >> PPA_SB_SHIFT) < (unsigned)lg->superblocks) {
+      lg->valid[entry >> PPA_SB_SHIFT]++;
+    } else if (entry != ENTRY_UNMAPPED) {
+      lg->history_errors++;
+      note("replayed map holds %08x for LPA %d, neither a PPA nor unmapped", entry, i);
+    }
+  }
+  return applied;
+}
+
+unsigned ppl_log_last_page_no(void) { return lg->last_page_no; }
+
+long long ppl_log_last_seq(void) { return (long long)lg->last_seq; }
+
+unsigned ppl_log_entry(int lpa)
+{
+  return lpa >= 0 && lpa < lg->lpas ? lg->map[lpa] : ENTRY_UNMAPPED;
+}
+
+unsigned ppl_log_valid_count(int sb)
+{
+  return sb >= 0 && sb < lg->superblocks ? lg->valid[sb] : 0;
+}
+
+int ppl_log_history_errors(void) { return lg->history_errors; }
+
+int ppl_log_rejected(void) { return lg->rejected; }
+
+int ppl_log_position_of(unsigned page_no)
+{
+  int i;
+  for (i = 0; i < lg->page_count; i++) {
+    if (lg->pages[i].page_no == page_no) {
+      return lg->pages[i].position;
+    }
+  }
+  return -1;
+}
+
+int ppl_log_summary_seen(void) { return lg->summary_seen; }
+
+unsigned ppl_log_summary_page_no(void) { return lg->summary_page_no; }
+
+unsigned ppl_log_summary_valid(int sb)
+{
+  return sb >= 0 && sb < lg->superblocks ? lg->summary[sb].valid_count : 0;
+}
+
+int ppl_log_summary_state(int sb)
+{
+  return sb >= 0 && sb < lg->superblocks ? (int)lg->summary[sb].state : -1;
+}
+
+int ppl_log_sb_erase_count(int sb)
+{
+  return sb >= 0 && sb < lg->superblocks ? (int)lg->sb[sb].erase_count : -1;
+}
+
+unsigned long long ppl_log_sb_bad_dies(int sb)
+{
+  return sb >= 0 && sb < lg->superblocks ? lg->sb[sb].bad_dies : 0;
+}
+
+/* anchor, the first 64 bytes of an anchor page */
+
+int ppl_log_anchor(const uint32_t *words)
+{
+  unsigned char bytes[ANCHOR_BYTES];
+  int i;
+  for (i = 0; i < ANCHOR_BYTES / 4; i++) {
+    bytes[4 * i] = (unsigned char)(words[i] & 0xffu);
+    bytes[4 * i + 1] = (unsigned char)((words[i] >> 8) & 0xffu);
+    bytes[4 * i + 2] = (unsigned char)((words[i] >> 16) & 0xffu);
+    bytes[4 * i + 3] = (unsigned char)(words[i] >> 24);
+  }
+  if (read32(bytes) != PAGE_MAGIC || bytes[4] != PG_ANCHOR) {
+    return 0;
+  }
+  if (ppl_crc32c(bytes, ANCHOR_BYTES - 4) != read32(bytes + ANCHOR_BYTES - 4)) {
+    note("anchor CRC mismatch");
+    return 0;
+  }
+  lg->anchor_number = read64(bytes + 8);
+  lg->anchor_start_page_no = read32(bytes + 20);
+  return 1;
+}
+
+unsigned ppl_log_anchor_start_page_no(void) { return lg->anchor_start_page_no; }
+
+long long ppl_log_anchor_number(void) { return (long long)lg->anchor_number; }
+
+const char *ppl_log_message(void) { return lg ? lg->message : "log parser not reset"; }
