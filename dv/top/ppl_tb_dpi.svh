@@ -1,0 +1,128 @@
+// logical model
+import "DPI-C" function int ppl_model_init(
+  input int lpas,
+  input int slots,
+  input int host_streams,
+  input int superblocks,
+  input int dies,
+  input int tlc_pages,
+  input int slc_pages,
+  input int segment_entries
+);
+import "DPI-C" function void ppl_model_set_mounted(input int mounted);
+import "DPI-C" function void ppl_model_set_window(input int cycles);
+import "DPI-C" function void ppl_model_power_fail(input longint cycle);
+import "DPI-C" function void ppl_model_fatal(input longint cycle);
+import "DPI-C" function void ppl_model_dut_reset(
+  input longint cycle,
+  input int clean
+);
+import "DPI-C" function int ppl_model_command(
+  input longint cycle,
+  input bit [127:0] desc,
+  input longint token
+);
+import "DPI-C" function int ppl_model_completion(
+  input longint cycle,
+  input longint unsigned cpl,
+  input longint token_seen
+);
+import "DPI-C" function void ppl_model_allow_media_error(input int lpa);
+import "DPI-C" function int ppl_model_outstanding();
+import "DPI-C" function int ppl_model_cmd_busy(input int cmd_id);
+import "DPI-C" function int ppl_model_cmd_opcode(input int cmd_id);
+import "DPI-C" function int ppl_model_cmd_lpa(input int cmd_id);
+import "DPI-C" function int ppl_model_slot_owner(input int slot);
+import "DPI-C" function longint ppl_model_slot_token(input int slot);
+import "DPI-C" function int ppl_model_slot_lpa(input int slot);
+import "DPI-C" function int ppl_model_block_slots();
+import "DPI-C" function int ppl_model_candidate_count(input int lpa);
+import "DPI-C" function longint ppl_model_candidate(
+  input int lpa,
+  input int index
+);
+import "DPI-C" function int ppl_model_content_ok(
+  input int lpa,
+  input longint token
+);
+import "DPI-C" function int ppl_model_lpa_busy(input int lpa);
+import "DPI-C" function void ppl_model_observe(
+  input int lpa,
+  input longint token
+);
+import "DPI-C" function int ppl_model_save(input string path);
+import "DPI-C" function int ppl_model_load(input string path);
+import "DPI-C" function int ppl_model_errors();
+import "DPI-C" function string ppl_model_message();
+
+// placement scan
+import "DPI-C" function void ppl_model_scan_begin();
+import "DPI-C" function int ppl_model_scan_entry(
+  input int lpa,
+  input int unsigned entry,
+  input int unit_state,
+  input int spare_valid,
+  input int spare_lpa,
+  input longint token
+);
+import "DPI-C" function int ppl_model_scan_end();
+import "DPI-C" function int unsigned ppl_model_scan_valid_count(input int sb);
+import "DPI-C" function int ppl_model_scan_tags();
+
+// log pages
+import "DPI-C" function void ppl_log_reset(
+  input int lpas,
+  input int segment_entries,
+  input int superblocks,
+  input int positions
+);
+import "DPI-C" function void ppl_log_page_begin(input int position);
+import "DPI-C" function void ppl_log_page_beat(
+  input int beat,
+  input bit [255:0] data
+);
+import "DPI-C" function int ppl_log_page_end();
+import "DPI-C" function int ppl_log_page_count();
+import "DPI-C" function int ppl_log_replay(
+  input int unsigned start_page_no,
+  input int start_position,
+  input int window,
+  input int from_format
+);
+import "DPI-C" function int unsigned ppl_log_entry(input int lpa);
+import "DPI-C" function int unsigned ppl_log_valid_count(input int sb);
+import "DPI-C" function int ppl_log_history_errors();
+import "DPI-C" function int ppl_log_rejected();
+import "DPI-C" function int ppl_log_position_of(input int unsigned page_no);
+import "DPI-C" function int ppl_log_summary_seen();
+import "DPI-C" function int ppl_log_anchor(input bit [511:0] words);
+import "DPI-C" function int unsigned ppl_log_anchor_start_page_no();
+import "DPI-C" function string ppl_log_message();
+
+// energy
+import "DPI-C" function real ppl_energy_reg_joules(
+  input int unsigned cap_q32,
+  input int unsigned lsb_q32,
+  input int vmin_code,
+  input int code
+);
+import "DPI-C" function longint unsigned ppl_energy_units(
+  input int unsigned cap_q32,
+  input int unsigned lsb_q32,
+  input int vmin_code,
+  input int code
+);
+import "DPI-C" function int ppl_energy_check(
+  input longint unsigned estimate,
+  input int unsigned cap_q32,
+  input int unsigned lsb_q32,
+  input int vmin_code,
+  input int code
+);
+import "DPI-C" function real ppl_energy_error(
+  input longint unsigned estimate,
+  input int unsigned cap_q32,
+  input int unsigned lsb_q32,
+  input int vmin_code,
+  input int code
+);

@@ -1,0 +1,36 @@
+package ppl_tb_pkg;
+  import ppl_pkg::*;
+  import ppl_tb_regs_pkg::*;
+
+  // map scan unit states, as in the model header
+  localparam int PPL_UNIT_PROGRAMMED = 0;
+  localparam int PPL_UNIT_ERASED = 1;
+  localparam int PPL_UNIT_UNREADABLE = 2;
+  localparam int PPL_UNIT_MISSING = 3;
+
+  typedef class ppl_cap_model;
+  typedef class ppl_host;
+
+  `include "ppl_tb_dpi.svh"
+  `include "ppl_tb_report.svh"
+  `include "ppl_tb_random.svh"
+  `include "ppl_tb_config.svh"
+  `include "ppl_dram_model.svh"
+  `include "ppl_nand_array.svh"
+  `include "ppl_cap_model.svh"
+  `include "ppl_flash_channel.svh"
+  `include "ppl_apb_driver.svh"
+  `include "ppl_cmd_driver.svh"
+  `include "ppl_cpl_monitor.svh"
+  `include "ppl_host.svh"
+  `include "ppl_env.svh"
+  `include "ppl_test.svh"
+  `include "ppl_test_host.svh"
+  `include "ppl_test_trim.svh"
+  `include "ppl_test_flash.svh"
+  `include "ppl_test_error.svh"
+  `include "ppl_test_reset.svh"
+  `include "ppl_test_energy.svh"
+  `include "ppl_test_registers.svh"
+  `include "ppl_tests.svh"
+endpackage
