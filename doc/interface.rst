@@ -460,7 +460,9 @@ The block relies on the AXI4 ordering rules for one ID: read data and write
 responses of one ID return in issue order, and writes of one ID reach memory
 in issue order. It never relies on order between IDs, and it issues a read of
 an address only after the write response of every earlier write it made to
-that address. Any number of bursts may be outstanding. The block may hold
+that address. The one exception is a map entry: the 32-byte beat that holds
+an entry may be read while a strobed write to another entry of the same beat
+is outstanding, and the bytes of that other entry are not used. Any number of bursts may be outstanding. The block may hold
 ``m_axi_bready`` and ``m_axi_rready`` low.
 
 The block uses six DRAM regions, each set by a base register. The regions

@@ -109,6 +109,11 @@ module ppl_jrnl_snap
     ar.burst = ppl_pkg::AXI_BURST_INCR;
   end
 
+  // an error beat is taken as unmapped entries, so no tag of it is looked up; the log stops on the error
+  beat_t read_data;
+
+  assign read_data = (r.resp == ppl_pkg::AXI_RESP_OKAY) ? r.data : '1;
+
   ppl_fifo #(
     .DEPTH(READ_DEPTH),
     .data_t(beat_t),
@@ -118,7 +123,7 @@ module ppl_jrnl_snap
     .rst_n(rst_n),
     .in_valid(r_fire),
     .in_ready(fifo_in_ready),
-    .in_data(r.data),
+    .in_data(read_data),
     .out_valid(fifo_out_valid),
     .out_ready(fifo_out_ready),
     .out_data(fifo_out_data),

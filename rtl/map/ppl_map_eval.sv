@@ -87,7 +87,7 @@ module ppl_map_eval #(
   assign e1_class.beat = map_beat + beat_t'(e1_q.req.lpa[LPA_W-1:WORD_W]);
 
   // ledger read for a commit or a trim that found a tag
-  assign dur_rd_valid = e1_valid_q &&
+  assign dur_rd_valid = e1_valid_q && !e1_q.error &&
       ((e1_q.req.op == MOP_COMMIT) || (e1_q.req.op == MOP_TRIM && e1_class.found_tag));
   assign dur_rd_slot = (e1_q.req.op == MOP_COMMIT) ? e1_q.req.slot : entry_slot(e1_q.found);
 
