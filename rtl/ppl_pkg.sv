@@ -549,6 +549,17 @@ package ppl_pkg;
     logic [VCOUNT_W-1:0] valid_count;
   } summary_entry_t;
 
+  // one superblock as the block manager shows it to the GC sweep
+  typedef struct packed {
+    logic [SB_W-1:0] sb;
+    logic [2:0] state;
+    logic slc;
+    logic [MAX_DIES-1:0] bad_dies;
+    logic [VCOUNT_W-1:0] valid_count;
+    logic [ECOUNT_W-1:0] erase_count;
+    logic [31:0] close_seq;
+  } sweep_entry_t;
+
   // flash operation requests into the scheduler, in priority order of the class
   typedef enum logic [2:0] {
     FCLS_LOG = 3'd0,
