@@ -6,7 +6,8 @@ module ppl_blk
   parameter type place_req_t = ppl_pkg::place_req_t,
   parameter type place_rsp_t = ppl_pkg::place_rsp_t,
   parameter type blk_evt_t = ppl_pkg::blk_evt_t,
-  parameter type summary_t = ppl_pkg::summary_entry_t
+  parameter type summary_t = ppl_pkg::summary_entry_t,
+  parameter type sweep_entry_t = ppl_pkg::sweep_entry_t
 ) (
   input logic clk,
   input logic rst_n,
@@ -68,7 +69,16 @@ module ppl_blk
   output logic tbl_rd_ready,
   input logic [ppl_pkg::SB_W-1:0] tbl_rd_sb,
   output logic tbl_rd_rsp_valid,
-  output summary_t tbl_rd_rsp
+  output summary_t tbl_rd_rsp,
+  input logic sweep_req_valid,
+  output logic sweep_req_ready,
+  input logic [ppl_pkg::SB_W-1:0] sweep_req_sb,
+  output logic sweep_rsp_valid,
+  output sweep_entry_t sweep_rsp,
+  input logic victim_valid,
+  input logic [ppl_pkg::SB_W-1:0] victim_sb,
+  input logic victim_done,
+  input logic victim_retire
 );
 
   localparam int unsigned WORDS = Cfg.superblocks;
@@ -280,12 +290,18 @@ module ppl_blk
   end
 
   // count memories
+  logic query_hit_now;
+  logic query_bank_closing;
+  vcount_t query_bank_count;
+  vcount_t query_bank_base;
+  sb_t query_sb_q;
   logic dec_valid;
   sb_t dec_sb;
   logic set_valid;
   sb_t set_sb;
   vcount_t set_added;
   logic query_take;
+  sb_t query_sb;
   logic query_rsp_valid;
   vcount_t query_count;
   logic empty_valid;
@@ -305,7 +321,11 @@ module ppl_blk
     .clear_valid(walk_step),
     .clear_sb(walk_sb_q),
     .query_valid(query_take),
-    .query_sb(tbl_rd_sb),
+    .query_sb(query_sb),
+    .query_bank_hit(query_hit_now),
+    .query_bank_closing(query_bank_closing),
+    .query_bank_count(query_bank_count),
+    .query_bank_base(query_bank_base),
     .query_rsp_valid(query_rsp_valid),
     .query_count(query_count),
     .empty_valid(empty_valid),
@@ -410,14 +430,11 @@ module ppl_blk
   logic close_release_valid;
   logic close_release_ready;
   release_t close_release;
-  logic query_hit_now;
-  vcount_t query_bank_count;
   logic opened;
   sb_t opened_sb;
   logic [BANKS-1:0] bank_held;
   logic [BANKS-1:0] bank_member;
   sb_t bank_sb[BANKS];
-  sb_t query_sb_q;
 
   ppl_blk_open #(
     .Cfg(Cfg),
@@ -479,7 +496,9 @@ module ppl_blk
     .cur_seq(cur_seq),
     .query_sb(query_sb_q),
     .query_hit(query_hit_now),
+    .query_closing(query_bank_closing),
     .query_count(query_bank_count),
+    .query_base(query_bank_base),
     .opened(opened),
     .opened_sb(opened_sb),
     .dump_open(dump_open),
@@ -548,6 +567,9 @@ module ppl_blk
   );
 
   // release, read drain and return to the free pool
+  logic hold_valid;
+  sb_t hold_sb;
+
   ppl_blk_release #(
     .Cfg(Cfg)
   ) u_release (
@@ -562,9 +584,13 @@ module ppl_blk
     .durable_valid(durable_valid),
     .rd_lookup_count(rd_lookup_count),
     .rd_queued_count(rd_queued_count),
+    .hold_valid(hold_valid),
+    .hold_sb(hold_sb),
     .release_op_valid(table_valid[TSRC_RELEASE]),
     .release_op_ready(table_ready[TSRC_RELEASE]),
     .release_op(table_op[TSRC_RELEASE]),
+    .table_rsp_valid(table_rsp_valid),
+    .table_rsp(table_rsp),
     .free_op_valid(table_valid[TSRC_DRAIN]),
     .free_op_ready(table_ready[TSRC_DRAIN]),
     .free_op(table_op[TSRC_DRAIN]),
@@ -588,14 +614,14 @@ module ppl_blk
 
   assign free_count = free_total_q;
 
-  // table reads wait for a cycle in which no decrement needs the count memories
-  logic read_pending_q;
-  logic query_hit_q;
-  vcount_t query_bank_count_q;
+  // The summary and the sweep take turns in the table arbiter, so only one of them is granted in a cycle.
+  logic sweep_take;
 
-  assign table_valid[TSRC_SUMMARY] = tbl_rd_valid && mounted && !dec_valid;
+  assign table_valid[TSRC_SUMMARY] = tbl_rd_valid && mounted;
   assign tbl_rd_ready = table_ready[TSRC_SUMMARY];
-  assign query_take = tbl_rd_valid && tbl_rd_ready;
+  assign sweep_take = sweep_req_valid && sweep_req_ready;
+  assign query_take = (tbl_rd_valid && tbl_rd_ready) || sweep_take;
+  assign query_sb = sweep_take ? sweep_req_sb : tbl_rd_sb;
 
   always_comb begin
     table_op[TSRC_SUMMARY] = '0;
@@ -605,17 +631,9 @@ module ppl_blk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_pending_q <= 1'b0;
       query_sb_q <= '0;
-      query_hit_q <= 1'b0;
-      query_bank_count_q <= '0;
-    end else begin
-      read_pending_q <= query_take;
-      if (query_take) begin
-        query_sb_q <= tbl_rd_sb;
-      end
-      query_hit_q <= read_pending_q && query_hit_now;
-      query_bank_count_q <= query_bank_count;
+    end else if (query_take) begin
+      query_sb_q <= query_sb;
     end
   end
 
@@ -628,8 +646,37 @@ module ppl_blk
     tbl_rd_rsp.slc = table_rsp.entry.slc;
     tbl_rd_rsp.stream = table_rsp.entry.stream;
     tbl_rd_rsp.erase_count = table_rsp.entry.erase_count;
-    tbl_rd_rsp.valid_count = query_hit_q ? query_bank_count_q : query_count;
+    tbl_rd_rsp.valid_count = query_count;
   end
+
+  // sweep reads and victims of the garbage collector
+  ppl_blk_sweep #(
+    .sweep_entry_t(sweep_entry_t)
+  ) u_sweep (
+    .clk(clk),
+    .rst_n(rst_n),
+    .mounted(mounted),
+    .sweep_req_valid(sweep_req_valid),
+    .sweep_req_ready(sweep_req_ready),
+    .sweep_req_sb(sweep_req_sb),
+    .sweep_rsp_valid(sweep_rsp_valid),
+    .sweep_rsp(sweep_rsp),
+    .victim_valid(victim_valid),
+    .victim_sb(victim_sb),
+    .victim_done(victim_done),
+    .victim_retire(victim_retire),
+    .read_op_valid(table_valid[TSRC_SWEEP]),
+    .read_op_ready(table_ready[TSRC_SWEEP]),
+    .read_op(table_op[TSRC_SWEEP]),
+    .retire_op_valid(table_valid[TSRC_RETIRE]),
+    .retire_op_ready(table_ready[TSRC_RETIRE]),
+    .retire_op(table_op[TSRC_RETIRE]),
+    .table_rsp_valid(table_rsp_valid),
+    .table_rsp(table_rsp),
+    .read_count(query_count),
+    .hold_valid(hold_valid),
+    .hold_sb(hold_sb)
+  );
 
   logic log_erase_waiting;
 
@@ -643,7 +690,9 @@ module ppl_blk
   assert property (@(posedge clk) disable iff (!rst_n)
       delta_valid || pend_add_valid || pend_sub_valid || pend_dec_valid |-> mounted);
   a_read_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_rd_rsp_valid |-> query_rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_rd_rsp_valid || sweep_rsp_valid |-> query_rsp_valid);
+  a_one_reader :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sweep_take && tbl_rd_valid && tbl_rd_ready));
   a_free_total :
   assert property (@(posedge clk) disable iff (!rst_n)
       mounted |-> 32'(free_total_q) >= 32'(free_pool_count) + 32'(erased_count));
@@ -661,7 +710,7 @@ module ppl_blk
   a_requests_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({init_start, dump_log, place_req_valid}));
   a_ports_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({log_erase_valid, tbl_rd_valid}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({log_erase_valid, tbl_rd_valid, sweep_req_valid}));
   a_readies_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({bevt_ready, adm_gnt, ers_req_ready}));
 

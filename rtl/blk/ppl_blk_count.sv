@@ -15,6 +15,10 @@ module ppl_blk_count
   input sb_t clear_sb,
   input logic query_valid,
   input sb_t query_sb,
+  input logic query_bank_hit,
+  input logic query_bank_closing,
+  input vcount_t query_bank_count,
+  input vcount_t query_bank_base,
   output logic query_rsp_valid,
   output vcount_t query_count,
   output logic empty_valid,
@@ -27,10 +31,13 @@ module ppl_blk_count
 
   // The count of a closed superblock is added minus removed. Removals are counted in their own
   // memory so that a superblock closing can write its added count on a port the decrements never use.
+  // Table reads have a copy of both memories, so that a run of decrements never holds them off.
   logic read;
   sb_t read_sb;
   vcount_t added_rd_data;
   vcount_t removed_rd_data;
+  vcount_t query_added_rd_data;
+  vcount_t query_removed_rd_data;
   logic added_wr;
   sb_t added_wr_sb;
   vcount_t added_wr_data;
@@ -38,8 +45,8 @@ module ppl_blk_count
   sb_t removed_wr_sb;
   vcount_t removed_wr_data;
 
-  assign read = dec_valid || query_valid;
-  assign read_sb = dec_valid ? dec_sb : query_sb;
+  assign read = dec_valid;
+  assign read_sb = dec_sb;
 
   ppl_ram_1r1w #(
     .WORDS(WORDS),
@@ -73,21 +80,58 @@ module ppl_blk_count
     .wr_mask(1'b1)
   );
 
+  ppl_ram_1r1w #(
+    .WORDS(WORDS),
+    .data_t(vcount_t),
+    .MASK_W(1)
+  ) u_query_added (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rd_en(query_valid),
+    .rd_addr(query_sb[ADDR_W-1:0]),
+    .rd_data(query_added_rd_data),
+    .wr_en(added_wr),
+    .wr_addr(added_wr_sb[ADDR_W-1:0]),
+    .wr_data(added_wr_data),
+    .wr_mask(1'b1)
+  );
+
+  ppl_ram_1r1w #(
+    .WORDS(WORDS),
+    .data_t(vcount_t),
+    .MASK_W(1)
+  ) u_query_removed (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rd_en(query_valid),
+    .rd_addr(query_sb[ADDR_W-1:0]),
+    .rd_data(query_removed_rd_data),
+    .wr_en(removed_wr),
+    .wr_addr(removed_wr_sb[ADDR_W-1:0]),
+    .wr_data(removed_wr_data),
+    .wr_mask(1'b1)
+  );
+
   // read stage
   logic stage_dec_q;
   logic stage_query_q;
   sb_t stage_sb_q;
+  sb_t stage_query_sb_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_dec_q <= 1'b0;
       stage_query_q <= 1'b0;
       stage_sb_q <= '0;
+      stage_query_sb_q <= '0;
     end else begin
       stage_dec_q <= dec_valid;
       stage_query_q <= query_valid;
       if (read) begin
         stage_sb_q <= read_sb;
+      end
+      if (query_valid) begin
+        stage_query_sb_q <= query_sb;
       end
     end
   end
@@ -106,6 +150,27 @@ module ppl_blk_count
   assign added_now = (last_added_valid_q && last_added_sb_q == stage_sb_q) ? last_added_q : added_rd_data;
   assign removed_now = (last_removed_valid_q && last_removed_sb_q == stage_sb_q) ? last_removed_q : removed_rd_data;
   assign removed_next = removed_now + 1'b1;
+
+  // A query counts the decrement in the update stage beside it, as the memories will after this cycle.
+  vcount_t query_added_now;
+  vcount_t query_removed_now;
+  vcount_t query_removed;
+  logic query_dec_hit;
+
+  assign query_added_now = (last_added_valid_q && last_added_sb_q == stage_query_sb_q) ? last_added_q :
+      query_added_rd_data;
+  assign query_removed_now = (last_removed_valid_q && last_removed_sb_q == stage_query_sb_q) ? last_removed_q :
+      query_removed_rd_data;
+  assign query_dec_hit = stage_dec_q && stage_sb_q == stage_query_sb_q;
+  assign query_removed = query_removed_now + vcount_t'(query_dec_hit);
+
+  // A banked superblock holds its own count. One that is closing has stopped taking updates and
+  // sends its decrements here before its added count is written, so its count is rebuilt from the bank.
+  vcount_t query_added;
+  vcount_t query_now;
+
+  assign query_added = query_bank_closing ? query_bank_base + query_bank_count : query_added_now;
+  assign query_now = (query_bank_hit && !query_bank_closing) ? query_bank_count : query_added - query_removed;
 
   assign added_wr = set_valid || clear_valid;
   assign added_wr_sb = set_valid ? set_sb : clear_sb;
@@ -153,7 +218,7 @@ module ppl_blk_count
       end
       query_rsp_valid <= stage_query_q;
       if (stage_query_q) begin
-        query_count <= added_now - removed_now;
+        query_count <= query_now;
       end
     end
   end
@@ -163,12 +228,12 @@ module ppl_blk_count
   a_dec_within_capacity :
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_dec_q |-> added_now - removed_now <= ppl_pkg::VCOUNT_W'(MAX_UNITS));
-  a_query_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) !(dec_valid && query_valid));
   a_one_added_writer :
   assert property (@(posedge clk) disable iff (!rst_n) !(set_valid && clear_valid));
   a_clear_alone :
   assert property (@(posedge clk) disable iff (!rst_n) clear_valid |-> !dec_valid && !stage_dec_q && !query_valid);
+  a_closing_is_banked :
+  assert property (@(posedge clk) disable iff (!rst_n) query_bank_closing |-> query_bank_hit);
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({dec_valid, set_valid, clear_valid, query_valid}));
 

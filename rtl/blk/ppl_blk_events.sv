@@ -189,6 +189,11 @@ module ppl_blk_events
   assign evt_pushed = pushed_q;
   assign evt_sent = sent_q;
 
+  // the difference wraps with the tickets
+  ticket_t evt_held;
+
+  assign evt_held = pushed_q - sent_q;
+
   a_bad_taken :
   assert property (@(posedge clk) disable iff (!rst_n) bad_valid |-> bad_in_ready);
   a_note_taken :
@@ -198,7 +203,7 @@ module ppl_blk_events
   a_bevt_held :
   assert property (@(posedge clk) disable iff (!rst_n) bevt_valid && !bevt_ready |=> bevt_valid && $stable(bevt));
   a_tickets :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(pushed_q - sent_q) == 32'(evt_count));
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(evt_held) == 32'(evt_count));
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({bad_valid, bevt_ready}));
 

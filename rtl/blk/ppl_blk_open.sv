@@ -64,7 +64,9 @@ module ppl_blk_open
   input ppl_pkg::seq_t cur_seq,
   input sb_t query_sb,
   output logic query_hit,
+  output logic query_closing,
   output vcount_t query_count,
+  output vcount_t query_base,
   output logic opened,
   output sb_t opened_sb,
   output logic dump_open,
@@ -604,8 +606,12 @@ module ppl_blk_open
   // table read
   always_comb begin
     query_count = '0;
+    query_base = '0;
+    query_closing = 1'b0;
     for (int b = 0; b < BANKS; b++) begin
       query_count |= query_hits[b] ? valid_counts[b] : '0;
+      query_base |= query_hits[b] ? bases[b] : '0;
+      query_closing |= query_hits[b] && states[b] == BANK_CLOSING;
     end
   end
 

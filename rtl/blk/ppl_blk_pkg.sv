@@ -10,7 +10,7 @@ package ppl_blk_pkg;
   localparam int unsigned FOP_DATA_W = 64;
   localparam int unsigned ERASE_SLOTS = 2;
   localparam int unsigned ERASE_SLOT_W = 1;
-  localparam int unsigned TABLE_SOURCES = 9;
+  localparam int unsigned TABLE_SOURCES = 11;
   localparam int unsigned TABLE_SOURCE_W = 4;
 
   typedef logic [ppl_pkg::SB_W-1:0] sb_t;
@@ -69,7 +69,9 @@ package ppl_blk_pkg;
     TSRC_ERASE_START = 4'd5,
     TSRC_ERASE_DONE = 4'd6,
     TSRC_OPEN = 4'd7,
-    TSRC_SUMMARY = 4'd8
+    TSRC_SUMMARY = 4'd8,
+    TSRC_SWEEP = 4'd9,
+    TSRC_RETIRE = 4'd10
   } table_src_e;
 
   // the entry is the contents before the op
@@ -91,6 +93,7 @@ package ppl_blk_pkg;
     sb_t sb;
     die_t die;
   } die_event_t;
+
 
   typedef enum logic [2:0] {
     BANK_IDLE = 3'd0,

@@ -14,9 +14,16 @@ module ppl_blk_release
   input logic durable_valid,
   input rd_count_t rd_lookup_count,
   input rd_count_t rd_queued_count,
+  input logic hold_valid,
+  input sb_t hold_sb,
   output logic release_op_valid,
   input logic release_op_ready,
   output table_op_t release_op,
+  input logic table_rsp_valid,
+  // the response is shared by every requester, and the releaser reads only its own fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  input table_rsp_t table_rsp,
+  /* verilator lint_on UNUSEDSIGNAL */
   output logic free_op_valid,
   input logic free_op_ready,
   output table_op_t free_op,
@@ -30,6 +37,7 @@ module ppl_blk_release
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned DRAIN_DEPTH = 4;
   localparam int unsigned DRAIN_COUNT_W = $clog2(DRAIN_DEPTH + 1);
+  localparam int unsigned FLIGHT_W = 2;
 
   typedef struct packed {
     sb_t sb;
@@ -77,6 +85,7 @@ module ppl_blk_release
   end
 
   // read drain guard
+  logic drain_in_valid;
   logic drain_in_ready;
   drain_t drain_in;
   logic drain_out_valid;
@@ -84,11 +93,18 @@ module ppl_blk_release
   drain_t drain_head;
   logic [DRAIN_COUNT_W-1:0] drain_count;
   rd_count_t drain_gap;
+  logic head_held;
+  logic release_rsp;
+  logic [FLIGHT_W-1:0] flight_q;
+  logic drain_room;
+  logic release_wait_q;
 
-  assign release_op_valid = head_durable_q && queue_out_valid && drain_in_ready;
+  // The victim of a pass keeps its place at the head until the pass ends, so that a retire
+  // reaches the table before the release does. A request already made stays up.
+  assign head_held = hold_valid && (queue_head.sb == hold_sb);
+  assign drain_room = 32'(drain_count) + 32'(flight_q) < DRAIN_DEPTH;
+  assign release_op_valid = release_wait_q || (head_durable_q && queue_out_valid && !head_held && drain_room);
   assign queue_pop = release_op_valid && release_op_ready;
-  assign drain_in.sb = queue_head.sb;
-  assign drain_in.lookups = rd_lookup_count;
 
   always_comb begin
     release_op = '0;
@@ -98,6 +114,22 @@ module ppl_blk_release
     release_op.base = queue_head.base;
   end
 
+  // the drain entry is made from the response, which tells whether the superblock was retired
+  assign release_rsp = table_rsp_valid && table_rsp.src == TSRC_RELEASE;
+  assign drain_in_valid = release_rsp && table_rsp.entry.state != ppl_pkg::SBS_RETIRED;
+  assign drain_in.sb = table_rsp.sb;
+  assign drain_in.lookups = rd_lookup_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q <= '0;
+      release_wait_q <= 1'b0;
+    end else begin
+      flight_q <= flight_q + FLIGHT_W'(queue_pop) - FLIGHT_W'(release_rsp);
+      release_wait_q <= release_op_valid && !release_op_ready;
+    end
+  end
+
   ppl_fifo #(
     .DEPTH(DRAIN_DEPTH),
     .data_t(drain_t),
@@ -105,7 +137,7 @@ module ppl_blk_release
   ) u_drain (
     .clk(clk),
     .rst_n(rst_n),
-    .in_valid(queue_pop),
+    .in_valid(drain_in_valid),
     .in_ready(drain_in_ready),
     .in_data(drain_in),
     .out_valid(drain_out_valid),
@@ -144,6 +176,12 @@ module ppl_blk_release
   assert property (@(posedge clk) disable iff (!rst_n) free_waiting |=> free_op_valid && $stable(free_op));
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= QUEUE_COUNT_W'(QUEUE_DEPTH));
+  a_drain_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_in_valid |-> drain_in_ready);
+  a_flight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) flight_q <= FLIGHT_W'(2));
+  a_release_room :
+  assert property (@(posedge clk) disable iff (!rst_n) release_op_valid |-> queue_out_valid && drain_room);
   a_drain_bound :
   assert property (@(posedge clk) disable iff (!rst_n) drain_count <= DRAIN_COUNT_W'(DRAIN_DEPTH));
   a_durable_known :

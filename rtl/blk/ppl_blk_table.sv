@@ -111,6 +111,8 @@ module ppl_blk_table
         updated.close_time = stage_op_q.seq[TIME_W-1:0];
       end
       TOP_RELEASE: begin
+        // a retired superblock keeps its state, and its releaser drops it on the response
+        write = stage_valid_q && (current.state != ppl_pkg::SBS_RETIRED);
         updated.state = ppl_pkg::SBS_RELEASING;
         updated.release_seq = stage_op_q.seq;
         updated.base = stage_op_q.base;

@@ -79,6 +79,15 @@ module tb_blk;
   logic [SB_W-1:0] tbl_rd_sb = '0;
   logic tbl_rd_rsp_valid;
   summary_entry_t tbl_rd_rsp;
+  logic sweep_req_valid = 1'b0;
+  logic sweep_req_ready;
+  logic [SB_W-1:0] sweep_req_sb = '0;
+  logic sweep_rsp_valid;
+  ppl_pkg::sweep_entry_t sweep_rsp;
+  logic victim_valid = 1'b0;
+  logic [SB_W-1:0] victim_sb = '0;
+  logic victim_done = 1'b0;
+  logic victim_retire = 1'b0;
 
   ppl_blk #(
     .Cfg(CFG)
@@ -139,7 +148,16 @@ module tb_blk;
     .tbl_rd_ready(tbl_rd_ready),
     .tbl_rd_sb(tbl_rd_sb),
     .tbl_rd_rsp_valid(tbl_rd_rsp_valid),
-    .tbl_rd_rsp(tbl_rd_rsp)
+    .tbl_rd_rsp(tbl_rd_rsp),
+    .sweep_req_valid(sweep_req_valid),
+    .sweep_req_ready(sweep_req_ready),
+    .sweep_req_sb(sweep_req_sb),
+    .sweep_rsp_valid(sweep_rsp_valid),
+    .sweep_rsp(sweep_rsp),
+    .victim_valid(victim_valid),
+    .victim_sb(victim_sb),
+    .victim_done(victim_done),
+    .victim_retire(victim_retire)
   );
 
   // knobs, set by the scenario
@@ -176,6 +194,9 @@ module tb_blk;
   int trim_scan = 0;
   int hold_sb = -1;
   int hold_page = 0;
+  int sweep_percent = 50;
+  int pass_permille = 0;
+  int retires_left = 0;
 
   // checker state
   longint cycle = 0;
@@ -199,6 +220,11 @@ module tb_blk;
   int events_at_reset = 0;
   int min_free = 1 << 20;
   int cycles_since_reset = 0;
+  int sweeps_done = 0;
+  int sweep_wait = 0;
+  int sweep_wait_max = 0;
+  int passes_done = 0;
+  int retires_done = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -339,6 +365,28 @@ module tb_blk;
   logic [63:0] mreserve_dies[SBS];
   int reserve_wanted = -1;
 
+  // sweep reads and garbage collector passes
+  localparam int TABLE_LAG = 64;
+  localparam int SWEEP_OUTSTANDING = 4;
+  localparam int SWEEP_WAIT_LIMIT = 64;
+
+  typedef struct {
+    int sb;
+    longint at;
+    int valid;
+  } sweep_t;
+
+  sweep_t sweep_expect[$];
+  seq_t mfull_seq[SBS];
+  mstate_e mlast[SBS];
+  mstate_e mhist_state[SBS][$];
+  longint mhist_end[SBS][$];
+  longint merase_at[SBS];
+  bit mretired_gc[SBS];
+  int victim = -1;
+  int sweep_next = 0;
+  int resets = 0;
+
   function automatic bit reserved_sb(int sb);
     return sb == 0 || (sb >= int'(CFG.log_sb_first) && sb < int'(CFG.log_sb_first + CFG.log_sb_count));
   endfunction
@@ -400,6 +448,12 @@ module tb_blk;
       merase_quiet[sb] = 1'b0;
       mreserve_dies[sb] = '0;
       for (int d = 0; d < DIES; d++) mbad_at[sb][d] = 0;
+      mfull_seq[sb] = '0;
+      mlast[sb] = mstate[sb];
+      mhist_state[sb].delete();
+      mhist_end[sb].delete();
+      merase_at[sb] = 0;
+      mretired_gc[sb] = 1'b0;
     end
     for (int s = 0; s < STREAMS; s++) begin
       open_sb[s] = -1;
@@ -425,6 +479,103 @@ module tb_blk;
     reserve_wanted = -1;
     dump_count = 0;
     pending_rsp_stream = -1;
+    sweep_expect.delete();
+    victim = -1;
+  endfunction
+
+  // table states that a model state allows, including those the table reaches ahead of the model
+  function automatic logic [7:0] table_states(int sb, mstate_e state);
+    logic [7:0] allowed = '0;
+    case (state)
+      M_RESERVED: allowed[SBS_RESERVED] = 1'b1;
+      M_FREE: begin
+        allowed[SBS_FREE] = 1'b1;
+        allowed[SBS_ERASING] = 1'b1;
+      end
+      M_ERASING: begin
+        allowed[SBS_ERASING] = 1'b1;
+        allowed[SBS_ERASED] = 1'b1;
+      end
+      M_ERASED: begin
+        allowed[SBS_ERASED] = 1'b1;
+        allowed[SBS_OPEN] = 1'b1;
+        allowed[SBS_RESERVED] = 1'b1;
+      end
+      M_OPEN: allowed[mdump[sb] ? SBS_RESERVED : SBS_OPEN] = 1'b1;
+      M_FULL: begin
+        allowed[mdump[sb] ? SBS_RESERVED : SBS_OPEN] = 1'b1;
+        allowed[SBS_CLOSED] = !mdump[sb];
+      end
+      M_CLOSED, M_RELEASABLE: allowed[SBS_CLOSED] = 1'b1;
+      M_RELEASED: begin
+        allowed[SBS_CLOSED] = 1'b1;
+        allowed[SBS_RELEASING] = 1'b1;
+        allowed[SBS_FREE] = 1'b1;
+        allowed[SBS_ERASING] = 1'b1;
+      end
+      default: allowed[SBS_RETIRED] = 1'b1;
+    endcase
+    return allowed;
+  endfunction
+
+  // A sweep response shows the count of every delta before the edge that took the request. The
+  // other fields follow the block events and may trail a change of the model by TABLE_LAG cycles.
+  function automatic void check_sweep(sweep_t request, ppl_pkg::sweep_entry_t entry);
+    int sb = request.sb;
+    logic [7:0] allowed;
+    bit steady;
+    seq_t seq_now;
+    sweeps_done++;
+    if (int'(entry.sb) != sb) begin
+      fail($sformatf("sweep response for superblock %0d, requested %0d", entry.sb, sb));
+      return;
+    end
+    allowed = table_states(sb, mstate[sb]);
+    foreach (mhist_state[sb, i]) allowed |= table_states(sb, mhist_state[sb][i]);
+    if (!allowed[entry.state]) begin
+      fail($sformatf("sweep: superblock %0d state %s, model %s", sb, sb_state_e'(entry.state), mstate[sb].name()));
+    end
+    if (int'(entry.valid_count) != request.valid) begin
+      fail($sformatf(
+           "sweep: superblock %0d valid count %0d, model %0d at cycle %0d", sb, entry.valid_count, request.valid,
+           request.at));
+    end
+    steady = mhist_end[sb].size() == 0 && cycle - merase_at[sb] > TABLE_LAG;
+    if (int'(entry.erase_count) != merase_count[sb] &&
+        !(cycle - merase_at[sb] <= TABLE_LAG && int'(entry.erase_count) + 1 == merase_count[sb])) begin
+      fail($sformatf("sweep: superblock %0d erase count %0d, model %0d", sb, entry.erase_count, merase_count[sb]));
+    end
+    // a die is marked in the table before its event is logged
+    if ((entry.bad_dies & ~mbad[sb]) != '0 ||
+        (steady && mstate[sb] != M_ERASING && (mreport[sb] & ~entry.bad_dies) != '0)) begin
+      fail($sformatf("sweep: superblock %0d bad dies %h, model %h reported %h (%s)", sb, entry.bad_dies, mbad[sb],
+                     mreport[sb], mstate[sb].name()));
+    end
+    if (steady && mstate[sb] inside {M_OPEN, M_FULL, M_CLOSED, M_RELEASABLE} && bit'(entry.slc) != mslc[sb]) begin
+      fail($sformatf("sweep: superblock %0d slc %0b, model %0b", sb, entry.slc, mslc[sb]));
+    end
+    // the close sequence is taken between the last placement and now
+    seq_now = seq_next - 1;
+    if (steady && (mstate[sb] inside {M_CLOSED, M_RELEASABLE} || mretired_gc[sb]) &&
+        (entry.close_seq < mfull_seq[sb][31:0] || entry.close_seq > seq_now[31:0])) begin
+      fail($sformatf(
+           "sweep: superblock %0d close sequence %0d outside %0d to %0d", sb, entry.close_seq, mfull_seq[sb], seq_now));
+    end
+  endfunction
+
+  // the model state of every superblock, with the states it left in the last TABLE_LAG cycles
+  function automatic void model_history();
+    for (int sb = 0; sb < SBS; sb++) begin
+      if (mstate[sb] != mlast[sb]) begin
+        mhist_state[sb].push_back(mlast[sb]);
+        mhist_end[sb].push_back(cycle);
+        mlast[sb] = mstate[sb];
+      end
+      while (mhist_end[sb].size() != 0 && mhist_end[sb][0] + TABLE_LAG < cycle) begin
+        void'(mhist_state[sb].pop_front());
+        void'(mhist_end[sb].pop_front());
+      end
+    end
   endfunction
 
   // a delta as the journal numbers it
@@ -568,6 +719,7 @@ module tb_blk;
     int die;
     if (mstate[sb] == M_OPEN && !next_position(sb, mbad[sb], page, die)) begin
       mstate[sb] = M_FULL;
+      mfull_seq[sb] = seq_next - 1;
       if (open_sb[mstream[sb]] == sb) open_sb[mstream[sb]] = -1;
     end
   endfunction
@@ -638,7 +790,7 @@ module tb_blk;
           mstate[sb] = M_CLOSED;
         end
       end
-      if (mstate[sb] == M_RELEASABLE && durable_valid && durable_seq >= mrelseq[sb]) begin
+      if (mstate[sb] == M_RELEASABLE && durable_valid && durable_seq >= mrelseq[sb] && sb != victim) begin
         mstate[sb] = M_RELEASED;
         mlookup[sb] = rd_lookup_count;
         mdrained[sb] = 1'b0;
@@ -733,6 +885,11 @@ module tb_blk;
     adm_gnt = 1'b0;
     tbl_rd_valid = 1'b0;
     poll_sb = -1;
+    sweep_req_valid = 1'b0;
+    victim_valid = 1'b0;
+    victim_done = 1'b0;
+    victim_retire = 1'b0;
+    resets++;
     durable_valid = 1'b0;
     durable_seq = '0;
     rd_lookup_count = '0;
@@ -788,7 +945,7 @@ module tb_blk;
     return inflight.size() == 0 && commit_queue.size() == 0 && add_queue.size() == 0 && dec_queue.size() == 0 &&
         sub_queue.size() == 0 && bad_queue.size() == 0 && status_queue.size() == 0 && !delta_valid &&
         !place_req_valid && !place_rsp_valid && !ers_req_valid && !adm_req_valid && !bevt_valid &&
-        !log_erase_valid && reserve_wanted == -1;
+        !log_erase_valid && reserve_wanted == -1 && !sweep_req_valid && sweep_expect.size() == 0;
   endfunction
 
   task automatic quiesce_and_check(string label);
@@ -871,7 +1028,8 @@ module tb_blk;
     if (!rst_n) begin
       cycles_since_reset = 0;
       if (place_req_ready || place_rsp_valid || bevt_valid || ers_req_valid || adm_req_valid || tbl_rd_ready ||
-          init_done || tbl_rd_rsp_valid || log_erase_ready || log_erase_done || dump_sb_valid) begin
+          init_done || tbl_rd_rsp_valid || log_erase_ready || log_erase_done || dump_sb_valid || sweep_req_ready ||
+          sweep_rsp_valid) begin
         fail("port active during reset");
       end
     end else begin
@@ -886,6 +1044,42 @@ module tb_blk;
       if (init_done && int'(free_count) < min_free) min_free = int'(free_count);
       event_fire = bevt_valid && bevt_ready;
       delta_fire = delta_valid;
+
+      // sweep reads, taken before this edge's delta is counted
+      if (sweep_req_valid && sweep_req_ready) begin
+        sweep_expect.push_back('{int'(sweep_req_sb), cycle, mvalid[sweep_req_sb]});
+      end
+      if (sweep_rsp_valid) begin
+        if (sweep_expect.size() == 0) fail("sweep response without a request");
+        else check_sweep(sweep_expect.pop_front(), sweep_rsp);
+      end
+      if (sweep_req_valid && !sweep_req_ready) begin
+        sweep_wait++;
+        if (sweep_wait > sweep_wait_max) sweep_wait_max = sweep_wait;
+        if (sweep_wait == SWEEP_WAIT_LIMIT) fail($sformatf("sweep read waited %0d cycles", sweep_wait));
+      end else begin
+        sweep_wait = 0;
+      end
+      if (sweep_expect.size() > SWEEP_OUTSTANDING) fail("more sweep reads outstanding than allowed");
+
+      // passes: the victim is not released while read, and a retired one never again
+      if (victim_valid) begin
+        if (victim >= 0) fail("victim named during a pass");
+        victim = int'(victim_sb);
+        passes_done++;
+      end
+      if (victim_done) begin
+        if (victim != int'(victim_sb)) fail($sformatf("pass of superblock %0d ended as %0d", victim, victim_sb));
+        if (victim_retire) begin
+          if (!(mstate[victim_sb] inside {M_CLOSED, M_RELEASABLE})) begin
+            fail($sformatf("retire of superblock %0d in model state %s", victim_sb, mstate[victim_sb].name()));
+          end
+          mstate[victim_sb] = M_RETIRED;
+          mretired_gc[victim_sb] = 1'b1;
+          retires_done++;
+        end
+        victim = -1;
+      end
 
       // journal numbering; the order of a delta and an event in one cycle is the journal's choice
       if (delta_fire && event_fire && !delta_first) begin
@@ -957,6 +1151,7 @@ module tb_blk;
         if (merase_done[sb] == merase_good[sb]) begin
           // every good die has answered: the round is over and counted
           merase_count[sb]++;
+          merase_at[sb] = cycle;
           merase_good[sb] = '0;
           merase_issued[sb] = '0;
           merase_done[sb] = '0;
@@ -993,6 +1188,7 @@ module tb_blk;
       end
 
       model_tick();
+      model_history();
       drive();
     end
   end
@@ -1136,6 +1332,16 @@ module tb_blk;
       end
     end
 
+    // sweep reads, walking the table with random jumps, at most four outstanding
+    if (!sweep_req_valid || sweep_req_ready) begin
+      sweep_req_valid <= 1'b0;
+      if (traffic && sweep_expect.size() < SWEEP_OUTSTANDING && $urandom_range(99) < sweep_percent) begin
+        sweep_next = ($urandom_range(3) == 0) ? $urandom_range(SBS - 1) : (sweep_next + 1) % SBS;
+        sweep_req_valid <= 1'b1;
+        sweep_req_sb <= SB_W'(sweep_next);
+      end
+    end
+
     // table reads in mid-traffic: a superblock the rules keep closed must not be released yet
     if (tbl_rd_valid && tbl_rd_ready) begin
       tbl_rd_valid <= 1'b0;
@@ -1186,6 +1392,8 @@ module tb_blk;
                cycle, placements, commits_done, trims_done, releases_seen, erases_issued, erases_failed);
       $display("tb_blk: %0d events, %0d log erases, %0d table reads in traffic", events_seen, log_erases_done,
                polls_done);
+      $display("tb_blk: %0d sweep reads, longest wait %0d cycles, %0d passes, %0d retired", sweeps_done,
+               sweep_wait_max, passes_done, retires_done);
       $finish;
     end else begin
       $display("FAIL tb_blk: %0d errors", errors);
@@ -1243,12 +1451,62 @@ module tb_blk;
     hold_sb = -1;
     for (int s = 0; s < STREAMS; s++) miss_stream[s] = 1'b0;
     poll = 1'b1;
+    sweep_percent = $urandom_range(100, 20);
+    pass_permille = 0;
+    retires_left = 0;
   endtask
+
+  // one pass of the garbage collector, dropped without its end if a reset comes first
+  task automatic run_pass(int target, bit retire, int length);
+    int reset_count = resets;
+    @(negedge clk);
+    victim_valid = 1'b1;
+    victim_sb = SB_W'(target);
+    @(negedge clk);
+    victim_valid = 1'b0;
+    repeat (length) begin
+      @(negedge clk);
+      if (resets != reset_count) return;
+    end
+    victim_done = 1'b1;
+    victim_retire = retire;
+    @(negedge clk);
+    victim_done = 1'b0;
+    victim_retire = 1'b0;
+  endtask
+
+  function automatic int closed_victim();
+    int candidates[$];
+    for (int sb = 0; sb < SBS; sb++) begin
+      if (mstate[sb] == M_CLOSED && mvalid[sb] != 0 && !mdump[sb]) candidates.push_back(sb);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size() - 1)];
+  endfunction
+
+  // passes in random traffic, spaced as the sweep between them would space them
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n && traffic && victim < 0 && $urandom_range(999) < pass_permille) begin
+        int target;
+        target = closed_victim();
+        if (target >= 0) begin
+          bit retire;
+          retire = retires_left > 0 && $urandom_range(3) == 0;
+          if (retire) retires_left--;
+          run_pass(target, retire, $urandom_range(3000, 50));
+          repeat (64) @(negedge clk);
+        end
+      end
+    end
+  end
 
   // random traffic, with the durable sequence and the read queue stalled now and then
   task automatic run_random(int length);
     int done = 0;
     traffic = 1'b1;
+    pass_permille = 2;
     while (done < length) begin
       int stretch = $urandom_range(4000, 1000);
       durable_lag = $urandom_range(1500);
@@ -1262,6 +1520,104 @@ module tb_blk;
     end
     durable_frozen = 1'b0;
     queued_frozen = 1'b0;
+    pass_permille = 0;
+    while (victim >= 0) @(posedge clk);
+  endtask
+
+  task automatic wait_empty(int target);
+    int waited = 0;
+    trim_target = target;
+    while (mvalid[target] != 0 && waited < 100000) begin
+      @(posedge clk);
+      waited++;
+    end
+    trim_target = -1;
+    if (mvalid[target] != 0) fail($sformatf("retire: superblock %0d not emptied", target));
+  endtask
+
+  task automatic expect_state(string label, int target, sb_state_e state);
+    summary_entry_t entry;
+    read_summary(target, entry);
+    if (sb_state_e'(entry.state) != state) begin
+      fail($sformatf("retire: %s: superblock %0d state %s, expected %s", label, target, sb_state_e'(entry.state), state));
+    end
+    poll = 1'b1;
+  endtask
+
+  // a victim is held while read, a retired one is never released, a kept one is released after its pass
+  task automatic directed_retire();
+    int target;
+    int waited = 0;
+    summary_entry_t entry;
+    defaults();
+    durable_lag = 0;
+    queued_lag = 0;
+    traffic = 1'b1;
+
+    // emptied during its pass, then retired
+    while ((target = closed_victim()) < 0 && waited < 200000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (target < 0) begin
+      fail("retire: no closed superblock");
+      return;
+    end
+    fork
+      run_pass(target, 1'b1, 6000);
+    join_none
+    wait_cycles(4);
+    wait_empty(target);
+    wait_cycles(1500);
+    expect_state("emptied in its pass", target, SBS_CLOSED);
+    while (victim >= 0) @(posedge clk);
+    wait_cycles(100);
+    expect_state("retired empty", target, SBS_RETIRED);
+    $display("tb_blk: retire: superblock %0d emptied in its pass and retired at cycle %0d", target, cycle);
+
+    // retired with data, then emptied
+    waited = 0;
+    while ((target = closed_victim()) < 0 && waited < 200000) begin
+      @(posedge clk);
+      waited++;
+    end
+    run_pass(target, 1'b1, $urandom_range(500, 20));
+    wait_cycles(100);
+    expect_state("retired with data", target, SBS_RETIRED);
+    wait_empty(target);
+    wait_cycles(2000);
+    read_summary(target, entry);
+    poll = 1'b1;
+    if (sb_state_e'(entry.state) != SBS_RETIRED || entry.valid_count != 0) begin
+      fail($sformatf("retire: superblock %0d emptied after retire shows %s with %0d valid", target,
+                     sb_state_e'(entry.state), entry.valid_count));
+    end
+    $display("tb_blk: retire: superblock %0d retired with data and emptied at cycle %0d", target, cycle);
+
+    // emptied during its pass and kept: released once the pass ends
+    waited = 0;
+    while ((target = closed_victim()) < 0 && waited < 200000) begin
+      @(posedge clk);
+      waited++;
+    end
+    fork
+      run_pass(target, 1'b0, 6000);
+    join_none
+    wait_cycles(4);
+    wait_empty(target);
+    wait_cycles(1500);
+    expect_state("kept, in its pass", target, SBS_CLOSED);
+    while (victim >= 0) @(posedge clk);
+    waited = 0;
+    do begin
+      wait_cycles(100);
+      waited += 100;
+      read_summary(target, entry);
+    end while (sb_state_e'(entry.state) == SBS_CLOSED && waited < 20000);
+    poll = 1'b1;
+    if (sb_state_e'(entry.state) == SBS_CLOSED) fail($sformatf("retire: kept superblock %0d never released", target));
+    $display("tb_blk: retire: superblock %0d kept and released after its pass at cycle %0d", target, cycle);
+    defaults();
   endtask
 
   task automatic wait_until(string what, int limit, ref bit flag);
@@ -1428,6 +1784,15 @@ module tb_blk;
 
     directed_pending_last();
     quiesce_and_check("pending last");
+
+    directed_retire();
+    quiesce_and_check("retire");
+
+    // passes in random traffic, one of them may retire its victim
+    defaults();
+    retires_left = 1;
+    run_random(40000);
+    quiesce_and_check("passes");
 
     // program and erase failures
     defaults();
