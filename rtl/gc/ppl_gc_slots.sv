@@ -1,0 +1,127 @@
+module ppl_gc_slots
+  import ppl_gc_pkg::*;
+#(
+    parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
+    localparam int unsigned GC_SLOTS = Cfg.gc_slots,
+    localparam int unsigned COUNT_W = $clog2(GC_SLOTS + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic reserve,
+    output logic reserve_ok,
+    input logic alloc,
+    output gc_slot_t alloc_slot,
+
+    input logic [FREE_PORTS-1:0] free_valid,
+    input gc_slot_t [FREE_PORTS-1:0] free_slot,
+
+    output logic [COUNT_W-1:0] free_count
+);
+
+  localparam logic [COUNT_W-1:0] READ_SLOTS = COUNT_W'(READ_UNITS);
+  localparam int unsigned FREES_W = $clog2(FREE_PORTS + 1);
+  localparam int unsigned INDEX_W = (GC_SLOTS > 1) ? $clog2(GC_SLOTS) : 1;
+  localparam logic [ppl_pkg::GC_SLOT_W:0] SLOT_LIMIT = (ppl_pkg::GC_SLOT_W + 1)'(GC_SLOTS);
+  localparam int unsigned GROUP = 16;
+  localparam int unsigned GROUPS = (GC_SLOTS + GROUP - 1) / GROUP;
+
+  // lowest free slot in two levels, first the group of 16 and then the slot in it
+  function automatic gc_slot_t lowest_free(logic [GC_SLOTS-1:0] map);
+    logic [GROUPS*GROUP-1:0] padded;
+    logic [GROUP-1:0] slots;
+    int unsigned group;
+    int unsigned index;
+    padded = '0;
+    padded[GC_SLOTS-1:0] = map;
+    group = 0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (padded[g*GROUP+:GROUP] != '0) begin
+        group = g;
+      end
+    end
+    slots = padded[group*GROUP+:GROUP];
+    index = 0;
+    for (int s = GROUP - 1; s >= 0; s--) begin
+      if (slots[s]) begin
+        index = s;
+      end
+    end
+    return gc_slot_t'(group * GROUP + index);
+  endfunction
+
+  logic [GC_SLOTS-1:0] free_map_q;
+  logic [GC_SLOTS-1:0] free_map_d;
+  gc_slot_t next_slot_q;
+  logic [GC_SLOTS-1:0] free_set;
+  logic [GC_SLOTS-1:0] alloc_clear;
+  logic [COUNT_W-1:0] free_count_q;
+  logic [COUNT_W-1:0] reserved_q;
+  logic [FREES_W-1:0] frees;
+
+  // the next slot to hand out is found a cycle ahead
+  assign alloc_slot = next_slot_q;
+
+  always_comb begin
+    free_set = '0;
+    frees = '0;
+    for (int p = 0; p < FREE_PORTS; p++) begin
+      if (free_valid[p]) begin
+        free_set[free_slot[p][INDEX_W-1:0]] = 1'b1;
+        frees = frees + 1'b1;
+      end
+    end
+    alloc_clear = '0;
+    if (alloc) begin
+      alloc_clear[alloc_slot[INDEX_W-1:0]] = 1'b1;
+    end
+  end
+
+  assign reserve_ok = (free_count_q - reserved_q) >= READ_SLOTS;
+  assign free_map_d = (free_map_q & ~alloc_clear) | free_set;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_map_q   <= '1;
+      next_slot_q  <= '0;
+      free_count_q <= COUNT_W'(GC_SLOTS);
+      reserved_q   <= '0;
+    end else begin
+      free_map_q   <= free_map_d;
+      next_slot_q  <= lowest_free(free_map_d);
+      free_count_q <= free_count_q + COUNT_W'(frees) - COUNT_W'(alloc);
+      reserved_q   <= reserved_q + (reserve ? READ_SLOTS : '0) - COUNT_W'(alloc);
+    end
+  end
+
+  assign free_count = free_count_q;
+
+  // verilog_format: off
+  a_alloc_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> reserved_q != '0);
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> free_map_q[alloc_slot[INDEX_W-1:0]]);
+  a_next_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_map_q != '0 |-> next_slot_q == lowest_free(free_map_q));
+  a_reserve_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) reserve |-> reserve_ok);
+  a_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_count_q == COUNT_W'($countones(free_map_q)));
+  a_reserved_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved_q <= free_count_q);
+  // verilog_format: on
+
+  for (genvar p = 0; p < FREE_PORTS; p++) begin : g_free_checks
+    a_no_double_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        free_valid[p] |-> !free_map_q[free_slot[p][INDEX_W-1:0]] && ({1'b0, free_slot[p]} < SLOT_LIMIT));
+    for (genvar q = p + 1; q < FREE_PORTS; q++) begin : g_pairs
+      a_distinct_frees :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          free_valid[p] && free_valid[q] |-> free_slot[p] != free_slot[q]);
+    end
+  end
+
+endmodule
