@@ -46,6 +46,9 @@ module ppl_jrnl
   input logic stage_bank,
   input logic [STAGE_ADDR_W-1:0] stage_addr,
   input beat_t stage_wr_data,
+  input logic stage_rd_en,
+  input logic stage_rd_bank,
+  input logic [STAGE_ADDR_W-1:0] stage_rd_addr,
   output beat_t stage_rd_data,
 
   // records
@@ -321,9 +324,9 @@ module ppl_jrnl
   );
 
   // staging banks
-  logic [BANKS-1:0] stage_rd_en;
-  logic [BANKS-1:0][STAGE_ADDR_W-1:0] stage_rd_addr;
-  beat_t [BANKS-1:0] stage_rd_beat;
+  logic [BANKS-1:0] bank_rd_en;
+  logic [BANKS-1:0][STAGE_ADDR_W-1:0] bank_rd_addr;
+  beat_t [BANKS-1:0] bank_rd_data;
 
   ppl_jrnl_stage u_stage (
     .clk(clk),
@@ -333,14 +336,17 @@ module ppl_jrnl
     .wr_bank(stage_wr_bank),
     .wr_addr(stage_wr_addr),
     .wr_data(stage_wr_beat),
-    .rd_en(stage_rd_en),
-    .rd_addr(stage_rd_addr),
-    .rd_data(stage_rd_beat),
+    .rd_en(bank_rd_en),
+    .rd_addr(bank_rd_addr),
+    .rd_data(bank_rd_data),
     .ext_en(stage_en),
     .ext_write(stage_write),
     .ext_bank(stage_bank),
     .ext_addr(stage_addr),
     .ext_wr_data(stage_wr_data),
+    .ext_rd_en(stage_rd_en),
+    .ext_rd_bank(stage_rd_bank),
+    .ext_rd_addr(stage_rd_addr),
     .ext_rd_data(stage_rd_data)
   );
 
@@ -514,7 +520,7 @@ module ppl_jrnl
       .seg_seq(snap_seq),
       .stage_rd_en(lane_stage_rd_en[l]),
       .stage_rd_addr(lane_stage_rd_addr[l]),
-      .stage_rd_data(stage_rd_beat[l%BANKS]),
+      .stage_rd_data(bank_rd_data[l%BANKS]),
       .sum_start(lane_sum_start[l]),
       .sum_valid(!STAGED && sum_valid),
       .sum_ready(lane_sum_ready[l]),
@@ -533,8 +539,8 @@ module ppl_jrnl
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank_read
-    assign stage_rd_en[b] = lane_stage_rd_en[b];
-    assign stage_rd_addr[b] = lane_stage_rd_addr[b];
+    assign bank_rd_en[b] = lane_stage_rd_en[b];
+    assign bank_rd_addr[b] = lane_stage_rd_addr[b];
   end
 
   assign snap_ready = lane_seg_ready[LANE_W'(snap_lane)];

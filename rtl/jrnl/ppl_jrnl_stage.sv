@@ -19,10 +19,13 @@ module ppl_jrnl_stage
   input logic ext_bank,
   input logic [STAGE_ADDR_W-1:0] ext_addr,
   input beat_t ext_wr_data,
+  input logic ext_rd_en,
+  input logic ext_rd_bank,
+  input logic [STAGE_ADDR_W-1:0] ext_rd_addr,
   output beat_t ext_rd_data
 );
 
-  logic ext_bank_q;
+  logic ext_rd_bank_q;
   logic [BANKS-1:0] enable;
   logic [BANKS-1:0] write;
   logic [BANKS-1:0][STAGE_ADDR_W-1:0] addr;
@@ -37,10 +40,15 @@ module ppl_jrnl_stage
       addr[b] = rd_addr[b];
       data[b] = wr_data;
       if (!running) begin
-        enable[b] = ext_en && (ext_bank == 1'(b));
-        write[b] = ext_write;
-        addr[b] = ext_addr;
         data[b] = ext_wr_data;
+        if (ext_rd_en && (ext_rd_bank == 1'(b))) begin
+          enable[b] = 1'b1;
+          addr[b] = ext_rd_addr;
+        end else begin
+          enable[b] = ext_en && (ext_bank == 1'(b));
+          write[b] = ext_write;
+          addr[b] = ext_addr;
+        end
       end else if (wr_en && (wr_bank == 1'(b))) begin
         enable[b] = 1'b1;
         write[b] = 1'b1;
@@ -69,17 +77,25 @@ module ppl_jrnl_stage
     assert property (@(posedge clk) disable iff (!rst_n) running && wr_en && (wr_bank == 1'(b)) |-> !rd_en[b]);
   end
 
+  // bank of the last external read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ext_bank_q <= 1'b0;
-    end else if (ext_en) begin
-      ext_bank_q <= ext_bank;
+      ext_rd_bank_q <= 1'b0;
+    end else if (ext_rd_en) begin
+      ext_rd_bank_q <= ext_rd_bank;
+    end else if (ext_en && !ext_write) begin
+      ext_rd_bank_q <= ext_bank;
     end
   end
 
-  assign ext_rd_data = ram_rd_data[ext_bank_q];
+  assign ext_rd_data = ram_rd_data[ext_rd_bank_q];
 
   a_ext_idle_while_running :
-  assert property (@(posedge clk) disable iff (!rst_n) running |-> !ext_en);
+  assert property (@(posedge clk) disable iff (!rst_n) running |-> !ext_en && !ext_rd_en);
+  a_ext_banks_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) ext_en && ext_rd_en |-> ext_bank != ext_rd_bank);
+  // the read data has one source, so the write port may not read while the read port is used
+  a_ext_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) ext_en && ext_rd_en |-> ext_write);
 
 endmodule

@@ -21,6 +21,9 @@ module tb_jrnl;
   localparam int WATCHDOG = 3_000_000;
   localparam int IDLE_CLOSE = 3000;
   localparam int DUMP_SB = 21;
+  localparam int STAGE_WORDS = ppl_jrnl_pkg::STAGE_WORDS;
+  localparam int STAGE_ADDR_W = ppl_jrnl_pkg::STAGE_ADDR_W;
+  localparam int STAGE_CYCLES = 6000;
 
   localparam logic [39:0] MAP_BASE = 40'h01_0000_0000;
   localparam logic [39:0] LOG_BASE = 40'h02_0000_0000;
@@ -136,6 +139,14 @@ module tb_jrnl;
   logic evt_page_ok;
   logic evt_rewrite;
   logic evt_snapshot;
+  logic stage_en = 1'b0;
+  logic stage_write = 1'b0;
+  logic stage_bank = 1'b0;
+  logic [STAGE_ADDR_W-1:0] stage_addr = '0;
+  logic [255:0] stage_wr_data = '0;
+  logic stage_rd_en = 1'b0;
+  logic stage_rd_bank = 1'b0;
+  logic [STAGE_ADDR_W-1:0] stage_rd_addr = '0;
   logic [255:0] stage_rd_data;
 
   ppl_jrnl #(
@@ -164,11 +175,14 @@ module tb_jrnl;
     .resume_anchor_bad(resume_anchor_bad),
     .resume_log_bad(resume_log_bad),
     .running(running),
-    .stage_en(1'b0),
-    .stage_write(1'b0),
-    .stage_bank(1'b0),
-    .stage_addr('0),
-    .stage_wr_data('0),
+    .stage_en(stage_en),
+    .stage_write(stage_write),
+    .stage_bank(stage_bank),
+    .stage_addr(stage_addr),
+    .stage_wr_data(stage_wr_data),
+    .stage_rd_en(stage_rd_en),
+    .stage_rd_bank(stage_rd_bank),
+    .stage_rd_addr(stage_rd_addr),
     .stage_rd_data(stage_rd_data),
     .delta_valid(delta_valid),
     .delta(delta),
@@ -1572,6 +1586,91 @@ module tb_jrnl;
   endtask
 
 
+  // staging ports for recovery
+  // half the writes land in the first 64 words, so that words are overwritten and read again
+  function automatic logic [STAGE_ADDR_W-1:0] stage_pick_addr();
+    if ($urandom_range(1) == 0) return STAGE_ADDR_W'($urandom_range(63));
+    return STAGE_ADDR_W'($urandom_range(STAGE_WORDS - 1));
+  endfunction
+
+  task automatic check_stage_ports(int unsigned cycles);
+    logic [255:0] copy[int];
+    int unsigned written[2][$];
+    logic [255:0] expect_data;
+    int expect_key;
+    logic expect_valid;
+    int unsigned reads;
+    int unsigned pairs;
+    int unsigned port_reads;
+
+    expect_valid = 1'b0;
+    expect_data = '0;
+    expect_key = 0;
+    reads = 0;
+    pairs = 0;
+    port_reads = 0;
+    for (int unsigned i = 0; i <= cycles; i++) begin
+      logic write_bank;
+      logic do_write;
+      logic do_read;
+
+      @(negedge clk);
+      if (running) fail("log running during the staging port check");
+      if (expect_valid && stage_rd_data !== expect_data) begin
+        fail($sformatf("staging read of bank %0d word %0d gave %h, expected %h", expect_key / STAGE_WORDS,
+                       expect_key % STAGE_WORDS, stage_rd_data, expect_data));
+      end
+
+      stage_en = 1'b0;
+      stage_write = 1'b0;
+      stage_rd_en = 1'b0;
+      expect_valid = 1'b0;
+      if (i == cycles) break;
+
+      write_bank = 1'($urandom_range(1));
+      do_write = $urandom_range(99) < 70;
+      do_read = $urandom_range(99) < 70 && written[!write_bank].size() != 0;
+
+      // read port on the other bank
+      if (do_read) begin
+        int unsigned addr;
+        addr = written[!write_bank][$urandom_range(written[!write_bank].size() - 1)];
+        stage_rd_en = 1'b1;
+        stage_rd_bank = !write_bank;
+        stage_rd_addr = STAGE_ADDR_W'(addr);
+        expect_key = int'({!write_bank, STAGE_ADDR_W'(addr)});
+        expect_data = copy[expect_key];
+        expect_valid = 1'b1;
+        reads++;
+      end
+
+      // write port, which can still read when the read port is idle
+      if (do_write) begin
+        int key;
+        stage_en = 1'b1;
+        stage_write = 1'b1;
+        stage_bank = write_bank;
+        stage_addr = stage_pick_addr();
+        stage_wr_data = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+        key = int'({write_bank, stage_addr});
+        if (!copy.exists(key)) written[write_bank].push_back(int'(stage_addr));
+        copy[key] = stage_wr_data;
+        if (do_read) pairs++;
+      end else if (!do_read && written[write_bank].size() != 0 && $urandom_range(99) < 30) begin
+        stage_en = 1'b1;
+        stage_bank = write_bank;
+        stage_addr = STAGE_ADDR_W'(written[write_bank][$urandom_range(written[write_bank].size() - 1)]);
+        expect_key = int'({write_bank, stage_addr});
+        expect_data = copy[expect_key];
+        expect_valid = 1'b1;
+        port_reads++;
+      end
+    end
+    $display("tb_jrnl: staging ports, %0d reads, %0d beside a write, %0d reads on the write port", reads, pairs,
+             port_reads);
+    if (pairs < cycles / 4) fail("too few staging reads beside a write");
+  endtask
+
   task automatic drain_traffic();
     traffic_on = 1'b0;
     wait_cycles(200);
@@ -1633,10 +1732,14 @@ module tb_jrnl;
     for (int s = 0; s < LOG_SBS; s++) log_bad[s] = '0;
     log_bad[$urandom_range(LOG_SBS-1)][$urandom_range(DIES-1)] = 1'b1;
 
-    // format, then traffic with a reset in the middle of it
+    // staging ports while the log is not running, then a fresh reset for the format
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+    check_stage_ports(STAGE_CYCLES);
+    apply_reset($urandom_range(6, 3));
+
+    // format, then traffic with a reset in the middle of it
     first_cycle_after_reset(1'b1);
     traffic_on = 1'b1;
     wait_cycles(reset_at / 2);
