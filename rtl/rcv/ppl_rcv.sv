@@ -4,6 +4,10 @@ module ppl_rcv
     parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
     parameter type axi_req_t = ppl_pkg::axi_req_t,
     parameter type axi_rsp_t = ppl_pkg::axi_rsp_t,
+    parameter type map_req_t = ppl_pkg::map_req_t,
+    parameter type map_rsp_t = ppl_pkg::map_rsp_t,
+    parameter type summary_t = ppl_pkg::summary_entry_t,
+    parameter type blk_evt_t = ppl_pkg::blk_evt_t,
     localparam int unsigned LOG_SBS = Cfg.log_sb_count,
     localparam int unsigned DataW = ppl_pkg::FL_DATA_W
 ) (
@@ -15,12 +19,17 @@ module ppl_rcv
     input logic mount_req,
     input logic pf_latched,
     input ppl_pkg::unit_addr_t map_base,
+    input ppl_pkg::unit_addr_t stage_base,
     output logic mounted,
     output logic formatting,
     output logic mounting,
     output logic mount_failed,
     output rcv_state_e rcv_state,
     output rcv_error_e rcv_error,
+    output logic rcv_summary_counts,
+    output logic [31:0] rcv_pages,
+    output logic [31:0] rcv_records,
+    output logic [31:0] rcv_cycles,
     output logic dram_error,
 
     // DRAM, client 3
@@ -37,11 +46,39 @@ module ppl_rcv
     input logic [DataW-1:0] rcv_sts_data,
     input logic rcv_sts_last,
 
+    // staging SRAM of the log writer: writes on one bank while the other is read
+    output logic stage_en,
+    output logic stage_write,
+    output logic stage_bank,
+    output logic [PAGE_BEAT_W-1:0] stage_addr,
+    output logic [ppl_pkg::AXI_DATA_W-1:0] stage_wr_data,
+    output logic stage_rd_en,
+    output logic stage_rd_bank,
+    output logic [PAGE_BEAT_W-1:0] stage_rd_addr,
+    input logic [ppl_pkg::AXI_DATA_W-1:0] stage_rd_data,
+
+    // replay writes
+    output logic rq_valid,
+    input logic rq_ready,
+    output map_req_t rq_req,
+    input logic map_rsp_valid,
+    input map_rsp_t map_rsp,
+
     // block manager
     output logic blk_init_start,
-    input  logic blk_init_done,
+    input logic blk_init_done,
     output logic blk_dump_log,
-    input  logic blk_dump_sb_valid,
+    input logic blk_dump_sb_valid,
+    output logic blk_close_start,
+    input logic blk_close_done,
+    output logic sum_wr_valid,
+    input logic sum_wr_ready,
+    output logic [ppl_pkg::SB_W-1:0] sum_wr_sb,
+    output summary_t sum_wr_entry,
+    output logic sum_wr_count_only,
+    output logic bevt_apply_valid,
+    input logic bevt_apply_ready,
+    output blk_evt_t bevt_apply,
 
     // log writer
     output logic resume_valid,
@@ -69,12 +106,50 @@ module ppl_rcv
   localparam ppl_pkg::seq_t FORMAT_SEQ = 64'd1;
   localparam logic [31:0] FORMAT_MOUNT = 32'd1;
 
-  // map fill
+  // read sources of the DRAM client
+  localparam int unsigned RD_ANCHOR = 0;
+  localparam int unsigned RD_TRAILER = 1;
+  localparam int unsigned RD_CHECK = 2;
+  localparam int unsigned RD_SCAN = 3;
+  localparam int unsigned RD_SOURCES = 4;
+
+  // commands: taken from the cycle after the first edge out of reset
+  rcv_state_e state_q;
+  rcv_error_e error_q;
+  logic mounted_q;
+  logic failed_q;
+  logic dram_error_q;
+  logic live_q;
+  logic accept;
+  logic format_start;
+  logic mount_start;
+  logic mount_mode_q;
+
+  assign accept = live_q && ((state_q == RCV_IDLE) || (state_q == RCV_FAILED));
+  assign format_start = accept && format_req;
+  assign mount_start = accept && mount_req && !format_req;
+
+  // map fill, shared by format and mount
   logic fill_start;
   logic fill_stop;
   logic fill_busy;
   logic fill_done;
   logic fill_ok;
+  logic format_fill_start;
+  logic format_fill_stop;
+  logic mount_fill_start;
+  logic mount_fill_stop;
+  axi_req_t fill_req;
+  axi_rsp_t fill_rsp;
+
+  // write responses of the segment copies are not the fill's
+  always_comb begin
+    fill_rsp = dram_rsp;
+    fill_rsp.b_valid = dram_rsp.b_valid && fill_busy;
+  end
+
+  assign fill_start = format_fill_start || mount_fill_start;
+  assign fill_stop  = mount_mode_q ? mount_fill_stop : format_fill_stop;
 
   ppl_rcv_fill #(
       .Cfg(Cfg),
@@ -89,18 +164,26 @@ module ppl_rcv
       .busy(fill_busy),
       .done(fill_done),
       .ok(fill_ok),
-      .dram_req(dram_req),
-      .dram_rsp(dram_rsp)
+      .dram_req(fill_req),
+      .dram_rsp(fill_rsp)
   );
 
-  // flash statuses: an erase status is one header beat, read for its context and result
+  // flash statuses: the header carries the context, the unit beats of a read are not needed
   logic sts_in_body_q;
   logic sts_header;
+  // the unit count and reserved bits of a status header are not needed
   /* verilator lint_off UNUSEDSIGNAL */
   ppl_pkg::fl_sts_hdr_t sts_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
+  read_ctx_t sts_ctx;
+  logic sts_ok;
+  logic erase_sts;
+  logic anchor_sts;
+  logic reader_sts;
 
   assign sts_hdr = ppl_pkg::fl_sts_hdr_t'(rcv_sts_data);
+  assign sts_ctx = read_ctx_t'(sts_hdr.op_id);
+  assign sts_ok  = sts_hdr.result == ppl_pkg::FRES_OK;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,14 +194,23 @@ module ppl_rcv
   end
 
   assign sts_header = rcv_sts_valid && !sts_in_body_q;
+  assign erase_sts  = sts_header && !sts_ctx.read;
+  assign anchor_sts = sts_header && sts_ctx.read && (sts_ctx.kind == READ_ANCHOR);
+  assign reader_sts = sts_header && sts_ctx.read && (sts_ctx.kind != READ_ANCHOR);
 
   // format
-  logic format_start;
   logic format_done;
   logic format_failed;
   rcv_error_e format_error;
+  logic erase_valid;
   ppl_pkg::fl_req_hdr_t erase_hdr;
   flash_pos_t format_position;
+  logic format_resume_valid;
+  logic format_init_start;
+  logic format_dump_log;
+  logic [PAIR_W-1:0] format_pair;
+  die_mask_t format_anchor_bad;
+  die_mask_t [LOG_SBS-1:0] format_log_bad;
 
   ppl_rcv_format #(
       .Cfg(Cfg)
@@ -130,26 +222,26 @@ module ppl_rcv
       .done(format_done),
       .failed(format_failed),
       .error(format_error),
-      .fill_start(fill_start),
-      .fill_stop(fill_stop),
+      .fill_start(format_fill_start),
+      .fill_stop(format_fill_stop),
       .fill_busy(fill_busy),
       .fill_done(fill_done),
       .fill_ok(fill_ok),
-      .blk_init_start(blk_init_start),
+      .blk_init_start(format_init_start),
       .blk_init_done(blk_init_done),
-      .blk_dump_log(blk_dump_log),
+      .blk_dump_log(format_dump_log),
       .blk_dump_sb_valid(blk_dump_sb_valid),
-      .erase_valid(rcv_req_valid),
-      .erase_ready(rcv_req_ready),
+      .erase_valid(erase_valid),
+      .erase_ready(rcv_req_ready && erase_valid),
       .erase_hdr(erase_hdr),
-      .sts_valid(sts_header),
+      .sts_valid(erase_sts),
       .sts_context(sts_hdr.op_id),
-      .sts_ok(sts_hdr.result == ppl_pkg::FRES_OK),
-      .resume_valid(resume_valid),
+      .sts_ok(sts_ok),
+      .resume_valid(format_resume_valid),
       .resume_position(format_position),
-      .resume_anchor_pair(resume_anchor_pair),
-      .resume_anchor_bad(resume_anchor_bad),
-      .resume_log_bad(resume_log_bad),
+      .resume_anchor_pair(format_pair),
+      .resume_anchor_bad(format_anchor_bad),
+      .resume_log_bad(format_log_bad),
       .jrnl_running(jrnl_running),
       .durable_seq(durable_seq),
       .durable_valid(durable_valid),
@@ -157,35 +249,494 @@ module ppl_rcv
       .anchor_durable(anchor_durable)
   );
 
-  assign rcv_req_data = DataW'(erase_hdr);
-  assign rcv_req_last = 1'b1;
-  assign rcv_req_cls = 3'(ppl_pkg::FCLS_ERASE);
+  // DRAM reads of the mount
+  logic [RD_SOURCES-1:0] rd_ar_valid;
+  logic [RD_SOURCES-1:0] rd_ar_ready;
+  logic [RD_SOURCES-1:0][ppl_pkg::AXI_ADDR_W-1:0] rd_ar_addr;
+  logic [RD_SOURCES-1:0][7:0] rd_ar_len;
+  logic [RD_SOURCES-1:0] rd_r_valid;
+  logic [RD_SOURCES-1:0] rd_r_ready;
+  logic [ppl_pkg::AXI_DATA_W-1:0] rd_r_data;
+  logic rd_r_last;
+  logic rd_r_error;
+  logic rd_ar_out_valid;
+  ppl_pkg::axi_ax_t rd_ar_out;
+  logic rd_r_out_ready;
+  logic rd_idle;
 
-  assign resume_format = 1'b1;
-  assign resume_page_no = '0;
-  assign resume_seq = FORMAT_SEQ;
-  assign resume_mount = FORMAT_MOUNT;
-  assign resume_position = format_position;
-  assign resume_start_page_no = '0;
-  assign resume_start_seq = FORMAT_SEQ;
-  assign resume_start_position = format_position;
-  assign resume_anchor_no = '0;
-  assign resume_anchor_page = '0;
+  ppl_rcv_rdmux #(
+      .SOURCES(RD_SOURCES)
+  ) u_rdmux (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ar_valid(rd_ar_valid),
+      .ar_ready(rd_ar_ready),
+      .ar_addr(rd_ar_addr),
+      .ar_len(rd_ar_len),
+      .r_valid(rd_r_valid),
+      .r_ready(rd_r_ready),
+      .r_data(rd_r_data),
+      .r_last(rd_r_last),
+      .r_error(rd_r_error),
+      .dram_ar_valid(rd_ar_out_valid),
+      .dram_ar_ready(dram_rsp.ar_ready),
+      .dram_ar(rd_ar_out),
+      .dram_r_valid(dram_rsp.r_valid),
+      .dram_r_ready(rd_r_out_ready),
+      .dram_r(dram_rsp.r),
+      .idle(rd_idle)
+  );
 
-  // commands and state. Mount with replay is not built, so a mount is refused through RCV_STATUS
-  // at once and changes nothing.
-  rcv_state_e state_q;
-  rcv_error_e error_q;
-  logic mounted_q;
-  logic failed_q;
-  logic dram_error_q;
-  logic live_q;
-  logic accept;
+  // mount sequence
+  logic mount_done;
+  logic mount_failed_pulse;
+  rcv_error_e mount_error;
+  rcv_state_e mount_state;
+  logic mount_counts;
+  logic anchor_start;
+  logic anchor_stop;
+  logic anchor_done;
+  logic anchor_found;
+  logic anchor_dram_error;
+  logic anchor_busy;
+  logic replay_start;
+  logic replay_stop;
+  logic end_valid;
+  logic start_missing;
+  logic reader_quiet;
+  logic reader_dram_error;
+  logic check_quiet;
+  logic page_valid;
+  logic check_dram_error;
+  logic apply_idle;
+  logic apply_dram_error;
+  logic apply_counts;
+  logic scan_start;
+  logic scan_stop;
+  logic scan_done;
+  logic scan_quiet;
+  logic scan_dram_error;
+  logic mount_init_start;
+  logic mount_dump_log;
+  logic mount_resume_valid;
 
-  // commands are taken from the cycle after the first edge out of reset
-  assign accept = live_q && ((state_q == RCV_IDLE) || (state_q == RCV_FAILED));
-  assign format_start = accept && format_req;
+  ppl_rcv_mount #(
+      .Cfg(Cfg)
+  ) u_mount (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(mount_start && !pf_latched),
+      .pf_latched(pf_latched),
+      .done(mount_done),
+      .failed(mount_failed_pulse),
+      .error(mount_error),
+      .state(mount_state),
+      .summary_counts(mount_counts),
+      .fill_start(mount_fill_start),
+      .fill_stop(mount_fill_stop),
+      .fill_busy(fill_busy),
+      .fill_done(fill_done),
+      .fill_ok(fill_ok),
+      .anchor_start(anchor_start),
+      .anchor_stop(anchor_stop),
+      .anchor_done(anchor_done),
+      .anchor_found(anchor_found),
+      .anchor_dram_error(anchor_dram_error),
+      .anchor_busy(anchor_busy),
+      .replay_start(replay_start),
+      .replay_stop(replay_stop),
+      .end_valid(end_valid),
+      .start_missing(start_missing),
+      .reader_quiet(reader_quiet && rd_idle),
+      .reader_dram_error(reader_dram_error),
+      .check_quiet(check_quiet),
+      .check_page_valid(page_valid),
+      .check_dram_error(check_dram_error),
+      .apply_idle(apply_idle),
+      .apply_dram_error(apply_dram_error),
+      .apply_summary_counts(apply_counts),
+      .scan_start(scan_start),
+      .scan_stop(scan_stop),
+      .scan_done(scan_done),
+      .scan_quiet(scan_quiet),
+      .scan_dram_error(scan_dram_error),
+      .blk_init_start(mount_init_start),
+      .blk_init_done(blk_init_done),
+      .blk_close_start(blk_close_start),
+      .blk_close_done(blk_close_done),
+      .blk_dump_log(mount_dump_log),
+      .blk_dump_sb_valid(blk_dump_sb_valid),
+      .resume_valid(mount_resume_valid),
+      .jrnl_running(jrnl_running),
+      .resume_seq(resume_seq),
+      .durable_seq(durable_seq),
+      .durable_valid(durable_valid),
+      .cur_seq(cur_seq)
+  );
 
+  // anchor search
+  logic anchor_req_valid;
+  logic [DataW-1:0] anchor_req_data;
+  logic anchor_req_last;
+  // the header fields of the anchor were checked by the search
+  /* verilator lint_off UNUSEDSIGNAL */
+  ppl_pkg::anchor_t anchor;
+  /* verilator lint_on UNUSEDSIGNAL */
+  die_mask_t [LOG_SBS-1:0] anchor_log_bad;
+  logic [PAIR_W-1:0] anchor_pair;
+  logic [ppl_pkg::PAGE_W-1:0] anchor_next_page;
+
+  ppl_rcv_anchor #(
+      .Cfg(Cfg)
+  ) u_anchor (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(anchor_start),
+      .stop(anchor_stop),
+      .stage_base(stage_base),
+      .req_valid(anchor_req_valid),
+      .req_ready(rcv_req_ready && anchor_req_valid),
+      .req_data(anchor_req_data),
+      .req_last(anchor_req_last),
+      .sts_valid(anchor_sts),
+      .sts_index(sts_ctx.index),
+      .sts_ok(sts_ok),
+      .sts_erased(sts_hdr.erased),
+      .ar_valid(rd_ar_valid[RD_ANCHOR]),
+      .ar_ready(rd_ar_ready[RD_ANCHOR]),
+      .ar_addr(rd_ar_addr[RD_ANCHOR]),
+      .ar_len(rd_ar_len[RD_ANCHOR]),
+      .r_valid(rd_r_valid[RD_ANCHOR]),
+      .r_ready(rd_r_ready[RD_ANCHOR]),
+      .r_data(rd_r_data),
+      .r_last(rd_r_last),
+      .r_error(rd_r_error),
+      .done(anchor_done),
+      .found(anchor_found),
+      .dram_error(anchor_dram_error),
+      .anchor(anchor),
+      .log_bad(anchor_log_bad),
+      .pair(anchor_pair),
+      .next_page(anchor_next_page),
+      .busy(anchor_busy)
+  );
+
+  // log reads: probes of the window and the chosen pages
+  logic reader_req_valid;
+  logic [DataW-1:0] reader_req_data;
+  logic reader_req_last;
+  logic fetch_valid;
+  fetch_entry_t fetch_entry;
+  logic fetch_ok;
+  logic check_done;
+  logic check_pass;
+  logic [ppl_pkg::PAGENO_W-1:0] end_page_no;
+  flash_pos_t end_position;
+  logic [31:0] max_mount;
+  flash_pos_t start_position;
+  die_mask_t [LOG_SBS-1:0] merged_bad;
+  die_mask_t sb0_bad;
+  die_mask_t [LOG_SBS-1:0] seen_bad;
+
+  assign start_position = '{
+          sb: ppl_pkg::SB_W'(anchor.start_sb),
+          page: ppl_pkg::PAGE_W'(anchor.start_page),
+          die: ppl_pkg::DIE_W'(anchor.start_die)
+      };
+  assign merged_bad = anchor_log_bad | seen_bad;
+
+  ppl_rcv_reader #(
+      .Cfg(Cfg)
+  ) u_reader (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(replay_start),
+      .stop(replay_stop),
+      .stage_base(stage_base),
+      .start_position(start_position),
+      .start_page_no(anchor.start_page_no),
+      .walk_bad(anchor_log_bad),
+      .resume_bad(merged_bad),
+      .applied(check_quiet && !page_valid && apply_idle),
+      .req_valid(reader_req_valid),
+      .req_ready(rcv_req_ready && reader_req_valid),
+      .req_data(reader_req_data),
+      .req_last(reader_req_last),
+      .sts_valid(reader_sts),
+      .sts_fetch(sts_ctx.kind == READ_FETCH),
+      .sts_index(sts_ctx.index),
+      .sts_ok(sts_ok),
+      .sts_erased(sts_hdr.erased),
+      .ar_valid(rd_ar_valid[RD_TRAILER]),
+      .ar_ready(rd_ar_ready[RD_TRAILER]),
+      .ar_addr(rd_ar_addr[RD_TRAILER]),
+      .ar_len(rd_ar_len[RD_TRAILER]),
+      .r_valid(rd_r_valid[RD_TRAILER]),
+      .r_ready(rd_r_ready[RD_TRAILER]),
+      .r_data(rd_r_data),
+      .r_error(rd_r_error),
+      .fetch_valid(fetch_valid),
+      .fetch_entry(fetch_entry),
+      .fetch_ok(fetch_ok),
+      .check_done(check_done),
+      .check_pass(check_pass),
+      .end_valid(end_valid),
+      .start_missing(start_missing),
+      .end_page_no(end_page_no),
+      .end_position(end_position),
+      .max_mount(max_mount),
+      .dram_error(reader_dram_error),
+      .quiet(reader_quiet)
+  );
+
+  // page check, from the staging region into the staging SRAM
+  logic page_bank;
+  checked_page_t page;
+  logic page_done;
+
+  ppl_rcv_check #(
+      .Cfg(Cfg)
+  ) u_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(replay_start),
+      .stop(replay_stop),
+      .stage_base(stage_base),
+      .fetch_valid(fetch_valid),
+      .fetch_entry(fetch_entry),
+      .fetch_ok(fetch_ok),
+      .check_done(check_done),
+      .check_pass(check_pass),
+      .ar_valid(rd_ar_valid[RD_CHECK]),
+      .ar_ready(rd_ar_ready[RD_CHECK]),
+      .ar_addr(rd_ar_addr[RD_CHECK]),
+      .ar_len(rd_ar_len[RD_CHECK]),
+      .r_valid(rd_r_valid[RD_CHECK]),
+      .r_ready(rd_r_ready[RD_CHECK]),
+      .r_data(rd_r_data),
+      .r_last(rd_r_last),
+      .r_error(rd_r_error),
+      .stage_wr_en(stage_en),
+      .stage_wr_bank(stage_bank),
+      .stage_wr_addr(stage_addr),
+      .stage_wr_data(stage_wr_data),
+      .page_valid(page_valid),
+      .page_bank(page_bank),
+      .page(page),
+      .page_done(page_done),
+      .dram_error(check_dram_error),
+      .quiet(check_quiet)
+  );
+
+  assign stage_write = stage_en;
+
+  // apply: segment copies, replay writes, block events and summary entries
+  logic [31:0] cycle_q;
+  logic apply_aw_valid;
+  logic [ppl_pkg::AXI_ADDR_W-1:0] apply_aw_addr;
+  logic [7:0] apply_aw_len;
+  logic apply_w_valid;
+  logic [ppl_pkg::AXI_DATA_W-1:0] apply_w_data;
+  logic apply_w_last;
+  logic imp_valid;
+  logic [ppl_pkg::SB_W-1:0] imp_sb;
+  summary_t imp_entry;
+  logic b_error;
+  logic scan_active;
+  ppl_pkg::seq_t resume_seq_mount;
+
+  assign b_error = dram_rsp.b.resp != ppl_pkg::AXI_RESP_OKAY;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+    end
+  end
+
+  ppl_rcv_apply #(
+      .Cfg(Cfg),
+      .map_req_t(map_req_t),
+      .map_rsp_t(map_rsp_t),
+      .summary_t(summary_t),
+      .blk_evt_t(blk_evt_t)
+  ) u_apply (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(replay_start),
+      .stop(replay_stop),
+      .map_base(map_base),
+      .cycle(cycle_q),
+      .page_valid(page_valid),
+      .page_bank(page_bank),
+      .page(page),
+      .page_done(page_done),
+      .stage_rd_en(stage_rd_en),
+      .stage_rd_bank(stage_rd_bank),
+      .stage_rd_addr(stage_rd_addr),
+      .stage_rd_data(stage_rd_data),
+      .aw_valid(apply_aw_valid),
+      .aw_ready(dram_rsp.aw_ready && !fill_busy),
+      .aw_addr(apply_aw_addr),
+      .aw_len(apply_aw_len),
+      .w_valid(apply_w_valid),
+      .w_ready(dram_rsp.w_ready && !fill_busy),
+      .w_data(apply_w_data),
+      .w_last(apply_w_last),
+      .b_valid(dram_rsp.b_valid && !fill_busy),
+      .b_error(b_error),
+      .rq_valid(rq_valid),
+      .rq_ready(rq_ready),
+      .rq_req(rq_req),
+      .map_rsp_valid(map_rsp_valid),
+      .map_rsp(map_rsp),
+      .imp_valid(imp_valid),
+      .imp_ready(sum_wr_ready && !scan_active),
+      .imp_sb(imp_sb),
+      .imp_entry(imp_entry),
+      .bevt_apply_valid(bevt_apply_valid),
+      .bevt_apply_ready(bevt_apply_ready),
+      .bevt_apply(bevt_apply),
+      .pages(rcv_pages),
+      .records(rcv_records),
+      .cycles(rcv_cycles),
+      .next_seq(resume_seq_mount),
+      .summary_counts(apply_counts),
+      .sb0_bad(sb0_bad),
+      .log_bad(seen_bad),
+      .dram_error(apply_dram_error),
+      .idle(apply_idle)
+  );
+
+  // valid count rebuild
+  logic count_valid;
+  logic [ppl_pkg::SB_W-1:0] count_sb;
+  logic [ppl_pkg::VCOUNT_W-1:0] count_value;
+
+  assign scan_active = !scan_quiet;
+
+  ppl_rcv_scan #(
+      .Cfg(Cfg)
+  ) u_scan (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(scan_start),
+      .stop(scan_stop),
+      .map_base(map_base),
+      .ar_valid(rd_ar_valid[RD_SCAN]),
+      .ar_ready(rd_ar_ready[RD_SCAN]),
+      .ar_addr(rd_ar_addr[RD_SCAN]),
+      .ar_len(rd_ar_len[RD_SCAN]),
+      .r_valid(rd_r_valid[RD_SCAN]),
+      .r_ready(rd_r_ready[RD_SCAN]),
+      .r_data(rd_r_data),
+      .r_last(rd_r_last),
+      .r_error(rd_r_error),
+      .count_valid(count_valid),
+      .count_ready(sum_wr_ready && scan_active),
+      .count_sb(count_sb),
+      .count_value(count_value),
+      .done(scan_done),
+      .dram_error(scan_dram_error),
+      .quiet(scan_quiet)
+  );
+
+  // the summary port carries imported entries during replay and the counts of the scan after it
+  always_comb begin
+    sum_wr_valid = imp_valid;
+    sum_wr_sb = imp_sb;
+    sum_wr_entry = imp_entry;
+    sum_wr_count_only = 1'b0;
+    if (scan_active) begin
+      sum_wr_valid = count_valid;
+      sum_wr_sb = count_sb;
+      sum_wr_entry = '0;
+      sum_wr_entry.valid_count = count_value;
+      sum_wr_count_only = 1'b1;
+    end
+  end
+
+  // flash requests: one requester at a time, by the step that runs
+  always_comb begin
+    rcv_req_valid = erase_valid || anchor_req_valid || reader_req_valid;
+    rcv_req_data  = DataW'(erase_hdr);
+    rcv_req_last  = 1'b1;
+    rcv_req_cls   = 3'(ppl_pkg::FCLS_ERASE);
+    if (anchor_req_valid) begin
+      rcv_req_data = anchor_req_data;
+      rcv_req_last = anchor_req_last;
+      rcv_req_cls  = 3'(ppl_pkg::FCLS_LOG);
+    end else if (reader_req_valid) begin
+      rcv_req_data = reader_req_data;
+      rcv_req_last = reader_req_last;
+      rcv_req_cls  = 3'(ppl_pkg::FCLS_LOG);
+    end
+  end
+
+  // DRAM: the fill owns the write channels while it runs, the segment copies otherwise
+  always_comb begin
+    dram_req = fill_req;
+    if (!fill_busy) begin
+      dram_req.aw = '0;
+      dram_req.aw.addr = apply_aw_addr;
+      dram_req.aw.len = apply_aw_len;
+      dram_req.aw.size = ppl_pkg::AXI_SIZE_32B;
+      dram_req.aw.burst = ppl_pkg::AXI_BURST_INCR;
+      dram_req.aw_valid = apply_aw_valid;
+      dram_req.w.data = apply_w_data;
+      dram_req.w.strb = '1;
+      dram_req.w.last = apply_w_last;
+      dram_req.w_valid = apply_w_valid;
+      dram_req.b_ready = live_q;
+    end
+    dram_req.ar = rd_ar_out;
+    dram_req.ar_valid = rd_ar_out_valid;
+    dram_req.r_ready = rd_r_out_ready;
+  end
+
+  // log writer: the format start, or where the recovered log continues
+  logic [31:0] mount_base;
+
+  assign mount_base = (anchor.mount > max_mount) ? anchor.mount : max_mount;
+
+  always_comb begin
+    resume_valid = format_resume_valid;
+    resume_format = 1'b1;
+    resume_page_no = '0;
+    resume_seq = FORMAT_SEQ;
+    resume_mount = FORMAT_MOUNT;
+    resume_position = format_position;
+    resume_start_page_no = '0;
+    resume_start_seq = FORMAT_SEQ;
+    resume_start_position = format_position;
+    resume_anchor_no = '0;
+    resume_anchor_pair = format_pair;
+    resume_anchor_page = '0;
+    resume_anchor_bad = format_anchor_bad;
+    resume_log_bad = format_log_bad;
+    if (mount_mode_q) begin
+      resume_valid = mount_resume_valid;
+      resume_format = 1'b0;
+      resume_page_no = end_page_no;
+      resume_seq = resume_seq_mount;
+      resume_mount = mount_base + 1'b1;
+      resume_position = end_position;
+      resume_start_page_no = anchor.start_page_no;
+      resume_start_seq = anchor.start_seq;
+      resume_start_position = start_position;
+      resume_anchor_no = anchor.anchor_no;
+      resume_anchor_pair = anchor_pair;
+      resume_anchor_page = anchor_next_page;
+      resume_anchor_bad = sb0_bad;
+      resume_log_bad = merged_bad;
+    end
+  end
+
+  assign blk_init_start = mount_mode_q ? mount_init_start : format_init_start;
+  assign blk_dump_log   = mount_mode_q ? mount_dump_log : format_dump_log;
+
+  // state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q <= 1'b0;
@@ -194,18 +745,29 @@ module ppl_rcv
       mounted_q <= 1'b0;
       failed_q <= 1'b0;
       dram_error_q <= 1'b0;
+      mount_mode_q <= 1'b0;
     end else begin
       live_q <= 1'b1;
       if (format_start) begin
-        state_q  <= RCV_FORMAT;
-        error_q  <= RERR_NONE;
+        state_q <= RCV_FORMAT;
+        error_q <= RERR_NONE;
         failed_q <= 1'b0;
-      end else if (accept && mount_req) begin
-        state_q  <= RCV_FAILED;
-        error_q  <= RERR_MOUNT_UNSUPPORTED;
+        mount_mode_q <= 1'b0;
+      end else if (mount_start && pf_latched) begin
+        state_q <= RCV_FAILED;
+        error_q <= RERR_POWER_FAIL;
         failed_q <= 1'b1;
+        mount_mode_q <= 1'b1;
+      end else if (mount_start) begin
+        state_q <= RCV_ANCHOR_SEARCH;
+        error_q <= RERR_NONE;
+        failed_q <= 1'b0;
+        mount_mode_q <= 1'b1;
+      end else if (mount_mode_q && (state_q != RCV_DONE) && (state_q != RCV_FAILED) &&
+                   (mount_state != RCV_IDLE)) begin
+        state_q <= mount_state;
       end
-      if (format_done) begin
+      if (format_done || mount_done) begin
         state_q   <= RCV_DONE;
         mounted_q <= 1'b1;
       end
@@ -214,7 +776,13 @@ module ppl_rcv
         error_q  <= format_error;
         failed_q <= 1'b1;
       end
-      if (format_failed && format_error == RERR_DRAM) begin
+      if (mount_failed_pulse) begin
+        state_q  <= RCV_FAILED;
+        error_q  <= mount_error;
+        failed_q <= 1'b1;
+      end
+      if ((format_failed && format_error == RERR_DRAM) ||
+          (mount_failed_pulse && mount_error == RERR_DRAM)) begin
         dram_error_q <= 1'b1;
       end
     end
@@ -226,19 +794,32 @@ module ppl_rcv
   assign mount_failed = failed_q;
   assign rcv_state = state_q;
   assign rcv_error = error_q;
+  assign rcv_summary_counts = mount_counts;
   assign dram_error = dram_error_q;
 
   // verilog_format: off
   a_mounted_stays :
   assert property (@(posedge clk) disable iff (!rst_n) mounted |=> mounted);
-  a_format_only_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) format_start |-> !mounted);
-  a_mount_never_succeeds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      accept && mount_req && !format_req |=> !mounted && mount_failed);
+  a_command_only_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (format_start || mount_start) |-> !mounted);
   a_outcome_while_formatting :
   assert property (@(posedge clk) disable iff (!rst_n)
       (format_done || format_failed) |-> state_q == RCV_FORMAT);
+  a_one_requester :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({erase_valid, anchor_req_valid, reader_req_valid}));
+  a_one_writer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_busy |-> !apply_aw_valid && !apply_w_valid);
+  a_no_flash_write_in_mount :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mount_mode_q && rcv_req_valid |-> rcv_req_cls == 3'(ppl_pkg::FCLS_LOG));
+  a_stage_banks_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_en && stage_rd_en |-> stage_bank != stage_rd_bank);
+  a_stage_while_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (stage_en || stage_rd_en) |-> !jrnl_running);
   a_statuses_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({rcv_sts_valid, rcv_req_ready}));
   // verilog_format: on

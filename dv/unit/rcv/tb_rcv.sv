@@ -92,7 +92,29 @@ module tb_rcv;
   logic durable_valid;
   seq_t cur_seq;
   logic anchor_durable;
+  logic rcv_summary_counts;
+  logic [31:0] rcv_pages;
+  logic [31:0] rcv_records;
+  logic [31:0] rcv_cycles;
+  logic stage_en;
+  logic stage_write;
+  logic stage_bank;
+  logic [10:0] stage_addr;
+  logic [255:0] stage_wr_data;
+  logic stage_rd_en;
+  logic stage_rd_bank;
+  logic [10:0] stage_rd_addr;
+  logic rq_valid;
+  map_req_t rq_req;
+  logic blk_close_start;
+  logic sum_wr_valid;
+  logic [SB_W-1:0] sum_wr_sb;
+  summary_entry_t sum_wr_entry;
+  logic sum_wr_count_only;
+  logic bevt_apply_valid;
+  blk_evt_t bevt_apply;
 
+  // a format uses none of the mount ports, which are tied off here and checked below
   ppl_rcv #(
       .Cfg(Cfg)
   ) dut (
@@ -102,12 +124,17 @@ module tb_rcv;
       .mount_req(mount_req),
       .pf_latched(pf_latched),
       .map_base(map_base),
+      .stage_base(unit_addr_t'(0)),
       .mounted(mounted),
       .formatting(formatting),
       .mounting(mounting),
       .mount_failed(mount_failed),
       .rcv_state(rcv_state),
       .rcv_error(rcv_error),
+      .rcv_summary_counts(rcv_summary_counts),
+      .rcv_pages(rcv_pages),
+      .rcv_records(rcv_records),
+      .rcv_cycles(rcv_cycles),
       .dram_error(dram_error),
       .dram_req(dram_req),
       .dram_rsp(dram_rsp),
@@ -119,10 +146,34 @@ module tb_rcv;
       .rcv_sts_valid(rcv_sts_valid),
       .rcv_sts_data(rcv_sts_data),
       .rcv_sts_last(rcv_sts_last),
+      .stage_en(stage_en),
+      .stage_write(stage_write),
+      .stage_bank(stage_bank),
+      .stage_addr(stage_addr),
+      .stage_wr_data(stage_wr_data),
+      .stage_rd_en(stage_rd_en),
+      .stage_rd_bank(stage_rd_bank),
+      .stage_rd_addr(stage_rd_addr),
+      .stage_rd_data('0),
+      .rq_valid(rq_valid),
+      .rq_ready(1'b1),
+      .rq_req(rq_req),
+      .map_rsp_valid(1'b0),
+      .map_rsp('0),
       .blk_init_start(blk_init_start),
       .blk_init_done(blk_init_done),
       .blk_dump_log(blk_dump_log),
       .blk_dump_sb_valid(blk_dump_sb_valid),
+      .blk_close_start(blk_close_start),
+      .blk_close_done(1'b0),
+      .sum_wr_valid(sum_wr_valid),
+      .sum_wr_ready(1'b1),
+      .sum_wr_sb(sum_wr_sb),
+      .sum_wr_entry(sum_wr_entry),
+      .sum_wr_count_only(sum_wr_count_only),
+      .bevt_apply_valid(bevt_apply_valid),
+      .bevt_apply_ready(1'b1),
+      .bevt_apply(bevt_apply),
       .resume_valid(resume_valid),
       .resume_format(resume_format),
       .resume_page_no(resume_page_no),
@@ -440,6 +491,9 @@ module tb_rcv;
       if (mounted_seen && !mounted) fail("MOUNTED fell without reset");
       if (mounted) mounted_seen <= 1'b1;
       if (mounting) fail("MOUNTING set, but no mount runs");
+      if (stage_en || stage_rd_en || rq_valid || blk_close_start || sum_wr_valid ||
+          bevt_apply_valid)
+        fail("a mount port moved during format");
       if (formatting != (rcv_state == STATE_FORMAT))
         fail("FORMATTING and RCV_STATUS.STATE disagree");
       if (mounted && (rcv_state != STATE_DONE)) fail("MOUNTED without RCV_STATUS done");
@@ -683,21 +737,25 @@ module tb_rcv;
                 "nothing started after power-fail");
   endtask
 
-  task automatic test_mount();
+  // a mount with power-fail latched fails at once, changes nothing, and a format still runs after it
+  task automatic test_mount_refused();
     reset_all(2);
     setup(0, 1'b1);
+    pf_latched = 1'b1;
     @(negedge clk);
     mount_req = 1'b1;
     @(negedge clk);
     mount_req = 1'b0;
-    expect_true(mount_failed && !mounted && rcv_state == STATE_FAILED && rcv_error == 4'd7,
-                "mount refused at once through RCV_STATUS");
+    @(negedge clk);
+    expect_true(
+        mount_failed && !mounted && rcv_state == STATE_FAILED && rcv_error == ERROR_POWER_FAIL,
+        "mount with power-fail latched refused through RCV_STATUS");
     repeat (100) @(negedge clk);
     expect_true(
         bursts_seen == 0 && erase_count == 0 && resumes == 0 && init_start_cycle < 0 && !mounted,
         "a refused mount touched nothing");
     $display("tb_rcv: mount refusal passed");
-    // a format is still accepted after the refused mount
+    pf_latched = 1'b0;
     pulse_format();
     begin
       bit succeeded;
@@ -764,7 +822,7 @@ module tb_rcv;
     test_power_fail_erases();
     test_power_fail_durable();
     test_power_fail_at_start();
-    test_mount();
+    test_mount_refused();
     test_reset_mid_format();
     $display("PASS tb_rcv: %0d checks in %0d cycles", checks, cycle);
     $finish;

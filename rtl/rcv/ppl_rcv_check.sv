@@ -1,0 +1,325 @@
+module ppl_rcv_check
+  import ppl_rcv_pkg::*;
+#(
+    parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
+    parameter int unsigned BURSTS_IN_FLIGHT = 12
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic clear,
+    input logic stop,
+    input ppl_pkg::unit_addr_t stage_base,
+
+    // head of the chosen pages
+    input logic fetch_valid,
+    input fetch_entry_t fetch_entry,
+    input logic fetch_ok,
+    output logic check_done,
+    output logic check_pass,
+
+    // page reads from the staging region
+    output logic ar_valid,
+    input logic ar_ready,
+    output logic [ppl_pkg::AXI_ADDR_W-1:0] ar_addr,
+    output logic [7:0] ar_len,
+    input logic r_valid,
+    output logic r_ready,
+    input logic [ppl_pkg::AXI_DATA_W-1:0] r_data,
+    input logic r_last,
+    input logic r_error,
+
+    // staging SRAM, write side
+    output logic stage_wr_en,
+    output logic stage_wr_bank,
+    output logic [PAGE_BEAT_W-1:0] stage_wr_addr,
+    output logic [ppl_pkg::AXI_DATA_W-1:0] stage_wr_data,
+
+    // checked pages, one per bank
+    output logic page_valid,
+    output logic page_bank,
+    output checked_page_t page,
+    input logic page_done,
+
+    output logic dram_error,
+    output logic quiet
+);
+
+  localparam int unsigned BURST_BEATS = 16;
+  localparam int unsigned BURSTS = PAGE_BEATS / BURST_BEATS;
+  localparam int unsigned BURST_W = $clog2(BURSTS + 1);
+  localparam int unsigned FLIGHT_W = $clog2(BURSTS_IN_FLIGHT + 1);
+  localparam int unsigned SEG_BEATS = segment_beats(Cfg);
+  localparam int unsigned SEG_RECORDS = (TRAILER_BEAT - SEG_BEATS) * RECORDS_PER_BEAT;
+  localparam int unsigned FULL_RECORDS = TRAILER_BEAT * RECORDS_PER_BEAT;
+
+  typedef enum logic [1:0] {
+    CK_IDLE,
+    CK_STREAM,
+    CK_CRC
+  } check_state_e;
+
+  check_state_e state_q;
+  // the epoch and position of a page belong to the reader
+  /* verilator lint_off UNUSEDSIGNAL */
+  fetch_entry_t entry_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic write_bank_q;
+  logic read_bank_q;
+  logic [1:0] full_q;
+  checked_page_t info_q[2];
+
+  // burst reads of the slot, a bounded number ahead of the data
+  logic [BURST_W-1:0] issued_q;
+  logic [FLIGHT_W-1:0] flight_q;
+  logic ar_valid_q;
+  logic [PAGE_BEAT_W-1:0] beat_q;
+  logic r_fire;
+  logic ar_fire;
+  logic take;
+  logic stopped_q;
+
+  assign take = (state_q == CK_IDLE) && fetch_valid && !check_done && !stop && !clear &&
+      !full_q[write_bank_q];
+  assign ar_valid = ar_valid_q;
+  assign ar_fire = ar_valid_q && ar_ready;
+  assign ar_addr = {
+    stage_base + ppl_pkg::unit_addr_t'({entry_q.slot, ppl_pkg::UNIT_W'(0)}),
+    12'b0
+  } + ppl_pkg::AXI_ADDR_W'({issued_q, 9'b0});
+  assign ar_len = 8'(BURST_BEATS - 1);
+  assign r_ready = state_q == CK_STREAM;
+  assign r_fire = r_valid && r_ready;
+
+  // record sequence check: seq_low of record i is the low half of first_seq plus i
+  logic [RECORD_COUNT_W-1:0] record_q;
+  logic [15:0] expect_q;
+  logic in_records;
+  logic [RECORD_COUNT_W-1:0] limit;
+  logic [PAGE_BEAT_W-1:0] record_beat;
+  // only the sequence field of a record is checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  ppl_pkg::rec_delta_t low_record;
+  ppl_pkg::rec_delta_t high_record;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic sequence_bad;
+
+  assign record_beat = entry_q.info.segment ? PAGE_BEAT_W'(SEG_BEATS) : '0;
+  assign in_records = (entry_q.info.ptype == 2'(ppl_pkg::PG_LOG)) && (beat_q >= record_beat) &&
+      (32'(beat_q) < TRAILER_BEAT);
+  assign limit = entry_q.info.segment ? RECORD_COUNT_W'(SEG_RECORDS) :
+      RECORD_COUNT_W'(FULL_RECORDS);
+  assign low_record = ppl_pkg::rec_delta_t'(r_data[ppl_pkg::RECORD_W-1:0]);
+  assign high_record = ppl_pkg::rec_delta_t'(r_data[ppl_pkg::AXI_DATA_W-1:ppl_pkg::RECORD_W]);
+  assign sequence_bad = r_fire && in_records &&
+      (((record_q < entry_q.info.record_count) && (low_record.seq_low != expect_q)) ||
+       ((record_q + 1'b1 < entry_q.info.record_count) && (high_record.seq_low != expect_q + 1'b1)));
+
+  // crc over bytes 0 to 65,531
+  logic last_beat;
+  logic crc_valid;
+  logic [31:0] crc;
+
+  assign last_beat = 32'(beat_q) == PAGE_BEATS - 1;
+
+  ppl_crc32c #(
+      .DATA_W(ppl_pkg::AXI_DATA_W)
+  ) u_crc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .in_valid(r_fire),
+      .in_data(r_data),
+      .in_bytes(last_beat ? CRC_BYTES_W'(CRC_LAST_BYTES) : CRC_BYTES_W'(ppl_pkg::BEAT_BYTES)),
+      .in_last(last_beat),
+      .out_valid(crc_valid),
+      .out_crc(crc)
+  );
+
+  // trailer as streamed, against the trailer of the probe
+  // the snapshot sequence and reserved fields are not checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  ppl_pkg::page_trailer_t trailer_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic fields_bad_q;
+  logic error_q;
+  logic trailer_ok;
+  logic pass;
+
+  assign trailer_ok = (trailer_q.magic == ppl_pkg::PAGE_MAGIC) &&
+      (trailer_q.version == PAGE_VERSION) && (trailer_q.ptype[7:2] == '0) &&
+      (trailer_q.ptype[1:0] == entry_q.info.ptype) && (trailer_q.page_no == entry_q.info.page_no) &&
+      (trailer_q.mount == entry_q.info.mount) &&
+      (trailer_q.first_seq[15:0] == entry_q.info.seq_low) &&
+      (trailer_q.record_count == entry_q.info.record_count) &&
+      (trailer_q.flags[ppl_pkg::TRAILER_FLAG_SEGMENT] == entry_q.info.segment) &&
+      (entry_q.info.record_count <= limit);
+  assign pass = !fields_bad_q && !error_q && trailer_ok && (crc == trailer_q.crc);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= CK_IDLE;
+      entry_q <= '0;
+      write_bank_q <= 1'b0;
+      read_bank_q <= 1'b0;
+      full_q <= '0;
+      issued_q <= '0;
+      flight_q <= '0;
+      ar_valid_q <= 1'b0;
+      beat_q <= '0;
+      record_q <= '0;
+      expect_q <= '0;
+      trailer_q <= '0;
+      fields_bad_q <= 1'b0;
+      error_q <= 1'b0;
+      stopped_q <= 1'b0;
+      check_done <= 1'b0;
+      check_pass <= 1'b0;
+      dram_error <= 1'b0;
+    end else begin
+      check_done <= 1'b0;
+      check_pass <= 1'b0;
+
+      if (ar_fire) begin
+        ar_valid_q <= 1'b0;
+        issued_q   <= issued_q + 1'b1;
+      end else if ((state_q == CK_STREAM) && !ar_valid_q && !stop && !stopped_q &&
+                   (32'(issued_q) < BURSTS) && (32'(flight_q) < BURSTS_IN_FLIGHT)) begin
+        ar_valid_q <= 1'b1;
+      end
+      flight_q <= flight_q + FLIGHT_W'(ar_fire) - FLIGHT_W'(r_fire && r_last);
+
+      if (r_fire) begin
+        beat_q <= beat_q + 1'b1;
+        if (in_records) begin
+          record_q <= record_q + RECORD_COUNT_W'(RECORDS_PER_BEAT);
+          expect_q <= expect_q + 16'(RECORDS_PER_BEAT);
+        end
+        if (sequence_bad) begin
+          fields_bad_q <= 1'b1;
+        end
+        if (r_error) begin
+          error_q <= 1'b1;
+          dram_error <= 1'b1;
+        end
+        if (32'(beat_q) == TRAILER_BEAT) begin
+          trailer_q[ppl_pkg::AXI_DATA_W-1:0] <= r_data;
+        end
+        if (last_beat) begin
+          trailer_q[2*ppl_pkg::AXI_DATA_W-1:ppl_pkg::AXI_DATA_W] <= r_data;
+        end
+      end
+
+      if (page_done && full_q[read_bank_q]) begin
+        full_q[read_bank_q] <= 1'b0;
+        read_bank_q <= !read_bank_q;
+      end
+
+      // checked pages are dropped by a stop, so none is applied after the mount ends
+      if (stop) begin
+        full_q <= '0;
+      end
+
+      case (state_q)
+        CK_IDLE: begin
+          if (clear) begin
+            write_bank_q <= 1'b0;
+            read_bank_q <= 1'b0;
+            full_q <= '0;
+            dram_error <= 1'b0;
+          end else if (take && !fetch_ok) begin
+            check_done <= 1'b1;
+          end else if (take) begin
+            state_q <= CK_STREAM;
+            entry_q <= fetch_entry;
+            issued_q <= '0;
+            beat_q <= '0;
+            record_q <= '0;
+            expect_q <= fetch_entry.info.seq_low;
+            fields_bad_q <= 1'b0;
+            error_q <= 1'b0;
+            stopped_q <= 1'b0;
+          end
+        end
+
+        // a stop lets the bursts already asked for land, and ends without a result
+        CK_STREAM: begin
+          if (stop) begin
+            stopped_q <= 1'b1;
+          end
+          if ((stop || stopped_q) && !ar_valid_q && (flight_q == '0)) begin
+            state_q <= CK_IDLE;
+          end else if (r_fire && last_beat) begin
+            state_q <= CK_CRC;
+          end
+        end
+
+        CK_CRC: begin
+          if (crc_valid) begin
+            state_q <= CK_IDLE;
+            check_done <= !stop;
+            check_pass <= pass;
+            if (pass && !stop) begin
+              full_q[write_bank_q] <= 1'b1;
+              write_bank_q <= !write_bank_q;
+            end
+          end
+        end
+
+        default: state_q <= CK_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == CK_CRC && crc_valid && pass) begin
+      info_q[write_bank_q] <= '{
+          ptype: trailer_q.ptype[1:0],
+          segment_valid: trailer_q.flags[ppl_pkg::TRAILER_FLAG_SEGMENT],
+          segment: trailer_q.segment,
+          record_count: trailer_q.record_count,
+          first_seq: trailer_q.first_seq,
+          page_no: trailer_q.page_no,
+          mount: trailer_q.mount
+      };
+    end
+  end
+
+  // staging writes, one register behind the data beats
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_wr_en <= 1'b0;
+    end else begin
+      stage_wr_en <= r_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_fire) begin
+      stage_wr_bank <= write_bank_q;
+      stage_wr_addr <= beat_q;
+      stage_wr_data <= r_data;
+    end
+  end
+
+  assign page_valid = full_q[read_bank_q];
+  assign page_bank = read_bank_q;
+  assign page = info_q[read_bank_q];
+  assign quiet = (state_q == CK_IDLE) && !ar_valid_q && (flight_q == '0);
+
+  // verilog_format: off
+  a_take_free_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !full_q[write_bank_q]);
+  a_page_done_full :
+  assert property (@(posedge clk) disable iff (!rst_n) page_done && !stop |-> full_q[read_bank_q]);
+  a_beats_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> flight_q != '0);
+  a_burst_end :
+  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> r_last == (beat_q[3:0] == 4'hF));
+  a_result_when_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) check_done |-> $past(fetch_valid));
+  a_crc_after_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) crc_valid |-> state_q == CK_CRC);
+  // verilog_format: on
+
+endmodule
