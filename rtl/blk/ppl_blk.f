@@ -7,4 +7,5 @@ ppl_blk_erase.sv
 ppl_blk_release.sv
 ppl_blk_events.sv
 ppl_blk_sweep.sv
+ppl_blk_mount.sv
 ppl_blk.sv

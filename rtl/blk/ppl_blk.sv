@@ -16,6 +16,16 @@ module ppl_blk
   input logic dump_log,
   output logic dump_sb_valid,
   output logic [ppl_pkg::SB_W-1:0] dump_sb,
+  input logic close_start,
+  output logic close_done,
+  input logic sum_wr_valid,
+  output logic sum_wr_ready,
+  input logic [ppl_pkg::SB_W-1:0] sum_wr_sb,
+  input summary_t sum_wr_entry,
+  input logic sum_wr_count_only,
+  input logic bevt_apply_valid,
+  output logic bevt_apply_ready,
+  input blk_evt_t bevt_apply,
   input logic delta_valid,
   // the counts need only the old and new entries of a delta
   /* verilator lint_off UNUSEDSIGNAL */
@@ -92,11 +102,14 @@ module ppl_blk
   localparam sb_t LOG_FIRST = sb_t'(Cfg.log_sb_first);
   localparam sb_t LOG_LAST = sb_t'(Cfg.log_sb_first + Cfg.log_sb_count - 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     INIT_OFF,
     INIT_WALK,
-    INIT_ERASE,
     INIT_DONE,
+    INIT_DRAIN,
+    INIT_CLOSE,
+    INIT_CLOSED,
+    INIT_ERASE,
     INIT_LOG,
     INIT_READY
   } init_e;
@@ -109,6 +122,7 @@ module ppl_blk
   table_rsp_t table_rsp;
   logic table_wr_valid;
   sb_t table_wr_sb;
+  table_op_e table_wr_kind;
   ppl_pkg::sb_state_e table_wr_state;
 
   ppl_blk_table #(
@@ -123,10 +137,12 @@ module ppl_blk
     .rsp(table_rsp),
     .wr_valid(table_wr_valid),
     .wr_sb(table_wr_sb),
+    .wr_kind(table_wr_kind),
     .wr_state(table_wr_state)
   );
 
-  // format: walk the table and erase one dump superblock
+  // Format and mount both walk the table first. The dump superblock is picked only on dump_log,
+  // because at mount no superblock is known to be free before the close walk.
   init_e init_q;
   sb_t walk_sb_q;
   sb_t reserve_sb_q;
@@ -147,6 +163,9 @@ module ppl_blk
   logic format_reserving;
   logic reserve_sent;
   logic reserve_answered;
+  logic drain_pop;
+  logic close_walked;
+  logic [POOL_COUNT_W-1:0] free_pool_count;
 
   assign walk_reserved = (walk_sb_q == '0) || (walk_sb_q >= LOG_FIRST && walk_sb_q <= LOG_LAST);
   assign walk_step = init_q == INIT_WALK && table_ready[TSRC_INIT];
@@ -174,13 +193,35 @@ module ppl_blk
         INIT_WALK: begin
           if (walk_step) begin
             walk_sb_q <= walk_sb_q + 1'b1;
+            if (walk_sb_q == sb_t'(WORDS - 1)) begin
+              init_q <= INIT_DONE;
+            end
+          end
+        end
+        INIT_DONE: begin
+          if (close_start) begin
+            init_q <= INIT_DRAIN;
+          end else if (dump_log) begin
             // Superblock 0 and the log superblocks are erased by the format sequence of recovery,
             // which takes their bad dies from its own statuses, so only the dump superblock is erased here.
-            if (walk_sb_q == sb_t'(WORDS - 1)) begin
-              init_q <= INIT_ERASE;
-              reserve_sb_q <= '0;
-              reserve_sent_q <= 1'b1;
-            end
+            init_q <= INIT_ERASE;
+            reserve_sb_q <= '0;
+            reserve_sent_q <= 1'b1;
+          end
+        end
+        INIT_DRAIN: begin
+          if (free_pool_count == '0) begin
+            init_q <= INIT_CLOSE;
+          end
+        end
+        INIT_CLOSE: begin
+          if (close_walked) begin
+            init_q <= INIT_CLOSED;
+          end
+        end
+        INIT_CLOSED: begin
+          if (!close_start) begin
+            init_q <= INIT_DONE;
           end
         end
         INIT_ERASE: begin
@@ -189,11 +230,6 @@ module ppl_blk
             reserve_sent_q <= reserve_sb_q == LOG_LAST;
           end
           if (reserve_sent_q && reserve_open_q == '0 && dump_valid) begin
-            init_q <= INIT_DONE;
-          end
-        end
-        INIT_DONE: begin
-          if (dump_log) begin
             init_q <= INIT_LOG;
           end
         end
@@ -218,7 +254,8 @@ module ppl_blk
 
   assign table_valid[TSRC_INIT] = init_q == INIT_WALK;
   assign mounted = init_q == INIT_READY;
-  assign init_done = init_q == INIT_DONE || init_q == INIT_LOG || init_q == INIT_READY;
+  assign init_done = init_q != INIT_OFF && init_q != INIT_WALK;
+  assign close_done = init_q == INIT_CLOSED;
 
   // Reserved erases come from format and then from the log writer. At format they log nothing,
   // because the summary written after format is the first page of the log.
@@ -300,6 +337,14 @@ module ppl_blk
   logic set_valid;
   sb_t set_sb;
   vcount_t set_added;
+  logic open_set_valid;
+  sb_t open_set_sb;
+  vcount_t open_set_added;
+  logic import_set_valid;
+  sb_t import_set_sb;
+  vcount_t import_set_added;
+  logic close_query;
+  sb_t close_query_sb;
   logic query_take;
   sb_t query_sb;
   logic query_rsp_valid;
@@ -339,7 +384,6 @@ module ppl_blk
   logic free_out_valid;
   logic free_out_ready;
   sb_t free_out;
-  logic [POOL_COUNT_W-1:0] free_pool_count;
   logic erased_in_valid;
   logic erased_in_ready;
   sb_t erased_in;
@@ -349,9 +393,28 @@ module ppl_blk
   logic [ERASED_COUNT_W-1:0] erased_count;
   logic release_free_valid;
   sb_t release_free_sb;
+  logic free_pool_ready;
+  logic erase_free_valid;
 
-  assign free_in_valid = walk_push || release_free_valid;
-  assign free_in = walk_push ? walk_sb_q : release_free_sb;
+  // At mount the pool filled by the table walk is emptied, and the close walk fills it again.
+  assign drain_pop = init_q == INIT_DRAIN && free_out_valid;
+  assign free_pool_ready = free_out_ready || drain_pop;
+  assign erase_free_valid = free_out_valid && init_q != INIT_DRAIN;
+
+  logic close_push;
+
+  assign close_push = table_wr_valid && table_wr_kind == TOP_MOUNT_CLOSE && table_wr_state == ppl_pkg::SBS_FREE;
+  assign free_in_valid = walk_push || close_push || release_free_valid;
+
+  always_comb begin
+    if (walk_push) begin
+      free_in = walk_sb_q;
+    end else if (close_push) begin
+      free_in = table_wr_sb;
+    end else begin
+      free_in = release_free_sb;
+    end
+  end
 
   ppl_fifo #(
     .DEPTH(WORDS),
@@ -364,7 +427,7 @@ module ppl_blk
     .in_ready(free_in_ready),
     .in_data(free_in),
     .out_valid(free_out_valid),
-    .out_ready(free_out_ready),
+    .out_ready(free_pool_ready),
     .out_data(free_out),
     .count(free_pool_count)
   );
@@ -467,9 +530,9 @@ module ppl_blk
     .bad_dies(table_rsp.dies),
     .dec_valid(dec_valid),
     .dec_sb(dec_sb),
-    .set_valid(set_valid),
-    .set_sb(set_sb),
-    .set_added(set_added),
+    .set_valid(open_set_valid),
+    .set_sb(open_set_sb),
+    .set_added(open_set_added),
     .erased_valid(erased_out_valid),
     .erased_ready(erased_out_ready),
     .erased_sb(erased_out),
@@ -524,7 +587,7 @@ module ppl_blk
     .dump_request(init_q == INIT_ERASE),
     .dump_quiet(1'b1),
     .erased_count(erased_count),
-    .free_valid(free_out_valid),
+    .free_valid(erase_free_valid),
     .free_ready(free_out_ready),
     .free_sb(free_out),
     .reserved_valid(reserved_valid),
@@ -607,7 +670,7 @@ module ppl_blk
       free_total_q <= '0;
       hold_blk <= 1'b1;
     end else begin
-      free_total_q <= free_total_q + FREE_W'(free_in_valid) - FREE_W'(opened) - FREE_W'(retired);
+      free_total_q <= free_total_q + FREE_W'(free_in_valid) - FREE_W'(opened) - FREE_W'(retired) - FREE_W'(drain_pop);
       hold_blk <= free_total_q <= host_reserve;
     end
   end
@@ -620,8 +683,8 @@ module ppl_blk
   assign table_valid[TSRC_SUMMARY] = tbl_rd_valid && mounted;
   assign tbl_rd_ready = table_ready[TSRC_SUMMARY];
   assign sweep_take = sweep_req_valid && sweep_req_ready;
-  assign query_take = (tbl_rd_valid && tbl_rd_ready) || sweep_take;
-  assign query_sb = sweep_take ? sweep_req_sb : tbl_rd_sb;
+  assign query_take = (tbl_rd_valid && tbl_rd_ready) || sweep_take || close_query;
+  assign query_sb = close_query ? close_query_sb : (sweep_take ? sweep_req_sb : tbl_rd_sb);
 
   always_comb begin
     table_op[TSRC_SUMMARY] = '0;
@@ -648,6 +711,49 @@ module ppl_blk
     tbl_rd_rsp.erase_count = table_rsp.entry.erase_count;
     tbl_rd_rsp.valid_count = query_count;
   end
+
+  // mount: summary import, event replay and the close walk
+  assign set_valid = open_set_valid || import_set_valid;
+  assign set_sb = import_set_valid ? import_set_sb : open_set_sb;
+  assign set_added = import_set_valid ? import_set_added : open_set_added;
+
+  ppl_blk_mount #(
+    .Cfg(Cfg),
+    .blk_evt_t(blk_evt_t),
+    .summary_t(summary_t)
+  ) u_mount (
+    .clk(clk),
+    .rst_n(rst_n),
+    .import_enable(init_q == INIT_DONE),
+    .close_enable(init_q == INIT_CLOSE),
+    .cur_seq(cur_seq),
+    .sum_wr_valid(sum_wr_valid),
+    .sum_wr_ready(sum_wr_ready),
+    .sum_wr_sb(sum_wr_sb),
+    .sum_wr_entry(sum_wr_entry),
+    .sum_wr_count_only(sum_wr_count_only),
+    .bevt_apply_valid(bevt_apply_valid),
+    .bevt_apply_ready(bevt_apply_ready),
+    .bevt_apply(bevt_apply),
+    .import_op_valid(table_valid[TSRC_IMPORT]),
+    .import_op_ready(table_ready[TSRC_IMPORT]),
+    .import_op(table_op[TSRC_IMPORT]),
+    .apply_op_valid(table_valid[TSRC_APPLY]),
+    .apply_op_ready(table_ready[TSRC_APPLY]),
+    .apply_op(table_op[TSRC_APPLY]),
+    .close_op_valid(table_valid[TSRC_MOUNT]),
+    .close_op_ready(table_ready[TSRC_MOUNT]),
+    .close_op(table_op[TSRC_MOUNT]),
+    .close_written(table_wr_valid && table_wr_kind == TOP_MOUNT_CLOSE),
+    .close_walked(close_walked),
+    .set_valid(import_set_valid),
+    .set_sb(import_set_sb),
+    .set_added(import_set_added),
+    .query_valid(close_query),
+    .query_sb(close_query_sb),
+    .query_rsp_valid(query_rsp_valid && init_q == INIT_CLOSE),
+    .query_count(query_count)
+  );
 
   // sweep reads and victims of the garbage collector
   ppl_blk_sweep #(
@@ -685,7 +791,17 @@ module ppl_blk
   a_free_pool_taken :
   assert property (@(posedge clk) disable iff (!rst_n) free_in_valid |-> free_in_ready);
   a_one_free_push :
-  assert property (@(posedge clk) disable iff (!rst_n) !(walk_push && release_free_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({walk_push, close_push, release_free_valid}));
+  a_one_count_writer :
+  assert property (@(posedge clk) disable iff (!rst_n) !(open_set_valid && import_set_valid));
+  a_close_query_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) close_query |-> !sweep_take && !(tbl_rd_valid && tbl_rd_ready));
+  a_close_held :
+  assert property (@(posedge clk) disable iff (!rst_n) close_start && !close_done |=> close_start);
+  a_close_after_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) close_start |-> init_done && !mounted);
+  a_mount_ports_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({close_start, sum_wr_valid, bevt_apply_valid}));
   a_updates_after_format :
   assert property (@(posedge clk) disable iff (!rst_n)
       delta_valid || pend_add_valid || pend_sub_valid || pend_dec_valid |-> mounted);
@@ -763,7 +879,11 @@ module ppl_blk
         pooled_q <= 1'b0;
         state_q <= ppl_pkg::SBS_FREE;
       end else begin
-        valid_q <= valid_q + ((new_valid_q && new_sb_q == SB) ? 1 : 0) - ((old_valid_q && old_sb_q == SB) ? 1 : 0);
+        if (import_set_valid && import_set_sb == SB) begin
+          valid_q <= 32'(import_set_added);
+        end else begin
+          valid_q <= valid_q + ((new_valid_q && new_sb_q == SB) ? 1 : 0) - ((old_valid_q && old_sb_q == SB) ? 1 : 0);
+        end
         pend_q <= pend_q + pend_plus - pend_minus;
         if (old_valid_q && old_sb_q == SB) begin
           last_old_q <= cur_seq;
@@ -771,7 +891,7 @@ module ppl_blk
         end
         if (free_in_valid && free_in == SB) begin
           pooled_q <= 1'b1;
-        end else if ((opened && opened_sb == SB) || (retired && retired_sb == SB)) begin
+        end else if ((opened && opened_sb == SB) || (retired && retired_sb == SB) || (drain_pop && free_out == SB)) begin
           pooled_q <= 1'b0;
         end
         if (table_wr_valid && table_wr_sb == SB) begin

@@ -10,7 +10,7 @@ package ppl_blk_pkg;
   localparam int unsigned FOP_DATA_W = 64;
   localparam int unsigned ERASE_SLOTS = 2;
   localparam int unsigned ERASE_SLOT_W = 1;
-  localparam int unsigned TABLE_SOURCES = 11;
+  localparam int unsigned TABLE_SOURCES = 14;
   localparam int unsigned TABLE_SOURCE_W = 4;
 
   typedef logic [ppl_pkg::SB_W-1:0] sb_t;
@@ -38,15 +38,18 @@ package ppl_blk_pkg;
     ppl_pkg::sb_state_e state;
   } table_entry_t;
 
-  typedef enum logic [2:0] {
-    TOP_INIT = 3'd0,
-    TOP_READ = 3'd1,
-    TOP_STATE = 3'd2,
-    TOP_CLOSE = 3'd3,
-    TOP_RELEASE = 3'd4,
-    TOP_ERASED = 3'd5,
-    TOP_USE = 3'd6,
-    TOP_MARK_BAD = 3'd7
+  typedef enum logic [3:0] {
+    TOP_INIT = 4'd0,
+    TOP_READ = 4'd1,
+    TOP_STATE = 4'd2,
+    TOP_CLOSE = 4'd3,
+    TOP_RELEASE = 4'd4,
+    TOP_ERASED = 4'd5,
+    TOP_USE = 4'd6,
+    TOP_MARK_BAD = 4'd7,
+    TOP_IMPORT = 4'd8,
+    TOP_SET_ERASED = 4'd9,
+    TOP_MOUNT_CLOSE = 4'd10
   } table_op_e;
 
   typedef struct packed {
@@ -58,6 +61,8 @@ package ppl_blk_pkg;
     die_mask_t dies;
     ppl_pkg::seq_t seq;
     vcount_t base;
+    ecount_t erase_count;
+    logic empty;
   } table_op_t;
 
   typedef enum logic [TABLE_SOURCE_W-1:0] {
@@ -71,7 +76,10 @@ package ppl_blk_pkg;
     TSRC_OPEN = 4'd7,
     TSRC_SUMMARY = 4'd8,
     TSRC_SWEEP = 4'd9,
-    TSRC_RETIRE = 4'd10
+    TSRC_RETIRE = 4'd10,
+    TSRC_IMPORT = 4'd11,
+    TSRC_APPLY = 4'd12,
+    TSRC_MOUNT = 4'd13
   } table_src_e;
 
   // the entry is the contents before the op
@@ -132,6 +140,21 @@ package ppl_blk_pkg;
       end
     end
     return index;
+  endfunction
+
+  // state after the mount walk, given whether the valid count is zero
+  function automatic ppl_pkg::sb_state_e mount_state(ppl_pkg::sb_state_e state, logic empty);
+    case (state)
+      ppl_pkg::SBS_OPEN, ppl_pkg::SBS_CLOSED, ppl_pkg::SBS_RELEASING: begin
+        return empty ? ppl_pkg::SBS_FREE : ppl_pkg::SBS_CLOSED;
+      end
+      ppl_pkg::SBS_RESERVED, ppl_pkg::SBS_RETIRED: begin
+        return state;
+      end
+      default: begin
+        return ppl_pkg::SBS_FREE;
+      end
+    endcase
   endfunction
 
   function automatic die_mask_t die_bit(die_t die);

@@ -12,6 +12,7 @@ module ppl_blk_table
   output table_rsp_t rsp,
   output logic wr_valid,
   output sb_t wr_sb,
+  output table_op_e wr_kind,
   output ppl_pkg::sb_state_e wr_state
 );
 
@@ -127,6 +128,24 @@ module ppl_blk_table
         updated.stream = stage_op_q.stream;
         updated.slc = stage_op_q.slc;
       end
+      TOP_IMPORT: begin
+        updated = '0;
+        updated.state = stage_op_q.state;
+        updated.stream = stage_op_q.stream;
+        updated.slc = stage_op_q.slc;
+        updated.erase_count = stage_op_q.erase_count;
+        updated.bad_dies = stage_op_q.dies;
+      end
+      TOP_SET_ERASED: begin
+        updated.state = stage_op_q.state;
+        updated.erase_count = stage_op_q.erase_count;
+      end
+      TOP_MOUNT_CLOSE: begin
+        updated.state = mount_state(current.state, stage_op_q.empty);
+        if (current.state == ppl_pkg::SBS_OPEN) begin
+          updated.close_time = stage_op_q.seq[TIME_W-1:0];
+        end
+      end
       default: begin
         updated.bad_dies = current.bad_dies | stage_op_q.dies;
       end
@@ -149,6 +168,7 @@ module ppl_blk_table
 
   assign wr_valid = write;
   assign wr_sb = stage_op_q.sb;
+  assign wr_kind = stage_op_q.kind;
   assign wr_state = updated.state;
 
   // response

@@ -88,6 +88,16 @@ module tb_blk;
   logic [SB_W-1:0] victim_sb = '0;
   logic victim_done = 1'b0;
   logic victim_retire = 1'b0;
+  logic close_start = 1'b0;
+  logic close_done;
+  logic sum_wr_valid = 1'b0;
+  logic sum_wr_ready;
+  logic [SB_W-1:0] sum_wr_sb = '0;
+  summary_entry_t sum_wr_entry = '0;
+  logic sum_wr_count_only = 1'b0;
+  logic bevt_apply_valid = 1'b0;
+  logic bevt_apply_ready;
+  blk_evt_t bevt_apply = '0;
 
   ppl_blk #(
     .Cfg(CFG)
@@ -157,7 +167,17 @@ module tb_blk;
     .victim_valid(victim_valid),
     .victim_sb(victim_sb),
     .victim_done(victim_done),
-    .victim_retire(victim_retire)
+    .victim_retire(victim_retire),
+    .close_start(close_start),
+    .close_done(close_done),
+    .sum_wr_valid(sum_wr_valid),
+    .sum_wr_ready(sum_wr_ready),
+    .sum_wr_sb(sum_wr_sb),
+    .sum_wr_entry(sum_wr_entry),
+    .sum_wr_count_only(sum_wr_count_only),
+    .bevt_apply_valid(bevt_apply_valid),
+    .bevt_apply_ready(bevt_apply_ready),
+    .bevt_apply(bevt_apply)
   );
 
   // knobs, set by the scenario
@@ -756,7 +776,7 @@ module tb_blk;
       merase_good[sb] = ~mbad[sb] & PRESENT;
       merase_issued[sb] = '0;
       merase_done[sb] = '0;
-      merase_quiet[sb] = formatting;
+      merase_quiet[sb] = formatting || dump_count == 0;
       mpage[sb] = 0;
       mdie[sb] = 0;
     end else if (mstate[sb] != M_ERASING) begin
@@ -926,6 +946,12 @@ module tb_blk;
       if (reserved_sb(sb) && merase_count[sb] != 0) fail($sformatf("format erased reserved superblock %0d", sb));
     end
     if (events_seen != events_at_reset) fail("block events logged during format");
+    reserve_dump();
+  endtask
+
+  // the dump superblock is picked, erased and logged on dump_log
+  task automatic reserve_dump();
+    int waited = 0;
     wait_cycles($urandom_range(20));
     @(negedge clk);
     dump_log = 1'b1;
@@ -1545,6 +1571,240 @@ module tb_blk;
   endtask
 
   // a victim is held while read, a retired one is never released, a kept one is released after its pass
+  // mount: reference table written from the recovery rules
+  sb_state_e rstate[SBS];
+  bit rslc[SBS];
+  int rstream[SBS];
+  int recount[SBS];
+  logic [63:0] rbad[SBS];
+  int rcount[SBS];
+
+  function automatic sb_state_e random_state(int sb);
+    sb_state_e states[$] = '{
+        SBS_FREE,
+        SBS_ERASING,
+        SBS_ERASED,
+        SBS_OPEN,
+        SBS_CLOSED,
+        SBS_CLOSED,
+        SBS_RELEASING,
+        SBS_RESERVED,
+        SBS_RETIRED
+    };
+    if (reserved_sb(sb)) return SBS_RESERVED;
+    return states[$urandom_range(states.size() - 1)];
+  endfunction
+
+  function automatic logic [63:0] random_bad();
+    logic [63:0] bad = '0;
+    for (int d = 0; d < DIES; d++) bad[d] = $urandom_range(15) == 0;
+    if (bad == PRESENT) bad[0] = 1'b0;
+    return bad;
+  endfunction
+
+  // the rcv side offers one transfer at a time, held until taken
+  task automatic send_summary(int sb, summary_entry_t entry, bit count_only);
+    @(negedge clk);
+    sum_wr_valid = 1'b1;
+    sum_wr_sb = SB_W'(sb);
+    sum_wr_entry = entry;
+    sum_wr_count_only = count_only;
+    #1;
+    while (!sum_wr_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    if (count_only) begin
+      rcount[sb] = int'(entry.valid_count);
+    end else begin
+      rstate[sb] = sb_state_e'(entry.state);
+      rslc[sb] = entry.slc;
+      rstream[sb] = int'(entry.stream);
+      recount[sb] = int'(entry.erase_count);
+      rbad[sb] = entry.bad_dies;
+      rcount[sb] = int'(entry.valid_count);
+    end
+    if ($urandom_range(2) != 0) begin
+      @(negedge clk);
+      sum_wr_valid = 1'b0;
+    end
+  endtask
+
+  task automatic send_apply(blk_evt_t event_in);
+    int sb = int'(event_in.sb);
+    @(negedge clk);
+    sum_wr_valid = 1'b0;
+    bevt_apply_valid = 1'b1;
+    bevt_apply = event_in;
+    #1;
+    while (!bevt_apply_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    case (record_type_e'(event_in.rtype))
+      REC_SB_OPEN: begin
+        rstate[sb] = SBS_OPEN;
+        rstream[sb] = int'(event_in.stream);
+        rslc[sb] = event_in.slc;
+      end
+      REC_SB_ERASED: begin
+        rstate[sb] = SBS_ERASED;
+        recount[sb] = int'(event_in.count);
+      end
+      REC_DIE_BAD: rbad[sb][event_in.die] = 1'b1;
+      REC_DUMP_RESERVED: rstate[sb] = SBS_RESERVED;
+      default: ;
+    endcase
+    @(negedge clk);
+    bevt_apply_valid = 1'b0;
+  endtask
+
+  task automatic directed_mount();
+    int erases_before;
+    int waited = 0;
+    int lpa_next = 0;
+    summary_entry_t entry;
+
+    reset_dut($urandom_range(4, 1));
+    erases_before = erases_issued;
+    while (!init_done && waited < 100000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!init_done) fail("mount: table walk did not finish");
+    for (int sb = 0; sb < SBS; sb++) begin
+      rstate[sb] = reserved_sb(sb) ? SBS_RESERVED : SBS_FREE;
+      rslc[sb] = 1'b0;
+      rstream[sb] = 0;
+      recount[sb] = 0;
+      rbad[sb] = '0;
+      rcount[sb] = 0;
+    end
+
+    // summary and events in replay order
+    for (int sb = 0; sb < SBS; sb++) begin
+      if ($urandom_range(7) != 0) begin
+        entry = '0;
+        entry.state = 3'(random_state(sb));
+        entry.slc = 1'($urandom_range(1));
+        entry.stream = STREAM_W'($urandom_range(STREAMS - 1));
+        entry.erase_count = ECOUNT_W'($urandom_range(1000));
+        entry.bad_dies = random_bad();
+        entry.valid_count = VCOUNT_W'($urandom_range(500));
+        send_summary(sb, entry, 1'b0);
+      end
+    end
+    repeat (2 * SBS) begin
+      blk_evt_t event_in = '0;
+      int pick = $urandom_range(9);
+      event_in.sb = SB_W'($urandom_range(SBS - 1));
+      while (reserved_sb(int'(event_in.sb))) event_in.sb = SB_W'($urandom_range(SBS - 1));
+      event_in.die = DIE_W'($urandom_range(DIES - 1));
+      event_in.stream = STREAM_W'($urandom_range(STREAMS - 1));
+      event_in.slc = 1'($urandom_range(1));
+      event_in.count = ECOUNT_W'($urandom_range(1000));
+      if (pick < 3) event_in.rtype = 8'(REC_SB_OPEN);
+      else if (pick < 6) event_in.rtype = 8'(REC_SB_ERASED);
+      else if (pick < 8) event_in.rtype = 8'(REC_DIE_BAD);
+      else if (pick < 9) event_in.rtype = 8'(REC_DUMP_RESERVED);
+      else event_in.rtype = 8'(REC_PAD);
+      if (rbad[event_in.sb] == (PRESENT & ~die_mask(int'(event_in.die))) && event_in.rtype == 8'(REC_DIE_BAD)) begin
+        event_in.rtype = 8'(REC_PAD);
+      end
+      send_apply(event_in);
+      if ($urandom_range(3) == 0) begin
+        entry = '0;
+        entry.state = 3'(random_state(int'(event_in.sb)));
+        entry.erase_count = ECOUNT_W'($urandom_range(1000));
+        entry.bad_dies = random_bad();
+        send_summary(int'(event_in.sb), entry, 1'b0);
+      end
+    end
+    @(negedge clk);
+    sum_wr_valid = 1'b0;
+
+    // counts of the map scan, zero wherever no data can be
+    for (int sb = 0; sb < SBS; sb++) begin
+      entry = '0;
+      if (rstate[sb] inside {SBS_OPEN, SBS_CLOSED, SBS_RELEASING} && $urandom_range(3) != 0) begin
+        entry.valid_count = VCOUNT_W'($urandom_range(40, 1));
+      end
+      send_summary(sb, entry, 1'b1);
+    end
+    @(negedge clk);
+    sum_wr_valid = 1'b0;
+    sum_wr_count_only = 1'b0;
+
+    // close walk
+    @(negedge clk);
+    close_start = 1'b1;
+    waited = 0;
+    while (!close_done && waited < 4 * SBS + 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!close_done) fail("mount: close walk did not finish");
+    @(negedge clk);
+    close_start = 1'b0;
+    wait_cycles(2);
+    if (close_done) fail("mount: close done held after close start fell");
+    if (erases_issued != erases_before) fail("mount: erase before the dump superblock was asked for");
+    if (events_seen != events_at_reset) fail("mount: block events logged before the dump superblock");
+
+    for (int sb = 0; sb < SBS; sb++) begin
+      case (rstate[sb])
+        SBS_OPEN, SBS_CLOSED, SBS_RELEASING: rstate[sb] = rcount[sb] == 0 ? SBS_FREE : SBS_CLOSED;
+        SBS_ERASING, SBS_ERASED: rstate[sb] = SBS_FREE;
+        default: ;
+      endcase
+    end
+
+    // hand the result to the traffic model, with a map that holds the counted units
+    for (int sb = 0; sb < SBS; sb++) begin
+      case (rstate[sb])
+        SBS_FREE: mstate[sb] = M_FREE;
+        SBS_CLOSED: mstate[sb] = M_CLOSED;
+        SBS_RETIRED: mstate[sb] = M_RETIRED;
+        default: mstate[sb] = M_RESERVED;
+      endcase
+      mlast[sb] = mstate[sb];
+      mbad[sb] = rbad[sb];
+      mreport[sb] = rbad[sb];
+      mslc[sb] = rslc[sb];
+      merase_count[sb] = recount[sb];
+      mclosed_at[sb] = cycle;
+      mvalid[sb] = rstate[sb] == SBS_CLOSED ? rcount[sb] : 0;
+      for (int u = 0; u < mvalid[sb]; u++) begin
+        durable_map[lpa_next] = ppa_entry(sb, u / (UNITS * DIES), (u / UNITS) % DIES, u % UNITS);
+        lpa_next++;
+      end
+    end
+    formatting = 1'b0;
+    reserve_dump();
+    quiesce_and_check("mount");
+    for (int sb = 0; sb < SBS; sb++) begin
+      if (rstate[sb] == SBS_CLOSED) begin
+        read_summary(sb, entry);
+        if (entry.slc != rslc[sb] || int'(entry.stream) != rstream[sb]) begin
+          fail($sformatf(
+               "mount: superblock %0d mode %0b stream %0d, model %0b %0d",
+               sb,
+               entry.slc,
+               entry.stream,
+               rslc[sb],
+               rstream[sb]
+               ));
+        end
+      end
+    end
+  endtask
+
+  function automatic logic [63:0] die_mask(int die);
+    return 64'(1) << die;
+  endfunction
+
   task automatic directed_retire();
     int target;
     int waited = 0;
@@ -1800,6 +2060,15 @@ module tb_blk;
     erase_fail_permille = 120;
     run_random(40000);
     quiesce_and_check("failures");
+
+    // reset in mid-traffic, then mount from a random summary and replay
+    defaults();
+    traffic = 1'b1;
+    wait_cycles($urandom_range(15000, 3000));
+    directed_mount();
+    defaults();
+    run_random(30000);
+    quiesce_and_check("after mount");
 
     // reset in mid-traffic, then format again
     defaults();
