@@ -12,7 +12,7 @@ MODEL_TIMEOUT ?= 300
 
 # builds checked by lint and elab, as name:file list[+file list...]:top[+top...]
 PRIM_TOPS := ppl_handshake_check+ppl_sync+ppl_rr_arb+ppl_ram_1p+ppl_ram_1r1w+ppl_fifo+ppl_crc32c+ppl_axi_arb
-LINT_BUILDS ?= prim:rtl/ppl_prim.f:$(PRIM_TOPS)
+LINT_BUILDS ?= prim:rtl/ppl_prim.f:$(PRIM_TOPS) top:rtl/ppl_top.f:ppl_top
 ELAB_BUILDS ?= $(LINT_BUILDS)
 
 SRAM_MODELS := $(addprefix rtl/,$(shell cat rtl/ppl_sram_models.f))
@@ -22,13 +22,19 @@ entry = $(filter $(1):%,$(2))
 tops = $(subst +, ,$(call field,$(1),3))
 lists = $(subst +, ,$(call field,$(1),2))
 
-.PHONY: ci check-tools lint elab test mutants synth pnr model clean lint.% elab.% model.% synth.%
+.PHONY: ci check-tools lint elab test cmodel mutants synth pnr model clean lint.% elab.% model.% synth.%
 
 # every step runs, any failure fails the whole, and the tests go last so that their summary closes the output
-CI_TARGETS ?= lint elab mutants test
+CI_TARGETS ?= lint elab cmodel mutants test
 
 ci:
 	@rc=0; for t in $(CI_TARGETS); do $(MAKE) --no-print-directory $$t || rc=1; done; exit $$rc
+
+# self-test of the C reference model, without the simulator
+cmodel:
+	@mkdir -p $(BUILD)/cmodel
+	@$(CC) -std=c99 -O2 -Wall -Werror -o $(BUILD)/cmodel/test_model dv/model/*.c -lm
+	@$(BUILD)/cmodel/test_model | tail -1 | sed 's/^/cmodel: /'; test $${PIPESTATUS[0]} -eq 0
 
 check-tools:
 	@rc=0; for t in $(REQUIRED_TOOLS); do command -v $$t > /dev/null || { echo "missing tool: $$t"; rc=1; }; done; exit $$rc
@@ -92,7 +98,7 @@ $(OUT)/%/result: $$(call folder_build,$$(call test_dir,$$(call run_test,$$*)))/s
 	@dv/scripts/run_test.sh $(@D) $(TEST_TIMEOUT) $(abspath $<) -- $(call sim_run,$(call run_test,$*),$(call run_seed,$*))
 
 # mutants of the units whose own tests pass, each on a copy of the tree
-MUTANT_UNITS ?= ppl_cmd ppl_map ppl_wbuf
+MUTANT_UNITS ?= ppl_cmd ppl_map ppl_wbuf ppl_jrnl ppl_nrg ppl_dump ppl_csr ppl_blk ppl_gc ppl_rcv ppl_fop
 MUTANT_DIR ?= $(BUILD)/mut
 MUTANT_TIMEOUT ?= 300
 

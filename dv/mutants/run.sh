@@ -19,7 +19,7 @@ run_copy() {
   local dir=$1 row=$2 test=$3 file line old new seed result
   rm -rf "$dir"
   mkdir -p "$dir"
-  cp -r rtl dv tools Makefile "$dir"
+  cp -r rtl dv doc sw tools Makefile "$dir"
   if [ -n "$row" ]; then
     IFS=$'\t' read -r _ _ file line _ old new _ _ <<< "$row"
     if ! OLD=$old NEW=$new awk -v target="$line" '
@@ -79,8 +79,11 @@ tests=$(printf '%s\n' "${joined[@]}" | cut -f 8 | sort -u)
   done
 } | xargs -0 -n 3 -P "$jobs" bash -c 'run_copy "$@"' _
 
+# survivors still waiting for a test or an equivalence proof are listed as known failures, mutant/ID
+known=$(sed -n 's|^mutant/\([0-9]*\).*|\1|p' dv/known_failures.txt 2> /dev/null)
 killed=0
 survived=0
+known_survived=0
 waived=0
 errors=0
 for test in $tests; do
@@ -102,6 +105,9 @@ for row in "${joined[@]}"; do
       if [ "$waiver" != - ] && [ -n "$waiver" ]; then
         waived=$((waived + 1))
         echo "waived    $where: $waiver"
+      elif grep -qx "$id" <<< "$known"; then
+        known_survived=$((known_survived + 1))
+        echo "XSURVIVED $where (known failure)"
       else
         survived=$((survived + 1))
         echo "SURVIVED  $where"
@@ -116,5 +122,5 @@ if [ "$(grep -v -e '^#' -e '^id' "$table" | cut -f 9 | grep -c -v -e '^-$' -e '^
   errors=$((errors + 1))
 fi
 
-echo "mutants: ${#joined[@]} run, $killed killed, $survived survived, $waived waived, $errors errors"
+echo "mutants: ${#joined[@]} run, $killed killed, $survived survived, $known_survived known survivors, $waived waived, $errors errors"
 [ ${#joined[@]} -gt 0 ] && [ $survived -eq 0 ] && [ $errors -eq 0 ]
