@@ -27,8 +27,9 @@ fixed plan.
        read, GC program, erase) passes one admission check and adds its cost
        in the grant cycle. Steps that lower or keep the debt never wait.
        Erases need an extra margin, so they are held first
-     - ``top_admission_saturate_gc``, ``top_dump_energy_8mib``,
-       ``nrg_admission``, not yet run
+     - ``nrg`` (every grant against a reference, debt within the ceiling
+       after each grant). ``top_admission_saturate_gc`` and
+       ``top_dump_energy_8mib`` not yet written
    * - 2
      - A first cut writes a summary and a commit record. A superblock free in
        that summary fills, and a second cut skips its summary. Recovery takes
@@ -38,7 +39,9 @@ fixed plan.
        come from a summary only when the newest commit record names one of
        the same dump, tightened further by row 15. Otherwise the map is
        scanned
-     - ``top_two_cuts_summary_skipped``, not yet run
+     - ``rcv_mount`` (summary skipped, commit record not last, commit
+       naming another mount's summary). ``top_two_cuts_summary_skipped``
+       not yet written
    * - 3
      - At full admission the test load brings the estimate close to the
        debt, the health test aborts every time, and the capacitance is never
@@ -46,7 +49,8 @@ fixed plan.
      - major
      - The test first lowers the admission ceiling to the energy at its lower
        threshold less a margin and waits for the debt to fall below it
-     - ``top_health_test_under_load``, ``top_health_test_aged``, not yet run
+     - ``nrg`` (health test under saturating write load).
+       ``top_health_test_aged`` not yet written
    * - 4
      - Two log page programs fail in a row. The rewritten page lands two
        positions later, recovery looks only one position ahead, ends the log
@@ -55,7 +59,9 @@ fixed plan.
      - Rewrites are limited to the rewrite limit. Recovery takes the next
        page number from a window of channels × (limit + 2) positions on
        either side of the page accepted last
-     - ``top_log_rewrite_window``, ``top_log_rewrite_limit``, not yet run
+     - ``jrnl`` (writer side), ``rcv_mount`` (rewritten pages found
+       within the window, back to back and at the rewrite limit).
+       ``top_log_rewrite_window`` not yet written
    * - 5
      - One anchor block is bad. The other fills and has to be erased, which
        destroys the only valid anchor, and a cut during that erase leaves
@@ -64,7 +70,8 @@ fixed plan.
      - Anchors go to mirror pairs of dies in superblock 0. The next good pair
        is used when one fills, a block holding the newest durable anchor is
        never erased, and a bad die is replaced by the next good one
-     - ``top_anchor_rollover_cut``, not yet run
+     - ``jrnl`` (rollover with a factory-bad die in superblock 0).
+       ``top_anchor_rollover_cut`` not yet written
    * - 6
      - A freed superblock is reopened while its erase is still queued. Host
        programs rank above erases, so the program runs first and the erase
@@ -74,7 +81,7 @@ fixed plan.
      - A superblock opens only after its erase has succeeded on every good
        die. An erase and every other operation on the same (die, block) keep
        their queue order
-     - ``top_freed_superblock_reuse``, ``fop_order``, not yet run
+     - ``top_freed_superblock_reuse``, ``fop``, ``blk``
    * - 7
      - A read hits slot 7 and its completion is held by backpressure. A
        rewrite supersedes slot 7, which is released at once and reused by the
@@ -84,7 +91,7 @@ fixed plan.
      - Slots leave through one release gate that needs zero pins and no
        queue, stripe or commit referring to the slot. The stripe assembler
        drops superseded slots when it pops them
-     - ``top_read_hit_backpressure``, ``wbuf_ledger``, not yet run
+     - ``top_read_hit_backpressure``, ``wbuf``
    * - 8
      - Every unit of a superblock is trimmed before it closes. It reaches
        zero while open, records no release sequence and never frees, and GC
@@ -93,7 +100,7 @@ fixed plan.
      - A superblock that is empty when it closes records the current
        sequence as its release sequence. GC never chooses a victim with no
        valid units
-     - ``top_trim_open_superblock``, not yet run
+     - ``top_trim_open_superblock``, ``blk``
    * - 9
      - A trim of 16 M LPAs needs more log pages than any estimate admits, so
        it is never granted and in-order intake hangs
@@ -101,7 +108,7 @@ fixed plan.
      - Trims expand in the background in chunks of at most one log page of
        records, each admitted on its own. The remaining range is a range
        entry, so commands outside it go ahead
-     - ``top_trim_long``, not yet run
+     - ``top_trim_long``
    * - 10
      - A derate factor on the estimate breaks the 0.25% bound. If the granted
        energy is taken as the debt and costs are accurate, a dump uses about
@@ -110,7 +117,8 @@ fixed plan.
      - No derate. Costs are upper bounds, admission keeps the debt within the
        estimate times a headroom fraction, and the granted energy is the
        estimate at the cut
-     - ``nrg_estimator_every_code``, ``top_dump_energy_8mib``, not yet run
+     - ``nrg``, ``top_energy_estimate``. ``top_dump_energy_8mib`` not
+       yet written
    * - 11
      - Replay reads every page twice from DRAM, once for its CRC and once to
        apply it, which limits pages with a segment to about 0.4996 deltas
@@ -119,7 +127,8 @@ fixed plan.
      - Each page is read once into the staging SRAM while its CRC is checked
        and applied from there, double-buffered, with at least eight page
        reads in flight. Replay writes free their hazard entries at issue
-     - ``top_replay_rate_segments``, not yet run
+     - ``rcv_mount`` (replay rate with a segment in every page, 0.52
+       deltas per cycle). ``top_replay_rate_segments`` not yet written
    * - 12
      - With one log page programmed at a time behind busy dies, the log
        drains fewer records than steady GC produces, staging backs up and
@@ -128,7 +137,7 @@ fixed plan.
      - One log page per channel is in flight on different dies, every die
        keeps a sequencer place for log and dump pages, and the durable
        sequence advances over the longest completed run
-     - ``top_steady_state_op7``, not yet run
+     - ``top_steady_state_op7`` not yet written
    * - 13
      - A DRAM read error on a commit makes it compare against garbage,
        retire and release its slot. The tag stays in the map, a later dump
@@ -137,7 +146,8 @@ fixed plan.
      - A DRAM error is fatal. The operation that saw it neither commits nor
        releases its slot, and the dump after the shutdown writes every slot
        not yet durable
-     - ``top_dram_error``, not yet run
+     - ``top_dram_error`` (fatal state and completions; the shutdown and
+       readback step is not in it yet)
    * - 14
      - A reset in mid-traffic without a dump loses writes that were
        acknowledged but not yet durable
@@ -145,7 +155,7 @@ fixed plan.
      - None in hardware, because a block held in reset cannot run a dump.
        Firmware must request a shutdown before a planned reset, and the next
        mount recovers the last durable state
-     - ``top_reset_mid_traffic``, not yet run
+     - ``top_reset_mid_traffic`` (reset, then a new format)
    * - 15
      - A shutdown writes a summary and a commit record, the next mount takes
        its counts, and traffic follows. A reset without a dump then leaves
@@ -155,7 +165,8 @@ fixed plan.
      - Summary counts are used only when the commit page is the last page of
        the recovered log and its summary was applied in the same recovery
        with the same mount number. Otherwise the map is scanned
-     - ``top_remount_unclean_reset``, not yet run
+     - ``rcv_mount`` (counts from a summary only when its commit record
+       is the last page). ``top_remount_unclean_reset`` not yet written
    * - 16
      - Issuing a buffered stripe as a TLC program raised the debt and needed
        admission, so with the debt at the ceiling, or during a health test,
@@ -164,14 +175,15 @@ fixed plan.
      - A write is charged its share of the dearer of an SLC and a TLC stripe
        program, rounded up to whole stripes per stream. Issuing a stripe then
        never raises the debt and never waits
-     - ``top_admission_stripe_drain``, not yet run
+     - ``nrg`` (write charge and stripe events against the debt formula)
    * - 17
      - A long trim is expanding at a cut. Its range entry holds the dump's
        commits for LPAs inside it, so the dump cannot finish
      - critical
      - The trim finishes its admitted chunk, drops the rest of the range and
        completes with ``ST_POWER_FAIL``
-     - ``top_trim_long_power_fail``, not yet run
+     - ``map`` (a trim stopped at a dump after its admitted chunk).
+       ``top_trim_long_power_fail`` not yet written
    * - 18
      - A closed superblock whose valid count reads zero is released and
        erased while its last stripes are still to commit, and the commits
@@ -180,7 +192,8 @@ fixed plan.
      - Each superblock counts its outstanding programs and commits. The
        empty test and the release sequence are taken only when that count is
        zero
-     - ``top_close_pending_commit``, not yet run
+     - ``blk`` (last stripes pending when the count reaches zero).
+       ``top_close_pending_commit`` not yet written
    * - 19
      - One partial stripe sits idle. Its slots hold tags for LPAs of the GC
        victim, whose valid count cannot reach zero, so GC reclaims nothing
@@ -189,7 +202,8 @@ fixed plan.
      - An idle timeout pads partial stripes. GC also pads and issues the
        partial stripes holding its victim's remaining slots and excludes that
        victim until their commits have retired
-     - ``top_idle_partial_stripe_gc``, ``top_gc_victim_tags``, not yet run
+     - ``wbuf`` (idle padding), ``gc`` (flush and exclusion of a victim
+       held by tags)
    * - 20
      - A recovery discards log pages after a torn page, and the pages written after
        that mount reuse their page numbers. The next recovery finds the discarded pages
@@ -198,4 +212,5 @@ fixed plan.
      - Every page trailer carries the mount number, which rises at every
        mount. The page with the highest mount number wins, and a page whose
        mount number is below its predecessor's is rejected
-     - ``top_discarded_pages_remount``, not yet run
+     - ``rcv_mount`` (stale pages of an earlier mount rejected).
+       ``top_discarded_pages_remount`` not yet written
