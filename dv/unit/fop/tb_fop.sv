@@ -24,6 +24,9 @@ module tb_fop;
   localparam longint CycleLimit = 2000000;
   localparam longint LogLatencyLimit = 400;
 
+  // a failed program or erase is reported within a few arbitration rounds of the 8 channels
+  localparam longint BadLatencyLimit = 32;
+
   // a status stream waits at most for one status of every other channel, each up to 17 beats,
   // plus the routing stages
   localparam int StatusStallLimit = (Channels - 1) * (UNITS_PER_PAGE + 1) + 8;
@@ -148,6 +151,11 @@ module tb_fop;
     int op;
   } count_drop_t;
 
+  typedef struct {
+    int key;
+    longint due;
+  } bad_wait_t;
+
   // scoreboard state
   longint cycle = 0;
   int generation = 0;
@@ -157,7 +165,7 @@ module tb_fop;
   FlOp die_live[Dies][$];
   FlOp die_flight[Dies][$];
   FlOp sts_expect[int];
-  int bad_expect[int];
+  bad_wait_t bad_expect[$];
   int outstanding = 0;
   int cnt_cls[FOP_CLASSES];
   int cnt_op[FL_OPS];
@@ -433,6 +441,19 @@ module tb_fop;
         fail($sformatf(
              "op %0d on die %0d block %0d passes erase %0d", item.id, die, item.hdr.block, other.id
              ));
+      end
+    end
+
+    // an erase never passes an older operation of its block
+    if (item.is_erase()) begin
+      for (int i = 0; i < die_wait[die].size(); i++) begin
+        FlOp other = die_wait[die][i];
+        if (other != item && other.hdr.block == item.hdr.block && other.header_cycle < item.header_cycle) begin
+          fail(
+              $sformatf(
+              "erase %0d on die %0d block %0d passes op %0d", item.id, die, item.hdr.block, other.id
+              ));
+        end
       end
     end
 
@@ -799,7 +820,10 @@ module tb_fop;
     end
     sts_expect[key_of(item.requester, int'(item.hdr.op_id))] = item;
     if (item.sts.result == FRES_FAIL && (item.is_program() || item.is_erase())) begin
-      bad_expect[{item.hdr.block, item.hdr.die}]++;
+      bad_wait_t wait_entry;
+      wait_entry.key = {item.hdr.block, item.hdr.die};
+      wait_entry.due = cycle + BadLatencyLimit;
+      bad_expect.push_back(wait_entry);
     end
   endfunction
 
@@ -815,8 +839,8 @@ module tb_fop;
     exp_done[chan_of(int'(item.hdr.die))] = 1'b1;
     exp_done_cost[chan_of(int'(item.hdr.die))] = cost_of(item);
     drop.when = cycle + CountLag;
-    drop.cls  = item.cls;
-    drop.op   = int'(item.hdr.op);
+    drop.cls = item.cls;
+    drop.op = int'(item.hdr.op);
     count_drops.push_back(drop);
   endfunction
 
@@ -947,16 +971,27 @@ module tb_fop;
 
   function automatic void bad_step();
     int key;
+    bit found;
+    if (bad_expect.size() != 0 && bad_expect[0].due < cycle) begin
+      fail($sformatf(
+           "no bad event for sb %0d die %0d",
+           bad_expect[0].key >> DIE_W,
+           bad_expect[0].key % (1 << DIE_W)
+           ));
+    end
     if (!bad_valid) begin
       return;
     end
-    key = {bad_sb, bad_die};
-    if (!bad_expect.exists(key) || bad_expect[key] == 0) begin
-      fail($sformatf("unexpected bad event sb %0d die %0d", bad_sb, bad_die));
+    key   = {bad_sb, bad_die};
+    found = 1'b0;
+    for (int i = 0; i < bad_expect.size() && !found; i++) begin
+      if (bad_expect[i].key == key) begin
+        bad_expect.delete(i);
+        found = 1'b1;
+      end
     end
-    bad_expect[key]--;
-    if (bad_expect[key] == 0) begin
-      bad_expect.delete(key);
+    if (!found) begin
+      fail($sformatf("unexpected bad event sb %0d die %0d", bad_sb, bad_die));
     end
   endfunction
 
@@ -1205,7 +1240,13 @@ module tb_fop;
     set_rates(0, 0, 0, 0, 0, 0);
     while (outstanding != 0 || !sequencers_idle() || bad_expect.size() != 0 || sts_expect.size() != 0) begin
       if (cycle - start > DrainLimit) begin
-        fail($sformatf("%s did not drain: %0d operations outstanding", phase, outstanding));
+        fail($sformatf(
+             "%s did not drain: %0d operations, %0d statuses and %0d bad events outstanding",
+             phase,
+             outstanding,
+             sts_expect.size(),
+             bad_expect.size()
+             ));
       end
       @(posedge clk);
     end
