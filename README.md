@@ -78,7 +78,7 @@ The targets are described in `doc/build.rst`.
 | `make elab` | synthesis lint: no latch, loop, undriven or multiply driven net |
 | `make test` | unit and top-level tests on fixed seeds, assertions on |
 | `make mutants` | the one-line faults of the mutant table, each on a copy |
-| `make model` | the Murphi protocol models (outside CI) |
+| `make model` | the Murphi protocol models (outside CI); both run to completion with no error, in about a minute each |
 | `make synth` | synthesis at the ASAP7 slow corner (outside CI) |
 | `make pnr PNR_UNIT=u` | layout and equivalence of one unit (outside CI) |
 
@@ -125,6 +125,12 @@ unless the row says otherwise.
   violations). The command unit, write buffer, recovery and flash scheduler
   each exceed 40,000 cells, and no reduced-size configuration exists yet.
   The whole top has not been synthesized.
+- The message protocol model found that a GC relocation must count in its
+  victim's pending count from its check until its remap retires, or a remap
+  can land on a PPA that was freed and written again. The block manager does
+  not count it yet. The model's log-space rules (held GC relocation starts at
+  the log reserve, free log space counted in pages) are not in the design
+  yet either, and its counterexamples are not yet directed tests.
 - A GC victim retired for an uncorrectable read is not logged, so after a
   power cut it returns as a closed superblock.
 - Each mount leaves the previous dump superblock reserved.
