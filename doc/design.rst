@@ -1002,8 +1002,9 @@ When the free superblocks fall below ``GC_WATERMARK``, ``ppl_gc`` takes the best
 victim of the last complete sweep. The sweep walks the table in the background
 and compares cost-benefit scores ``age × (1 − u) / 2u`` by cross
 multiplication, with ``u`` the valid count over the superblock's capacity and
-the age measured in records since the superblock closed. It also notes the
-least-worn free superblock. A superblock with a valid count of zero is never a
+the age measured in records since the superblock closed. Of two equal
+scores the lower superblock number wins. It also notes the least-worn free
+superblock. A superblock with a valid count of zero is never a
 victim, because the release rule frees it, and neither is a superblock that is
 open, reserved, retired or excluded.
 

@@ -994,7 +994,8 @@ completion counters count beats transferred on the completion port.
      - RO
      - 0x00000000
      -
-     - Reads with an uncorrectable unit
+     - Host reads that complete with a media error. GC and recovery reads are
+       not counted
    * - 0x32C
      - ``CNT_LOG_PAGES``
      - RO
@@ -1036,4 +1037,5 @@ completion counters count beats transferred on the completion port.
      - RO
      - 0x00000000
      -
-     - Admission requests that waited
+     - Admission requests not granted in the cycle they were first raised,
+       each counted once
