@@ -100,6 +100,7 @@ module ppl_fop #(
   logic [Channels-1:0][DiesPerChannel-1:0] log_intake_room;
   logic [Channels-1:0][DiesPerChannel-1:0] data_intake_room;
   logic [Channels-1:0] beat_valid;
+  logic [Channels-1:0] beat_start;
   logic [Channels-1:0] beat_header;
   logic [Channels-1:0][ReqW-1:0] beat_requester;
   logic [Channels-1:0][ClassW-1:0] beat_cls;
@@ -120,6 +121,7 @@ module ppl_fop #(
       .log_intake_room(log_intake_room),
       .data_intake_room(data_intake_room),
       .beat_valid(beat_valid),
+      .beat_start(beat_start),
       .beat_header(beat_header),
       .beat_requester(beat_requester),
       .beat_cls(beat_cls),
@@ -153,6 +155,7 @@ module ppl_fop #(
         .rst_n(rst_n),
         .epoch(epoch_q),
         .in_valid(beat_valid[c]),
+        .in_start(beat_start[c]),
         .in_header(beat_header[c]),
         .in_requester(beat_requester[c]),
         .in_cls(beat_cls[c]),

@@ -21,6 +21,7 @@ module ppl_fop_chan #(
 
     // intake
     input logic in_valid,
+    input logic in_start,
     input logic in_header,
     input logic [ReqW-1:0] in_requester,
     input logic [ClassW-1:0] in_cls,
@@ -120,6 +121,7 @@ module ppl_fop_chan #(
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(in_valid),
+      .in_start(in_start),
       .in_header(in_header),
       .in_requester(in_requester),
       .in_cls(in_cls),

@@ -22,6 +22,7 @@ module ppl_fop_intake #(
     input logic [Channels-1:0][DiesPerChannel-1:0] data_intake_room,
 
     output logic [Channels-1:0] beat_valid,
+    output logic [Channels-1:0] beat_start,
     output logic [Channels-1:0] beat_header,
     output logic [Channels-1:0][ReqW-1:0] beat_requester,
     output logic [Channels-1:0][ClassW-1:0] beat_cls,
@@ -75,8 +76,13 @@ module ppl_fop_intake #(
   // one cycle ahead on the requests of the cycle before, which hold still until they are taken. No
   // grant follows a cycle in which the channel took a header, so the room seen by the arbitration
   // can only have grown by the time the header is taken, and ready comes from registers alone.
+  // A granted header is therefore always taken in the next cycle, so its take and its energy event
+  // are registered with the grant and no port reaches them.
   logic [Channels-1:0][Requesters-1:0] grant_q;
+  logic [Channels-1:0] issue_valid_q;
+  ppl_fop_pkg::fop_cost_e [Channels-1:0] issue_class_q;
   logic [Channels-1:0][Requesters-1:0] take;
+  logic [Channels-1:0][Requesters-1:0] header_take;
   logic [Channels-1:0] locked;
   logic [Channels-1:0][Requesters-1:0] select;
   logic [Requesters-1:0] header_ready;
@@ -99,7 +105,6 @@ module ppl_fop_intake #(
     logic [Requesters-1:0] request;
     logic [Requesters-1:0] grant;
     logic lock_next;
-    logic header_take;
     logic hold_grant;
 
     for (genvar r = 0; r < Requesters; r++) begin : g_request
@@ -115,8 +120,8 @@ module ppl_fop_intake #(
     assign lock_next = ((owner & req_valid & ~req_last) != '0) ||
         ((take[c] & ~owner & ~req_last) != '0) || (locked[c] && ((owner & req_valid) == '0));
 
-    assign header_take = (take[c] & ~owner) != '0;
-    assign hold_grant = lock_next || header_take;
+    assign header_take[c] = take[c] & ~owner;
+    assign hold_grant = lock_next || (grant_q[c] != '0);
 
     ppl_rr_arb #(
         .N(Requesters)
@@ -129,11 +134,32 @@ module ppl_fop_intake #(
         .grant_index()
     );
 
+    // energy event of the granted header
+    logic grant_unadmitted;
+    ppl_fop_pkg::fop_cost_e grant_cost;
+
+    always_comb begin
+      grant_unadmitted = 1'b0;
+      grant_cost = ppl_fop_pkg::FOP_COST_TLC_PROG;
+      for (int r = 0; r < Requesters; r++) begin
+        if (grant[r]) begin
+          grant_unadmitted = !admitted[r];
+          grant_cost = cost[r];
+        end
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         grant_q[c] <= '0;
+        issue_valid_q[c] <= 1'b0;
+        issue_class_q[c] <= ppl_fop_pkg::FOP_COST_TLC_PROG;
       end else begin
         grant_q[c] <= hold_grant ? '0 : grant;
+        issue_valid_q[c] <= !hold_grant && grant_unadmitted;
+        if (!hold_grant) begin
+          issue_class_q[c] <= grant_cost;
+        end
       end
     end
 
@@ -145,21 +171,21 @@ module ppl_fop_intake #(
       beat_cls[c] = '0;
       beat_data[c] = '0;
       beat_last[c] = 1'b0;
-      nrg_issue_class[c] = ppl_fop_pkg::FOP_COST_TLC_PROG;
       for (int r = 0; r < Requesters; r++) begin
         if (select[c][r]) begin
           beat_requester[c] = ReqW'(r);
           beat_cls[c] = req_cls[r];
           beat_data[c] = req_data[r];
           beat_last[c] = req_last[r];
-          nrg_issue_class[c] = cost[r];
         end
       end
     end
 
     assign beat_valid[c] = take[c] != '0;
+    assign beat_start[c] = grant_q[c] != '0;
     assign beat_header[c] = !locked[c];
-    assign nrg_issue_valid[c] = ((take[c] & ~owner & ~admitted) != '0);
+    assign nrg_issue_valid[c] = issue_valid_q[c];
+    assign nrg_issue_class[c] = issue_class_q[c];
   end
 
   for (genvar r = 0; r < Requesters; r++) begin : g_body
@@ -228,6 +254,17 @@ module ppl_fop_intake #(
   end
 
   for (genvar c = 0; c < Channels; c++) begin : g_channel_checks
+    ppl_fop_pkg::fop_cost_e header_cost;
+
+    always_comb begin
+      header_cost = ppl_fop_pkg::FOP_COST_TLC_PROG;
+      for (int r = 0; r < Requesters; r++) begin
+        if (grant_q[c][r]) begin
+          header_cost = cost[r];
+        end
+      end
+    end
+
     a_one_take :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take[c]));
     a_grant_one :
@@ -237,6 +274,17 @@ module ppl_fop_intake #(
         grant_q[c] != '0 |-> !locked[c] && ((grant_q[c] & ~header_room) == '0));
     a_take_selected :
     assert property (@(posedge clk) disable iff (!rst_n) (take[c] & ~select[c]) == '0);
+    a_grant_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) header_take[c] == grant_q[c]);
+    a_start_header :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        beat_start[c] == (beat_valid[c] && beat_header[c]));
+    a_issue_event :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        nrg_issue_valid[c] == ((header_take[c] & ~admitted) != '0));
+    a_issue_class :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        nrg_issue_valid[c] |-> nrg_issue_class[c] == header_cost);
   end
 
   a_no_ready_in_reset :

@@ -18,8 +18,9 @@ module ppl_fop_queue #(
     input logic clk,
     input logic rst_n,
 
-    // intake beats, already granted
+    // intake beats, already granted, with a header take known from registers
     input logic in_valid,
+    input logic in_start,
     input logic in_header,
     input logic [ReqW-1:0] in_requester,
     input logic [ClassW-1:0] in_cls,
@@ -103,7 +104,7 @@ module ppl_fop_queue #(
   end
 
   assign in_hdr = req_hdr_t'(in_data);
-  assign allocate = in_valid && in_header;
+  assign allocate = in_start;
   assign allocate_die = in_hdr.die[ChanW+:LocalW];
 
   // The last descriptor of the pool and the last place of each die queue are kept for log pages.
@@ -504,6 +505,8 @@ module ppl_fop_queue #(
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid && !in_header |-> current_unit_q < UnitW'(ppl_pkg::UNITS_PER_PAGE - 1) ||
       in_last);
+  a_start_header :
+  assert property (@(posedge clk) disable iff (!rst_n) in_start == (in_valid && in_header));
   a_link_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)
       link_valid |-> !(link_nonempty && (link_tail == link_desc)));
