@@ -673,6 +673,23 @@ In dump mode every queued slot, including the units of a failed program, is
 moved to the dump stream, whose stripes are SLC programs in the dump
 superblock, committed with the dump source.
 
+The per-slot tables, the stream links, the stripe units and the queue of
+slots whose commit met a DRAM error are one-read, one-write RAMs behind the
+RAM wrapper. A table of 32 bits or less packs 2 to 16 words into one row
+(``ppl_wbuf_ram``), as many as fit in the 64 bits of a macro. A write enables
+its lane through the wrapper's lane mask, and a read selects the lane by the
+registered low address bits, so the read latency stays one cycle. In the
+production configuration this takes the unit from 231 macros to 73.
+
+The event lane (installs, pins, commits, trims) and the unpin lane (unpins and
+queue pops) each own one half of a slot's control word and write only that
+half, so both can update one slot in the same cycle. Their pin tests compare
+the two halves directly instead of forming the count first. The release queue
+registers the releases it takes, and a stripe takes its unit address base
+(``SLOT_BASE`` or ``GC_BASE``) when it starts, so that neither the ledger's
+release decision nor a base register reaches a RAM pin or the request port in
+the same cycle.
+
 Block manager
 -------------
 
@@ -794,9 +811,19 @@ never picked ahead of an older erase of its (die, block), and an erase is
 never picked ahead of an older operation of its (die, block). Each channel
 then serves its dies round robin, one request at a time.
 
-Op ids come from a free list and are unique among outstanding operations. The
-op id table keeps the requester, its context, the class and the die, and
-routes each status back with the context restored. A data program failure
+Each channel takes the beats of one requester at a time. Headers are
+arbitrated one cycle ahead, among the requesters whose die has queue room,
+and a granted header is always taken in the next cycle. The descriptor
+allocation and the energy event of a header therefore come from registers,
+and no requester port reaches them in the same cycle. The pick has two
+registered stages, the best class per die and then the round robin among the
+dies of the channel. An operation whose last beat is taken in cycle n can
+have its header on the channel from cycle n + 5.
+
+The op id sent to the sequencer holds the epoch, the die and the place, so it
+is unique among outstanding operations. Each place keeps the requester, its
+context, the class, the operation and the block, and routes the status back
+with the context restored. A data program failure
 sends a bad-die event to the block manager and the status to the writer. An
 erase failure does the same. An uncorrectable host read becomes
 ``ST_MEDIA_ERROR``. The status streams of the 8 channels are taken round

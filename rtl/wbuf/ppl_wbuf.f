@@ -1,4 +1,6 @@
 ppl_wbuf_pkg.sv
+ppl_wbuf_ram.sv
+ppl_wbuf_fifo.sv
 ppl_wbuf_relq.sv
 ppl_wbuf_durable.sv
 ppl_wbuf_ledger.sv

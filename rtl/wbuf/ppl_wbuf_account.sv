@@ -61,10 +61,9 @@ module ppl_wbuf_account
   logic [SB_W-1:0] slot_sb_rd;
   logic [SB_W-1:0] gc_sb_rd;
 
-  ppl_ram_1r1w #(
+  ppl_wbuf_ram #(
       .WORDS (Cfg.slots),
-      .data_t(logic [SB_W-1:0]),
-      .MASK_W(1)
+      .data_t(logic [SB_W-1:0])
   ) u_slot_sb (
       .clk(clk),
       .rst_n(rst_n),
@@ -73,14 +72,12 @@ module ppl_wbuf_account
       .rd_data(slot_sb_rd),
       .wr_en(sb_wr_valid),
       .wr_addr(slot_addr(sb_wr_slot)),
-      .wr_data(sb_wr_sb),
-      .wr_mask(1'b1)
+      .wr_data(sb_wr_sb)
   );
 
-  ppl_ram_1r1w #(
+  ppl_wbuf_ram #(
       .WORDS (Cfg.gc_slots),
-      .data_t(logic [SB_W-1:0]),
-      .MASK_W(1)
+      .data_t(logic [SB_W-1:0])
   ) u_gc_sb (
       .clk(clk),
       .rst_n(rst_n),
@@ -89,8 +86,7 @@ module ppl_wbuf_account
       .rd_data(gc_sb_rd),
       .wr_en(gc_sb_wr_valid),
       .wr_addr(gc_addr(gc_sb_wr_slot)),
-      .wr_data(gc_sb_wr_sb),
-      .wr_mask(1'b1)
+      .wr_data(gc_sb_wr_sb)
   );
 
   // pending decrements

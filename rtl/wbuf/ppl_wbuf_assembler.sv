@@ -94,10 +94,11 @@ module ppl_wbuf_assembler
   assign alloc_stripe = fresh_left ? stripe_t'(fresh_q) : recycled_stripe;
   assign allocate = host_allocate || gc_allocate;
 
+  // kept in flops, so that an allocation reaches only the read pointer and the count
   ppl_fifo #(
       .DEPTH  (STRIPES),
       .data_t (stripe_t),
-      .USE_RAM(1'b1)
+      .USE_RAM(1'b0)
   ) u_free (
       .clk(clk),
       .rst_n(rst_n),

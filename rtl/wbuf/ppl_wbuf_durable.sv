@@ -37,10 +37,9 @@ module ppl_wbuf_durable
   entry_t map_rd;
   entry_t snap_rd;
 
-  ppl_ram_1r1w #(
+  ppl_wbuf_ram #(
       .WORDS (Cfg.slots),
-      .data_t(entry_t),
-      .MASK_W(1)
+      .data_t(entry_t)
   ) u_inherit (
       .clk(clk),
       .rst_n(rst_n),
@@ -49,14 +48,12 @@ module ppl_wbuf_durable
       .rd_data(inherit_rd),
       .wr_en(wr_valid),
       .wr_addr(slot_addr(wr_slot)),
-      .wr_data(wr_data),
-      .wr_mask(1'b1)
+      .wr_data(wr_data)
   );
 
-  ppl_ram_1r1w #(
+  ppl_wbuf_ram #(
       .WORDS (Cfg.slots),
-      .data_t(entry_t),
-      .MASK_W(1)
+      .data_t(entry_t)
   ) u_map (
       .clk(clk),
       .rst_n(rst_n),
@@ -65,14 +62,12 @@ module ppl_wbuf_durable
       .rd_data(map_rd),
       .wr_en(wr_valid),
       .wr_addr(slot_addr(wr_slot)),
-      .wr_data(wr_data),
-      .wr_mask(1'b1)
+      .wr_data(wr_data)
   );
 
-  ppl_ram_1r1w #(
+  ppl_wbuf_ram #(
       .WORDS (Cfg.slots),
-      .data_t(entry_t),
-      .MASK_W(1)
+      .data_t(entry_t)
   ) u_snap (
       .clk(clk),
       .rst_n(rst_n),
@@ -81,8 +76,7 @@ module ppl_wbuf_durable
       .rd_data(snap_rd),
       .wr_en(wr_valid),
       .wr_addr(slot_addr(wr_slot)),
-      .wr_data(wr_data),
-      .wr_mask(1'b1)
+      .wr_data(wr_data)
   );
 
   // the RAMs read first, so the previous cycle's write is forwarded to an inheritance read

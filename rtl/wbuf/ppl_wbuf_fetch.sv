@@ -104,10 +104,9 @@ module ppl_wbuf_fetch
   logic [OWNER_W-1:0] f3_owner_q;
   slot_t f3_slot_q;
 
-  ppl_ram_1r1w #(
+  ppl_wbuf_ram #(
       .WORDS (UNIT_WORDS),
-      .data_t(slot_t),
-      .MASK_W(1)
+      .data_t(slot_t)
   ) u_units (
       .clk(clk),
       .rst_n(rst_n),
@@ -116,14 +115,12 @@ module ppl_wbuf_fetch
       .rd_data(unit_rd),
       .wr_en(unit_wr_valid),
       .wr_addr(unit_index_t'(unit_wr_addr)),
-      .wr_data(unit_wr_slot),
-      .wr_mask(1'b1)
+      .wr_data(unit_wr_slot)
   );
 
-  ppl_ram_1r1w #(
+  ppl_wbuf_ram #(
       .WORDS (Cfg.gc_slots),
-      .data_t(lpa_t),
-      .MASK_W(1)
+      .data_t(lpa_t)
   ) u_gc_lpa (
       .clk(clk),
       .rst_n(rst_n),
@@ -132,8 +129,7 @@ module ppl_wbuf_fetch
       .rd_data(gc_lpa_rd),
       .wr_en(gc_wr_valid),
       .wr_addr(gc_addr_t'(gc_wr_slot)),
-      .wr_data(gc_wr_lpa),
-      .wr_mask(1'b1)
+      .wr_data(gc_wr_lpa)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

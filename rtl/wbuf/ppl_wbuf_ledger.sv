@@ -64,15 +64,6 @@ module ppl_wbuf_ledger
     return state;
   endfunction
 
-  // each lane flips only its own half of a flag
-  function automatic ctrl_half_t flip(ctrl_half_t half, logic [1:0] old_flags,
-                                      logic [1:0] new_flags, logic [PIN_W-1:0] delta);
-    ctrl_half_t updated;
-    {updated.superseded, updated.done} = {half.superseded, half.done} ^ old_flags ^ new_flags;
-    updated.pins = half.pins + delta;
-    return updated;
-  endfunction
-
   // a released slot keeps the pin that its next install holds until the write completion, so an
   // install writes only the superseded slot's word and one event still needs one write
   localparam ctrl_half_t FRESH_EVENT_HALF = '{superseded: 1'b0, done: 1'b0, pins: PIN_W'(1)};
@@ -194,10 +185,9 @@ module ppl_wbuf_ledger
   addr_t unpin_half_wr_addr;
   ctrl_half_t unpin_half_wr_data;
 
-  ppl_ram_1r1w #(
+  ppl_wbuf_ram #(
       .WORDS (Cfg.slots),
-      .data_t(ctrl_half_t),
-      .MASK_W(1)
+      .data_t(ctrl_half_t)
   ) u_event_half_e (
       .clk(clk),
       .rst_n(rst_n),
@@ -206,14 +196,12 @@ module ppl_wbuf_ledger
       .rd_data(event_half_for_event),
       .wr_en(event_half_wr),
       .wr_addr(event_half_wr_addr),
-      .wr_data(event_half_wr_data),
-      .wr_mask(1'b1)
+      .wr_data(event_half_wr_data)
   );
 
-  ppl_ram_1r1w #(
+  ppl_wbuf_ram #(
       .WORDS (Cfg.slots),
-      .data_t(ctrl_half_t),
-      .MASK_W(1)
+      .data_t(ctrl_half_t)
   ) u_event_half_u (
       .clk(clk),
       .rst_n(rst_n),
@@ -222,14 +210,12 @@ module ppl_wbuf_ledger
       .rd_data(event_half_for_unpin),
       .wr_en(event_half_wr),
       .wr_addr(event_half_wr_addr),
-      .wr_data(event_half_wr_data),
-      .wr_mask(1'b1)
+      .wr_data(event_half_wr_data)
   );
 
-  ppl_ram_1r1w #(
+  ppl_wbuf_ram #(
       .WORDS (Cfg.slots),
-      .data_t(ctrl_half_t),
-      .MASK_W(1)
+      .data_t(ctrl_half_t)
   ) u_unpin_half_e (
       .clk(clk),
       .rst_n(rst_n),
@@ -238,14 +224,12 @@ module ppl_wbuf_ledger
       .rd_data(unpin_half_for_event),
       .wr_en(unpin_half_wr),
       .wr_addr(unpin_half_wr_addr),
-      .wr_data(unpin_half_wr_data),
-      .wr_mask(1'b1)
+      .wr_data(unpin_half_wr_data)
   );
 
-  ppl_ram_1r1w #(
+  ppl_wbuf_ram #(
       .WORDS (Cfg.slots),
-      .data_t(ctrl_half_t),
-      .MASK_W(1)
+      .data_t(ctrl_half_t)
   ) u_unpin_half_u (
       .clk(clk),
       .rst_n(rst_n),
@@ -254,8 +238,7 @@ module ppl_wbuf_ledger
       .rd_data(unpin_half_for_unpin),
       .wr_en(unpin_half_wr),
       .wr_addr(unpin_half_wr_addr),
-      .wr_data(unpin_half_wr_data),
-      .wr_mask(1'b1)
+      .wr_data(unpin_half_wr_data)
   );
 
   // last write of each half
@@ -294,6 +277,7 @@ module ppl_wbuf_ledger
   ctrl_half_t e_after;
   logic [1:0] e_final_flags;
   ctrl_half_t e_event_half_next;
+  logic [PIN_W-1:0] e_event_pins;
   logic joint;
   logic e_release;
 
@@ -320,18 +304,20 @@ module ppl_wbuf_ledger
     end
   end
 
+  // The pin counts are compared half against half, and no count is formed before a test for zero,
+  // to keep both lanes to one adder each on the way to the writes.
+  assign e_event_pins = e_event_half.pins + PIN_W'(e1_pin_q);
+
   // with both lanes on one slot the unpin lane decides the release, so it is sent once
-  assign e_release = e1_ctrl_q && !joint && e_after.done && (e_after.pins == '0);
+  assign e_release = e1_ctrl_q && !joint && e_after.done && (e_event_pins == e_unpin_half.pins);
 
   assign e_final_flags = {e_after.superseded, e_after.done && !e_release};
-  assign e_event_half_next = flip(
-      e_event_half,
-      {
-        e_state.superseded, e_state.done
-      },
-      e_final_flags,
-      PIN_W'(e1_pin_q) + PIN_W'(e_release)
-  );
+
+  always_comb begin
+    e_event_half_next.superseded = e_unpin_half.superseded ^ e_final_flags[1];
+    e_event_half_next.done = e_unpin_half.done ^ e_final_flags[0];
+    e_event_half_next.pins = e_release ? e_event_pins + 1'b1 : e_event_pins;
+  end
 
   // unpin lane, update
   ctrl_half_t u_event_half;
@@ -340,23 +326,20 @@ module ppl_wbuf_ledger
   ctrl_half_t u_after;
   logic [1:0] u_final_flags;
   ctrl_half_t u_unpin_half_next;
+  logic [PIN_W-1:0] u_unpin_pins;
+  logic u_unpinned;
   logic u_drop;
   logic u_release;
 
-  always_comb begin
-    if (joint) begin
-      u_event_half = e_event_half_next;
-    end else if (last_event_q && (last_event_addr_q == slot_addr(u1_slot_q))) begin
-      u_event_half = last_event_data_q;
-    end else begin
-      u_event_half = event_half_for_unpin;
-    end
-  end
-
+  assign u_event_half = (last_event_q && (last_event_addr_q == slot_addr(
+      u1_slot_q
+  ))) ? last_event_data_q : event_half_for_unpin;
   assign u_unpin_half = (last_unpin_q && (last_unpin_addr_q == slot_addr(
       u1_slot_q
   ))) ? last_unpin_data_q : unpin_half_for_unpin;
-  assign u_state = combine(u_event_half, u_unpin_half);
+
+  // with both lanes on one slot the unpin lane starts from the state the event lane leaves
+  assign u_state = joint ? e_after : combine(u_event_half, u_unpin_half);
   assign u_drop = u1_pop_q && u_state.superseded;
 
   always_comb begin
@@ -370,17 +353,17 @@ module ppl_wbuf_ledger
     end
   end
 
-  assign u_release = (u1_unpin_q || u1_pop_q) && u_after.done && (u_after.pins == '0);
+  assign u_unpin_pins = u_unpin_half.pins + PIN_W'(u1_unpin_q);
+  assign u_unpinned = joint ? (e_event_pins == u_unpin_pins) : (u_event_half.pins == u_unpin_pins);
+  assign u_release = (u1_unpin_q || u1_pop_q) && u_after.done && u_unpinned;
 
   assign u_final_flags = {u_after.superseded, u_after.done && !u_release};
-  assign u_unpin_half_next = flip(
-      u_unpin_half,
-      {
-        u_state.superseded, u_state.done
-      },
-      u_final_flags,
-      PIN_W'(u1_unpin_q) - PIN_W'(u_release)
-  );
+
+  always_comb begin
+    u_unpin_half_next.superseded = u_unpin_half.superseded ^ u_state.superseded ^ u_final_flags[1];
+    u_unpin_half_next.done = u_unpin_half.done ^ u_state.done ^ u_final_flags[0];
+    u_unpin_half_next.pins = u_release ? u_unpin_pins - 1'b1 : u_unpin_pins;
+  end
 
   // half writes
   always_comb begin
@@ -409,10 +392,9 @@ module ppl_wbuf_ledger
   // stream per slot
   stream_t stream_rd;
 
-  ppl_ram_1r1w #(
+  ppl_wbuf_ram #(
       .WORDS (Cfg.slots),
-      .data_t(stream_t),
-      .MASK_W(1)
+      .data_t(stream_t)
   ) u_stream (
       .clk(clk),
       .rst_n(rst_n),
@@ -421,8 +403,7 @@ module ppl_wbuf_ledger
       .rd_data(stream_rd),
       .wr_en(wq_valid),
       .wr_addr(slot_addr(wq_slot)),
-      .wr_data(wq_stream),
-      .wr_mask(1'b1)
+      .wr_data(wq_stream)
   );
 
   assign push_valid = e1_install_q;
@@ -430,10 +411,9 @@ module ppl_wbuf_ledger
   assign push_slot  = e1_new_slot_q;
 
   // spare lpa per slot
-  ppl_ram_1r1w #(
+  ppl_wbuf_ram #(
       .WORDS (Cfg.slots),
-      .data_t(lpa_t),
-      .MASK_W(1)
+      .data_t(lpa_t)
   ) u_lpa (
       .clk(clk),
       .rst_n(rst_n),
@@ -442,8 +422,7 @@ module ppl_wbuf_ledger
       .rd_data(lpa_rd_data),
       .wr_en(e_install),
       .wr_addr(slot_addr(sevt.slot)),
-      .wr_data(sevt.lpa),
-      .wr_mask(1'b1)
+      .wr_data(sevt.lpa)
   );
 
   // durable old entries

@@ -46,6 +46,19 @@ package ppl_wbuf_pkg;
     return (slots + gc_slots) / UNITS_PER_PAGE + host_streams + 2;
   endfunction
 
+  // words per RAM row: as many as fit in the 64 bits of a macro, while two rows at least remain
+  function automatic int unsigned ram_lanes(int unsigned words, int unsigned width);
+    int unsigned lanes;
+    lanes = 1;
+    for (int step = 0; step < 6; step++) begin
+      if ((2 * lanes * width <= 64) && (words % (2 * lanes) == 0) && (words / (2 * lanes) >= 2))
+      begin
+        lanes = 2 * lanes;
+      end
+    end
+    return lanes;
+  endfunction
+
   // queue numbers: host streams, then the dump queue, then gc stripes
   function automatic queue_t queue_of_stream(stream_t stream, queue_t dump_queue);
     return (stream == STREAM_DUMP) ? dump_queue : queue_t'(stream);

@@ -86,26 +86,60 @@ module ppl_wbuf_program
     header.op = job_q.slc ? FOP_SLC_PROGRAM : FOP_PROGRAM;
   end
 
-  // padding past the stripe's count
-  assign unit_base = (job_q.stream == STREAM_GC) ? gc_base : slot_base;
+  // The base is taken with the stripe, and each fetched unit gets its address in a register stage
+  // ahead of the request port, so neither a base register nor the adder reaches the port.
+  unit_addr_t unit_base_q;
+  logic unit_valid_q;
+  unit_addr_t unit_addr_q;
+  lpa_t unit_lpa_q;
+  logic unit_take;
+  logic unit_load;
 
+  assign unit_base = unit_base_q;
+  assign unit_take = handshake && real_unit;
+  assign unit_load = fetch_res_valid && (!unit_valid_q || unit_take);
+  assign fetch_res_ready = unit_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unit_base_q  <= '0;
+      unit_valid_q <= 1'b0;
+    end else begin
+      if (start) begin
+        unit_base_q <= (emit_job.stream == STREAM_GC) ? gc_base : slot_base;
+      end
+      if (unit_load) begin
+        unit_valid_q <= 1'b1;
+      end else if (unit_take) begin
+        unit_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (unit_load) begin
+      unit_addr_q <= unit_base + unit_addr_t'(fetch_res.slot);
+      unit_lpa_q  <= fetch_res.lpa;
+    end
+  end
+
+  // padding past the stripe's count
   always_comb begin
     unit_beat = '0;
     unit_beat.unit = unit_index;
     if (real_unit) begin
-      unit_beat.addr = unit_base + unit_addr_t'(fetch_res.slot);
-      unit_beat.spare_lpa = fetch_res.lpa;
+      unit_beat.addr = unit_addr_q;
+      unit_beat.spare_lpa = unit_lpa_q;
       unit_beat.spare_valid = 1'b1;
     end else begin
       unit_beat.addr = pad_addr;
     end
   end
 
-  assign prg_req_valid = active_q && (!real_unit || fetch_res_valid);
+  assign prg_req_valid = active_q && (!real_unit || unit_valid_q);
   assign prg_req_data = (beat_q == '0) ? FL_DATA_W'(header) : FL_DATA_W'(unit_beat);
   assign prg_req_last = beat_q == LAST_BEAT;
   assign handshake = prg_req_valid && prg_req_ready;
-  assign fetch_res_ready = handshake && real_unit;
 
   always_comb begin
     if (job_q.stream == STREAM_DUMP) begin
@@ -159,10 +193,9 @@ module ppl_wbuf_program
   stripe_t meta_addr;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  ppl_ram_1r1w #(
+  ppl_wbuf_ram #(
       .WORDS (STRIPES),
-      .data_t(stripe_job_t),
-      .MASK_W(1)
+      .data_t(stripe_job_t)
   ) u_meta (
       .clk(clk),
       .rst_n(rst_n),
@@ -171,8 +204,7 @@ module ppl_wbuf_program
       .rd_data(meta_rd),
       .wr_en(start),
       .wr_addr($clog2(STRIPES)'(emit_job.stripe)),
-      .wr_data(emit_job),
-      .wr_mask(1'b1)
+      .wr_data(emit_job)
   );
 
   // statuses are pushed, so the status queue holds every stripe

@@ -108,10 +108,9 @@ module ppl_wbuf_queues
     end
   end
 
-  ppl_ram_1r1w #(
+  ppl_wbuf_ram #(
       .WORDS (Cfg.slots),
-      .data_t(addr_t),
-      .MASK_W(1)
+      .data_t(addr_t)
   ) u_link (
       .clk(clk),
       .rst_n(rst_n),
@@ -120,8 +119,7 @@ module ppl_wbuf_queues
       .rd_data(next_rd),
       .wr_en(link_wr),
       .wr_addr(link_wr_addr),
-      .wr_data(link_wr_data),
-      .wr_mask(1'b1)
+      .wr_data(link_wr_data)
   );
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_queue

@@ -29,6 +29,27 @@ module ppl_wbuf_relq
   slot_t rel_slot_q;
   logic rel_valid_q;
 
+  // releases are taken one cycle late, so the ledger's release decision reaches no RAM pin
+  logic first_valid_q;
+  slot_t first_slot_q;
+  logic second_valid_q;
+  slot_t second_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_valid_q  <= 1'b0;
+      second_valid_q <= 1'b0;
+    end else begin
+      first_valid_q  <= first_valid;
+      second_valid_q <= second_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    first_slot_q  <= first_slot;
+    second_slot_q <= second_slot;
+  end
+
   // bank writes
   logic [1:0] push_count;
   slot_t lead_slot;
@@ -38,8 +59,8 @@ module ppl_wbuf_relq
   slot_t bank_wr_slot[2];
   slot_t bank_rd_slot[2];
 
-  assign push_count = 2'(first_valid) + 2'(second_valid);
-  assign lead_slot = first_valid ? first_slot : second_slot;
+  assign push_count = 2'(first_valid_q) + 2'(second_valid_q);
+  assign lead_slot = first_valid_q ? first_slot_q : second_slot_q;
   assign next_ptr = wr_ptr_q + 1'b1;
   assign read = stored_q != '0;
 
@@ -58,15 +79,14 @@ module ppl_wbuf_relq
     if (push_count == 2'd2) begin
       bank_wr_en[next_ptr[0]]   = 1'b1;
       bank_wr_row[next_ptr[0]]  = next_ptr[PTR_W-1:1];
-      bank_wr_slot[next_ptr[0]] = second_slot;
+      bank_wr_slot[next_ptr[0]] = second_slot_q;
     end
   end
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    ppl_ram_1r1w #(
+    ppl_wbuf_ram #(
         .WORDS (ROWS),
-        .data_t(slot_t),
-        .MASK_W(1)
+        .data_t(slot_t)
     ) u_ram (
         .clk(clk),
         .rst_n(rst_n),
@@ -75,8 +95,7 @@ module ppl_wbuf_relq
         .rd_data(bank_rd_slot[b]),
         .wr_en(bank_wr_en[b]),
         .wr_addr(bank_wr_row[b]),
-        .wr_data(bank_wr_slot[b]),
-        .wr_mask(1'b1)
+        .wr_data(bank_wr_slot[b])
     );
   end
 

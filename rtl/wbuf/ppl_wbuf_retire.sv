@@ -232,10 +232,9 @@ module ppl_wbuf_retire
   slot_t error_head;
   logic  error_room;
 
-  ppl_fifo #(
-      .DEPTH  (Cfg.slots),
-      .data_t (slot_t),
-      .USE_RAM(1'b1)
+  ppl_wbuf_fifo #(
+      .DEPTH (Cfg.slots),
+      .data_t(slot_t)
   ) u_errors (
       .clk(clk),
       .rst_n(rst_n),
