@@ -2,18 +2,21 @@
 
 REQUIRED_TOOLS := poppy verilator slang gatesyn rumur cc
 
-# simulation, for a test folder $(1), testbench top $(2), seed $(3), plusargs $(4),
+# simulation, for a test folder $(1), testbench top $(2), seed $(3), plusargs and defines $(4),
 # instances $(5) that start from a random state, C sources $(6) and build folder $(7)
 SIM_DEFAULT := poppy
 SIM_TIMESCALE := 1ns/1ps
 
-SIM_BUILD_poppy = poppy sim --timescale $(SIM_TIMESCALE) -F $(1)/files.f $(6) --top $(2) --lint-only
+# a macro definition on the command line of a build or run
+SIM_DEFINE = +define+$(1)
+
+SIM_BUILD_poppy = poppy sim --timescale $(SIM_TIMESCALE) -F $(1)/files.f $(4) $(6) --top $(2) --lint-only
 SIM_RUN_poppy = poppy sim --timescale $(SIM_TIMESCALE) -F $(1)/files.f $(6) --top $(2) --seed $(3) \
   --two-state=random:$(3) $(foreach s,$(5),--two-state-scope $(2).$(s)) $(4)
 
 SIM_BUILD_verilator = verilator --binary --timing --assert --timescale $(SIM_TIMESCALE) \
   -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique \
-  -F $(1)/files.f $(6) --top-module $(2) -Mdir $(7)/obj -o sim --build-jobs 2
+  -F $(1)/files.f $(4) $(6) --top-module $(2) -Mdir $(7)/obj -o sim --build-jobs 2
 SIM_RUN_verilator = $(7)/obj/sim +verilator+seed+$(3) +verilator+rand+reset+2 $(4)
 
 # lint of file lists $(1) with top $(2)
