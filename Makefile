@@ -67,20 +67,28 @@ T ?= $(UNIT_TESTS) $(TOP_TESTS)
 
 test_dir = $(if $(filter top/%,$(1)),dv/top,dv/unit/$(1))
 folder_top = $(if $(filter dv/top,$(1)),tb,tb_$(notdir $(1)))
-test_args = $(if $(filter top/%,$(1)),+test=$(patsubst top/%,%,$(1)))
+test_args = $(if $(filter top/%,$(1)),+test=$(patsubst top/%,%,$(1)) $(call test_define,$(1)))
+
+# a top-level test listed in dv/top/configs is built with its own geometry, in a build folder of its own
+test_config = $(if $(filter top/%,$(1)),$(shell awk '$$1 == "$(patsubst top/%,%,$(1))" { print $$2 }' \
+  dv/top/configs 2>/dev/null))
+test_define = $(if $(call test_config,$(1)),$(call SIM_DEFINE,PPL_TB_CFG=$(call test_config,$(1))))
+build_key = $(patsubst dv/%,%,$(call test_dir,$(1)))$(if $(call test_config,$(1)),.$(call test_config,$(1)))
 test_seeds = $(or $(shell sed -e 's/#.*//' $(call test_dir,$(1))/seeds 2>/dev/null),none)
 test_scopes = $(or $(shell cat $(call test_dir,$(1))/random_state 2>/dev/null),dut)
 folder_build = $(OUT)/build/$(patsubst dv/%,%,$(1))
+key_dir = dv/$(firstword $(subst ., ,$(1)))
+key_define = $(if $(word 2,$(subst ., ,$(1))),$(call SIM_DEFINE,PPL_TB_CFG=$(word 2,$(subst ., ,$(1)))))
 c_sources = $(abspath $(wildcard $(1)/*.c))
 run_test = $(firstword $(subst @, ,$(1)))
 run_seed = $(lastword $(subst @, ,$(1)))
 
 # simulator call for test $(1) and seed $(2)
-sim_build = $(call SIM_BUILD_$(SIM),$(abspath $(1)),$(call folder_top,$(1)),,,,$(call c_sources,$(1)),$(abspath \
-  $(call folder_build,$(1))))
+sim_build = $(call SIM_BUILD_$(SIM),$(abspath $(call key_dir,$(1))),$(call folder_top,$(call key_dir,$(1))),,$(call \
+  key_define,$(1)),,$(call c_sources,$(call key_dir,$(1))),$(abspath $(OUT)/build/$(1)))
 sim_run = $(call SIM_RUN_$(SIM),$(abspath $(call test_dir,$(1))),$(call folder_top,$(call test_dir,$(1))),$(2),$(call \
-  test_args,$(1)),$(call test_scopes,$(1)),$(call c_sources,$(call test_dir,$(1))),$(abspath $(call folder_build,$(call \
-  test_dir,$(1)))))
+  test_args,$(1)),$(call test_scopes,$(1)),$(call c_sources,$(call test_dir,$(1))),$(abspath $(OUT)/build/$(call \
+  build_key,$(1))))
 
 RUNS := $(foreach t,$(T),$(foreach s,$(call test_seeds,$(t)),$(t)@$(s)))
 
@@ -91,10 +99,10 @@ test:
 
 $(OUT)/build/%/status:
 	@mkdir -p $(@D)
-	@if $(call sim_build,dv/$*) > $(@D)/build.log 2>&1; then echo ok; else echo failed; fi > $@
+	@if $(call sim_build,$*) > $(@D)/build.log 2>&1; then echo ok; else echo failed; fi > $@
 
 .SECONDEXPANSION:
-$(OUT)/%/result: $$(call folder_build,$$(call test_dir,$$(call run_test,$$*)))/status
+$(OUT)/%/result: $(OUT)/build/$$(call build_key,$$(call run_test,$$*))/status
 	@dv/scripts/run_test.sh $(@D) $(TEST_TIMEOUT) $(abspath $<) -- $(call sim_run,$(call run_test,$*),$(call run_seed,$*))
 
 # mutants of the units whose own tests pass, each on a copy of the tree

@@ -75,6 +75,18 @@ units, and runs on a testbench configuration that differs from ``PPL_CFG_TEST`` 
 reserved ones hold 1.07 times the LPAs in TLC mode. Formal proofs run on
 ``PPL_CFG_FORMAL``.
 
+That LPA count cannot reach a steady state. Its spare space is 3,484 units,
+1.7 superblocks, while the free pool needs ``HOST_RESERVE`` (4 superblocks),
+the open superblocks of four host streams and GC, and room up to
+``GC_WATERMARK`` (8), about 13 superblocks, so writes would stay held at the
+host reserve. The steady-state test therefore runs on ``PPL_CFG_STEADY``:
+1,024 superblocks of 2 TLC pages on 8 dies (256 units each), of which 1,014
+hold data, and 242,602 LPAs, which is 7.0% overprovisioning. The reserves
+are then about 18% of the spare space, close to production, where 1,014 data
+superblocks at 7% leave 71 spare superblocks. The 8 MiB dump test runs on
+``PPL_CFG_DUMP8M``. Both are in ``ppl_pkg``, and ``dv/top/configs`` names the
+tests that are built with a configuration other than ``PPL_CFG_TEST``.
+
 Unit tests
 ----------
 
@@ -174,6 +186,30 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - Host reads of a superblock that empties and is erased behind them
    * - ``top_close_pending_commit``
      - A superblock closes while its last stripes still have to commit
+   * - ``top_gc_victim_choice``
+     - Three closed superblocks of known close sequence and valid count,
+       where the lowest valid count is not the best score. The first two
+       victims against the model's cost-benefit choice, with the ages taken
+       as intervals from the log and ties left to either superblock
+   * - ``top_gc_relocation_race``
+     - Host writes and trims aimed at the victim read, the GC program and
+       the remap of single relocations. Every LPA reads its last content
+   * - ``top_gc_victim_uncorrectable``
+     - An uncorrectable unit in the victim ends its pass, the victim is
+       never erased or chosen again, and every other LPA reads back
+   * - ``top_gc_program_fail``
+     - GC stripes whose programs fail are placed again and remapped, and
+       ``CNT_GC_RELOCATIONS`` counts the live units of the successful ones
+   * - ``top_gc_host_reserve``
+     - Writes over one superblock's worth of LPAs until intake holds at
+       ``HOST_RESERVE``. GC must free superblocks so that every write
+       completes
+   * - ``top_event_counters``
+     - Every event counter against counts taken from the ports, after
+       format, traffic with every refusal and flash fault, a GC pass, a
+       health test, a held admission, a dump, a reset and a mount. Counters
+       read zero after reset. Wrapping at 2\ :sup:`32` is not reached in
+       simulation
    * - ``top_idle_partial_stripe_gc``
      - One partial stripe left idle while GC needs its victim, with the idle
        timeout on and off

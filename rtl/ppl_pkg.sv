@@ -56,6 +56,45 @@ package ppl_pkg;
     rewrite_limit: 3
   };
 
+  // the test geometry with a full write buffer and a dump superblock of 4,096 SLC units
+  localparam ppl_cfg_t PPL_CFG_DUMP8M = '{
+    channels: 8,
+    dies_per_channel: 1,
+    tlc_pages: 192,
+    slc_pages: 64,
+    superblocks: 64,
+    lpas: 12288,
+    slots: 2048,
+    gc_slots: 32,
+    segment_entries: 1024,
+    host_streams: 4,
+    map_inflight: 64,
+    log_sb_first: 1,
+    log_sb_count: 4,
+    fop_queue_depth: 8,
+    rewrite_limit: 3
+  };
+
+  // 1,024 superblocks of 256 units at 7% overprovisioning, so the free-pool reserves are a small
+  // share of the spare space as in production
+  localparam ppl_cfg_t PPL_CFG_STEADY = '{
+    channels: 8,
+    dies_per_channel: 1,
+    tlc_pages: 2,
+    slc_pages: 4,
+    superblocks: 1024,
+    lpas: 242602,
+    slots: 128,
+    gc_slots: 32,
+    segment_entries: 8192,
+    host_streams: 4,
+    map_inflight: 64,
+    log_sb_first: 1,
+    log_sb_count: 8,
+    fop_queue_depth: 8,
+    rewrite_limit: 3
+  };
+
   // smallest geometry at which requests still collide, for proofs
   localparam ppl_cfg_t PPL_CFG_FORMAL = '{
     channels: 8,

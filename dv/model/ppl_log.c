@@ -79,6 +79,9 @@ typedef struct {
   int history_errors;
   int rejected;
 
+  int *applied;
+  int applied_count;
+
   unsigned anchor_start_page_no;
   unsigned long long anchor_number;
 
@@ -124,6 +127,7 @@ static void log_free(void)
   free(lg->sb);
   free(lg->summary);
   free(lg->valid);
+  free(lg->applied);
   free(lg);
   lg = NULL;
 }
@@ -421,6 +425,7 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
   lg->summary_seen = 0;
   lg->last_seq = 0;
   lg->last_page_no = start_page_no - 1;
+  lg->applied_count = 0;
   for (;;) {
     int ties;
     const page_t *page = choose_page(expected, last_position, window, last_mount, &ties);
@@ -435,6 +440,9 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
       lg->history_errors++;
       note("page %u starts at sequence %llu, expected %llu", expected, page->first_seq, next_seq);
     }
+    lg->applied = (int *)realloc(lg->applied, (size_t)(applied + 1) * sizeof(int));
+    lg->applied[applied] = (int)(page - lg->pages);
+    lg->applied_count = applied + 1;
     if (page->type == PG_LOG) {
       apply_page(page, from_format);
     } else if (page->type == PG_SUMMARY) {
@@ -513,6 +521,99 @@ unsigned long long ppl_log_sb_bad_dies(int sb)
 {
   return sb >= 0 && sb < lg->superblocks ? lg->sb[sb].bad_dies : 0;
 }
+
+/* records of the pages applied by the last replay, in sequence order */
+
+typedef int (*record_test_t)(const unsigned char *record, unsigned long long seq, const void *arg);
+
+static long long find_record(record_test_t test, const void *arg, int last)
+{
+  long long found = -1;
+  int a;
+  for (a = 0; a < lg->applied_count; a++) {
+    const page_t *page = &lg->pages[lg->applied[a]];
+    unsigned offset = (page->flags & FLAG_SEGMENT) ? (unsigned)lg->segment_entries * 4 : 0;
+    unsigned i;
+    if (page->type != PG_LOG) {
+      continue;
+    }
+    for (i = 0; i < page->record_count; i++) {
+      unsigned long long seq = page->first_seq + i;
+      if (test(page->data + offset + i * RECORD_BYTES, seq, arg)) {
+        found = (long long)seq;
+        if (!last) {
+          return found;
+        }
+      }
+    }
+  }
+  return found;
+}
+
+typedef struct {
+  unsigned sb;
+  unsigned page;
+  unsigned die;
+} place_t;
+
+static int delta_into(const unsigned char *record, unsigned long long seq, const void *arg)
+{
+  const place_t *place = (const place_t *)arg;
+  unsigned entry = read32(record + 10);
+  (void)seq;
+  return record[0] == REC_MAP_DELTA && !(entry & ENTRY_TAG_BIT) &&
+         (entry >> PPA_SB_SHIFT) == place->sb && ((entry >> 10) & 0x7ffu) == place->page &&
+         ((entry >> 4) & 0x3fu) == place->die;
+}
+
+long long ppl_log_first_delta_into(int sb, int page, int die)
+{
+  place_t place;
+  place.sb = (unsigned)sb;
+  place.page = (unsigned)page;
+  place.die = (unsigned)die;
+  return find_record(delta_into, &place, 0);
+}
+
+typedef struct {
+  unsigned long long seq;
+  int deltas_only;
+} before_t;
+
+static int record_before(const unsigned char *record, unsigned long long seq, const void *arg)
+{
+  const before_t *before = (const before_t *)arg;
+  return seq < before->seq && record[0] != REC_PAD &&
+         (!before->deltas_only || record[0] == REC_MAP_DELTA);
+}
+
+long long ppl_log_last_record_before(long long seq, int deltas_only)
+{
+  before_t before;
+  before.seq = (unsigned long long)seq;
+  before.deltas_only = deltas_only;
+  return find_record(record_before, &before, 1);
+}
+
+static int remap_after(const unsigned char *record, unsigned long long seq, const void *arg)
+{
+  return record[0] == REC_MAP_DELTA && record[1] == 2 && seq > *(const unsigned long long *)arg;
+}
+
+long long ppl_log_first_remap_after(long long seq)
+{
+  unsigned long long after = (unsigned long long)seq;
+  return find_record(remap_after, &after, 0);
+}
+
+static int trim_delta(const unsigned char *record, unsigned long long seq, const void *arg)
+{
+  (void)seq;
+  (void)arg;
+  return record[0] == REC_MAP_DELTA && record[1] == 1;
+}
+
+long long ppl_log_last_trim_seq(void) { return find_record(trim_delta, NULL, 1); }
 
 /* anchor, the first 64 bytes of an anchor page */
 

@@ -122,6 +122,16 @@ unsigned ppl_log_anchor_start_page_no(void);
 long long ppl_log_anchor_number(void);
 const char *ppl_log_message(void);
 
+/* records of the replayed log, for the ages of superblocks */
+long long ppl_log_first_delta_into(int sb, int page, int die);
+long long ppl_log_last_record_before(long long seq, int deltas_only);
+long long ppl_log_first_remap_after(long long seq);
+long long ppl_log_last_trim_seq(void);
+
+/* GC: 1 when the score of a is above that of b, 0 when equal, -1 when below */
+int ppl_gc_compare(long long age_a, unsigned valid_a, unsigned capacity_a, long long age_b,
+                   unsigned valid_b, unsigned capacity_b);
+
 /* CRC-32C (Castagnoli, reflected, init and final xor all ones) */
 unsigned ppl_crc32c(const unsigned char *data, unsigned long length);
 unsigned ppl_crc32c_update(unsigned crc, const unsigned char *data, unsigned long length);

@@ -733,6 +733,21 @@ static void test_energy(void)
          "C = I dt / dV");
 }
 
+static void test_gc_score(void)
+{
+  /* age 9,000 at u = 1/4 scores 13,500, age 3,000 at u = 3/16 scores 6,500 */
+  EXPECT(ppl_gc_compare(9000, 512, 2048, 3000, 384, 2048) == 1, "older and fuller wins");
+  EXPECT(ppl_gc_compare(3000, 384, 2048, 9000, 512, 2048) == -1, "the same pair reversed");
+  EXPECT(ppl_gc_compare(1000, 1024, 2048, 1000, 1024, 2048) == 0, "equal scores");
+  EXPECT(ppl_gc_compare(3000, 1024, 2048, 1000, 512, 2048) == 0, "3000 * 1/1 against 1000 * 3/1");
+  EXPECT(ppl_gc_compare(5, 2048, 2048, 0, 1, 2048) == 0, "full and new both score zero");
+  EXPECT(ppl_gc_compare(1, 1, 2048, 1000000, 2047, 2048) == 1, "nearly empty beats nearly full");
+  EXPECT(ppl_gc_compare(1LL << 40, 1, 1u << 22, (1LL << 40) - 1, 1, 1u << 22) == 1,
+         "products past 64 bits");
+  EXPECT(ppl_gc_compare(1000, 512, 2048, 1000, 512, 1536) == 1,
+         "the same valid count in a smaller superblock scores lower");
+}
+
 int main(void)
 {
   test_basic();
@@ -748,6 +763,7 @@ int main(void)
   test_crc();
   test_log();
   test_energy();
+  test_gc_score();
   printf("model self-test: %d checks\n", checks);
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;

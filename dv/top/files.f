@@ -4,6 +4,7 @@
 ../model/ppl_log.c
 ../model/ppl_energy.c
 ../model/ppl_crc32c.c
+../model/ppl_gc.c
 ppl_tb_regs_pkg.sv
 ppl_sys_if.sv
 ppl_cmd_if.sv

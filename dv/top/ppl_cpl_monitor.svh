@@ -11,6 +11,8 @@ class ppl_cpl_monitor;
   int hits;
   int unmapped;
   int flash_reads;
+  int ok_of[int];
+  int not_ok;
 
   function new(virtual ppl_cpl_if vif, virtual ppl_sys_if sys, ppl_tb_config cfg,
                ppl_dram_model dram);
@@ -63,6 +65,11 @@ class ppl_cpl_monitor;
         end
       end
       host_beats++;
+      if (beat.status == ST_OK) begin
+        ok_of[opcode] = ok_of.exists(opcode) ? ok_of[opcode] + 1 : 1;
+      end else begin
+        not_ok++;
+      end
     end else begin
       release_beats++;
     end

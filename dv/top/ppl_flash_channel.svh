@@ -9,9 +9,17 @@ class ppl_flash_op;
   bit stray;
 endclass
 
+// tests that follow the flash streams register one of these with the channels
+virtual class ppl_flash_observer;
+  pure virtual function void requested(int channel, ppl_flash_op op);
+  pure virtual function void returned(int channel, ppl_flash_op op);
+endclass
+
 class ppl_flash_channel;
   localparam int MAX_OUTSTANDING_PER_DIE = 3;
   localparam int STATUS_WAIT_LIMIT = 512;
+
+  static ppl_flash_observer observers[$];
 
   virtual ppl_flash_if vif;
   virtual ppl_sys_if sys;
@@ -221,6 +229,9 @@ class ppl_flash_channel;
           nand_array.erase_outstanding[k] + 1 : 1;
     end
     queue[die].push_back(op);
+    foreach (observers[i]) begin
+      observers[i].requested(channel, op);
+    end
   endfunction
 
   // per-die execution in queue order
@@ -334,6 +345,9 @@ class ppl_flash_channel;
         target.failed_seen = sys.cycle;
       end
     end
+    foreach (observers[i]) begin
+      observers[i].returned(channel, op);
+    end
   endfunction
 
   // status stream
@@ -403,6 +417,15 @@ class ppl_flash_channel;
             nand_array.erase_outstanding.delete(nand_array.key(d, b));
           end
         end
+      end
+    end
+  endfunction
+
+  // work in progress at a cut draws its whole energy from the capacitor
+  function void charge_in_progress();
+    foreach (busy[die]) begin
+      if (cap != null) begin
+        cap.consume(energy(busy[die]));
       end
     end
   endfunction

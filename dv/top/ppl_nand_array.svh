@@ -41,6 +41,7 @@ class ppl_nand_array;
   int program_fail_next[int];
   int erase_fail_next[int];
   int log_fail_next[int];
+  int gc_program_fail_next;
 
   // operations between request and status, for the interface rules
   bit op_ids[int];
@@ -145,6 +146,9 @@ class ppl_nand_array;
     end else if (log_fail_next.exists(die) && log_fail_next[die] > 0 && log_class) begin
       log_fail_next[die]--;
       fail = 1;
+    end else if (gc_program_fail_next > 0 && !log_class && from_gc_slots(unit_list)) begin
+      gc_program_fail_next--;
+      fail = 1;
     end else if (ppl_tb_random::below(1000) < cfg.program_fail_permille) begin
       fail = 1;
     end
@@ -183,6 +187,16 @@ class ppl_nand_array;
       written.unit_list[u] = unit;
     end
     return FRES_OK;
+  endfunction
+
+  function bit from_gc_slots(fl_req_unit_t unit_list[$]);
+    foreach (unit_list[u]) begin
+      if (unit_list[u].addr >= (cfg.gc_base >> 12) &&
+          unit_list[u].addr < (cfg.gc_base >> 12) + cfg.geometry.gc_slots) begin
+        return 1;
+      end
+    end
+    return 0;
   endfunction
 
   function int erase_block(int die, int blk, longint received);

@@ -77,7 +77,7 @@ class ppl_tb_config;
   longint cut_cycle = 0;
 
   function new();
-    geometry = PPL_CFG_TEST;
+    geometry = `PPL_TB_CFG;
     dies = geometry.channels * geometry.dies_per_channel;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = $urandom();

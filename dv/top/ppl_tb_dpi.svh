@@ -126,3 +126,43 @@ import "DPI-C" function real ppl_energy_error(
   input int vmin_code,
   input int code
 );
+
+// replayed records and the GC score
+import "DPI-C" function longint ppl_log_first_delta_into(
+  input int sb,
+  input int page,
+  input int die
+);
+import "DPI-C" function longint ppl_log_last_record_before(
+  input longint seq,
+  input int deltas_only
+);
+import "DPI-C" function longint ppl_log_first_remap_after(input longint seq);
+import "DPI-C" function longint ppl_log_last_trim_seq();
+import "DPI-C" function longint ppl_log_last_seq();
+import "DPI-C" function int unsigned ppl_log_last_page_no();
+import "DPI-C" function int unsigned ppl_log_summary_page_no();
+import "DPI-C" function int unsigned ppl_log_summary_valid(input int sb);
+import "DPI-C" function int ppl_log_summary_state(input int sb);
+import "DPI-C" function int ppl_log_sb_erase_count(input int sb);
+import "DPI-C" function longint unsigned ppl_log_sb_bad_dies(input int sb);
+import "DPI-C" function int ppl_gc_compare(
+  input longint age_a,
+  input int unsigned valid_a,
+  input int unsigned capacity_a,
+  input longint age_b,
+  input int unsigned valid_b,
+  input int unsigned capacity_b
+);
+import "DPI-C" function real ppl_energy_joules(
+  input real cap_farads,
+  input real lsb_volts,
+  input int vmin_code,
+  input int code
+);
+import "DPI-C" function real ppl_cap_measured(
+  input real current_amps,
+  input real seconds,
+  input real volts_high,
+  input real volts_low
+);

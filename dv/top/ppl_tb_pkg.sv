@@ -1,3 +1,8 @@
+// geometry of the testbench, chosen per test by the build
+`ifndef PPL_TB_CFG
+`define PPL_TB_CFG PPL_CFG_TEST
+`endif
+
 package ppl_tb_pkg;
   import ppl_pkg::*;
   import ppl_tb_regs_pkg::*;
@@ -19,6 +24,7 @@ package ppl_tb_pkg;
   `include "ppl_nand_array.svh"
   `include "ppl_cap_model.svh"
   `include "ppl_flash_channel.svh"
+  `include "ppl_flash_tally.svh"
   `include "ppl_apb_driver.svh"
   `include "ppl_cmd_driver.svh"
   `include "ppl_cpl_monitor.svh"
@@ -32,5 +38,8 @@ package ppl_tb_pkg;
   `include "ppl_test_reset.svh"
   `include "ppl_test_energy.svh"
   `include "ppl_test_registers.svh"
+  `include "ppl_test_gc.svh"
+  `include "ppl_test_counters.svh"
+  `include "ppl_test_holdup.svh"
   `include "ppl_tests.svh"
 endpackage

@@ -19,6 +19,16 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_completion_backpressure completion_backpressure;
   ppl_test_slot_ownership slot_ownership;
   ppl_test_power_fail_filter power_fail_filter;
+  ppl_test_gc_victim_choice gc_victim_choice;
+  ppl_test_gc_relocation_race gc_relocation_race;
+  ppl_test_idle_partial_stripe_gc idle_partial_stripe_gc;
+  ppl_test_gc_victim_uncorrectable gc_victim_uncorrectable;
+  ppl_test_gc_program_fail gc_program_fail;
+  ppl_test_gc_host_reserve gc_host_reserve;
+  ppl_test_event_counters event_counters;
+  ppl_test_health_test_aged health_test_aged;
+  ppl_test_admission_saturate_gc admission_saturate_gc;
+  ppl_test_dump_energy_8mib dump_energy_8mib;
 
   case (name)
     "top_smoke": begin
@@ -100,6 +110,46 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_power_fail_filter": begin
       power_fail_filter = new(env);
       return power_fail_filter;
+    end
+    "top_gc_victim_choice": begin
+      gc_victim_choice = new(env);
+      return gc_victim_choice;
+    end
+    "top_gc_relocation_race": begin
+      gc_relocation_race = new(env);
+      return gc_relocation_race;
+    end
+    "top_idle_partial_stripe_gc": begin
+      idle_partial_stripe_gc = new(env);
+      return idle_partial_stripe_gc;
+    end
+    "top_gc_victim_uncorrectable": begin
+      gc_victim_uncorrectable = new(env);
+      return gc_victim_uncorrectable;
+    end
+    "top_gc_program_fail": begin
+      gc_program_fail = new(env);
+      return gc_program_fail;
+    end
+    "top_gc_host_reserve": begin
+      gc_host_reserve = new(env);
+      return gc_host_reserve;
+    end
+    "top_event_counters": begin
+      event_counters = new(env);
+      return event_counters;
+    end
+    "top_health_test_aged": begin
+      health_test_aged = new(env);
+      return health_test_aged;
+    end
+    "top_admission_saturate_gc": begin
+      admission_saturate_gc = new(env);
+      return admission_saturate_gc;
+    end
+    "top_dump_energy_8mib": begin
+      dump_energy_8mib = new(env);
+      return dump_energy_8mib;
     end
     default: return null;
   endcase

@@ -1,8 +1,12 @@
+`ifndef PPL_TB_CFG
+`define PPL_TB_CFG PPL_CFG_TEST
+`endif
+
 module tb;
   import ppl_pkg::*;
   import ppl_tb_pkg::*;
 
-  localparam ppl_cfg_t Cfg = PPL_CFG_TEST;
+  localparam ppl_cfg_t Cfg = `PPL_TB_CFG;
 
   logic clk;
 
