@@ -300,11 +300,12 @@ class ppl_dram_model;
 
     if (r_now != null && vif.rvalid && vif.rready) begin
       r_shown = 0;
+      // the client sees the error with the first beat, so the model hears of it then
+      if (r_now.error && r_now.beat == 0) begin
+        error_cycles.push_back(sys.cycle);
+      end
       r_now.beat++;
       if (r_now.beat == r_now.beats) begin
-        if (r_now.error) begin
-          error_cycles.push_back(sys.cycle);
-        end
         void'(r_wait[r_now.id].pop_front());
         r_now = null;
       end else if (interleave) begin
