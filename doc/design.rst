@@ -1052,6 +1052,17 @@ Every later map operation except those of the dump source is dropped with
 dropped stays live and is written again by the dump. A log page that exceeds
 the rewrite limit also sets ``fatal``.
 
+An error beat of a snapshot read travels through the snapshot's read FIFO with
+its flag. The snapshot looks up no tag of it, issues no further read, drops
+the beats still to come, releases the segment lock and stays failed until
+reset, so no later snapshot starts. The lane that receives the flagged beat
+writes nothing more of its page and never hands it to the program scheduler.
+Any DRAM error of the log writer also stops the program scheduler from
+picking another page, rewrite or anchor, because a page buffer written with
+an error may hold wrong data. The durable sequence and the replay start
+therefore stay where they were, and the dump sequencer sees the log as
+stopped.
+
 Every control flop is reset by ``rst_n``. RAM contents are not, and no RAM is
 read before it has been written since reset. The block table is written by
 format or mount, a ledger entry by its slot's install, and an op id table

@@ -1306,9 +1306,17 @@ flash read was already issued complete normally. The block then waits for
 firmware to request a shutdown. The dump that follows runs all five phases
 and writes every acknowledged slot that is not durable to the dump superblock,
 including slots whose commit was dropped. A second DRAM error during that dump
-ends it without a commit page (``DUMP_STATUS.PHASE`` = 7). A log page that
-fails more than the rewrite limit (3 in production) times in a row is also
-fatal, and no later log page is written.
+ends it without a commit page (``DUMP_STATUS.PHASE`` = 7).
+
+A DRAM error on an access of the log writer itself (a snapshot read of the
+map or a write to a log page buffer) stops the log instead. No log page or
+anchor is handed to the flash scheduler after it, the page that a failed
+snapshot attaches to is never completed, and no page after it becomes
+durable. A dump then ends at once without a commit page
+(``DUMP_STATUS.PHASE`` = 7), and the next mount recovers the log as it was
+durable before the error. A log page that fails more than the rewrite limit
+(3 in production) times in a row is also fatal, and no later log page is
+written.
 
 Reset
 -----

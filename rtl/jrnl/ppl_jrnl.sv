@@ -421,6 +421,7 @@ module ppl_jrnl
   beat_t snap_data;
   logic snap_lane;
   ppl_pkg::seq_t snap_seq;
+  logic snap_error;
   logic snap_ar_valid;
   ppl_pkg::axi_ax_t snap_ar;
   logic snap_r_ready;
@@ -456,7 +457,8 @@ module ppl_jrnl
     .out_ready(snap_ready),
     .out_data(snap_data),
     .out_lane(snap_lane),
-    .out_seq(snap_seq)
+    .out_seq(snap_seq),
+    .out_error(snap_error)
   );
 
 
@@ -518,6 +520,7 @@ module ppl_jrnl
       .seg_ready(lane_seg_ready[l]),
       .seg_data(snap_data),
       .seg_seq(snap_seq),
+      .seg_error(snap_error),
       .stage_rd_en(lane_stage_rd_en[l]),
       .stage_rd_addr(lane_stage_rd_addr[l]),
       .stage_rd_data(bank_rd_data[l%BANKS]),
@@ -666,6 +669,7 @@ module ppl_jrnl
   ppl_pkg::seq_t replay_seq;
   log_pos_t replay_pos;
   logic prog_fatal;
+  logic dram_error_q;
 
   ppl_jrnl_prog #(
     .Cfg(Cfg)
@@ -678,6 +682,7 @@ module ppl_jrnl
     .start_format(format_q),
     .log_base(log_base_q),
     .pad_addr(pad_addr_q),
+    .halt(dram_error_q),
     .asm_valid(lane_done),
     .asm_info(lane_info),
     .pos(pos),
@@ -828,7 +833,7 @@ module ppl_jrnl
   assign staged_records = staged_q;
 
   // fatal conditions of the log writer
-  logic dram_error_q;
+  // A DRAM error stops every later program, so a page buffer that may hold wrong data is never programmed.
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -19,6 +19,7 @@ module ppl_jrnl_lane
   output logic seg_ready,
   input beat_t seg_data,
   input ppl_pkg::seq_t seg_seq,
+  input logic seg_error,
 
   output logic stage_rd_en,
   output logic [STAGE_ADDR_W-1:0] stage_rd_addr,
@@ -55,7 +56,8 @@ module ppl_jrnl_lane
     LANE_WAIT_JOB,
     LANE_BODY,
     LANE_WAIT_CRC,
-    LANE_FLUSH
+    LANE_FLUSH,
+    LANE_HALT
   } lane_e;
 
   typedef enum logic [1:0] {
@@ -175,8 +177,8 @@ module ppl_jrnl_lane
     stage_rd_addr = STAGE_ADDR_W'(body_q);
     case (state_q)
       LANE_SEGMENT: begin
-        seg_ready = space;
-        emit = seg_valid && space;
+        seg_ready = space || seg_error;
+        emit = seg_valid && space && !seg_error;
         emit_data = seg_data;
       end
       LANE_BODY: begin
@@ -313,6 +315,10 @@ module ppl_jrnl_lane
           end
         end
         LANE_SEGMENT: begin
+          // a segment beat read with an error halts the page until reset, so it is never programmed
+          if (seg_valid && seg_error) begin
+            state_q <= LANE_HALT;
+          end
           if (emit && beat_q == BEATS_W'(0)) begin
             snap_seq_q <= seg_seq;
           end
@@ -346,6 +352,7 @@ module ppl_jrnl_lane
             done <= 1'b1;
           end
         end
+        LANE_HALT: ;
         default: state_q <= LANE_IDLE;
       endcase
     end
@@ -364,7 +371,7 @@ module ppl_jrnl_lane
   assert property (@(posedge clk) disable iff (!rst_n) emit |-> beat_q < BEATS_W'(PAGE_BEATS));
   a_job_once :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> !job_seen_q && (state_q inside {LANE_IDLE,
-      LANE_SEGMENT, LANE_WAIT_JOB}));
+      LANE_SEGMENT, LANE_WAIT_JOB, LANE_HALT}));
   a_open_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) seg_open_valid |-> state_q == LANE_IDLE);
   a_segment_page :
@@ -373,6 +380,10 @@ module ppl_jrnl_lane
   assert property (@(posedge clk) disable iff (!rst_n) burst_gnt |-> burst_req);
   a_writes_granted :
   assert property (@(posedge clk) disable iff (!rst_n) b_done |-> written_q < granted_q);
+  a_error_beat_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) seg_valid && seg_error |-> !emit);
+  a_halt_final :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == LANE_HALT |=> state_q == LANE_HALT && !done && !emit);
   a_seg_taken_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) seg_valid && !seg_ready |=> seg_valid && $stable(seg_data));
 

@@ -16,6 +16,7 @@ module ppl_jrnl_prog
   input logic start_format,
   input ppl_pkg::unit_addr_t log_base,
   input ppl_pkg::unit_addr_t pad_addr,
+  input logic halt,
 
   input logic [LANES-1:0] asm_valid,
   input page_info_t [LANES-1:0] asm_info,
@@ -162,9 +163,9 @@ module ppl_jrnl_prog
   assign new_ready = valid_q[issue_buf] && (state_q[issue_buf] == PG_WAIT) &&
       (entry_q[issue_buf].page_no == issue_page_q);
   assign chan_free = !chan_busy_q[ppl_pkg::die_channel(pos.die)];
-  assign log_ok = running_q && !fatal_q && !ser_busy_q && pos_valid && chan_free;
+  assign log_ok = running_q && !fatal_q && !halt && !ser_busy_q && pos_valid && chan_free;
   assign pick_rewrite = log_ok && rw_valid;
-  assign pick_anchor = running_q && !fatal_q && !ser_busy_q && !pick_rewrite && anc_req_valid;
+  assign pick_anchor = running_q && !fatal_q && !halt && !ser_busy_q && !pick_rewrite && anc_req_valid;
   assign pick_new = log_ok && !rw_valid && !pick_anchor && new_ready;
   assign pick_buf = pick_rewrite ? rw_buf : issue_buf;
   assign rw_pop = pick_rewrite;
@@ -469,6 +470,8 @@ module ppl_jrnl_prog
   assert property (@(posedge clk) disable iff (!rst_n) req_waiting |=> fop_req_valid && $stable(fop_req_data));
   a_last_held :
   assert property (@(posedge clk) disable iff (!rst_n) req_waiting |=> $stable(fop_req_last));
+  a_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) halt |-> !pos_take && !anc_req_ready);
   a_new_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) pick_new |-> entry_q[issue_buf].page_no == issue_page_q);
 

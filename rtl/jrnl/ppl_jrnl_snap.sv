@@ -42,7 +42,8 @@ module ppl_jrnl_snap
   input logic out_ready,
   output beat_t out_data,
   output logic out_lane,
-  output ppl_pkg::seq_t out_seq
+  output ppl_pkg::seq_t out_seq,
+  output logic out_error
 );
 
   localparam int unsigned ENTRIES_PER_BEAT = ppl_pkg::AXI_DATA_W / ppl_pkg::ENTRY_W;
@@ -61,12 +62,18 @@ module ppl_jrnl_snap
     $error("segment entries must be a power of two");
   end
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SNAP_IDLE,
     SNAP_LOCK,
     SNAP_READ,
-    SNAP_TAIL
+    SNAP_TAIL,
+    SNAP_FAILED
   } snap_e;
+
+  typedef struct packed {
+    logic error;
+    beat_t data;
+  } read_beat_t;
 
   snap_e state_q;
   logic [ppl_pkg::SEG_W-1:0] seg_q;
@@ -90,12 +97,14 @@ module ppl_jrnl_snap
   logic fifo_in_ready;
   logic fifo_out_valid;
   logic fifo_out_ready;
-  beat_t fifo_out_data;
+  read_beat_t fifo_out_data;
   logic [READ_COUNT_W-1:0] fifo_count;
+  logic read_error;
+  logic error_seen_q;
 
   assign remaining = real_beats - issued_q;
   assign burst_len = (32'(remaining) >= BURST_BEATS) ? 5'(BURST_BEATS) : 5'(remaining);
-  assign ar_valid = (state_q == SNAP_READ) && (issued_q != real_beats) &&
+  assign ar_valid = (state_q == SNAP_READ) && !error_seen_q && (issued_q != real_beats) &&
       ((READ_COUNT_W + 1)'(reserved_q) + (READ_COUNT_W + 1)'(burst_len) <= (READ_COUNT_W + 1)'(READ_DEPTH));
   assign ar_fire = ar_valid && ar_ready;
   assign r_ready = 1'b1;
@@ -109,31 +118,33 @@ module ppl_jrnl_snap
     ar.burst = ppl_pkg::AXI_BURST_INCR;
   end
 
-  // an error beat is taken as unmapped entries, so no tag of it is looked up; the log stops on the error
-  beat_t read_data;
+  // An error beat travels with its flag and ends the snapshot, so no page ever holds its data.
+  read_beat_t read_beat;
 
-  assign read_data = (r.resp == ppl_pkg::AXI_RESP_OKAY) ? r.data : '1;
+  assign read_error = r.resp != ppl_pkg::AXI_RESP_OKAY;
+  assign read_beat = '{error: read_error, data: r.data};
 
   ppl_fifo #(
     .DEPTH(READ_DEPTH),
-    .data_t(beat_t),
+    .data_t(read_beat_t),
     .USE_RAM(1'b1)
   ) u_read_fifo (
     .clk(clk),
     .rst_n(rst_n),
     .in_valid(r_fire),
     .in_ready(fifo_in_ready),
-    .in_data(read_data),
+    .in_data(read_beat),
     .out_valid(fifo_out_valid),
     .out_ready(fifo_out_ready),
     .out_data(fifo_out_data),
     .count(fifo_count)
   );
 
-  assign dram_error = r_fire && (r.resp != ppl_pkg::AXI_RESP_OKAY);
+  assign dram_error = r_fire && read_error;
 
   // translation: every tag in the held beat is looked up, one per cycle
   logic held_q;
+  logic held_error_q;
   beat_t held_data_q;
   logic [ENTRIES_PER_BEAT-1:0] held_tags_q;
   logic [SEG_BEAT_W-1:0] held_index_q;
@@ -147,6 +158,7 @@ module ppl_jrnl_snap
   logic load_tail;
   logic load;
   logic [SEG_BEAT_W-1:0] load_index_q;
+  logic load_error;
   beat_t load_data;
   logic [ENTRIES_PER_BEAT-1:0] load_tags;
 
@@ -163,20 +175,22 @@ module ppl_jrnl_snap
 
   assign held_done = held_q && !pick_valid && (pipe_valid_q == '0);
   assign held_leave = held_done && out_ready;
-  assign load_real = (state_q != SNAP_IDLE) && (load_index_q < real_beats) && fifo_out_valid;
+  assign load_real = (state_q inside {SNAP_LOCK, SNAP_READ, SNAP_TAIL}) && (load_index_q < real_beats) &&
+      fifo_out_valid;
   assign load_tail = (state_q == SNAP_TAIL) && (load_index_q >= real_beats) && (load_index_q != SEG_BEAT_W'(SEG_BEATS));
-  assign load = (!held_q || held_leave) && (load_real || load_tail);
-  assign fifo_out_ready = load && load_real;
+  assign load = (!held_q || (held_leave && !held_error_q)) && (load_real || load_tail);
+  assign fifo_out_ready = (load && load_real) || ((state_q == SNAP_FAILED) && fifo_out_valid);
+  assign load_error = load_real && fifo_out_data.error;
 
   // entries past the last LPA read as unmapped
   always_comb begin
-    load_data = load_real ? fifo_out_data : '1;
+    load_data = load_real ? fifo_out_data.data : '1;
     load_tags = '0;
     for (int e = 0; e < ENTRIES_PER_BEAT; e++) begin
       if (last_seg_q && (load_index_q == SEG_BEAT_W'(LAST_REAL_BEATS - 1)) && (e >= LAST_BEAT_ENTRIES)) begin
         load_data[e*ppl_pkg::ENTRY_W+:ppl_pkg::ENTRY_W] = ppl_pkg::ENTRY_UNMAPPED;
       end
-      load_tags[e] = load_real && ppl_pkg::entry_is_tag(load_data[e*ppl_pkg::ENTRY_W+:ppl_pkg::ENTRY_W]);
+      load_tags[e] = load_real && !load_error && ppl_pkg::entry_is_tag(load_data[e*ppl_pkg::ENTRY_W+:ppl_pkg::ENTRY_W]);
     end
   end
 
@@ -186,6 +200,7 @@ module ppl_jrnl_snap
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= 1'b0;
+      held_error_q <= 1'b0;
       held_data_q <= '0;
       held_tags_q <= '0;
       held_index_q <= '0;
@@ -206,6 +221,7 @@ module ppl_jrnl_snap
       end
       if (load) begin
         held_q <= 1'b1;
+        held_error_q <= load_error;
         held_data_q <= load_data;
         held_tags_q <= load_tags;
         held_index_q <= load_index_q;
@@ -221,6 +237,7 @@ module ppl_jrnl_snap
   assign out_data = held_data_q;
   assign out_lane = lane_q;
   assign out_seq = seq_q;
+  assign out_error = held_error_q;
 
   // control
   logic last_real_out;
@@ -241,6 +258,7 @@ module ppl_jrnl_snap
       reserved_q <= '0;
       lock_release <= 1'b0;
       evt_snapshot <= 1'b0;
+      error_seen_q <= 1'b0;
     end else begin
       granted_q <= lock_granted;
       lock_release <= 1'b0;
@@ -252,6 +270,9 @@ module ppl_jrnl_snap
       end
       if (r_fire) begin
         received_q <= received_q + 1'b1;
+      end
+      if (dram_error) begin
+        error_seen_q <= 1'b1;
       end
       case (state_q)
         SNAP_IDLE: begin
@@ -273,7 +294,11 @@ module ppl_jrnl_snap
           end
         end
         SNAP_READ: begin
-          if (last_real_out) begin
+          // the lock is freed for the dump's commits, and the failed state holds off every later snapshot
+          if (held_leave && held_error_q) begin
+            state_q <= SNAP_FAILED;
+            lock_release <= 1'b1;
+          end else if (last_real_out) begin
             lock_release <= 1'b1;
             if (real_beats == SEG_BEAT_W'(SEG_BEATS)) begin
               state_q <= SNAP_IDLE;
@@ -289,6 +314,7 @@ module ppl_jrnl_snap
             evt_snapshot <= 1'b1;
           end
         end
+        SNAP_FAILED: ;
         default: state_q <= SNAP_IDLE;
       endcase
     end
@@ -301,7 +327,7 @@ module ppl_jrnl_snap
   a_read_space :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> fifo_in_ready);
   a_reads_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> state_q inside {SNAP_READ, SNAP_TAIL});
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> state_q inside {SNAP_READ, SNAP_TAIL, SNAP_FAILED});
   a_reserved_bound :
   assert property (@(posedge clk) disable iff (!rst_n) reserved_q <= READ_COUNT_W'(READ_DEPTH));
   a_fifo_covered :
@@ -319,6 +345,14 @@ module ppl_jrnl_snap
   assert property (@(posedge clk) disable iff (!rst_n) lock_release |-> lock_granted);
   a_no_extra_read :
   assert property (@(posedge clk) disable iff (!rst_n) received_q <= issued_q);
+  a_error_not_looked_up :
+  assert property (@(posedge clk) disable iff (!rst_n) held_q && held_error_q |-> held_tags_q == '0);
+  a_error_beat_last :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_error |-> state_q == SNAP_READ);
+  a_no_reads_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n) error_seen_q |-> !ar_valid);
+  a_failed_final :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == SNAP_FAILED |=> state_q == SNAP_FAILED && !out_valid);
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> state_q == SNAP_IDLE);
 

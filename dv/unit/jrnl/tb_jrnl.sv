@@ -328,13 +328,22 @@ module tb_jrnl;
     int unsigned due;
     logic [255:0] data;
     logic last;
+    bit error;
   } rbeat_t;
 
   burst_t aw_q[$];
   logic [255:0] w_data_q[$];
   logic w_last_q[$];
   int unsigned b_due_q[$];
+  bit b_error_q[$];
+  bit write_error_armed = 0;
+  int unsigned write_errors = 0;
   rbeat_t r_q[$];
+  bit read_error_armed = 0;
+  int read_error_beat = 0;
+  int unsigned read_errors = 0;
+  bit read_error_pending = 0;
+  int unsigned lock_requests = 0;
   int unsigned w_beat = 0;
   bit inflight_buffer[int];
   int unsigned anchor_inflight = 0;
@@ -356,6 +365,7 @@ module tb_jrnl;
       w_data_q.delete();
       w_last_q.delete();
       b_due_q.delete();
+      b_error_q.delete();
       r_q.delete();
       w_beat = 0;
     end else begin
@@ -387,26 +397,38 @@ module tb_jrnl;
           void'(aw_q.pop_front());
           w_beat = 0;
           b_due_q.push_back(cycle + LATENCY);
+          b_error_q.push_back(write_error_armed);
+          if (write_error_armed) write_errors++;
+          write_error_armed = 0;
         end
       end
       // write responses, in order
       if (dram_rsp.b_valid && dram_req.b_ready) begin
         void'(b_due_q.pop_front());
+        void'(b_error_q.pop_front());
       end
       if (!(dram_rsp.b_valid && !dram_req.b_ready)) begin
         dram_rsp.b_valid <= b_due_q.size() != 0 && b_due_q[0] <= cycle && $urandom_range(99) < 80;
         dram_rsp.b <= '0;
+        if (b_error_q.size() != 0 && b_error_q[0]) dram_rsp.b.resp <= 2'b10;
       end
       // reads, sampled when the address is taken
       if (dram_req.ar_valid && dram_rsp.ar_ready) begin
         check_burst("read", dram_req.ar, MAP_BASE, MAP_END);
+        if (read_error_armed) read_error_beat = $urandom_range(int'(dram_req.ar.len));
         for (int b = 0; b <= int'(dram_req.ar.len); b++) begin
           rbeat_t beat;
           beat.due = cycle + LATENCY;
           beat.data = mem_beat(dram_req.ar.addr + 40'(b * 32));
           beat.last = b == int'(dram_req.ar.len);
+          beat.error = read_error_armed && b == read_error_beat;
           r_q.push_back(beat);
         end
+      end
+      if (dram_req.ar_valid && dram_rsp.ar_ready && read_error_armed) begin
+        read_error_armed = 0;
+        read_errors++;
+        read_error_pending = 1;
       end
       if (dram_rsp.r_valid && dram_req.r_ready) begin
         void'(r_q.pop_front());
@@ -417,7 +439,7 @@ module tb_jrnl;
           dram_rsp.r_valid <= 1'b1;
           dram_rsp.r.data <= r_q[0].data;
           dram_rsp.r.last <= r_q[0].last;
-          dram_rsp.r.resp <= AXI_RESP_OKAY;
+          dram_rsp.r.resp <= r_q[0].error ? 2'b10 : AXI_RESP_OKAY;
           dram_rsp.r.id <= '0;
         end
       end
@@ -445,6 +467,7 @@ module tb_jrnl;
     longint unsigned taken_before;
     longint unsigned at_release;
     bit released;
+    bit errored;
   } snap_expect_t;
 
   lock_e lock_state = LOCK_FREE;
@@ -634,6 +657,8 @@ module tb_jrnl;
             snap_current.seg = lock_seg;
             snap_current.taken_before = delivered;
             snap_current.released = 0;
+            snap_current.errored = 0;
+            lock_requests++;
           end
         end
         LOCK_WAIT: begin
@@ -660,6 +685,8 @@ module tb_jrnl;
             lock_granted <= 1'b0;
             snap_current.at_release = delivered;
             snap_current.released = 1;
+            snap_current.errored = read_error_pending;
+            read_error_pending = 0;
             snap_expect.push_back(snap_current);
             lock_seg = -1;
           end
@@ -942,6 +969,7 @@ module tb_jrnl;
             logic [63:0] snap_low;
             logic [63:0] snap_high;
             wanted = snap_expect.pop_front();
+            if (wanted.errored) fail($sformatf("page %0d holds a segment read with a DRAM error", page_no));
             if (trailer.segment != wanted.seg)
               fail($sformatf("page %0d segment %0d, expected %0d", page_no, trailer.segment, wanted.seg));
             snap_low = seq_base + wanted.taken_before;
@@ -1481,7 +1509,7 @@ module tb_jrnl;
         fail($sformatf(
              "free log space %0d above the %0d positions before the replay start", log_free, free_positions_upper()));
       end
-      if (fatal && !limit_mode) fail("fatal without cause");
+      if (fatal && !limit_mode && read_errors == 0 && write_errors == 0) fail("fatal without cause");
     end
   end
 
@@ -1848,6 +1876,54 @@ module tb_jrnl;
     if (page_seen.exists(limit_page) && page_seen[limit_page].fails != REWRITE_LIMIT + 1) begin
       fail($sformatf("page %0d failed %0d times before the writer stopped", limit_page, page_seen[limit_page].fails));
     end
+
+    // DRAM error on a snapshot read: the segment's page is never programmed and no later page follows it
+    apply_reset(4);
+    limit_mode = 1'b0;
+    first_cycle_after_reset(1'b0);
+    traffic_on = 1'b1;
+    wait_cycles($urandom_range(20_000, 5_000));
+    while (lock_state != LOCK_HELD) @(posedge clk);
+    read_error_armed = 1;
+    waited = 0;
+    while (!fatal && waited < 20_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!fatal) fail("a DRAM error on a snapshot read did not make the writer fatal");
+    if (read_error_armed) fail("no snapshot read after the error was armed");
+    waited = 0;
+    while (lock_state != LOCK_FREE && waited < 20_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (lock_state != LOCK_FREE) fail("segment lock kept after a snapshot read error");
+    waited = lock_requests;
+    wait_cycles(40_000);
+    if (lock_requests != waited) fail("snapshot started after a snapshot read error");
+    if (snap_expect.size() == 0 || !snap_expect[snap_expect.size()-1].errored) begin
+      fail("the snapshot with the read error was not the last one");
+    end
+
+    // DRAM error on a page buffer write: nothing is programmed after it
+    apply_reset(4);
+    read_errors = 0;
+    first_cycle_after_reset(1'b0);
+    traffic_on = 1'b1;
+    wait_cycles($urandom_range(20_000, 5_000));
+    write_error_armed = 1;
+    waited = 0;
+    while (!fatal && waited < 20_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!fatal) fail("a DRAM error on a page buffer write did not make the writer fatal");
+    if (write_errors != 1) fail("no page buffer write after the error was armed");
+    // a request already being handed over when the error returns still completes
+    wait_cycles(40);
+    programs_after_fatal = 0;
+    wait_cycles(20_000);
+    if (programs_after_fatal != 0) fail("log or anchor programs after a page buffer write error");
 
     $display("tb_jrnl: %0d pages, %0d records, %0d segments, %0d summaries, %0d anchors (%0d pair changes, %0d full)",
              pages_checked, records_checked, segments_checked, summaries_checked, anchors_checked, rollovers,
