@@ -215,6 +215,11 @@ module ppl_nrg_estimate
   assign estimate   = estimate_q;
   assign low_energy = low_energy_q;
 
+  a_live_slot_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) tag4_q |=> $stable(estimate_q));
+  a_low_slot_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !tag4_q |=> $stable(low_energy_q));
+
   // the slots alternate once the pipeline has filled, and each result lands in its own register
 `ifndef SYNTHESIS
   logic [4:0] filled_q;
@@ -230,10 +235,8 @@ module ppl_nrg_estimate
   a_slots_alternate :
   assert property (@(posedge clk) disable iff (!rst_n)
       filled_q[4] |-> tag1_q != tag2_q && tag2_q != tag3_q && tag3_q != tag4_q && tag4_q != tag5_q);
-`endif  a_live_slot_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) tag4_q |=> $stable(estimate_q));
-  a_low_slot_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) !tag4_q |=> $stable(low_energy_q));
+`endif
+
   // a code and registers held for eight cycles give the exact floor
 `ifndef SYNTHESIS
   localparam int unsigned EXACT_W = 128;
