@@ -97,7 +97,10 @@ module ppl_rcv_mount
   logic dram_fault;
   logic replay_end;
   logic all_quiet;
-  logic durable;
+  logic durable_valid_q;
+  ppl_pkg::seq_t durable_seq_q;
+  ppl_pkg::seq_t cur_seq_q;
+  logic durable_q;
 
   // each step's error flags are kept until that step starts again, so only the running ones count
   always_comb begin
@@ -112,7 +115,23 @@ module ppl_rcv_mount
   assign replay_end = end_valid && check_quiet && !check_page_valid && apply_idle;
   assign all_quiet = !fill_busy && !anchor_busy && reader_quiet && check_quiet && apply_idle &&
       scan_quiet;
-  assign durable = durable_valid && (durable_seq == cur_seq) && (cur_seq >= resume_seq);
+
+  // The sequences of the log writer are registered before the 64-bit compares, and the result
+  // after them, so the test runs two cycles late. It only ever waits longer for a record that is
+  // already durable.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      durable_valid_q <= 1'b0;
+      durable_seq_q <= '0;
+      cur_seq_q <= '0;
+      durable_q <= 1'b0;
+    end else begin
+      durable_valid_q <= durable_valid;
+      durable_seq_q <= durable_seq;
+      cur_seq_q <= cur_seq;
+      durable_q <= durable_valid_q && (durable_seq_q == cur_seq_q) && (cur_seq_q >= resume_seq);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,7 +234,7 @@ module ppl_rcv_mount
             state_q <= MT_RESERVE;
           end else if (state_q == MT_RESERVE && blk_dump_sb_valid) begin
             state_q <= MT_DURABLE;
-          end else if (state_q == MT_DURABLE && durable) begin
+          end else if (state_q == MT_DURABLE && durable_q) begin
             state_q <= MT_IDLE;
             done <= 1'b1;
           end
