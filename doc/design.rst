@@ -971,9 +971,17 @@ Recovery runs in these steps.
    it names was applied in this recovery with the same mount number.
    Otherwise recovery waits for every replay write to complete and scans the
    whole map, adding one to the superblock of every PPA.
-6. Block states. Superblocks that were open at the cut are closed. Closed
-   superblocks with a valid count of zero are released at once, and free ones
-   are erased before use.
+6. Block states. Superblocks that were open at the cut are closed. A
+   superblock that is still reserved after replay and is neither superblock 0
+   nor a log superblock is the dump superblock of an earlier mount. Its SLC
+   stripes hold the units of that mount's dump, which replay mapped, so it is
+   closed as a superblock of the dump stream in SLC mode. Closed superblocks
+   with a valid count of zero, including a dump superblock that no dump
+   wrote, are released at once, and free ones are erased before use. The
+   others keep their valid counts and are freed by the release rule when they
+   empty, so no mount leaves a superblock reserved for good. Replay applies
+   ``REC_DUMP_RESERVED`` as the reservation itself does (state reserved,
+   stream 7, SLC), whatever the record's stream and mode fields hold.
 7. New mount. The mount number becomes one more than the highest mount
    number seen in the anchor and in every page read. The log continues at the
    first position after the last programmed position in the final window.
