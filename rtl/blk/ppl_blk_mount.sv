@@ -99,9 +99,12 @@ module ppl_blk_mount
         apply_op.kind = TOP_MARK_BAD;
         apply_op.dies = die_bit(bevt_apply.die);
       end
+      // the record carries no stream or mode, so the dump superblock's own are set
       ppl_pkg::REC_DUMP_RESERVED: begin
-        apply_op.kind = TOP_STATE;
+        apply_op.kind = TOP_USE;
         apply_op.state = ppl_pkg::SBS_RESERVED;
+        apply_op.stream = ppl_pkg::STREAM_DUMP;
+        apply_op.slc = 1'b1;
       end
       default: begin
         apply_known = 1'b0;

@@ -142,13 +142,20 @@ package ppl_blk_pkg;
     return index;
   endfunction
 
-  // state after the mount walk, given whether the valid count is zero
-  function automatic ppl_pkg::sb_state_e mount_state(ppl_pkg::sb_state_e state, logic empty);
+  // State after the mount walk, given whether the valid count is zero. A reserved data superblock
+  // is the dump superblock of an earlier mount, and it is kept only if it still holds data.
+  function automatic ppl_pkg::sb_state_e mount_state(ppl_pkg::sb_state_e state, logic empty, logic metadata);
     case (state)
       ppl_pkg::SBS_OPEN, ppl_pkg::SBS_CLOSED, ppl_pkg::SBS_RELEASING: begin
         return empty ? ppl_pkg::SBS_FREE : ppl_pkg::SBS_CLOSED;
       end
-      ppl_pkg::SBS_RESERVED, ppl_pkg::SBS_RETIRED: begin
+      ppl_pkg::SBS_RESERVED: begin
+        if (metadata) begin
+          return state;
+        end
+        return empty ? ppl_pkg::SBS_FREE : ppl_pkg::SBS_CLOSED;
+      end
+      ppl_pkg::SBS_RETIRED: begin
         return state;
       end
       default: begin

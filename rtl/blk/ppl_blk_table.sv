@@ -18,6 +18,8 @@ module ppl_blk_table
 
   localparam int unsigned WORDS = Cfg.superblocks;
   localparam int unsigned ADDR_W = $clog2(WORDS);
+  localparam sb_t LOG_FIRST = sb_t'(Cfg.log_sb_first);
+  localparam sb_t LOG_LAST = sb_t'(Cfg.log_sb_first + Cfg.log_sb_count - 1);
 
   // source arbitration
   logic [TABLE_SOURCES-1:0] grant;
@@ -93,6 +95,11 @@ module ppl_blk_table
   // the memory reads first, so the word written in the cycle of the read comes from the last write
   assign current = (last_valid_q && last_sb_q == stage_op_q.sb) ? last_entry_q : ram_rd_data;
 
+  // superblock 0 and the log superblocks stay reserved through a mount
+  logic stage_metadata;
+
+  assign stage_metadata = (stage_op_q.sb == '0) || (stage_op_q.sb >= LOG_FIRST && stage_op_q.sb <= LOG_LAST);
+
   always_comb begin
     updated = current;
     write = stage_valid_q;
@@ -141,8 +148,8 @@ module ppl_blk_table
         updated.erase_count = stage_op_q.erase_count;
       end
       TOP_MOUNT_CLOSE: begin
-        updated.state = mount_state(current.state, stage_op_q.empty);
-        if (current.state == ppl_pkg::SBS_OPEN) begin
+        updated.state = mount_state(current.state, stage_op_q.empty, stage_metadata);
+        if (current.state == ppl_pkg::SBS_OPEN || (current.state == ppl_pkg::SBS_RESERVED && !stage_metadata)) begin
           updated.close_time = stage_op_q.seq[TIME_W-1:0];
         end
       end

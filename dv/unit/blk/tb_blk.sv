@@ -1654,7 +1654,11 @@ module tb_blk;
         recount[sb] = int'(event_in.count);
       end
       REC_DIE_BAD: rbad[sb][event_in.die] = 1'b1;
-      REC_DUMP_RESERVED: rstate[sb] = SBS_RESERVED;
+      REC_DUMP_RESERVED: begin
+        rstate[sb] = SBS_RESERVED;
+        rstream[sb] = int'(STREAM_DUMP);
+        rslc[sb] = 1'b1;
+      end
       default: ;
     endcase
     @(negedge clk);
@@ -1728,7 +1732,8 @@ module tb_blk;
     // counts of the map scan, zero wherever no data can be
     for (int sb = 0; sb < SBS; sb++) begin
       entry = '0;
-      if (rstate[sb] inside {SBS_OPEN, SBS_CLOSED, SBS_RELEASING} && $urandom_range(3) != 0) begin
+      if ((rstate[sb] inside {SBS_OPEN, SBS_CLOSED, SBS_RELEASING} ||
+           (rstate[sb] == SBS_RESERVED && !reserved_sb(sb))) && $urandom_range(3) != 0) begin
         entry.valid_count = VCOUNT_W'($urandom_range(40, 1));
       end
       send_summary(sb, entry, 1'b1);
@@ -1753,10 +1758,12 @@ module tb_blk;
     if (erases_issued != erases_before) fail("mount: erase before the dump superblock was asked for");
     if (events_seen != events_at_reset) fail("mount: block events logged before the dump superblock");
 
+    // a reserved data superblock is the dump superblock of an earlier mount
     for (int sb = 0; sb < SBS; sb++) begin
       case (rstate[sb])
         SBS_OPEN, SBS_CLOSED, SBS_RELEASING: rstate[sb] = rcount[sb] == 0 ? SBS_FREE : SBS_CLOSED;
         SBS_ERASING, SBS_ERASED: rstate[sb] = SBS_FREE;
+        SBS_RESERVED: if (!reserved_sb(sb)) rstate[sb] = rcount[sb] == 0 ? SBS_FREE : SBS_CLOSED;
         default: ;
       endcase
     end
