@@ -60,8 +60,10 @@ fixed plan.
        page number from a window of channels × (limit + 2) positions on
        either side of the page accepted last
      - ``jrnl`` (writer side), ``rcv_mount`` (rewritten pages found
-       within the window, back to back and at the rewrite limit).
-       ``top_log_rewrite_window`` not yet written
+       within the window, back to back and at the rewrite limit),
+       ``top_log_rewrite_back_to_back`` (pages at the limit found by the
+       testbench's replay), ``top_log_rewrite_limit`` (one failure more is
+       fatal, then a mount). ``top_log_rewrite_window`` not yet written
    * - 5
      - One anchor block is bad. The other fills and has to be erased, which
        destroys the only valid anchor, and a cut during that erase leaves

@@ -191,8 +191,14 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_log_rewrite_window``
      - Back-to-back log program failures up to the rewrite limit, then cut
        and recovery
+   * - ``top_log_rewrite_back_to_back``
+     - Three log pages fail as often as the rewrite limit allows, two of
+       them back to back. The testbench's replay from the newest anchor
+       finds every rewrite, ends at ``DURABLE_SEQ`` and equals the map
    * - ``top_log_rewrite_limit``
-     - One more failure than the limit makes the block fatal
+     - One more failure than the limit makes the block fatal. ``STATUS``,
+       the interrupt, ``ST_FATAL`` completions and no later log page, then
+       a reset without a dump, a mount and readback
    * - ``top_dram_error``
      - DRAM error responses on R and B of each client during commits, then
        ``ST_FATAL`` completions, shutdown, reset, mount and readback

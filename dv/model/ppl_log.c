@@ -12,6 +12,7 @@
 #define RECORD_BYTES 16
 #define PAGE_MAGIC 0x474c5050u
 #define ANCHOR_BYTES 64
+#define ANCHOR_MASKS_MAX 7
 #define ENTRY_UNMAPPED 0xffffffffu
 #define ENTRY_TAG_BIT 0x80000000u
 #define PPA_SB_SHIFT 21
@@ -81,6 +82,12 @@ typedef struct {
 
   unsigned anchor_start_page_no;
   unsigned long long anchor_number;
+  unsigned anchor_mount;
+  unsigned anchor_start_sb;
+  unsigned anchor_start_page;
+  unsigned anchor_start_die;
+  unsigned long long anchor_masks[ANCHOR_MASKS_MAX];
+  int anchor_mask_count;
 
   char message[512];
 } log_t;
@@ -534,12 +541,59 @@ int ppl_log_anchor(const uint32_t *words)
     return 0;
   }
   lg->anchor_number = read64(bytes + 8);
+  lg->anchor_mount = read32(bytes + 16);
   lg->anchor_start_page_no = read32(bytes + 20);
+  lg->anchor_start_sb = read16(bytes + 32);
+  lg->anchor_start_page = read16(bytes + 34);
+  lg->anchor_start_die = read16(bytes + 36);
   return 1;
 }
 
 unsigned ppl_log_anchor_start_page_no(void) { return lg->anchor_start_page_no; }
 
 long long ppl_log_anchor_number(void) { return (long long)lg->anchor_number; }
+
+/*
+ * bad-die masks of the log superblocks, from anchor page bytes 64 to 127,
+ * one 64-bit mask per log superblock followed by the CRC-32C of the masks
+ */
+int ppl_log_anchor_masks(const uint32_t *words, int log_sbs)
+{
+  unsigned char bytes[ANCHOR_BYTES];
+  int i;
+  if (log_sbs < 1 || log_sbs > ANCHOR_MASKS_MAX) {
+    note("anchor masks for %d log superblocks", log_sbs);
+    return 0;
+  }
+  for (i = 0; i < ANCHOR_BYTES / 4; i++) {
+    bytes[4 * i] = (unsigned char)(words[i] & 0xffu);
+    bytes[4 * i + 1] = (unsigned char)((words[i] >> 8) & 0xffu);
+    bytes[4 * i + 2] = (unsigned char)((words[i] >> 16) & 0xffu);
+    bytes[4 * i + 3] = (unsigned char)(words[i] >> 24);
+  }
+  if (ppl_crc32c(bytes, (unsigned long)(8 * log_sbs)) != read32(bytes + 8 * log_sbs)) {
+    note("anchor mask CRC mismatch");
+    return 0;
+  }
+  for (i = 0; i < log_sbs; i++) {
+    lg->anchor_masks[i] = read64(bytes + 8 * i);
+  }
+  lg->anchor_mask_count = log_sbs;
+  return 1;
+}
+
+unsigned long long ppl_log_anchor_mask(int index)
+{
+  return index >= 0 && index < lg->anchor_mask_count ? lg->anchor_masks[index] : 0;
+}
+
+unsigned ppl_log_anchor_mount(void) { return lg->anchor_mount; }
+
+/* log position of the replay start, as superblock, SLC page and die */
+unsigned ppl_log_anchor_start_sb(void) { return lg->anchor_start_sb; }
+
+unsigned ppl_log_anchor_start_page(void) { return lg->anchor_start_page; }
+
+unsigned ppl_log_anchor_start_die(void) { return lg->anchor_start_die; }
 
 const char *ppl_log_message(void) { return lg ? lg->message : "log parser not reset"; }

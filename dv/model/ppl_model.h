@@ -120,6 +120,12 @@ unsigned long long ppl_log_sb_bad_dies(int sb);
 int ppl_log_anchor(const uint32_t *words);
 unsigned ppl_log_anchor_start_page_no(void);
 long long ppl_log_anchor_number(void);
+int ppl_log_anchor_masks(const uint32_t *words, int log_sbs);
+unsigned long long ppl_log_anchor_mask(int index);
+unsigned ppl_log_anchor_mount(void);
+unsigned ppl_log_anchor_start_sb(void);
+unsigned ppl_log_anchor_start_page(void);
+unsigned ppl_log_anchor_start_die(void);
 const char *ppl_log_message(void);
 
 /* CRC-32C (Castagnoli, reflected, init and final xor all ones) */

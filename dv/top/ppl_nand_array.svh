@@ -41,6 +41,8 @@ class ppl_nand_array;
   int program_fail_next[int];
   int erase_fail_next[int];
   int log_fail_next[int];
+  int log_fail_page[longint];
+  int log_page_fails[longint];
 
   // operations between request and status, for the interface rules
   bit op_ids[int];
@@ -145,6 +147,8 @@ class ppl_nand_array;
     end else if (log_fail_next.exists(die) && log_fail_next[die] > 0 && log_class) begin
       log_fail_next[die]--;
       fail = 1;
+    end else if (log_class && log_fail_page.size() > 0 && fail_by_page_no(unit_list)) begin
+      fail = 1;
     end else if (ppl_tb_random::below(1000) < cfg.program_fail_permille) begin
       fail = 1;
     end
@@ -158,7 +162,9 @@ class ppl_nand_array;
       written.torn  = 1;
       target.failed = 1;
       if (log_class) begin
+        longint page_no = log_page_no(unit_list);
         log_program_fails++;
+        log_page_fails[page_no] = log_page_fails.exists(page_no) ? log_page_fails[page_no] + 1 : 1;
       end else begin
         program_fails++;
       end
@@ -183,6 +189,29 @@ class ppl_nand_array;
       written.unit_list[u] = unit;
     end
     return FRES_OK;
+  endfunction
+
+  // page number from the trailer of a log page still in its DRAM buffer, or -1
+  function longint log_page_no(fl_req_unit_t unit_list[$]);
+    bit [AXI_DATA_W-1:0] trailer;
+    if (unit_list.size() != UNITS_PER_PAGE) begin
+      return -1;
+    end
+    trailer = dram.read_beat((longint'(unit_list[UNITS_PER_PAGE-1].addr) << 12) + 126 * 32);
+    if (trailer[31:0] != 32'h474c_5050) begin
+      return -1;
+    end
+    return longint'(trailer[127:96]);
+  endfunction
+
+  // failures requested for one page number hit its first program and its rewrites
+  function bit fail_by_page_no(fl_req_unit_t unit_list[$]);
+    longint page_no = log_page_no(unit_list);
+    if (page_no < 0 || !log_fail_page.exists(page_no) || log_fail_page[page_no] == 0) begin
+      return 0;
+    end
+    log_fail_page[page_no]--;
+    return 1;
   endfunction
 
   function int erase_block(int die, int blk, longint received);

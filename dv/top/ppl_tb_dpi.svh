@@ -97,6 +97,18 @@ import "DPI-C" function int ppl_log_position_of(input int unsigned page_no);
 import "DPI-C" function int ppl_log_summary_seen();
 import "DPI-C" function int ppl_log_anchor(input bit [511:0] words);
 import "DPI-C" function int unsigned ppl_log_anchor_start_page_no();
+import "DPI-C" function longint ppl_log_anchor_number();
+import "DPI-C" function int ppl_log_anchor_masks(
+  input bit [511:0] words,
+  input int log_sbs
+);
+import "DPI-C" function longint unsigned ppl_log_anchor_mask(input int index);
+import "DPI-C" function int unsigned ppl_log_anchor_mount();
+import "DPI-C" function int unsigned ppl_log_anchor_start_sb();
+import "DPI-C" function int unsigned ppl_log_anchor_start_page();
+import "DPI-C" function int unsigned ppl_log_anchor_start_die();
+import "DPI-C" function int unsigned ppl_log_last_page_no();
+import "DPI-C" function longint ppl_log_last_seq();
 import "DPI-C" function string ppl_log_message();
 
 // energy

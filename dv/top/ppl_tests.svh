@@ -19,6 +19,10 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_completion_backpressure completion_backpressure;
   ppl_test_slot_ownership slot_ownership;
   ppl_test_power_fail_filter power_fail_filter;
+  ppl_test_log_rewrite_back_to_back log_rewrite_back_to_back;
+  ppl_test_log_rewrite_limit log_rewrite_limit;
+  ppl_test_anchor_rollover anchor_rollover;
+  ppl_test_log_reclaim log_reclaim;
 
   case (name)
     "top_smoke": begin
@@ -100,6 +104,22 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_power_fail_filter": begin
       power_fail_filter = new(env);
       return power_fail_filter;
+    end
+    "top_log_rewrite_back_to_back": begin
+      log_rewrite_back_to_back = new(env);
+      return log_rewrite_back_to_back;
+    end
+    "top_log_rewrite_limit": begin
+      log_rewrite_limit = new(env);
+      return log_rewrite_limit;
+    end
+    "top_anchor_rollover": begin
+      anchor_rollover = new(env);
+      return anchor_rollover;
+    end
+    "top_log_reclaim": begin
+      log_reclaim = new(env);
+      return log_reclaim;
     end
     default: return null;
   endcase
