@@ -72,7 +72,9 @@ fixed plan.
      - Anchors go to mirror pairs of dies in superblock 0. The next good pair
        is used when one fills, a block holding the newest durable anchor is
        never erased, and a bad die is replaced by the next good one
-     - ``jrnl`` (rollover with a factory-bad die in superblock 0).
+     - ``jrnl`` (rollover with a factory-bad die in superblock 0),
+       ``top_anchor_rollover`` (the same at the top, every erase of an
+       anchor or log block checked against the anchors in flash).
        ``top_anchor_rollover_cut`` not yet written
    * - 6
      - A freed superblock is reopened while its erase is still queued. Host

@@ -182,7 +182,9 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_gc_host_rewrite_cut``
      - Cut while GC relocates an LPA that the host has just rewritten
    * - ``top_snapshot_collisions``
-     - Snapshots of segments under heavy traffic, tags in the segment
+     - Snapshots of segments under heavy traffic, tags in the segment. The
+       durable log replays without inconsistency during the run, and its
+       replay equals the map at the end
    * - ``top_multi_stream``
      - Streams fill separate superblocks, GC stream separate
    * - ``top_map_inflight``
@@ -195,6 +197,15 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - Three log pages fail as often as the rewrite limit allows, two of
        them back to back. The testbench's replay from the newest anchor
        finds every rewrite, ends at ``DURABLE_SEQ`` and equals the map
+   * - ``top_log_reclaim``
+     - The log wraps and every log superblock is erased and reused. At the
+       start of each erase, the newest anchor starts replay beyond every page
+       of the block, and an anchor that does is on both mirrors
+   * - ``top_log_hold``
+     - ``LOG_RESERVE`` above ``LOG_FREE`` holds WRITE and the READ behind it
+       but not the READ ahead, with ``HOLD_LOG`` and ``INTAKE_HELD``. Single
+       trims then bring the free pages to the reserve, and intake must
+       resume with no register change
    * - ``top_log_rewrite_limit``
      - One more failure than the limit makes the block fatal. ``STATUS``,
        the interrupt, ``ST_FATAL`` completions and no later log page, then
@@ -229,6 +240,11 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_discarded_pages_remount``
      - Cut with log pages in flight after a torn page, mount, new traffic,
        cut, mount. Pages discarded by the first recovery are never replayed
+   * - ``top_anchor_rollover``
+     - Anchor pairs fill and roll over with a factory-bad block in
+       superblock 0, helped by log page failures that each bring an anchor.
+       No erase touches a block holding the newest anchor, and a valid
+       anchor is always in flash
    * - ``top_anchor_rollover_cut``
      - Cuts during anchor pair rollover with a factory-bad block in
        superblock 0

@@ -529,6 +529,8 @@ endclass
 
 // one failure more than the rewrite limit stops the writer and makes the block fatal
 class ppl_test_log_rewrite_limit extends ppl_test_log;
+  bit shutdown_after_fatal;
+
   function new(ppl_env env);
     super.new(env);
   endfunction
@@ -611,6 +613,29 @@ class ppl_test_log_rewrite_limit extends ppl_test_log;
                          ));
     expect_counter(CNT_LOG_REWRITES, "CNT_LOG_REWRITES", env.nand_array.log_program_fails - 1);
 
+    // a shutdown can write no log page, so its dump ends at once as failed
+    if (shutdown_after_fatal) begin
+      longint asked;
+      ppl_model_power_fail(env.sys.cycle);
+      env.reg_write(CTRL, CTRL_SHUTDOWN_MASK);
+      asked = env.sys.cycle;
+      do begin
+        env.cycles(16);
+        env.reg_read(DUMP_STATUS, value);
+      end while (value[2:0] != 3'd7 && env.sys.cycle - asked < 5000);
+      ppl_tb_report::check(value[2:0] == 3'd7, $sformatf(
+                           "DUMP_STATUS %h 5000 cycles after SHUTDOWN in the fatal state, PHASE not 7",
+                           value));
+      env.reg_read(STATUS, value);
+      ppl_tb_report::check((value & STATUS_DUMP_DONE_MASK) != 0, $sformatf(
+                           "STATUS %h, DUMP_DONE not set by the failed dump", value));
+      env.cycles(20_000);
+      ppl_tb_report::check(log_programs_after == 0, $sformatf(
+                           "%0d log pages handed to a sequencer by the dump in the fatal state",
+                           log_programs_after
+                           ));
+    end
+
     // a stop without a dump, then the log recovered up to the failed page
     watching = 0;
     env.reset_dut(8);
@@ -623,6 +648,14 @@ class ppl_test_log_rewrite_limit extends ppl_test_log;
     env.read_back(0, 2048);
     env.scan_map();
   endtask
+endclass
+
+// the same, then a shutdown whose dump must end at once
+class ppl_test_log_rewrite_limit_shutdown extends ppl_test_log_rewrite_limit;
+  function new(ppl_env env);
+    super.new(env);
+    shutdown_after_fatal = 1;
+  endfunction
 endclass
 
 // anchors fill their mirror pairs and roll over while superblock 0 has a factory-bad block
@@ -733,6 +766,225 @@ class ppl_test_log_reclaim extends ppl_test_log;
     expect_not_fatal("after the log wrapped");
     check_replay_equals_map("after the log wrapped");
     env.read_back(0, 6144);
+    env.scan_map();
+  endtask
+endclass
+
+// WRITE and TRIM held at the log reserve, READ ahead of them not, and intake resuming
+class ppl_test_log_hold extends ppl_test_log;
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  function bit done(int id);
+    return host.status_of.exists(id);
+  endfunction
+
+  task wait_hold(bit held, longint timeout, output bit seen);
+    bit [31:0] value;
+    longint start = env.sys.cycle;
+    forever begin
+      env.reg_read(STATUS, value);
+      seen = ((value & STATUS_HOLD_LOG_MASK) != 0) == held;
+      if (seen || env.sys.cycle - start > timeout) begin
+        return;
+      end
+      env.cycles(64);
+    end
+  endtask
+
+  task body();
+    bit [31:0] free;
+    bit [31:0] value;
+    bit [31:0] next_page;
+    bit seen;
+    int read_ahead;
+    int held_write;
+    int read_behind;
+    int held_trims[$];
+    int trims = 0;
+
+    env.bring_up();
+    start_watch();
+    for (int lpa = 0; lpa < 512; lpa++) begin
+      write(lpa, lpa % 4);
+    end
+    env.drain(1_000_000);
+    host.keep_status = 1;
+
+    // the reserve raised above the free pages by firmware
+    env.reg_write(IRQ_STATUS, 32'hffff_ffff);
+    env.reg_read(LOG_FREE, free);
+    env.reg_write(LOG_RESERVE, free);
+    wait_hold(1, 1000, seen);
+    ppl_tb_report::check(seen, $sformatf("HOLD_LOG not set with LOG_RESERVE at LOG_FREE %0d", free));
+    env.reg_read(IRQ_STATUS, value);
+    ppl_tb_report::check((value & IRQ_STATUS_INTAKE_HELD_MASK) != 0, $sformatf(
+                         "IRQ_STATUS %h, INTAKE_HELD not set", value));
+    host.read(10);
+    read_ahead = host.last_id;
+    write(600, 0);
+    held_write = host.last_id;
+    host.read(11);
+    read_behind = host.last_id;
+    env.cycles(8000);
+    ppl_tb_report::check(done(read_ahead), "READ ahead of a held WRITE did not complete");
+    ppl_tb_report::check(!done(held_write), "WRITE completed while HOLD_LOG was set");
+    ppl_tb_report::check(!done(read_behind), "READ behind a held WRITE completed first");
+    env.reg_write(LOG_RESERVE, cfg.log_reserve);
+    host.wait_idle(100_000);
+    ppl_tb_report::check(done(held_write) && host.status_of[held_write] == ST_OK,
+                         "held WRITE did not complete with ST_OK after the reserve was lowered");
+    wait_hold(0, 1000, seen);
+    ppl_tb_report::check(seen, "HOLD_LOG still set after the reserve was lowered");
+
+    // the reserve reached by log pages of single trims, and left again with no register change
+    env.reg_read(LOG_FREE, free);
+    env.reg_write(LOG_RESERVE, free - 24);
+    env.reg_write(IRQ_STATUS, 32'hffff_ffff);
+    seen = 0;
+    while (!seen && trims < 200) begin
+      longint start = env.sys.cycle;
+      bit [31:0] page_now;
+      env.reg_read(NEXT_PAGE_NO, next_page);
+      host.trim(trims, 1);
+      trims++;
+      page_now = next_page;
+      while (page_now == next_page && env.sys.cycle - start < 20_000) begin
+        env.cycles(64);
+        env.reg_read(NEXT_PAGE_NO, page_now);
+      end
+      env.reg_read(STATUS, value);
+      seen = (value & STATUS_HOLD_LOG_MASK) != 0;
+    end
+    ppl_tb_report::check(seen, $sformatf("HOLD_LOG never set after %0d single trims", trims));
+    env.reg_read(IRQ_STATUS, value);
+    ppl_tb_report::check((value & IRQ_STATUS_INTAKE_HELD_MASK) != 0, $sformatf(
+                         "IRQ_STATUS %h, INTAKE_HELD not set by the log reserve", value));
+    for (int k = 0; k < 4; k++) begin
+      host.trim(trims + k, 1);
+      held_trims.push_back(host.last_id);
+    end
+    wait_hold(0, 150_000, seen);
+    env.reg_read(LOG_FREE, free);
+    ppl_tb_report::check(seen, $sformatf(
+                         "intake still held at the log reserve %0d cycles later, LOG_FREE %0d",
+                         150_000,
+                         free
+                         ));
+    if (!seen) begin
+      env.reg_write(LOG_RESERVE, cfg.log_reserve);
+    end
+    host.wait_idle(200_000);
+    foreach (held_trims[i]) begin
+      ppl_tb_report::check(done(held_trims[i]) && host.status_of[held_trims[i]] == ST_OK,
+                           "a TRIM held at the log reserve did not complete with ST_OK");
+    end
+    ppl_tb_report::info($sformatf("log reserve reached after %0d single trims", trims));
+    host.keep_status = 0;
+
+    env.drain(1_000_000);
+    settle_log();
+    check_replay_equals_map("after the log reserve");
+    env.read_back(0, 512);
+    env.read_back(600, 1);
+    env.scan_map();
+  endtask
+endclass
+
+// snapshots of two hot segments while their LPAs are rewritten, committed and trimmed
+class ppl_test_snapshot_collisions extends ppl_test_log;
+  int snapshot_reads;
+  int tags_seen;
+  int reads_with_tags;
+
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  // every burst the log writer reads from the map, with the tags DRAM holds in it at that edge
+  task watch_snapshot_reads();
+    longint unsigned map_bytes = 4 * longint'(cfg.geometry.lpas);
+    forever begin
+      @(posedge env.sys.clk);
+      if (env.dram.vif.arvalid && env.dram.vif.arready && env.dram.vif.arid == DRAM_JRNL &&
+          env.dram.vif.araddr >= cfg.map_base && env.dram.vif.araddr < cfg.map_base + map_bytes) begin
+        int tags = 0;
+        for (int e = 0; e < 8 * (int'(env.dram.vif.arlen) + 1); e++) begin
+          int unsigned entry = env.dram.read32(env.dram.vif.araddr + 4 * longint'(e));
+          if (entry[ENTRY_TAG_BIT] && entry != ENTRY_UNMAPPED) begin
+            tags++;
+          end
+        end
+        snapshot_reads++;
+        tags_seen += tags;
+        if (tags > 0) begin
+          reads_with_tags++;
+        end
+      end
+    end
+  endtask
+
+  // the durable log stays consistent while it grows
+  task check_durable_log(string when);
+    ppl_anchor_copy copies[$];
+    ppl_anchor_copy best;
+    int position;
+    read_anchors(copies);
+    best = newest(copies);
+    if (best == null) begin
+      ppl_tb_report::error($sformatf("%s: no valid anchor", when));
+      return;
+    end
+    void'(load_log_masked(best));
+    position = ppl_log_position_of(best.start_page_no);
+    ppl_tb_report::check(position >= 0, $sformatf("%s: replay start page %0d not in flash", when,
+                                                  best.start_page_no));
+    if (position >= 0) begin
+      void'(ppl_log_replay(best.start_page_no, position, window(), best.start_page_no == 0));
+      ppl_tb_report::check(ppl_log_history_errors() == 0, $sformatf(
+                           "%s: replay found %0d inconsistencies, last: %s",
+                           when,
+                           ppl_log_history_errors(),
+                           ppl_log_message()
+                           ));
+    end
+  endtask
+
+  task body();
+    int segment = int'(cfg.geometry.segment_entries);
+    bit [31:0] snapshots;
+    cfg.snap_interval = 2;
+    cfg.t_prog_tlc = 6000;
+    cfg.idle_timeout = 4000;
+    env.bring_up();
+    start_watch();
+    fork
+      watch_snapshot_reads();
+    join_none
+    host.stop_traffic = 0;
+    fork
+      host.random_traffic(3000, 0, 2 * segment, 60, 20, 20, 50, 64);
+    join_none
+    for (int round = 0; round < 6 && host.in_flight + env.cmd.queued() > 0; round++) begin
+      env.cycles(40_000);
+      check_durable_log($sformatf("durable log, round %0d", round));
+    end
+    host.wait_idle(2_000_000);
+    env.drain(1_000_000);
+    settle_log();
+    check_replay_equals_map("after the snapshot collisions");
+    env.reg_read(CNT_SNAPSHOTS, snapshots);
+    ppl_tb_report::check(reads_with_tags > 0, $sformatf(
+                         "no snapshot read of the map found a tag in %0d reads", snapshot_reads));
+    ppl_tb_report::info($sformatf(
+                        "%0d snapshots, %0d map reads by the log writer, %0d with tags, %0d tags",
+                        snapshots,
+                        snapshot_reads,
+                        reads_with_tags,
+                        tags_seen
+                        ));
+    env.read_back(0, 2 * segment);
     env.scan_map();
   endtask
 endclass

@@ -23,6 +23,9 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_log_rewrite_limit log_rewrite_limit;
   ppl_test_anchor_rollover anchor_rollover;
   ppl_test_log_reclaim log_reclaim;
+  ppl_test_log_hold log_hold;
+  ppl_test_log_rewrite_limit_shutdown log_rewrite_limit_shutdown;
+  ppl_test_snapshot_collisions snapshot_collisions;
 
   case (name)
     "top_smoke": begin
@@ -120,6 +123,18 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_log_reclaim": begin
       log_reclaim = new(env);
       return log_reclaim;
+    end
+    "top_log_hold": begin
+      log_hold = new(env);
+      return log_hold;
+    end
+    "top_snapshot_collisions": begin
+      snapshot_collisions = new(env);
+      return snapshot_collisions;
+    end
+    "top_log_rewrite_limit_shutdown": begin
+      log_rewrite_limit_shutdown = new(env);
+      return log_rewrite_limit_shutdown;
     end
     default: return null;
   endcase
