@@ -29,6 +29,13 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_health_test_aged health_test_aged;
   ppl_test_admission_saturate_gc admission_saturate_gc;
   ppl_test_dump_energy_8mib dump_energy_8mib;
+  ppl_test_log_rewrite_back_to_back log_rewrite_back_to_back;
+  ppl_test_log_rewrite_limit log_rewrite_limit;
+  ppl_test_anchor_rollover anchor_rollover;
+  ppl_test_log_reclaim log_reclaim;
+  ppl_test_log_hold log_hold;
+  ppl_test_log_rewrite_limit_shutdown log_rewrite_limit_shutdown;
+  ppl_test_snapshot_collisions snapshot_collisions;
 
   case (name)
     "top_smoke": begin
@@ -150,6 +157,34 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_dump_energy_8mib": begin
       dump_energy_8mib = new(env);
       return dump_energy_8mib;
+    end
+    "top_log_rewrite_back_to_back": begin
+      log_rewrite_back_to_back = new(env);
+      return log_rewrite_back_to_back;
+    end
+    "top_log_rewrite_limit": begin
+      log_rewrite_limit = new(env);
+      return log_rewrite_limit;
+    end
+    "top_anchor_rollover": begin
+      anchor_rollover = new(env);
+      return anchor_rollover;
+    end
+    "top_log_reclaim": begin
+      log_reclaim = new(env);
+      return log_reclaim;
+    end
+    "top_log_hold": begin
+      log_hold = new(env);
+      return log_hold;
+    end
+    "top_snapshot_collisions": begin
+      snapshot_collisions = new(env);
+      return snapshot_collisions;
+    end
+    "top_log_rewrite_limit_shutdown": begin
+      log_rewrite_limit_shutdown = new(env);
+      return log_rewrite_limit_shutdown;
     end
     default: return null;
   endcase
