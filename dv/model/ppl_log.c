@@ -81,6 +81,21 @@ typedef struct {
 
   unsigned anchor_start_page_no;
   unsigned long long anchor_number;
+  unsigned anchor_mount;
+  unsigned anchor_start_sb;
+  unsigned anchor_start_page;
+  unsigned anchor_start_die;
+
+  /* what the last replay applied */
+  int deltas;
+  int records;
+  int segment_pages;
+  unsigned max_mount;
+  unsigned last_type;
+  unsigned last_mount;
+  unsigned summary_mount;
+  int commit_summary_written;
+  unsigned commit_summary_page_no;
 
   char message[512];
 } log_t;
@@ -335,6 +350,7 @@ static void apply_summary(const page_t *page)
   }
   lg->summary_seen = 1;
   lg->summary_page_no = page->page_no;
+  lg->summary_mount = page->mount;
 }
 
 static void apply_page(const page_t *page, int from_format)
@@ -360,6 +376,7 @@ static void apply_page(const page_t *page, int from_format)
     }
     lg->snapshot_seen[page->segment] = 1;
     lg->snapshot_seq[page->segment] = page->snapshot_seq;
+    lg->segment_pages++;
     offset = (unsigned)lg->segment_entries * 4;
   }
 
@@ -393,9 +410,11 @@ static void apply_page(const page_t *page, int from_format)
         }
       }
       lg->map[lpa] = new_entry;
+      lg->deltas++;
     } else if (type != REC_PAD) {
       apply_block_record(record);
     }
+    lg->records++;
     lg->last_seq = seq;
   }
 }
@@ -421,6 +440,14 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
   lg->summary_seen = 0;
   lg->last_seq = 0;
   lg->last_page_no = start_page_no - 1;
+  lg->deltas = 0;
+  lg->records = 0;
+  lg->segment_pages = 0;
+  lg->max_mount = 0;
+  lg->last_type = 0;
+  lg->last_mount = 0;
+  lg->commit_summary_written = 0;
+  lg->commit_summary_page_no = 0;
   for (;;) {
     int ties;
     const page_t *page = choose_page(expected, last_position, window, last_mount, &ties);
@@ -439,7 +466,15 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
       apply_page(page, from_format);
     } else if (page->type == PG_SUMMARY) {
       apply_summary(page);
+    } else if (page->type == PG_COMMIT) {
+      lg->commit_summary_written = page->data[16];
+      lg->commit_summary_page_no = read32(page->data + 20);
     }
+    if (page->mount > lg->max_mount) {
+      lg->max_mount = page->mount;
+    }
+    lg->last_type = page->type;
+    lg->last_mount = page->mount;
     next_seq = page->first_seq + page->record_count;
     last_position = page->position;
     last_mount = page->mount;
@@ -462,6 +497,38 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
 }
 
 unsigned ppl_log_last_page_no(void) { return lg->last_page_no; }
+
+int ppl_log_deltas(void) { return lg->deltas; }
+
+int ppl_log_records(void) { return lg->records; }
+
+int ppl_log_segment_pages(void) { return lg->segment_pages; }
+
+unsigned ppl_log_max_mount(void) { return lg->max_mount; }
+
+/* highest mount number of any page that passed its CRC, applied or not */
+unsigned ppl_log_max_mount_read(void)
+{
+  unsigned highest = 0;
+  int i;
+  for (i = 0; i < lg->page_count; i++) {
+    if (lg->pages[i].mount > highest) {
+      highest = lg->pages[i].mount;
+    }
+  }
+  return highest;
+}
+
+/*
+ * counts come from a summary only when the last page replayed is a commit page
+ * naming a summary that this replay applied with the commit page's mount number
+ */
+int ppl_log_counts_from_summary(void)
+{
+  return lg->last_type == PG_COMMIT && lg->commit_summary_written && lg->summary_seen &&
+         lg->summary_page_no == lg->commit_summary_page_no &&
+         lg->summary_mount == lg->last_mount;
+}
 
 long long ppl_log_last_seq(void) { return (long long)lg->last_seq; }
 
@@ -534,8 +601,22 @@ int ppl_log_anchor(const uint32_t *words)
     return 0;
   }
   lg->anchor_number = read64(bytes + 8);
+  lg->anchor_mount = read32(bytes + 16);
   lg->anchor_start_page_no = read32(bytes + 20);
+  lg->anchor_start_sb = read16(bytes + 32);
+  lg->anchor_start_page = read16(bytes + 34);
+  lg->anchor_start_die = read16(bytes + 36);
   return 1;
+}
+
+unsigned ppl_log_anchor_mount(void) { return lg->anchor_mount; }
+
+/* log position of the anchor's replay start, counting every die of each page row */
+int ppl_log_anchor_start_position(int log_sb_first, int slc_pages, int dies)
+{
+  return (((int)lg->anchor_start_sb - log_sb_first) * slc_pages + (int)lg->anchor_start_page) *
+             dies +
+         (int)lg->anchor_start_die;
 }
 
 unsigned ppl_log_anchor_start_page_no(void) { return lg->anchor_start_page_no; }

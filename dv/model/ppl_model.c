@@ -6,6 +6,8 @@
 #include "ppl_model.h"
 
 #define MAX_CANDIDATES 64
+#define MAX_NOTES 32
+#define NOTE_KEY_BYTES 32
 #define CMD_IDS 65536
 #define SLOT_BITS 11
 #define LPA_BITS 31
@@ -74,6 +76,12 @@ typedef struct {
   int lpa;
 } token_info_t;
 
+/* a named value carried across restarts beside the expected contents */
+typedef struct {
+  char key[NOTE_KEY_BYTES];
+  long long value;
+} note_t;
+
 typedef struct {
   int lpas;
   int slots;
@@ -108,6 +116,9 @@ typedef struct {
 
   int errors;
   char message[1024];
+
+  note_t notes[MAX_NOTES];
+  int note_count;
 
   unsigned *scan_valid;
   unsigned *scan_ppa_keys;
@@ -980,6 +991,9 @@ int ppl_model_save(const char *path)
     return 1;
   }
   fprintf(file, "ppl_model %d\n", m->lpas);
+  for (i = 0; i < m->note_count; i++) {
+    fprintf(file, "note %s %lld\n", m->notes[i].key, m->notes[i].value);
+  }
   for (i = 0; i < m->lpas; i++) {
     const lpa_state_t *state = &m->lpa[i];
     if (state->settled.count == 1 && state->settled.token[0] == 0 &&
@@ -1014,6 +1028,14 @@ int ppl_model_load(const char *path)
     fail("%s holds no model state for %d LPAs", path, m->lpas);
     return 1;
   }
+  for (;;) {
+    char key[NOTE_KEY_BYTES];
+    long long value;
+    if (fscanf(file, " note %31s %lld", key, &value) != 2) {
+      break;
+    }
+    ppl_model_note_set(key, value);
+  }
   while (fscanf(file, "%d", &lpa) == 1) {
     lpa_state_t *state;
     int count;
@@ -1036,6 +1058,35 @@ int ppl_model_load(const char *path)
     }
   }
   fclose(file);
+  return 0;
+}
+
+void ppl_model_note_set(const char *key, long long value)
+{
+  int i;
+  for (i = 0; i < m->note_count; i++) {
+    if (strcmp(m->notes[i].key, key) == 0) {
+      m->notes[i].value = value;
+      return;
+    }
+  }
+  if (m->note_count == MAX_NOTES || strlen(key) >= NOTE_KEY_BYTES || strchr(key, ' ')) {
+    fail("model: no room for note %s", key);
+    return;
+  }
+  strcpy(m->notes[m->note_count].key, key);
+  m->notes[m->note_count].value = value;
+  m->note_count++;
+}
+
+long long ppl_model_note(const char *key)
+{
+  int i;
+  for (i = 0; i < m->note_count; i++) {
+    if (strcmp(m->notes[i].key, key) == 0) {
+      return m->notes[i].value;
+    }
+  }
   return 0;
 }
 

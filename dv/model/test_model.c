@@ -372,9 +372,12 @@ static void test_power_fail(void)
   EXPECT(ppl_model_candidate_count(12) == 1, "observation settles the LPA");
   EXPECT(ppl_model_block_slots() == 0, "reset returns every slot");
 
+  ppl_model_note_set("mount_no", 7);
   EXPECT(ppl_model_save("test_model_state.txt") == 0, "save");
   fresh();
+  EXPECT(ppl_model_note("mount_no") == 0, "notes start empty");
   EXPECT(ppl_model_load("test_model_state.txt") == 0, "load");
+  EXPECT(ppl_model_note("mount_no") == 7, "note survives a save and load");
   remove("test_model_state.txt");
   EXPECT(ppl_model_content_ok(2, 0x602) && ppl_model_content_ok(3, 0x603) &&
              ppl_model_candidate_count(2) == 1 && ppl_model_content_ok(5, 0),
@@ -598,6 +601,9 @@ static void test_log(void)
   EXPECT(ppl_log_history_errors() == 0, "old entries agree");
   EXPECT(ppl_log_valid_count(3) == 2 && ppl_log_valid_count(2) == 1, "valid counts");
   EXPECT(ppl_log_last_seq() == 4, "last sequence");
+  EXPECT(ppl_log_deltas() == 4 && ppl_log_records() == 4 && ppl_log_segment_pages() == 1,
+         "deltas, records and segment pages replayed");
+  EXPECT(ppl_log_max_mount() == 1 && !ppl_log_counts_from_summary(), "mount, no commit page");
 
   page_start();
   page_delta(0, 5, 6, ppa(2, 0, 0, 1), 0xffffffffu);
@@ -667,6 +673,25 @@ static void test_log(void)
   EXPECT(ppl_log_sb_erase_count(3) == 2 && ppl_log_sb_bad_dies(3) == 0x10,
          "summary erase count and bad dies");
   EXPECT(ppl_log_position_of(17) == 12 && ppl_log_position_of(99) == -1, "position lookup");
+
+  /* a commit page naming that summary supplies the counts only with the same mount number */
+  page_start();
+  page_buffer[16] = 1;
+  put32(page_buffer + 20, 17);
+  page_finish(18, 10, 0, -1, 0);
+  page_buffer[65536 - 64 + 4] = 3;
+  page_buffer[65536 - 64 + 5] = 2;
+  put32(page_buffer + 65532, ppl_crc32c(page_buffer, 65532));
+  EXPECT(page_feed(13) == PPL_PAGE_OTHER, "commit page accepted");
+  EXPECT(ppl_log_replay(10, 0, 4, 1) == 9 && ppl_log_counts_from_summary(),
+         "counts from the summary its commit page names");
+  EXPECT(ppl_log_max_mount() == 2 && ppl_log_max_mount_read() == 2, "highest mount number");
+  page_mount = 3;
+  page_start();
+  page_finish(19, 10, 0, -1, 0);
+  EXPECT(page_feed(14) == PPL_PAGE_LOG, "empty page of a later mount");
+  EXPECT(ppl_log_replay(10, 0, 4, 1) == 10 && !ppl_log_counts_from_summary(),
+         "no counts from a summary when the commit page is not last");
 }
 
 /* estimator arithmetic against the double-precision model at every ADC code */

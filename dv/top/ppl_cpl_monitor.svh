@@ -11,6 +11,7 @@ class ppl_cpl_monitor;
   int hits;
   int unmapped;
   int flash_reads;
+  longint last_beat_cycle;
 
   function new(virtual ppl_cpl_if vif, virtual ppl_sys_if sys, ppl_tb_config cfg,
                ppl_dram_model dram);
@@ -41,6 +42,7 @@ class ppl_cpl_monitor;
     longint token = 0;
     int opcode = -1;
     int cmd_id = int'(beat.cmd_id);
+    last_beat_cycle = sys.cycle;
 
     if (beat.kind == CPL_HOST) begin
       opcode = ppl_model_cmd_opcode(cmd_id);

@@ -214,6 +214,15 @@ class ppl_dram_model;
     vif.rlast <= 0;
   endfunction
 
+  // requests taken and not yet answered
+  function int waiting();
+    int count = aw_wait.size() + w_data.size() + (b_now != null) + (r_now != null);
+    for (int id = 0; id < AXI_IDS; id++) begin
+      count += b_wait[id].size() + r_wait[id].size();
+    end
+    return count;
+  endfunction
+
   // the slave is reset with the block, so nothing issued before the reset is answered
   function void flush();
     aw_wait.delete();

@@ -15,6 +15,17 @@ class ppl_env;
   int fatal_seen;
   bit flash_powered = 1;
   bit dump_done;
+  bit dump_expected;
+  longint pf_cycle;
+  longint unsigned granted;
+  longint unsigned debt_at_cut;
+  bit [31:0] dump_status;
+  bit [31:0] dump_units;
+  ppl_test test;
+  bit [11:0] report_regs[] = '{
+      STATUS, DUMP_STATUS, MAP_INFLIGHT, GC_STATUS, FREE_SB, LOG_FREE, NEXT_PAGE_NO,
+      DURABLE_SEQ_LO, DEBT_LO, ESTIMATE_LO, CNT_WRITES, CNT_RELEASES, CNT_STRIPES, CNT_LOG_PAGES
+  };
 
   function new(ppl_tb_config cfg, virtual ppl_sys_if sys, virtual ppl_cmd_if cmd_vif,
                virtual ppl_cpl_if cpl_vif, virtual ppl_axi_if axi_vif,
@@ -93,13 +104,20 @@ class ppl_env;
         cut_power();
       end
       if (cap.supply_lost && flash_powered && cap.below_vmin()) begin
-        lose_power();
-        ppl_model_dut_reset(sys.cycle, dump_done);
-        finish();
+        if (dump_expected && !dump_done) begin
+          ppl_tb_report::error($sformatf(
+                               "the capacitor reached Vmin before the dump ended, %g J used of %g J",
+                               cap.used_since_cut,
+                               cap.energy_at_cut
+                               ));
+          report_ports();
+        end
+        power_down();
       end
       if (sys.cycle >= cfg.watchdog_cycles && !finished) begin
         ppl_tb_report::error($sformatf(
                              "watchdog: test still running after %0d cycles", cfg.watchdog_cycles));
+        report_ports();
         finish();
       end
     end
@@ -116,15 +134,112 @@ class ppl_env;
     join_none
   endfunction
 
-  // whether the dump finished decides what the next run may expect of every LPA
-  task watch_dump();
-    bit [31:0] status;
-    while (flash_powered && !dump_done) begin
-      reg_read(STATUS, status);
-      dump_done = (status & STATUS_DUMP_DONE_MASK) != 0;
-      cycles(64);
+  // what the ports and registers show, for a run that stopped making progress
+  task report_ports();
+    bit [31:0] value;
+    int flash_ops = 0;
+    string queued = "";
+    foreach (nand_array.die_outstanding[die]) begin
+      if (nand_array.die_outstanding[die] > 0) begin
+        queued = {queued, $sformatf(" die %0d:%0d", die, nand_array.die_outstanding[die])};
+        flash_ops += nand_array.die_outstanding[die];
+      end
+    end
+    ppl_tb_report::info($sformatf("flash operations outstanding: %0d%s", flash_ops, queued));
+    ppl_tb_report::info($sformatf("DRAM: %0d bursts waiting, last completion beat at cycle %0d",
+                                  dram.waiting(), cpl.last_beat_cycle));
+    ppl_tb_report::info($sformatf(
+                        "host: %0d commands in flight, %0d outstanding in the model, %0d slots held, %0d queued at the port",
+                        host.in_flight,
+                        ppl_model_outstanding(),
+                        ppl_model_block_slots(),
+                        cmd.queued()
+                        ));
+    for (int id = 0, shown = 0; id < 65536 && shown < 8; id++) begin
+      if (ppl_model_cmd_busy(id)) begin
+        ppl_tb_report::info($sformatf("command %0d outstanding: opcode %0d, LPA %0d, operand %0d",
+                                      id, ppl_model_cmd_opcode(id), ppl_model_cmd_lpa(id),
+                                      ppl_model_cmd_operand(id)));
+        shown++;
+      end
+    end
+    foreach (report_regs[i]) begin
+      reg_read(report_regs[i], value);
+      ppl_tb_report::info($sformatf("register %03h reads %h", report_regs[i], value));
     end
   endtask
+
+  // the flash and DRAM lose power when the dump ends or at Vmin, whichever comes first
+  task watch_dump();
+    bit [31:0] status;
+    do begin
+      cycles(1);
+      reg_read(STATUS, status);
+    end while (flash_powered && (status & STATUS_PF_LATCHED_MASK) == 0);
+    if (!flash_powered) begin
+      return;
+    end
+    pf_cycle = sys.cycle;
+    reg_read64(ESTIMATE_LO, granted);
+    reg_read64(DEBT_LO, debt_at_cut);
+    dump_expected = (status & STATUS_MOUNTED_MASK) != 0;
+
+    // unmounted, the latch stops a format or mount and no dump runs
+    if (!dump_expected) begin
+      while (flash_powered && (status & (STATUS_FORMATTING_MASK | STATUS_MOUNTING_MASK)) != 0) begin
+        cycles(8);
+        reg_read(STATUS, status);
+      end
+      if (flash_powered) begin
+        ppl_tb_report::info($sformatf("power-fail while unmounted, STATUS %h", status));
+        power_down();
+      end
+      return;
+    end
+
+    while (flash_powered && !dump_done) begin
+      bit [31:0] phase;
+      reg_read(STATUS, status);
+      dump_done = (status & STATUS_DUMP_DONE_MASK) != 0;
+      reg_read(DUMP_STATUS, phase);
+      if (phase != dump_status) begin
+        ppl_tb_report::info($sformatf("DUMP_STATUS %h, %g J used", phase, cap.used_since_cut));
+        dump_status = phase;
+      end
+      if (!dump_done) begin
+        cycles(8);
+      end
+    end
+    if (!flash_powered) begin
+      return;
+    end
+    reg_read(DUMP_STATUS, dump_status);
+    reg_read(DUMP_UNITS, dump_units);
+    ppl_tb_report::info($sformatf(
+                        "dump ended after %0d cycles, DUMP_STATUS %h, %0d units, %g J of %g J granted (estimate at the latch), debt %g J",
+                        sys.cycle - pf_cycle,
+                        dump_status,
+                        dump_units,
+                        cap.used_since_cut,
+                        real'(granted) / 1099511627776.0,
+                        real'(debt_at_cut) / 1099511627776.0
+                        ));
+    ppl_tb_report::check(dump_status[2:0] == 3'd6, $sformatf(
+                         "DUMP_STATUS %h at the end of a dump, phase not done", dump_status));
+    if (test != null) begin
+      test.dump_ended();
+    end
+    if (flash_powered) begin
+      power_down();
+    end
+  endtask
+
+  // every acknowledged write must be durable, so the next run expects each LPA's last one
+  function void power_down();
+    lose_power();
+    ppl_model_dut_reset(sys.cycle, 1);
+    finish();
+  endfunction
 
   // at Vmin the flash tears what is in progress and DRAM forgets everything
   function void lose_power();

@@ -32,6 +32,7 @@ import "DPI-C" function int ppl_model_outstanding();
 import "DPI-C" function int ppl_model_cmd_busy(input int cmd_id);
 import "DPI-C" function int ppl_model_cmd_opcode(input int cmd_id);
 import "DPI-C" function int ppl_model_cmd_lpa(input int cmd_id);
+import "DPI-C" function int unsigned ppl_model_cmd_operand(input int cmd_id);
 import "DPI-C" function int ppl_model_slot_owner(input int slot);
 import "DPI-C" function longint ppl_model_slot_token(input int slot);
 import "DPI-C" function int ppl_model_slot_lpa(input int slot);
@@ -50,6 +51,11 @@ import "DPI-C" function void ppl_model_observe(
   input int lpa,
   input longint token
 );
+import "DPI-C" function void ppl_model_note_set(
+  input string  key,
+  input longint value
+);
+import "DPI-C" function longint ppl_model_note(input string key);
 import "DPI-C" function int ppl_model_save(input string path);
 import "DPI-C" function int ppl_model_load(input string path);
 import "DPI-C" function int ppl_model_errors();
@@ -89,6 +95,14 @@ import "DPI-C" function int ppl_log_replay(
   input int window,
   input int from_format
 );
+import "DPI-C" function int unsigned ppl_log_last_page_no();
+import "DPI-C" function longint ppl_log_last_seq();
+import "DPI-C" function int ppl_log_deltas();
+import "DPI-C" function int ppl_log_records();
+import "DPI-C" function int ppl_log_segment_pages();
+import "DPI-C" function int unsigned ppl_log_max_mount();
+import "DPI-C" function int unsigned ppl_log_max_mount_read();
+import "DPI-C" function int ppl_log_counts_from_summary();
 import "DPI-C" function int unsigned ppl_log_entry(input int lpa);
 import "DPI-C" function int unsigned ppl_log_valid_count(input int sb);
 import "DPI-C" function int ppl_log_history_errors();
@@ -97,6 +111,13 @@ import "DPI-C" function int ppl_log_position_of(input int unsigned page_no);
 import "DPI-C" function int ppl_log_summary_seen();
 import "DPI-C" function int ppl_log_anchor(input bit [511:0] words);
 import "DPI-C" function int unsigned ppl_log_anchor_start_page_no();
+import "DPI-C" function longint ppl_log_anchor_number();
+import "DPI-C" function int unsigned ppl_log_anchor_mount();
+import "DPI-C" function int ppl_log_anchor_start_position(
+  input int log_sb_first,
+  input int slc_pages,
+  input int dies
+);
 import "DPI-C" function string ppl_log_message();
 
 // energy

@@ -10,6 +10,7 @@ package ppl_tb_pkg;
 
   typedef class ppl_cap_model;
   typedef class ppl_host;
+  typedef class ppl_test;
 
   `include "ppl_tb_dpi.svh"
   `include "ppl_tb_report.svh"
@@ -32,5 +33,6 @@ package ppl_tb_pkg;
   `include "ppl_test_reset.svh"
   `include "ppl_test_energy.svh"
   `include "ppl_test_registers.svh"
+  `include "ppl_test_powercut.svh"
   `include "ppl_tests.svh"
 endpackage

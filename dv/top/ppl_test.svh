@@ -7,9 +7,14 @@ virtual class ppl_test;
     this.env  = env;
     this.cfg  = env.cfg;
     this.host = env.host;
+    env.test  = this;
   endfunction
 
   pure virtual task body();
+
+  // called after a dump has ended and before the flash loses power
+  virtual task dump_ended();
+  endtask
 
   task write(int lpa, int stream = 0);
     int slot;

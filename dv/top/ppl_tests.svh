@@ -19,6 +19,7 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_completion_backpressure completion_backpressure;
   ppl_test_slot_ownership slot_ownership;
   ppl_test_power_fail_filter power_fail_filter;
+  ppl_test_powercut powercut;
 
   case (name)
     "top_smoke": begin
@@ -100,6 +101,10 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_power_fail_filter": begin
       power_fail_filter = new(env);
       return power_fail_filter;
+    end
+    "top_powercut": begin
+      powercut = new(env);
+      return powercut;
     end
     default: return null;
   endcase

@@ -1,0 +1,399 @@
+// one run of a power-cut chain: format, or mount and check everything the chain left in flash, then
+// mixed traffic with GC until a cut at a seeded cycle, the dump on the capacitor and the loss of power
+class ppl_test_powercut extends ppl_test;
+  localparam int OUTSIDE_READS = 64;
+  localparam int HOT_LPAS = 8;
+
+  // the longest dump that COST_FIXED pays static power for
+  localparam longint LONGEST_DUMP_CYCLES = 100_000;
+
+  int span = 3072;
+  int runs;
+  bit mounted_run;
+  bit wait_for_gc;
+  int hot[HOT_LPAS];
+  longint traffic_start;
+  longint mount_cycles;
+  bit [31:0] free_at_mount;
+  string mount_cut = "";
+  bit traffic_after_cut = 1;
+  int gap_after_cut = -1;
+  int mount_cut_delay;
+
+  function new(ppl_env env);
+    super.new(env);
+    void'($value$plusargs("span=%d", span));
+    void'($value$plusargs("mount_cut=%s", mount_cut));
+    void'($value$plusargs("traffic_after_cut=%d", traffic_after_cut));
+    void'($value$plusargs("gap_after_cut=%d", gap_after_cut));
+  endfunction
+
+  function int data_superblocks();
+    return int'(cfg.geometry.superblocks) - 1 - int'(cfg.geometry.log_sb_count);
+  endfunction
+
+  // a capacitor small enough that admission matters, and costs that bound what the models draw
+  function void choose_energy();
+    if (!$test$plusargs("cap_uf=")) begin
+      cfg.cap_farads = real'(ppl_tb_random::range(10, 40)) * 1.0e-6;
+    end
+    if (!$test$plusargs("static_mw=")) begin
+      cfg.static_watts = 4.0;
+    end
+    if (!$test$plusargs("cost_fixed_uj=")) begin
+      cfg.cost_fixed = cfg.static_watts * real'(LONGEST_DUMP_CYCLES) * cfg.clock_period() +
+          4.0 * cfg.cost_log_page;
+    end
+    env.cap.set_capacitance(cfg.cap_farads);
+    ppl_tb_report::info($sformatf(
+                        "capacitor %g F, static load %g W, COST_FIXED %g J",
+                        cfg.cap_farads,
+                        cfg.static_watts,
+                        cfg.cost_fixed
+                        ));
+  endfunction
+
+  // traffic
+
+  task traffic();
+    foreach (hot[i]) begin
+      hot[i] = int'(ppl_tb_random::below(span));
+    end
+    while (!host.stop_traffic && (traffic_after_cut || !env.cap.supply_lost)) begin
+      if (env.cap.supply_lost && gap_after_cut >= 0) begin
+        env.cmd.gap = gap_after_cut;
+      end
+      begin
+      int pick = int'(ppl_tb_random::below(100));
+      int lpa = ppl_tb_random::chance(
+          30
+      ) ? hot[ppl_tb_random::below(
+          HOT_LPAS
+      )] : int'(ppl_tb_random::below(
+          span
+      ));
+      if (pick < 60) begin
+        int stream = ppl_tb_random::chance(
+            50
+        ) ? 0 : int'(ppl_tb_random::range(
+            1, int'(cfg.geometry.host_streams) - 1
+        ));
+        write(lpa, stream);
+      end else if (pick < 85) begin
+        host.read(lpa);
+      end else begin
+        int left = span - lpa;
+        int count = ppl_tb_random::chance(5) ? ppl_tb_random::range(16, 256) :
+            ppl_tb_random::range(1, 8);
+        host.trim(lpa, count < left ? count : left);
+      end
+      end
+    end
+  endtask
+
+  // GC runs once the free pool falls a little below where this run found it, and always above
+  // the host reserve so that held writes can never stop it
+  task start_gc(int free_sb);
+    int watermark = free_sb - 2;
+    if (watermark < cfg.host_reserve + 6) begin
+      watermark = cfg.host_reserve + 6;
+    end
+    void'($value$plusargs("gc_watermark=%d", watermark));
+    env.reg_write(GC_WATERMARK, watermark);
+    ppl_tb_report::info($sformatf("GC_WATERMARK %0d with %0d superblocks free", watermark, free_sb));
+  endtask
+
+  // the log as flash holds it, replayed by the model from the newest anchor
+  function int replay_log(output int applied);
+    ppl_cfg_t g = cfg.geometry;
+    int window = int'(g.channels * (g.rewrite_limit + 2));
+    longint best = -1;
+    int start_position = -1;
+    int unsigned start_page_no;
+    void'(env.load_log());
+    for (int die = 0; die < cfg.dies; die++) begin
+      for (int page = 0; page < int'(g.slc_pages); page++) begin
+        ppl_nand_page held = env.nand_array.readable_page(die, 0, page);
+        if (held != null && ppl_log_anchor(
+                {env.nand_array.unit_beat(
+                    held.unit_list[0], 1
+                ), env.nand_array.unit_beat(
+                    held.unit_list[0], 0)}
+            ) != 0 && ppl_log_anchor_number() > best) begin
+          best = ppl_log_anchor_number();
+          start_page_no = ppl_log_anchor_start_page_no();
+          start_position = ppl_log_anchor_start_position(int'(g.log_sb_first), int'(g.slc_pages),
+                                                         cfg.dies);
+        end
+      end
+    end
+    if (best < 0) begin
+      ppl_tb_report::error("no anchor in superblock 0 passes its CRC");
+      applied = 0;
+      return -1;
+    end
+    applied = ppl_log_replay(start_page_no, start_position, window, start_page_no == 0);
+    ppl_tb_report::check(ppl_log_history_errors() == 0, $sformatf(
+                         "log replay: %0d inconsistencies, last: %s",
+                         ppl_log_history_errors(),
+                         ppl_log_message()
+                         ));
+    ppl_tb_report::info($sformatf(
+                        "log: anchor %0d starts at page %0d, %0d pages applied up to page %0d, %0d records, %0d deltas, %0d pages with a segment",
+                        best,
+                        start_page_no,
+                        applied,
+                        ppl_log_last_page_no(),
+                        ppl_log_records(),
+                        ppl_log_deltas(),
+                        ppl_log_segment_pages()
+                        ));
+    return start_position;
+  endfunction
+
+  // superblocks that hold a unit of the replayed map
+  function int used_superblocks();
+    int used = 0;
+    for (int sb = 0; sb < int'(cfg.geometry.superblocks); sb++) begin
+      if (ppl_log_valid_count(sb) > 0) begin
+        used++;
+      end
+    end
+    return used;
+  endfunction
+
+  // mount and what it must show at the ports
+  task mount_and_check();
+    bit [31:0] status;
+    bit [31:0] value;
+    int applied;
+    int used;
+    int unsigned mount_low;
+    int unsigned mount_high;
+    int wrong = 0;
+    longint start;
+
+    void'(replay_log(applied));
+    used = used_superblocks();
+    mount_low = ppl_log_max_mount() + 1;
+    mount_high = ppl_log_max_mount_read() + 1;
+
+    env.reg_write(CTRL, CTRL_MOUNT_MASK);
+    start = env.sys.cycle;
+    if (mount_cut != "") begin
+      fork
+        cut_during_mount(start);
+      join_none
+    end
+    do begin
+      env.reg_read(STATUS, status);
+      if (env.sys.cycle - start > 4_000_000) begin
+        ppl_tb_report::error($sformatf("mount still running after 4000000 cycles, STATUS %h",
+                                       status));
+        return;
+      end
+    end while ((status & (STATUS_MOUNTED_MASK | STATUS_MOUNT_FAILED_MASK)) == 0);
+    mount_cycles = env.sys.cycle - start;
+    if (env.cap.supply_lost && (status & STATUS_MOUNTED_MASK) == 0) begin
+      env.reg_read(RCV_STATUS, value);
+      ppl_tb_report::check(value[3:0] == 4'd8 && value[11:8] == 4'd4, $sformatf(
+                           "RCV_STATUS %h after a cut during the mount", value));
+      return;
+    end
+    ppl_tb_report::check((status & STATUS_MOUNTED_MASK) != 0, $sformatf(
+                         "mount did not complete, STATUS %h", status));
+    ppl_model_set_mounted((status & STATUS_MOUNTED_MASK) != 0);
+    if ((status & STATUS_MOUNTED_MASK) == 0) begin
+      env.reg_read(RCV_STATUS, value);
+      ppl_tb_report::error($sformatf("RCV_STATUS %h after the failed mount", value));
+      return;
+    end
+
+    env.reg_read(MOUNT_NO, value);
+    ppl_tb_report::check(value >= mount_low && value <= mount_high, $sformatf(
+                         "MOUNT_NO %0d, the log read back holds mount numbers up to %0d (%0d applied)",
+                         value,
+                         mount_high - 1,
+                         mount_low - 1
+                         ));
+    ppl_model_note_set("mount_no", value);
+    env.reg_read(RCV_STATUS, value);
+    ppl_tb_report::check(value[3:0] == 4'd7 && value[11:8] == 0, $sformatf(
+                         "RCV_STATUS %h after the mount", value));
+    ppl_tb_report::check(value[12] == ppl_log_counts_from_summary(), $sformatf(
+                         "RCV_STATUS %h: valid counts from the summary %0d, the log says %0d",
+                         value,
+                         value[12],
+                         ppl_log_counts_from_summary()
+                         ));
+    env.reg_read(RCV_RECORDS, value);
+    ppl_tb_report::check(value == ppl_log_records(), $sformatf(
+                         "RCV_RECORDS %0d, the log from the anchor holds %0d records",
+                         value,
+                         ppl_log_records()
+                         ));
+    ppl_tb_report::info($sformatf(
+                        "mounted after %0d cycles, %0d deltas replayed, %0d superblocks hold data",
+                        mount_cycles,
+                        ppl_log_deltas(),
+                        used
+                        ));
+
+    // the block's map against the replayed log, before any traffic
+    for (int lpa = 0; lpa < int'(cfg.geometry.lpas); lpa++) begin
+      int unsigned entry = env.dram.read32(cfg.map_base + 4 * longint'(lpa));
+      if (entry != ppl_log_entry(lpa)) begin
+        wrong++;
+        if (wrong <= 5) begin
+          ppl_tb_report::error($sformatf(
+                               "LPA %0d: map entry %h after the mount, the log replays to %h",
+                               lpa,
+                               entry,
+                               ppl_log_entry(lpa)
+                               ));
+        end
+      end
+    end
+    ppl_tb_report::check(wrong == 0, $sformatf("%0d map entries differ from the replayed log",
+                                               wrong));
+
+    // every superblock without data is back in the pool, less the new dump superblock
+    check_free_pool(used);
+  endtask
+
+  task check_free_pool(int used);
+    int expected = data_superblocks() - 1 - used;
+    longint start = env.sys.cycle;
+    do begin
+      env.reg_read(FREE_SB, free_at_mount);
+      if (free_at_mount == expected) begin
+        break;
+      end
+      env.cycles(64);
+    end while (env.sys.cycle - start < 20_000);
+    ppl_tb_report::check(free_at_mount == expected, $sformatf(
+                         "FREE_SB %0d after the mount, expected %0d: %0d data superblocks less %0d holding data and the dump superblock",
+                         free_at_mount,
+                         expected,
+                         data_superblocks(),
+                         used
+                         ));
+  endtask
+
+  // a second cut while the mount runs, at a step seen in RCV_STATUS
+  task cut_during_mount(longint start);
+    int state;
+    bit [31:0] value;
+    case (mount_cut)
+      "anchor": state = 2;
+      "fill": state = 3;
+      "replay": state = 4;
+      "counts": state = 5;
+      "reserve": state = 6;
+      default: begin
+        ppl_tb_report::error($sformatf("unknown mount cut point %s", mount_cut));
+        return;
+      end
+    endcase
+    void'($value$plusargs("mount_cut_delay=%d", mount_cut_delay));
+    do begin
+      env.reg_read(RCV_STATUS, value);
+    end while (int'(value[3:0]) < state);
+    if (int'(value[3:0]) != state) begin
+      ppl_tb_report::info($sformatf("the mount passed step %0d unseen, RCV_STATUS %h", state,
+                                    value));
+    end
+    env.cycles(mount_cut_delay);
+    ppl_tb_report::info($sformatf("power cut at cycle %0d, %0d cycles into the mount, RCV_STATUS %h",
+                                  env.sys.cycle, env.sys.cycle - start, value));
+    env.cut_power();
+  endtask
+
+  task body();
+    runs = int'(ppl_model_note("runs"));
+    mounted_run = cfg.nand_load != "";
+    host.run_tag = 16'(runs + 1);
+    choose_energy();
+    cfg.gc_watermark = 0;
+    env.cycles(4);
+    env.check_identity();
+    env.configure();
+    if (mounted_run) begin
+      mount_and_check();
+    end else begin
+      env.format();
+      check_free_pool(0);
+    end
+    ppl_model_note_set("runs", runs + 1);
+    if (mount_cut != "") begin
+      // the cut ends the run
+      env.cycles(int'(cfg.watchdog_cycles));
+    end
+
+    if (mounted_run) begin
+      env.read_back(0, span);
+      for (int i = 0; i < OUTSIDE_READS; i++) begin
+        host.read(span + int'(ppl_tb_random::below(int'(cfg.geometry.lpas) - span)));
+      end
+      host.wait_idle(400_000);
+      env.scan_map();
+    end
+
+    start_gc(int'(free_at_mount));
+    traffic_start = env.sys.cycle;
+    fork
+      traffic();
+    join_none
+    if (cfg.cut_cycle > 0) begin
+      // the cycle was given, and the testbench cuts there
+      env.cycles(int'(cfg.watchdog_cycles));
+    end
+    wait_for_gc = ppl_tb_random::chance(80);
+    if (wait_for_gc) begin
+      wait_gc();
+      env.cycles(ppl_tb_random::range(0, 40_000));
+    end else begin
+      env.cycles(ppl_tb_random::range(2_000, 60_000));
+    end
+    ppl_tb_report::info($sformatf("power cut at cycle %0d, %0d cycles into the traffic",
+                                  env.sys.cycle, env.sys.cycle - traffic_start));
+    host.stop_traffic = !traffic_after_cut;
+    env.cut_power();
+    env.cycles(int'(cfg.watchdog_cycles));
+  endtask
+
+  // GC must choose a victim in this run
+  task wait_gc();
+    bit [31:0] victims;
+    longint start = env.sys.cycle;
+    do begin
+      env.cycles(1000);
+      env.reg_read(CNT_GC_VICTIMS, victims);
+    end while (victims == 0 && env.sys.cycle - start < 1_500_000);
+    ppl_tb_report::check(victims > 0, $sformatf(
+                         "GC chose no victim in %0d cycles of traffic", env.sys.cycle - start));
+    ppl_tb_report::info($sformatf("GC chose its first victim within %0d cycles of traffic",
+                                  env.sys.cycle - start));
+  endtask
+
+  task dump_ended();
+    bit [31:0] victims;
+    bit [31:0] relocations;
+    bit [31:0] writes;
+    bit [31:0] free_sb;
+    host.stop_traffic = 1;
+    env.reg_read(CNT_GC_VICTIMS, victims);
+    env.reg_read(CNT_GC_RELOCATIONS, relocations);
+    env.reg_read(CNT_WRITES, writes);
+    env.reg_read(FREE_SB, free_sb);
+    ppl_model_note_set("summary_written", env.dump_status[4]);
+    ppl_tb_report::info($sformatf(
+                        "run %0d: %0d writes, %0d GC victims, %0d GC relocations, FREE_SB %0d at the end of the dump",
+                        runs,
+                        writes,
+                        victims,
+                        relocations,
+                        free_sb
+                        ));
+  endtask
+endclass
