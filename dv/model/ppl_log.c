@@ -92,6 +92,17 @@ typedef struct {
   unsigned long long anchor_masks[ANCHOR_MASKS_MAX];
   int anchor_mask_count;
 
+  /* what the last replay applied */
+  int deltas;
+  int records;
+  int segment_pages;
+  unsigned max_mount;
+  unsigned last_type;
+  unsigned last_mount;
+  unsigned summary_mount;
+  int commit_summary_written;
+  unsigned commit_summary_page_no;
+
   char message[512];
 } log_t;
 
@@ -346,6 +357,7 @@ static void apply_summary(const page_t *page)
   }
   lg->summary_seen = 1;
   lg->summary_page_no = page->page_no;
+  lg->summary_mount = page->mount;
 }
 
 static void apply_page(const page_t *page, int from_format)
@@ -371,6 +383,7 @@ static void apply_page(const page_t *page, int from_format)
     }
     lg->snapshot_seen[page->segment] = 1;
     lg->snapshot_seq[page->segment] = page->snapshot_seq;
+    lg->segment_pages++;
     offset = (unsigned)lg->segment_entries * 4;
   }
 
@@ -404,9 +417,11 @@ static void apply_page(const page_t *page, int from_format)
         }
       }
       lg->map[lpa] = new_entry;
+      lg->deltas++;
     } else if (type != REC_PAD) {
       apply_block_record(record);
     }
+    lg->records++;
     lg->last_seq = seq;
   }
 }
@@ -433,6 +448,14 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
   lg->last_seq = 0;
   lg->last_page_no = start_page_no - 1;
   lg->applied_count = 0;
+  lg->deltas = 0;
+  lg->records = 0;
+  lg->segment_pages = 0;
+  lg->max_mount = 0;
+  lg->last_type = 0;
+  lg->last_mount = 0;
+  lg->commit_summary_written = 0;
+  lg->commit_summary_page_no = 0;
   for (;;) {
     int ties;
     const page_t *page = choose_page(expected, last_position, window, last_mount, &ties);
@@ -454,7 +477,15 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
       apply_page(page, from_format);
     } else if (page->type == PG_SUMMARY) {
       apply_summary(page);
+    } else if (page->type == PG_COMMIT) {
+      lg->commit_summary_written = page->data[16];
+      lg->commit_summary_page_no = read32(page->data + 20);
     }
+    if (page->mount > lg->max_mount) {
+      lg->max_mount = page->mount;
+    }
+    lg->last_type = page->type;
+    lg->last_mount = page->mount;
     next_seq = page->first_seq + page->record_count;
     last_position = page->position;
     last_mount = page->mount;
@@ -477,6 +508,38 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
 }
 
 unsigned ppl_log_last_page_no(void) { return lg->last_page_no; }
+
+int ppl_log_deltas(void) { return lg->deltas; }
+
+int ppl_log_records(void) { return lg->records; }
+
+int ppl_log_segment_pages(void) { return lg->segment_pages; }
+
+unsigned ppl_log_max_mount(void) { return lg->max_mount; }
+
+/* highest mount number of any page that passed its CRC, applied or not */
+unsigned ppl_log_max_mount_read(void)
+{
+  unsigned highest = 0;
+  int i;
+  for (i = 0; i < lg->page_count; i++) {
+    if (lg->pages[i].mount > highest) {
+      highest = lg->pages[i].mount;
+    }
+  }
+  return highest;
+}
+
+/*
+ * counts come from a summary only when the last page replayed is a commit page
+ * naming a summary that this replay applied with the commit page's mount number
+ */
+int ppl_log_counts_from_summary(void)
+{
+  return lg->last_type == PG_COMMIT && lg->commit_summary_written && lg->summary_seen &&
+         lg->summary_page_no == lg->commit_summary_page_no &&
+         lg->summary_mount == lg->last_mount;
+}
 
 long long ppl_log_last_seq(void) { return (long long)lg->last_seq; }
 
@@ -650,6 +713,16 @@ int ppl_log_anchor(const uint32_t *words)
   return 1;
 }
 
+unsigned ppl_log_anchor_mount(void) { return lg->anchor_mount; }
+
+/* log position of the anchor's replay start, counting every die of each page row */
+int ppl_log_anchor_start_position(int log_sb_first, int slc_pages, int dies)
+{
+  return (((int)lg->anchor_start_sb - log_sb_first) * slc_pages + (int)lg->anchor_start_page) *
+             dies +
+         (int)lg->anchor_start_die;
+}
+
 unsigned ppl_log_anchor_start_page_no(void) { return lg->anchor_start_page_no; }
 
 long long ppl_log_anchor_number(void) { return (long long)lg->anchor_number; }
@@ -687,8 +760,6 @@ unsigned long long ppl_log_anchor_mask(int index)
 {
   return index >= 0 && index < lg->anchor_mask_count ? lg->anchor_masks[index] : 0;
 }
-
-unsigned ppl_log_anchor_mount(void) { return lg->anchor_mount; }
 
 /* log position of the replay start, as superblock, SLC page and die */
 unsigned ppl_log_anchor_start_sb(void) { return lg->anchor_start_sb; }

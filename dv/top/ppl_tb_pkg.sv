@@ -15,6 +15,7 @@ package ppl_tb_pkg;
 
   typedef class ppl_cap_model;
   typedef class ppl_host;
+  typedef class ppl_test;
 
   `include "ppl_tb_dpi.svh"
   `include "ppl_tb_report.svh"
@@ -42,5 +43,6 @@ package ppl_tb_pkg;
   `include "ppl_test_counters.svh"
   `include "ppl_test_holdup.svh"
   `include "ppl_test_log.svh"
+  `include "ppl_test_powercut.svh"
   `include "ppl_tests.svh"
 endpackage

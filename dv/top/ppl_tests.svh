@@ -36,6 +36,7 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_log_hold log_hold;
   ppl_test_log_rewrite_limit_shutdown log_rewrite_limit_shutdown;
   ppl_test_snapshot_collisions snapshot_collisions;
+  ppl_test_powercut powercut;
 
   case (name)
     "top_smoke": begin
@@ -185,6 +186,10 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_log_rewrite_limit_shutdown": begin
       log_rewrite_limit_shutdown = new(env);
       return log_rewrite_limit_shutdown;
+    end
+    "top_powercut": begin
+      powercut = new(env);
+      return powercut;
     end
     default: return null;
   endcase
