@@ -67,7 +67,8 @@ T ?= $(UNIT_TESTS) $(TOP_TESTS)
 
 test_dir = $(if $(filter top/%,$(1)),dv/top,dv/unit/$(1))
 folder_top = $(if $(filter dv/top,$(1)),tb,tb_$(notdir $(1)))
-test_args = $(if $(filter top/%,$(1)),+test=$(patsubst top/%,%,$(1)) $(call test_define,$(1)))
+# a top-level test takes its stimulus seed from the run's seed
+test_args = $(if $(filter top/%,$(1)),+test=$(patsubst top/%,%,$(1)) +seed=$(2) $(call test_define,$(1)))
 
 # a top-level test listed in dv/top/configs is built with its own geometry, in a build folder of its own
 test_config = $(if $(filter top/%,$(1)),$(shell awk '$$1 == "$(patsubst top/%,%,$(1))" { print $$2 }' \
@@ -87,7 +88,7 @@ run_seed = $(lastword $(subst @, ,$(1)))
 sim_build = $(call SIM_BUILD_$(SIM),$(abspath $(call key_dir,$(1))),$(call folder_top,$(call key_dir,$(1))),,$(call \
   key_define,$(1)),,$(call c_sources,$(call key_dir,$(1))),$(abspath $(OUT)/build/$(1)))
 sim_run = $(call SIM_RUN_$(SIM),$(abspath $(call test_dir,$(1))),$(call folder_top,$(call test_dir,$(1))),$(2),$(call \
-  test_args,$(1)),$(call test_scopes,$(1)),$(call c_sources,$(call test_dir,$(1))),$(abspath $(OUT)/build/$(call \
+  test_args,$(1),$(2)),$(call test_scopes,$(1)),$(call c_sources,$(call test_dir,$(1))),$(abspath $(OUT)/build/$(call \
   build_key,$(1))))
 
 RUNS := $(foreach t,$(T),$(foreach s,$(call test_seeds,$(t)),$(t)@$(s)))
