@@ -851,8 +851,22 @@ module tb_nrg;
     end
   endtask
 
+  // One process steps the model every cycle and the test waits for a number of steps. With a
+  // single call site the step and everything it calls are compiled once, where a copy at each of
+  // the test's calls made the C++ build of the testbench take over ten minutes.
+  int steps_done = 0;
+
+  initial begin : stepper
+    forever begin
+      step();
+      steps_done++;
+    end
+  end
+
   task automatic run(int count);
-    repeat (count) step();
+    int target;
+    target = steps_done + count;
+    wait (steps_done >= target);
   endtask
 
   task automatic set_regs(nrg_regs_t value);
@@ -1013,13 +1027,13 @@ module tb_nrg;
     gap_left = 0;
     run(300);
     health_start();
-    while (!holdup_load_en && ht_status.busy) step();
-    while (!(adc_valid && holdup_load_en)) step();
+    while (!holdup_load_en && ht_status.busy) run(1);
+    while (!(adc_valid && holdup_load_en)) run(1);
     forced_code = THRESH_HIGH;
-    while (!ht_timing) step();
+    while (!ht_timing) run(1);
     for (int i = 0; i < 336; i++) begin
-      step();
-      while (!adc_valid) step();
+      run(1);
+      while (!adc_valid) run(1);
     end
     forced_code = THRESH_LOW;
     wait_health_done(10000);
@@ -1049,8 +1063,8 @@ module tb_nrg;
     ht_timing = 1'b0;
     ht_timed = 1'b0;
     start_pulse = 1'b1;
-    step();
-    step();
+    run(1);
+    run(1);
     expect_true(ht_status.busy || ht_done_count == done_expected, "the health test did not start");
   endtask
 
@@ -1058,7 +1072,7 @@ module tb_nrg;
     longint start;
     start = cycle;
     while (ht_done_count < done_expected && cycle - start < limit) begin
-      step();
+      run(1);
     end
     expect_true(ht_done_count == done_expected, "health test did not end exactly once");
   endtask
@@ -1105,7 +1119,7 @@ module tb_nrg;
       while (ht_status.busy && ht_status.phase == 3'(HT_WAIT_DEBT)) begin
         wait_cycles++;
         if (longint'(ceiling) <= low_bound && debt > ceiling) over_cycles++;
-        step();
+        run(1);
       end
       falling_percent = 6;
       wait_health_done(2000000);
@@ -1204,16 +1218,16 @@ module tb_nrg;
     health_start();
     case (reason)
       HT_REASON_DUMP: begin
-        while (ht_status.phase != 3'(HT_TIMING) && cycle - start < 200000) step();
+        while (ht_status.phase != 3'(HT_TIMING) && cycle - start < 200000) run(1);
         run(pick(10, 500));
         expect_true(holdup_load_en, "load off while timing");
         pf_latched = 1'b1;
-        step();
-        step();
+        run(1);
+        run(1);
         expect_true(!holdup_load_en, "load still on the cycle after PF_LATCHED");
       end
       HT_REASON_MARGIN: begin
-        while (ht_status.phase != 3'(HT_TIMING) && cycle - start < 200000) step();
+        while (ht_status.phase != 3'(HT_TIMING) && cycle - start < 200000) run(1);
         burst_cycles = 12;
       end
       default: begin
