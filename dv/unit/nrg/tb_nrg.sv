@@ -441,6 +441,13 @@ module tb_nrg;
                   "debt %0d, reference %0d", debt, debt_register(debt_model_before)));
     end
 
+    // right after reset the debt rises from zero to the value of the registers, never above it
+    if (cycle - reset_released < 6 && regs_changed < reset_released) begin
+      expect_true(longint'(debt) <= debt_register(debt_model_before), $sformatf(
+                  "debt %0d above its reference %0d %0d cycles after reset", debt,
+                  debt_register(debt_model_before), cycle - reset_released));
+    end
+
     // ceiling four cycles after the estimate
     if (cycle - regs_changed >= 16 && cycle - reset_released >= 8) begin
       longint past_estimate;

@@ -920,6 +920,7 @@ module tb_rcv_mount;
   int dram_latency_max;
   int ready_percent;
   int read_error_burst;
+  bit read_error_trailer;
   int read_bursts;
   beat_t mem[longint];
   longint map_addr;
@@ -1043,6 +1044,11 @@ module tb_rcv_mount;
         rb.sent  = 0;
         rb.due   = cycle + latency();
         rb.error = read_bursts == read_error_burst;
+        // a probe's trailer is the only single-beat read of a replay
+        if (read_error_trailer && dram_req.ar.len == '0) begin
+          rb.error = 1'b1;
+          read_error_trailer = 1'b0;
+        end
         read_bursts++;
         rd_q.push_back(rb);
       end
@@ -1686,6 +1692,7 @@ module tb_rcv_mount;
     resume_checked = 0;
     read_bursts = 0;
     read_error_burst = -1;
+    read_error_trailer = 1'b0;
     map_issued = 0;
     map_retired = 0;
     rq_count = 0;
@@ -1987,6 +1994,15 @@ module tb_rcv_mount;
       check_mount("mount after a failed mount", 1);
       $display("tb_rcv_mount: mount after a failed mount passed");
     end
+    // a DRAM read error on a probe's trailer, which the log reader alone sees
+    reset_all(2);
+    setup_models(0);
+    default_knobs(k);
+    build_history(k);
+    read_error_trailer = 1'b1;
+    pulse_mount();
+    expect_failure("DRAM read error on a trailer", ERROR_DRAM);
+    expect_true(dram_error && !read_error_trailer, "DRAM error on a trailer reported");
     // power-fail in the middle of replay
     reset_all(2);
     setup_models(0);
