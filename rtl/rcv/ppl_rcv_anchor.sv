@@ -328,6 +328,9 @@ module ppl_rcv_anchor
   logic chosen_valid_q;
   logic [PAIR_W-1:0] chosen_q;
   ppl_pkg::seq_t chosen_number_q;
+  logic pick_valid_q;
+  logic [PAIR_W-1:0] pick_pair_q;
+  ppl_pkg::seq_t pick_number_q;
   logic [ppl_pkg::PAGE_W-1:0] low_q;
   logic [ppl_pkg::PAGE_W-1:0] high_q;
   logic [ppl_pkg::PAGE_W-1:0] middle;
@@ -370,6 +373,9 @@ module ppl_rcv_anchor
       chosen_valid_q <= 1'b0;
       chosen_q <= '0;
       chosen_number_q <= '0;
+      pick_valid_q <= 1'b0;
+      pick_pair_q <= '0;
+      pick_number_q <= '0;
       low_q <= '0;
       high_q <= '0;
       programmed_q <= 1'b0;
@@ -449,21 +455,26 @@ module ppl_rcv_anchor
             state_q <= AS_PICK;
             scan_q <= '0;
             chosen_valid_q <= 1'b0;
+            pick_valid_q <= 1'b0;
           end
         end
 
-        // the pair started last holds the highest page 0 anchor among those not yet tried
+        // The pair started last holds the highest page 0 anchor among those not yet tried. Each
+        // pair is read out in one cycle and compared in the next, so the scan runs one step past
+        // the last pair.
         AS_PICK: begin
+          pick_valid_q <= (32'(scan_q) < PAIRS) && pair_valid_q[scan_pair] && !tried_q[scan_pair];
+          pick_pair_q <= scan_pair_full;
+          pick_number_q <= pair_number_q[scan_pair];
+          if (pick_valid_q && (!chosen_valid_q || pick_number_q > chosen_number_q)) begin
+            chosen_valid_q <= 1'b1;
+            chosen_q <= pick_pair_q;
+            chosen_number_q <= pick_number_q;
+          end
           if (stop || dram_error_q) begin
             state_q <= AS_DRAIN;
-          end else if (32'(scan_q) < PAIRS) begin
+          end else if (32'(scan_q) < PAIRS + 1) begin
             scan_q <= scan_q + 1'b1;
-            if (pair_valid_q[scan_pair] && !tried_q[scan_pair] &&
-                (!chosen_valid_q || pair_number_q[scan_pair] > chosen_number_q)) begin
-              chosen_valid_q <= 1'b1;
-              chosen_q <= scan_pair_full;
-              chosen_number_q <= pair_number_q[scan_pair];
-            end
           end else if (!chosen_valid_q) begin
             state_q <= AS_DRAIN;
           end else begin
