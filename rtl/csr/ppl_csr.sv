@@ -553,6 +553,18 @@ module ppl_csr
   end
 
   // event counters
+  // The held-admission events come late in the cycle from the admission compare of ppl_nrg, so
+  // they are registered before they are counted.
+  logic [ADMIT_REQUESTERS-1:0] admit_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admit_held_q <= '0;
+    end else begin
+      admit_held_q <= evt_admit_held;
+    end
+  end
+
   logic [COUNTERS-1:0][INCREMENT_W-1:0] increment;
 
   always_comb begin
@@ -574,7 +586,7 @@ module ppl_csr
     increment[CNT_GC_VICTIMS] = INCREMENT_W'(evt_gc_victim);
     increment[CNT_GC_RELOCATIONS] = INCREMENT_W'(evt_gc_relocation);
     increment[CNT_ERASES] = INCREMENT_W'(evt_erase);
-    increment[CNT_ADMIT_HELD] = INCREMENT_W'($countones(evt_admit_held));
+    increment[CNT_ADMIT_HELD] = INCREMENT_W'($countones(admit_held_q));
   end
 
   ppl_csr_counters #(
