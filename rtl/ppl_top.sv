@@ -765,7 +765,8 @@ module ppl_top
       .rec_drop_count(map_rec_drop_count),
       .read_skip_valid(read_skip_valid),
       .fatal(map_fatal),
-      .inflight_count(map_inflight)
+      .inflight_count(map_inflight),
+      .replay_written()
   );
 
   assign fop_req_cls[ppl_fop_pkg::FOP_REQ_HRD] = ppl_fop_pkg::FOP_CLASS_W'(FCLS_HOST_READ);

@@ -58,7 +58,8 @@ module ppl_map #(
     output logic read_skip_valid,
 
     output logic fatal,
-    output logic [COUNT_W-1:0] inflight_count
+    output logic [COUNT_W-1:0] inflight_count,
+    output logic replay_written
 );
 
   import ppl_pkg::*;
@@ -339,6 +340,7 @@ module ppl_map #(
       .resp_pop(b_pop),
       .replay_taken(replay_taken),
       .replay_retire(retire && head.early),
+      .replay_written(replay_written),
       .early_full(early_full),
       .fault(write_fault)
   );

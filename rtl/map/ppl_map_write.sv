@@ -25,6 +25,7 @@ module ppl_map_write #(
     input  logic resp_pop,
     output logic replay_taken,
     input  logic replay_retire,
+    output logic replay_written,
     output logic early_full,
     output logic fault
 );
@@ -165,6 +166,7 @@ module ppl_map_write #(
   end
 
   assign replay_taken = taken_q != '0;
+  assign replay_written = b_take && kind_early;
   assign early_full   = early_q >= EARLY_W'(EARLY_MAX);
 
   // write responses of ops still waiting to retire, in issue order
@@ -199,6 +201,8 @@ module ppl_map_write #(
   assert property (@(posedge clk) disable iff (!rst_n) pair |-> pair_valid);
   a_early_bound :
   assert property (@(posedge clk) disable iff (!rst_n) early_q <= EARLY_W'(EARLY_MAX + ENTRIES));
+  a_replay_written_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_written |-> early_q != '0);
   a_replay_taken :
   assert property (@(posedge clk) disable iff (!rst_n) replay_retire |-> replay_taken);
   a_aw_held :

@@ -66,6 +66,7 @@ module tb_map;
   logic [CMD_ID_W-1:0] hrd_sts_cmd_id;
   logic hrd_sts_ok;
   logic fatal;
+  logic replay_written;
 
   // map unit ports
   axi_req_t dram_req;
@@ -184,7 +185,8 @@ module tb_map;
       .rec_drop_count(rec_drop_count),
       .read_skip_valid(read_skip_valid),
       .fatal(fatal),
-      .inflight_count(map_in_flight)
+      .inflight_count(map_in_flight),
+      .replay_written(replay_written)
   );
 
   // testbench state
@@ -196,11 +198,20 @@ module tb_map;
   int unsigned first_gc_take = 0;
   int unsigned tb_errors = 0;
   string phase = "start";
+  int unsigned replays_sent = 0;
+  int unsigned replay_writes_seen = 0;
 
   task automatic fail(string message);
     tb_errors++;
     if (tb_errors <= 20) $display("ERROR tb [%s]: %s at cycle %0d", phase, message, cycle);
   endtask
+
+  always @(posedge clk) begin
+    if (rst_n && replay_written) begin
+      replay_writes_seen++;
+      if (!(dram_rsp.b_valid && dram_req.b_ready)) fail("replay write reported without a write response");
+    end
+  end
 
   function automatic int unsigned chance(int unsigned percent);
     return $urandom_range(99, 0) < percent;
@@ -777,6 +788,7 @@ module tb_map;
       void'(gq_q.pop_front());
     end
     if (rq_valid && rq_ready) begin
+      replays_sent++;
       model.sent_replay.push_back(rq_req);
       void'(rq_q.pop_front());
     end
@@ -1419,13 +1431,24 @@ module tb_map;
 
   // replays, then reads of what they wrote
   task automatic directed_replay();
+    int unsigned sent_before;
+    int unsigned seen_before;
     phase = "replay";
     calm();
     window_base = 5000;
     window_size = 200;
     replay_base = 5000;
+    sent_before = replays_sent;
+    seen_before = replay_writes_seen;
     for (int i = 0; i < 300; i++) generate_replay();
     drain();
+    // replays retire before their responses, which come one DRAM latency later
+    repeat (4 * LATENCY) @(posedge clk);
+    // every replay write reports its response once, and nothing else does
+    if (replays_sent - sent_before != 300 || replay_writes_seen - seen_before != 300) begin
+      fail($sformatf("%0d replays sent, %0d replay write responses reported", replays_sent - sent_before,
+                     replay_writes_seen - seen_before));
+    end
     // nothing reads the map while replay runs, so the reads come after it
     for (int i = 0; i < 100; i++) push_read(window_lpa());
     drain();
