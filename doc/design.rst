@@ -534,10 +534,11 @@ top-level ports are in :doc:`interface`.
      - out
      - ``ppl_cmd``
      - Replay writes
-   * - ``replay_writes_idle``
-     - in
+   * - ``replay_written``
+     - in, push
      - ``ppl_map``
-     - No replay write waits for its response
+     - Write response of a replay. A replay retires when its write is taken,
+       before the response
    * - ``stage_*``
      - out, in
      - ``ppl_jrnl``
@@ -999,9 +1000,15 @@ predecessor's. Requiring the commit page to be the last recovered page keeps
 an old dump's summary from supplying counts after a later unclean stop.
 
 A segment copy (client 3) and replay writes (client 0) use different IDs, so
-recovery orders them itself. Before it copies a segment it waits until the map
-has no replay write without a response, and it issues the records of a page
-only after every write of that page's segment has its response.
+recovery orders them itself. The map retires a replay when DRAM takes its
+write, so recovery counts the ``replay_written`` pulses, which come in issue
+order, to know which writes have landed. Segments are grouped in classes by
+their number modulo 64, and recovery keeps the issue number of the newest
+replay write of each class. Before it copies a segment it waits until that
+write of the segment's class has its response, and it holds the records of
+that segment in a side queue until every write of the copy has its response.
+The valid-count scan, the close of the block table and the report of a
+failed mount all wait until every replay write has its response.
 
 GC
 --

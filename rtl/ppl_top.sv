@@ -187,6 +187,7 @@ module ppl_top
   logic read_skip_valid;
   logic map_fatal;
   logic [HZ_W:0] map_inflight;
+  logic replay_written;
 
   // write buffer
   logic ledger_ready;
@@ -766,7 +767,7 @@ module ppl_top
       .read_skip_valid(read_skip_valid),
       .fatal(map_fatal),
       .inflight_count(map_inflight),
-      .replay_written()
+      .replay_written(replay_written)
   );
 
   assign fop_req_cls[ppl_fop_pkg::FOP_REQ_HRD] = ppl_fop_pkg::FOP_CLASS_W'(FCLS_HOST_READ);
@@ -1245,6 +1246,7 @@ module ppl_top
       .rq_req(rq_req),
       .map_rsp_valid(map_rsp_valid),
       .map_rsp(map_rsp),
+      .replay_written(replay_written),
       .blk_init_start(blk_init_start),
       .blk_init_done(blk_init_done),
       .blk_dump_log(blk_dump_log),

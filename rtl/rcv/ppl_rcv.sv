@@ -63,6 +63,7 @@ module ppl_rcv
     output map_req_t rq_req,
     input logic map_rsp_valid,
     input map_rsp_t map_rsp,
+    input logic replay_written,
 
     // block manager
     output logic blk_init_start,
@@ -591,6 +592,7 @@ module ppl_rcv
       .rq_req(rq_req),
       .map_rsp_valid(map_rsp_valid),
       .map_rsp(map_rsp),
+      .replay_written(replay_written),
       .imp_valid(imp_valid),
       .imp_ready(sum_wr_ready && !scan_active),
       .imp_sb(imp_sb),

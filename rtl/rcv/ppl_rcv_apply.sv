@@ -51,6 +51,7 @@ module ppl_rcv_apply
     /* verilator lint_off UNUSEDSIGNAL */
     input map_rsp_t map_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic replay_written,
 
     // block manager
     output logic imp_valid,
@@ -167,10 +168,12 @@ module ppl_rcv_apply
     end
   end
 
-  // replay writes issued and retired, and the newest one of each class of segments. Replay
-  // writes retire in issue order, so a count of retirements tells which have landed.
+  // Replay writes issued, retired and answered, and the newest one of each class of segments.
+  // The map retires a replay when its write is taken, before the response, so only the count of
+  // responses tells which writes have landed. Responses of one ID come in issue order.
   issue_t issued_q;
   issue_t retired_q;
+  issue_t landed_q;
   logic [GATE_ENTRIES-1:0] gate_valid_q;
   issue_t gate_issue_q[GATE_ENTRIES];
   logic gate_need_valid_q;
@@ -185,7 +188,7 @@ module ppl_rcv_apply
   assign replay_retire = map_rsp_valid && (map_rsp.src == ppl_pkg::MSRC_REPLAY);
   assign page_class = GATE_W'(page_q.segment);
   assign gate_open = !gate_need_valid_q ||
-      !(retired_q - gate_need_q >= issue_t'(1 << (ISSUE_W - 1)));
+      !(landed_q - gate_need_q >= issue_t'(1 << (ISSUE_W - 1)));
 
   // staging reads: the copy takes the port when its data queue has room, the records otherwise
   logic read_pending_q;
@@ -485,6 +488,7 @@ module ppl_rcv_apply
       item_q <= '0;
       issued_q <= '0;
       retired_q <= '0;
+      landed_q <= '0;
       gate_valid_q <= '0;
       gate_need_valid_q <= 1'b0;
       gate_need_q <= '0;
@@ -555,6 +559,9 @@ module ppl_rcv_apply
       if (replay_retire) begin
         retired_q <= retired_q + 1'b1;
       end
+      if (replay_written) begin
+        landed_q <= landed_q + 1'b1;
+      end
 
       // items
       if (item_take) begin
@@ -599,6 +606,7 @@ module ppl_rcv_apply
             gate_valid_q <= '0;
             issued_q <= '0;
             retired_q <= '0;
+            landed_q <= '0;
             b_error_q <= 1'b0;
             sb0_bad <= '0;
             log_bad <= '0;
@@ -681,7 +689,8 @@ module ppl_rcv_apply
       (commit_q.summary_page_no == summary_page_q) && (commit_mount_q == summary_mount_q);
   assign dram_error = b_error_q;
   assign idle = (state_q == AP_IDLE) && (copy_q == CP_IDLE) && !side_valid && !direct_valid &&
-      !out_valid_q && !blk_valid && !w_fifo_valid && (b_owed_q == '0) && (issued_q == retired_q);
+      !out_valid_q && !blk_valid && !w_fifo_valid && (b_owed_q == '0) && (issued_q == retired_q) &&
+      (issued_q == landed_q);
 
   ppl_handshake_check #(
       .payload_t(map_req_t)
@@ -719,6 +728,8 @@ module ppl_rcv_apply
       (read_pending_q |-> (read_to_w_q ? w_in_ready : beat_in_ready)));
   a_retire_owed :
   assert property (@(posedge clk) disable iff (!rst_n) replay_retire |-> issued_q != retired_q);
+  a_response_after_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_written |-> retired_q != landed_q);
   a_response_owed :
   assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> b_owed_q != '0);
   a_data_after_address :

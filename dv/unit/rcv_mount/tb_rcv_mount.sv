@@ -103,6 +103,7 @@ module tb_rcv_mount;
   map_req_t rq_req;
   logic map_rsp_valid;
   map_rsp_t map_rsp;
+  logic replay_written;
   logic blk_init_start;
   logic blk_init_done;
   logic blk_dump_log;
@@ -181,6 +182,7 @@ module tb_rcv_mount;
       .rq_req(rq_req),
       .map_rsp_valid(map_rsp_valid),
       .map_rsp(map_rsp),
+      .replay_written(replay_written),
       .blk_init_start(blk_init_start),
       .blk_init_done(blk_init_done),
       .blk_dump_log(blk_dump_log),
@@ -971,7 +973,10 @@ module tb_rcv_mount;
     bit landed;
   } map_op_t;
 
+  // as in the map, a replay retires when its write is taken and answers later, in order
   map_op_t map_ops[$];
+  map_op_t unanswered[$];
+  logic written_q;
   map_req_t rq_q[$];
   logic rq_ready_q;
   logic rsp_valid_q;
@@ -1011,12 +1016,23 @@ module tb_rcv_mount;
     return 0;
   endfunction
 
+  function automatic int unanswered_in(longint addr, int beats);
+    foreach (unanswered[i]) begin
+      longint entry_addr;
+      entry_addr = map_addr + 4 * unanswered[i].lpa;
+      if (entry_addr >= addr && entry_addr < addr + 32 * beats) return unanswered[i].lpa;
+    end
+    return -1;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_q.delete();
       aw_q.delete();
       b_wait.delete();
       map_ops.delete();
+      unanswered.delete();
+      written_q <= 1'b0;
       rq_q.delete();
       r_valid_q <= 1'b0;
       r_last_q <= 1'b0;
@@ -1041,6 +1057,9 @@ module tb_rcv_mount;
             "read burst crosses 4 KiB");
         rb.addr  = longint'(dram_req.ar.addr);
         rb.beats = int'(dram_req.ar.len) + 1;
+        if (unanswered_in(rb.addr, rb.beats) >= 0)
+          fail($sformatf("map read of LPA %0d before the response of its replay write",
+                         unanswered_in(rb.addr, rb.beats)));
         rb.sent  = 0;
         rb.due   = cycle + latency();
         rb.error = read_bursts == read_error_burst;
@@ -1082,6 +1101,9 @@ module tb_rcv_mount;
             fail($sformatf(
                  "segment copy over LPA %0d while its replay write is in flight", map_ops[i].lpa));
         end
+        if (unanswered_in(wb.addr, wb.beats) >= 0)
+          fail($sformatf("segment copy over LPA %0d before the response of its replay write",
+                         unanswered_in(wb.addr, wb.beats)));
         aw_q.push_back(wb);
       end
       if (dram_req.w_valid && w_ready_q) begin
@@ -1156,26 +1178,28 @@ module tb_rcv_mount;
           w_turn = 1;
         end
       end
-      foreach (map_ops[i]) begin
-        if (map_ops[i].granted && !map_ops[i].landed && int'(cycle) >= map_ops[i].due) begin
-          longint addr;
-          addr = map_addr + 4 * map_ops[i].lpa;
-          if (!mem.exists(addr >> 5)) mem[addr>>5] = {8{32'hDEAD_BEEF}};
-          mem[addr>>5][(addr%32)*8+:32] = map_ops[i].value;
-          map_ops[i].landed = 1;
-        end
+      // the write lands and answers at its due cycle, in issue order
+      written_q <= 1'b0;
+      if (unanswered.size() != 0 && int'(cycle) >= unanswered[0].due) begin
+        longint addr;
+        addr = map_addr + 4 * unanswered[0].lpa;
+        if (!mem.exists(addr >> 5)) mem[addr>>5] = {8{32'hDEAD_BEEF}};
+        mem[addr>>5][(addr%32)*8+:32] = unanswered[0].value;
+        void'(unanswered.pop_front());
+        written_q <= 1'b1;
+        last_retire_cycle = cycle;
       end
       rsp_valid_q <= 1'b0;
-      if (map_ops.size() != 0 && map_ops[0].landed) begin
+      if (map_ops.size() != 0 && map_ops[0].granted) begin
         rsp_valid_q <= 1'b1;
         rsp_q <= '0;
         rsp_q.op <= MOP_REPLAY;
         rsp_q.src <= MSRC_REPLAY;
         rsp_q.lpa <= LPA_W'(map_ops[0].lpa);
         rsp_q.applied <= 1'b1;
+        unanswered.push_back(map_ops[0]);
         void'(map_ops.pop_front());
         map_retired++;
-        last_retire_cycle = cycle;
       end
     end
   end
@@ -1183,6 +1207,7 @@ module tb_rcv_mount;
   assign rq_ready = rq_ready_q;
   assign map_rsp_valid = rsp_valid_q;
   assign map_rsp = rsp_q;
+  assign replay_written = written_q;
 
   // flash scheduler model
   int flash_latency_min;
@@ -1936,7 +1961,7 @@ module tb_rcv_mount;
                 ));
     expect_true(
         rd_q.size() == 0 && aw_q.size() == 0 && b_wait.size() == 0 && fops.size() == 0 &&
-                    map_ops.size() == 0 && rq_q.size() == 0,
+                    map_ops.size() == 0 && unanswered.size() == 0 && rq_q.size() == 0,
         $sformatf("%s: traffic left over at the failure", name));
     repeat (200) begin
       @(negedge clk);
