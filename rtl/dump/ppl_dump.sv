@@ -177,9 +177,10 @@ module ppl_dump
       phase_d = PHASE_FAILED;
     end else begin
       case (phase_q)
+        // with the log already stopped no page can be written, so the dump ends at its start
         PHASE_IDLE: begin
           if (start) begin
-            phase_d = PHASE_DRAIN;
+            phase_d = log_stopped ? PHASE_FAILED : PHASE_DRAIN;
           end
         end
         PHASE_DRAIN: begin
@@ -264,8 +265,8 @@ module ppl_dump
   assert property (@(posedge clk) disable iff (!rst_n)
       phase_q != $past(phase_q) |->
           (phase_q == $past(phase_q) + 1'b1) ||
-          ((phase_q == PHASE_FAILED) && ($past(phase_q) != PHASE_IDLE) &&
-           ($past(phase_q) != PHASE_DONE)));
+          ((phase_q == PHASE_FAILED) && ($past(phase_q) != PHASE_DONE) &&
+           (($past(phase_q) != PHASE_IDLE) || $past(log_stopped))));
   a_drain_before_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
       phase_q == PHASE_SLOTS && $past(phase_q) == PHASE_DRAIN |->

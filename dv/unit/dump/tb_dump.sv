@@ -6,7 +6,7 @@ module tb_dump;
   localparam realtime HALF = 1.563;
   localparam realtime PERIOD = 2 * HALF;
   localparam realtime NEVER = 1.0e15;
-  localparam int KINDS = 10;
+  localparam int KINDS = 11;
   localparam int ROUNDS = 6;
   localparam int TRIALS = KINDS * ROUNDS;
   localparam longint WATCHDOG = 3_000_000;
@@ -29,7 +29,8 @@ module tb_dump;
     K_SECOND_ERROR,
     K_FIRST_ERROR,
     K_LOG_STOP,
-    K_PROGRAM_FAIL
+    K_PROGRAM_FAIL,
+    K_LOG_STOPPED_BEFORE
   } kind_e;
 
   typedef enum int {
@@ -548,6 +549,7 @@ module tb_dump;
   int slots_run;
   int phase_cycles;
   bit commit_requested;
+  bit work_requested;
 
   // coverage of the checks
   int cov_start_power_fail;
@@ -556,6 +558,7 @@ module tb_dump;
   int cov_skipped;
   int cov_equal;
   int cov_failed;
+  int cov_stopped_before;
   int cov_done;
   int cov_latches;
   int cov_units;
@@ -614,6 +617,7 @@ module tb_dump;
     slots_run = 0;
     phase_cycles = 0;
     commit_requested = 1'b0;
+    work_requested = 1'b0;
   endfunction
 
   function automatic void check_reset_values(string where);
@@ -671,8 +675,11 @@ module tb_dump;
     bit fail_event;
     bit expect_start;
 
-    fail_event = (p.phase inside {[PHASE_DRAIN : PHASE_COMMIT]}) &&
-        (p.log_stopped || (p.dram_error && errors_before));
+    // a dump that starts with the log already stopped ends at once
+    fail_event = ((p.phase inside {[PHASE_DRAIN : PHASE_COMMIT]}) &&
+                  (p.log_stopped || (p.dram_error && errors_before))) ||
+        ((p.phase == PHASE_IDLE) && !p.active && p.mounted && (p.shutdown || c.latched) &&
+         p.log_stopped);
 
     // latch and start
     if (p.latched && !c.latched) begin
@@ -757,6 +764,9 @@ module tb_dump;
     end
     if (c.log_commit && c.phase != PHASE_COMMIT) begin
       error("commit request outside phase 5");
+    end
+    if (c.flush || c.log_flush || c.log_summary || c.log_commit) begin
+      work_requested = 1'b1;
     end
     if ($countones({c.flush, c.log_flush, c.log_summary, c.log_commit}) > 1) begin
       error("more than one request at a time");
@@ -1318,6 +1328,20 @@ module tb_dump;
         end
       end
 
+      K_LOG_STOPPED_BEFORE: begin
+        start_trial(1'b1);
+        run_traffic();
+        log_stopped = 1'b1;
+        cycles($urandom_range(1, 20));
+        begin_dump(by_power_fail);
+        finish_dump(final_phase);
+        expect_final(final_phase, PHASE_FAILED);
+        if (work_requested) begin
+          error("a dump that started with the log stopped asked for work");
+        end
+        cov_stopped_before++;
+      end
+
       default: begin
       end
     endcase
@@ -1350,6 +1374,7 @@ module tb_dump;
     require(cov_skipped, "summary skipped");
     require(cov_equal, "summary decision at equal estimate and debt");
     require(cov_failed, "failed dump");
+    require(cov_stopped_before, "dump started with the log already stopped");
     require(cov_done, "finished dump");
     require(cov_level_checks, "power-fail level held past the filter");
     require(cov_short_pulses, "power-fail pulse shorter than the filter");
