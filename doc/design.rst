@@ -762,10 +762,12 @@ mirror pair of dies (dies 2k and 2k+1, which sit on different channels). When
 a pair's blocks are full, the next good pair is erased and used. A block that
 holds the newest durable anchor is never erased. A failure in superblock 0
 marks the die bad there and the next good die not in a pair takes its place.
-Each anchor also carries the bad-die masks of the log superblocks, and a new
-anchor is written whenever a log superblock gains a bad die. A die that goes
-bad after the newest durable anchor makes recovery count one position more
-than the writer used in each affected page row, which the window absorbs.
+Each anchor also carries the bad-die masks of the log superblocks, each as it
+was when the writer last entered that superblock after its erase. A die that
+goes bad inside a pass of the log reaches the anchor only with the next erase
+of its superblock, so recovery still reads the pages written on it before it
+failed. In the rows after, recovery counts one position more than the writer
+used, which the window absorbs.
 Every erase, including those of log superblocks and anchor blocks, goes
 through the block manager and its admission.
 

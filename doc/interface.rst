@@ -1145,6 +1145,14 @@ dies in rising order, skipping dies marked bad in that superblock. After the
 last log superblock the order wraps. Consecutive positions are on different
 channels.
 
+Recovery counts positions with the bad-die masks of the anchor it starts
+from. A die that is marked bad in a log superblock after the writer entered it
+(a failed log page, for example) is not in those masks, so recovery still
+reads it in every row of that superblock. Pages written on that die in earlier
+rows are found, and in the later rows, which the writer skipped, recovery sees
+one empty position per row. The page window steps over it, and the gaps never
+add up, because the window is placed again at every page it accepts.
+
 Anchors
 ~~~~~~~
 
@@ -1153,8 +1161,11 @@ onward hold one 64-bit bad-die mask per log superblock, in log superblock
 order, followed by the CRC-32C of those mask bytes. The rest of the page is
 zero. The page is written in SLC mode to superblock 0, at the same page of two
 dies (a mirror pair), and recovery reads only its first unit. Recovery takes
-the log position order from these masks, so an anchor is also written
-whenever a die is marked bad in a log superblock.
+the log position order from these masks (section Log positions). The mask of a
+log superblock names the dies that were bad when the writer last entered it
+after its erase. A die marked bad while the writer is inside that superblock
+enters its mask only when the superblock is erased again, since the pages
+already written on that die in earlier rows still belong to the log.
 
 .. list-table:: Anchor
    :header-rows: 1
@@ -1256,8 +1267,11 @@ every LPA holds an acknowledged version no older than its last durable one.
 The new mount number is one more than the highest mount
 number recovery saw. The rules that choose the recovered log are given in
 :doc:`design`, section Recovery. A mount that fails sets
-``STATUS.MOUNT_FAILED`` with the reason in ``RCV_STATUS`` and changes nothing
-in flash.
+``STATUS.MOUNT_FAILED`` with the reason in ``RCV_STATUS``. Until replay has
+ended it changes nothing in flash. A power-fail in the last step, after the
+log has started again, can leave the new dump superblock erased and its
+reservation record written, which the next mount replays like any other
+record.
 
 Dump
 ~~~~
@@ -1308,7 +1322,9 @@ and writes every acknowledged slot that is not durable to the dump superblock,
 including slots whose commit was dropped. A second DRAM error during that dump
 ends it without a commit page (``DUMP_STATUS.PHASE`` = 7). A log page that
 fails more than the rewrite limit (3 in production) times in a row is also
-fatal, and no later log page is written.
+fatal, and no later log page is written. A dump that starts after that runs no phase.
+``DUMP_STATUS.PHASE`` goes to 7 in its first cycle and no commit page is
+written, so acknowledged writes that were not durable at the fatal are lost.
 
 Reset
 -----
