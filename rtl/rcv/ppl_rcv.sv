@@ -96,6 +96,7 @@ module ppl_rcv
     output logic [ppl_pkg::PAGE_W-1:0] resume_anchor_page,
     output die_mask_t resume_anchor_bad,
     output die_mask_t [LOG_SBS-1:0] resume_log_bad,
+    output die_mask_t [LOG_SBS-1:0] resume_lap_bad,
     input logic jrnl_running,
     input ppl_pkg::seq_t durable_seq,
     input logic durable_valid,
@@ -717,6 +718,7 @@ module ppl_rcv
     resume_anchor_page = '0;
     resume_anchor_bad = format_anchor_bad;
     resume_log_bad = format_log_bad;
+    resume_lap_bad = format_log_bad;
     if (mount_mode_q) begin
       resume_valid = mount_resume_valid;
       resume_format = 1'b0;
@@ -732,6 +734,7 @@ module ppl_rcv
       resume_anchor_page = anchor_next_page;
       resume_anchor_bad = sb0_bad;
       resume_log_bad = merged_bad;
+      resume_lap_bad = anchor_log_bad;
     end
   end
 

@@ -132,6 +132,7 @@ module tb_rcv_mount;
   logic [PAGE_W-1:0] resume_anchor_page;
   mask_t resume_anchor_bad;
   logic [LOG_SBS-1:0][MAX_DIES-1:0] resume_log_bad;
+  logic [LOG_SBS-1:0][MAX_DIES-1:0] resume_lap_bad;
   logic jrnl_running;
   seq_t durable_seq;
   logic durable_valid;
@@ -211,6 +212,7 @@ module tb_rcv_mount;
       .resume_anchor_page(resume_anchor_page),
       .resume_anchor_bad(resume_anchor_bad),
       .resume_log_bad(resume_log_bad),
+      .resume_lap_bad(resume_lap_bad),
       .jrnl_running(jrnl_running),
       .durable_seq(durable_seq),
       .durable_valid(durable_valid),
@@ -1506,6 +1508,9 @@ module tb_rcv_mount;
     expect_true(resume_anchor_bad == ref_sb0_bad, "bad dies of superblock 0");
     for (int s = 0; s < LOG_SBS; s++)
     expect_true(resume_log_bad[s] == ref_log_bad[s], "bad dies of the log");
+    // the writer's anchors go on with the masks this mount walked with
+    for (int s = 0; s < LOG_SBS; s++)
+    expect_true(resume_lap_bad[s] == log_mask[s], "bad dies of the anchor's masks");
     expect_true(map_ops.size() == 0 && rq_q.size() == 0,
                 "log resumed before replay writes completed");
     resume_checked = 1;
