@@ -7,6 +7,8 @@ module tb_dump;
   localparam realtime PERIOD = 2 * HALF;
   localparam realtime NEVER = 1.0e15;
   localparam int KINDS = 11;
+  // design.rst, Dump: the end condition of phase 1 or 2 holds for 8 cycles in a row
+  localparam int QUIET = 8;
   localparam int ROUNDS = 6;
   localparam int TRIALS = KINDS * ROUNDS;
   localparam longint WATCHDOG = 3_000_000;
@@ -546,6 +548,8 @@ module tb_dump;
   logic expected_cause;
   int units_expected;
   int drain_run;
+  int drain_inputs_run;
+  int slots_inputs_run;
   int slots_run;
   int phase_cycles;
   bit commit_requested;
@@ -615,6 +619,8 @@ module tb_dump;
     units_expected = 0;
     drain_run = 0;
     slots_run = 0;
+    drain_inputs_run = 0;
+    slots_inputs_run = 0;
     phase_cycles = 0;
     commit_requested = 1'b0;
     work_requested = 1'b0;
@@ -837,6 +843,26 @@ module tb_dump;
         error($sformatf("commit reason %0d for cause %b", c.commit_reason, expected_cause));
       end
     end
+
+    // phases 1 and 2 end exactly when their condition has held for QUIET cycles in a row
+    if (!fail_event && p.phase == PHASE_DRAIN) begin
+      if (drain_inputs_run >= QUIET && c.phase == PHASE_DRAIN) begin
+        error($sformatf("phase 1 went on after its condition held for %0d cycles", QUIET));
+      end
+      if (drain_inputs_run < QUIET && c.phase == PHASE_SLOTS) begin
+        error($sformatf("phase 1 ended after its condition held for %0d cycles", drain_inputs_run));
+      end
+    end
+    if (!fail_event && p.phase == PHASE_SLOTS) begin
+      if (slots_inputs_run >= QUIET && c.phase == PHASE_SLOTS) begin
+        error($sformatf("phase 2 went on after its condition held for %0d cycles", QUIET));
+      end
+      if (slots_inputs_run < QUIET && c.phase == PHASE_LOG) begin
+        error($sformatf("phase 2 ended after its condition held for %0d cycles", slots_inputs_run));
+      end
+    end
+    drain_inputs_run = (c.phase == PHASE_DRAIN && c.drain_inputs_clear) ? drain_inputs_run + 1 : 0;
+    slots_inputs_run = (c.phase == PHASE_SLOTS && c.slots_inputs_clear) ? slots_inputs_run + 1 : 0;
 
     // phases 1 and 2 end once their work is gone
     if (c.phase == PHASE_DRAIN && c.drain_truth && c.drain_inputs_clear) begin
