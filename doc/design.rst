@@ -900,13 +900,15 @@ finished.
    * - 1
      - Flash operations already handed to the scheduler run. Their commits and
        remaps produce records. ``dump_mode`` rises, so no new TLC stripe forms
-     - ``data_busy`` is low and every commit and remap has retired
+     - ``data_busy`` and ``gc_busy`` are low, ``intake_idle`` is high, and no
+       map operation or commit is outstanding
    * - 2
      - Every acknowledged live slot not yet durable, including the units of a
        failed program, is written in SLC stripes into the dump superblock and
        committed from tag to dump PPA. A failed program marks the die bad in
        the dump superblock and the units go to the next position
-     - ``live_slots`` and ``pending_commits`` are zero
+     - ``data_busy`` is low, and ``live_slots`` and ``pending_commits`` are
+       zero
    * - 3
      - All staged records are written as log pages
      - Every page is durable
@@ -918,6 +920,22 @@ finished.
      - The commit page is written, naming the summary page if phase 4 wrote
        one
      - The commit page is durable
+
+The end condition of phase 1 or 2 must hold for 8 cycles in a row before the
+phase ends, because a program status reaches the write buffer a few cycles
+after the scheduler has dropped ``data_busy``, and the commits it starts show
+in ``pending_commits`` only then. ``intake_idle`` counts only admitted host
+work, so descriptors refused with ``ST_POWER_FAIL`` never hold phase 1.
+GC units that are in the GC stream but in no stripe handed to a sequencer
+when the dump starts are dropped with their GC slots. Their LPAs still map to
+the victim, which stays valid, so nothing is lost. No GC program is issued
+during a dump, and ``gc_busy`` covers only checks and the remaps of GC
+programs already at a sequencer.
+
+A log writer that stops (a page past the rewrite limit) or a second DRAM
+error ends the dump in phase 7 without a commit page. A dump that starts
+with the log already stopped goes to phase 7 in its first cycle.
+``DUMP_UNITS`` counts the dump commits that hit.
 
 The dump superblock's SLC capacity must exceed the slot count plus one stripe
 per die for retries. A dump cannot be interrupted. After phase 5 the block
@@ -938,43 +956,54 @@ left free. The mount number is 1.
 Mount
 ~~~~~
 
-Recovery runs in these steps.
+Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
 
-1. Anchor search. Recovery reads the first unit of page 0 of superblock 0 on
-   every die, which shows the pair started last. It finds the last programmed
-   page of that pair by a binary search on the erased flag, and takes the
-   newest anchor (highest ``anchor_no``) with a valid magic and CRC among the
-   last pages of both mirrors, falling back to the previous page and to the
-   previous pair.
-2. Map fill. The map region is filled with unmapped entries in 16-beat bursts.
-3. Replay. Recovery reads the log from the anchor's start position with at
-   least eight page reads in flight on different channels. Pages land in the
-   staging region. For each page it reads the trailer, and it picks the page
-   with the next expected page number from a window around the position of
-   the page accepted last (the anchor's start position for the first page).
-   With ``W = channels × (rewrite_limit + 2)``, the window reaches ``W``
-   positions before that position and ``W + 1`` after it, which covers the
+1. Anchor search, map fill and table layout, side by side. Recovery reads the
+   first unit of page 0 of superblock 0 on every die into staging and checks
+   each anchor's magic, CRC and mask CRC. The pair whose page 0 anchor has the
+   highest ``anchor_no`` was started last. Recovery finds the last programmed
+   page of that pair by a binary search on the erased flag of both mirrors,
+   reads both mirrors of that page and of the page before it, and takes the
+   valid anchor with the highest ``anchor_no``. A pair without one is marked
+   tried and the next highest pair is searched. At the same time the map
+   region is filled with unmapped entries in 16-beat bursts, and the block
+   manager lays out its table with superblock 0 and the log superblocks
+   reserved and every other superblock free.
+2. Replay. Recovery walks log positions with the anchor's bad-die masks,
+   starting ``W`` positions before the anchor's start position, with
+   ``W = channels × (rewrite_limit + 2)``. For each position it reads the unit
+   that holds the trailer into the probe area of staging, with up to 16 such
+   reads in flight, and keeps the trailer fields in a probe table. To choose
+   the page with the next expected page number it scans the window from ``W``
+   positions before the position of the page chosen last to ``W + 1`` after
+   it (the anchor's start position for the first page). This covers the
    pages in flight at a cut, their rewrites, and the first page of a later
    mount that continued the log after a discarded page. Among the pages with
-   the expected number it takes the one with the highest mount number, and it
-   rejects a page whose mount number is below that of the page accepted
-   before it. The chosen page is streamed once from staging into the staging
-   SRAM while its CRC is checked. A page that fails the CRC, or whose records' ``seq_low`` do not
-   follow ``first_seq``, is rejected and the next candidate is tried. Checked
-   pages are applied from the SRAM, one while the next is checked. A segment
-   is copied into the map with full-strobe bursts, a map delta becomes a
-   ``MOP_REPLAY`` of its new entry, and a block event or summary updates the
-   block table.
-4. Log end. The log ends at the first page number that the window cannot
+   the expected number and a valid trailer it takes the one with the highest
+   mount number, the later position on a tie, and it stops at a page whose
+   mount number is below that of the page chosen before it. Each chosen page
+   is read whole into one of 24 fetch slots of staging, with at least eight
+   such reads in flight on different channels, and streamed once from there
+   into one bank of the staging SRAM while its CRC-32C is computed. The check
+   also compares the streamed trailer with the probed one, requires each
+   record's ``seq_low`` to follow ``first_seq`` and the record count to fit
+   the page. A page that fails is rejected, and the choice is made again from
+   the page accepted last. Checked pages are applied from the other bank, one
+   while the next is checked. A segment is copied into the map with
+   full-strobe bursts, a map delta with an LPA in range becomes a
+   ``MOP_REPLAY`` of its new entry, and block events and summary entries go
+   to the block manager in log order.
+3. Log end. The log ends at the first page number that the window cannot
    supply. A torn page and every record after it are discarded, while a
    rewritten page is still found. The durable sequence is the last record
-   applied.
-5. Valid counts. They come from a summary only when the last page of the
+   applied. If the page at the anchor's start is never found the mount fails
+   with ``RERR_START_PAGE``.
+4. Valid counts. They come from a summary only when the last page of the
    recovered log is a commit page with ``summary_written`` set, and the page
    it names was applied in this recovery with the same mount number.
    Otherwise recovery waits for every replay write to complete and scans the
    whole map, adding one to the superblock of every PPA.
-6. Block states. Superblocks that were open at the cut are closed. A
+5. Block states. Superblocks that were open at the cut are closed. A
    superblock that is still reserved after replay and is neither superblock 0
    nor a log superblock is the dump superblock of an earlier mount. Its SLC
    stripes hold the units of that mount's dump, which replay mapped, so it is
@@ -985,15 +1014,24 @@ Recovery runs in these steps.
    empty, so no mount leaves a superblock reserved for good. Replay applies
    ``REC_DUMP_RESERVED`` as the reservation itself does (state reserved,
    stream 7, SLC), whatever the record's stream and mode fields hold.
-7. New mount. The mount number becomes one more than the highest mount
-   number seen in the anchor and in every page read. The log continues at the
-   first position after the last programmed position in the final window.
-   Recovery
-   reserves the least-worn free superblock as the dump superblock, erases it,
-   logs ``REC_DUMP_RESERVED``, waits until that record is durable and sets
-   ``MOUNTED``.
+6. New mount. The mount number becomes one more than the highest mount
+   number seen in the anchor and in every trailer read. The log continues at
+   the first position after the last programmed position of the final window,
+   searched down from ``W + 1`` positions after the page accepted last, and
+   skipping dies that the anchor or a replayed record or summary marks bad.
+   The log writer takes that position, the next page number and sequence, the
+   anchor's replay start, the pair and page for its next anchor, and the bad
+   dies. The block manager then takes the next superblock of its free pool as
+   the dump superblock, erases it and logs ``REC_DUMP_RESERVED``. Recovery
+   waits until every record numbered so far is durable and sets ``MOUNTED``.
 
-Recovery writes nothing to flash before step 7, so a cut during replay leaves
+A power-fail or a DRAM error in steps 1 to 5 stops the mount. Recovery stops
+every step, waits until nothing is owed by DRAM, the flash or the map
+(including the responses of replay writes), and then sets
+``STATUS.MOUNT_FAILED`` with the reason. A power-fail in step 6 ends the mount
+at once, since the log writer is already running.
+
+Recovery writes nothing to flash before step 6, so a cut during replay leaves
 the state that the next mount finds. Each mount raises the mount number, and
 every page trailer carries it. A page that an earlier recovery discarded, and
 that still sits in the window, is therefore either beaten by the newer page of
