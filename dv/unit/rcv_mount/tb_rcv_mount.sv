@@ -103,6 +103,7 @@ module tb_rcv_mount;
   map_req_t rq_req;
   logic map_rsp_valid;
   map_rsp_t map_rsp;
+  logic replay_written;
   logic blk_init_start;
   logic blk_init_done;
   logic blk_dump_log;
@@ -131,6 +132,7 @@ module tb_rcv_mount;
   logic [PAGE_W-1:0] resume_anchor_page;
   mask_t resume_anchor_bad;
   logic [LOG_SBS-1:0][MAX_DIES-1:0] resume_log_bad;
+  logic [LOG_SBS-1:0][MAX_DIES-1:0] resume_lap_bad;
   logic jrnl_running;
   seq_t durable_seq;
   logic durable_valid;
@@ -181,6 +183,7 @@ module tb_rcv_mount;
       .rq_req(rq_req),
       .map_rsp_valid(map_rsp_valid),
       .map_rsp(map_rsp),
+      .replay_written(replay_written),
       .blk_init_start(blk_init_start),
       .blk_init_done(blk_init_done),
       .blk_dump_log(blk_dump_log),
@@ -209,6 +212,7 @@ module tb_rcv_mount;
       .resume_anchor_page(resume_anchor_page),
       .resume_anchor_bad(resume_anchor_bad),
       .resume_log_bad(resume_log_bad),
+      .resume_lap_bad(resume_lap_bad),
       .jrnl_running(jrnl_running),
       .durable_seq(durable_seq),
       .durable_valid(durable_valid),
@@ -920,6 +924,7 @@ module tb_rcv_mount;
   int dram_latency_max;
   int ready_percent;
   int read_error_burst;
+  bit read_error_trailer;
   int read_bursts;
   beat_t mem[longint];
   longint map_addr;
@@ -970,7 +975,10 @@ module tb_rcv_mount;
     bit landed;
   } map_op_t;
 
+  // as in the map, a replay retires when its write is taken and answers later, in order
   map_op_t map_ops[$];
+  map_op_t unanswered[$];
+  logic written_q;
   map_req_t rq_q[$];
   logic rq_ready_q;
   logic rsp_valid_q;
@@ -1010,12 +1018,23 @@ module tb_rcv_mount;
     return 0;
   endfunction
 
+  function automatic int unanswered_in(longint addr, int beats);
+    foreach (unanswered[i]) begin
+      longint entry_addr;
+      entry_addr = map_addr + 4 * unanswered[i].lpa;
+      if (entry_addr >= addr && entry_addr < addr + 32 * beats) return unanswered[i].lpa;
+    end
+    return -1;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_q.delete();
       aw_q.delete();
       b_wait.delete();
       map_ops.delete();
+      unanswered.delete();
+      written_q <= 1'b0;
       rq_q.delete();
       r_valid_q <= 1'b0;
       r_last_q <= 1'b0;
@@ -1040,9 +1059,17 @@ module tb_rcv_mount;
             "read burst crosses 4 KiB");
         rb.addr  = longint'(dram_req.ar.addr);
         rb.beats = int'(dram_req.ar.len) + 1;
+        if (unanswered_in(rb.addr, rb.beats) >= 0)
+          fail($sformatf("map read of LPA %0d before the response of its replay write",
+                         unanswered_in(rb.addr, rb.beats)));
         rb.sent  = 0;
         rb.due   = cycle + latency();
         rb.error = read_bursts == read_error_burst;
+        // a probe's trailer is the only single-beat read of a replay
+        if (read_error_trailer && dram_req.ar.len == '0) begin
+          rb.error = 1'b1;
+          read_error_trailer = 1'b0;
+        end
         read_bursts++;
         rd_q.push_back(rb);
       end
@@ -1076,6 +1103,9 @@ module tb_rcv_mount;
             fail($sformatf(
                  "segment copy over LPA %0d while its replay write is in flight", map_ops[i].lpa));
         end
+        if (unanswered_in(wb.addr, wb.beats) >= 0)
+          fail($sformatf("segment copy over LPA %0d before the response of its replay write",
+                         unanswered_in(wb.addr, wb.beats)));
         aw_q.push_back(wb);
       end
       if (dram_req.w_valid && w_ready_q) begin
@@ -1150,26 +1180,28 @@ module tb_rcv_mount;
           w_turn = 1;
         end
       end
-      foreach (map_ops[i]) begin
-        if (map_ops[i].granted && !map_ops[i].landed && int'(cycle) >= map_ops[i].due) begin
-          longint addr;
-          addr = map_addr + 4 * map_ops[i].lpa;
-          if (!mem.exists(addr >> 5)) mem[addr>>5] = {8{32'hDEAD_BEEF}};
-          mem[addr>>5][(addr%32)*8+:32] = map_ops[i].value;
-          map_ops[i].landed = 1;
-        end
+      // the write lands and answers at its due cycle, in issue order
+      written_q <= 1'b0;
+      if (unanswered.size() != 0 && int'(cycle) >= unanswered[0].due) begin
+        longint addr;
+        addr = map_addr + 4 * unanswered[0].lpa;
+        if (!mem.exists(addr >> 5)) mem[addr>>5] = {8{32'hDEAD_BEEF}};
+        mem[addr>>5][(addr%32)*8+:32] = unanswered[0].value;
+        void'(unanswered.pop_front());
+        written_q <= 1'b1;
+        last_retire_cycle = cycle;
       end
       rsp_valid_q <= 1'b0;
-      if (map_ops.size() != 0 && map_ops[0].landed) begin
+      if (map_ops.size() != 0 && map_ops[0].granted) begin
         rsp_valid_q <= 1'b1;
         rsp_q <= '0;
         rsp_q.op <= MOP_REPLAY;
         rsp_q.src <= MSRC_REPLAY;
         rsp_q.lpa <= LPA_W'(map_ops[0].lpa);
         rsp_q.applied <= 1'b1;
+        unanswered.push_back(map_ops[0]);
         void'(map_ops.pop_front());
         map_retired++;
-        last_retire_cycle = cycle;
       end
     end
   end
@@ -1177,6 +1209,7 @@ module tb_rcv_mount;
   assign rq_ready = rq_ready_q;
   assign map_rsp_valid = rsp_valid_q;
   assign map_rsp = rsp_q;
+  assign replay_written = written_q;
 
   // flash scheduler model
   int flash_latency_min;
@@ -1475,6 +1508,9 @@ module tb_rcv_mount;
     expect_true(resume_anchor_bad == ref_sb0_bad, "bad dies of superblock 0");
     for (int s = 0; s < LOG_SBS; s++)
     expect_true(resume_log_bad[s] == ref_log_bad[s], "bad dies of the log");
+    // the writer's anchors go on with the masks this mount walked with
+    for (int s = 0; s < LOG_SBS; s++)
+    expect_true(resume_lap_bad[s] == log_mask[s], "bad dies of the anchor's masks");
     expect_true(map_ops.size() == 0 && rq_q.size() == 0,
                 "log resumed before replay writes completed");
     resume_checked = 1;
@@ -1686,6 +1722,7 @@ module tb_rcv_mount;
     resume_checked = 0;
     read_bursts = 0;
     read_error_burst = -1;
+    read_error_trailer = 1'b0;
     map_issued = 0;
     map_retired = 0;
     rq_count = 0;
@@ -1929,7 +1966,7 @@ module tb_rcv_mount;
                 ));
     expect_true(
         rd_q.size() == 0 && aw_q.size() == 0 && b_wait.size() == 0 && fops.size() == 0 &&
-                    map_ops.size() == 0 && rq_q.size() == 0,
+                    map_ops.size() == 0 && unanswered.size() == 0 && rq_q.size() == 0,
         $sformatf("%s: traffic left over at the failure", name));
     repeat (200) begin
       @(negedge clk);
@@ -1987,6 +2024,15 @@ module tb_rcv_mount;
       check_mount("mount after a failed mount", 1);
       $display("tb_rcv_mount: mount after a failed mount passed");
     end
+    // a DRAM read error on a probe's trailer, which the log reader alone sees
+    reset_all(2);
+    setup_models(0);
+    default_knobs(k);
+    build_history(k);
+    read_error_trailer = 1'b1;
+    pulse_mount();
+    expect_failure("DRAM read error on a trailer", ERROR_DRAM);
+    expect_true(dram_error && !read_error_trailer, "DRAM error on a trailer reported");
     // power-fail in the middle of replay
     reset_all(2);
     setup_models(0);
