@@ -693,7 +693,11 @@ A closed superblock whose valid count and pending count are both zero takes
 ``cur_seq`` as its release sequence, at least one cycle after the event that
 made it empty. Taking the release sequence only with no program or commit
 outstanding prevents a superblock from being freed while its last stripes
-still have to commit. The superblock becomes free when ``durable_seq`` reaches
+still have to commit. The pending count of a GC victim also counts its
+relocations, from each GC check until its remap retires, hit or miss
+(``victim_relocs`` from ``ppl_gc``). A victim that empties while relocations
+are outstanding takes ``cur_seq`` as its release sequence when they end, so a
+late remap can never find one of its PPAs reused. The superblock becomes free when ``durable_seq`` reaches
 its release sequence. It is erased only when it is needed, after its read
 drain. The block manager captures ``rd_lookup_count`` at release and starts the
 erase only after ``rd_queued_count`` has passed that value, so every host read
@@ -1021,7 +1025,8 @@ victim, ``ppl_gc`` asks ``ppl_wbuf`` to pad and issue the partial stripes of the
 streams that hold those slots, and excludes the victim until the commits of
 those slots have retired. A single idle partial stripe can then never keep a
 victim from emptying. An uncorrectable GC read retires the victim with its
-remaining units in place.
+remaining units in place, and the block manager logs ``REC_SB_RETIRED`` so
+that a mount finds it retired.
 
 Flow control and deadlock rules
 -------------------------------

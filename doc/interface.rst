@@ -970,6 +970,10 @@ value the slot replaced.
    * - 5
      - ``REC_DUMP_RESERVED``
      - Superblock reserved, erased, as the dump superblock
+   * - 6
+     - ``REC_SB_RETIRED``
+     - Superblock retired for good after an uncorrectable GC read, with its
+       remaining units in place
 
 Log pages
 ~~~~~~~~~
@@ -1413,6 +1417,10 @@ arrival order for host descriptors.
    * - Release sequence, durable sequence
      - An empty superblock is released when ``DURABLE_SEQ`` reaches its release
        sequence, never earlier
+   * - GC relocation from a superblock, the superblock emptied
+     - The relocation counts in the superblock's pending count from its GC
+       check until its remap retires, hit or miss. The superblock takes its
+       release sequence only after that
    * - Host read that looked up a PPA, erase of that superblock
      - The erase is queued only after every such read has been queued to its
        die, so the read runs first and returns the content it looked up

@@ -428,7 +428,8 @@ package ppl_pkg;
     REC_SB_OPEN = 8'h02,
     REC_SB_ERASED = 8'h03,
     REC_DIE_BAD = 8'h04,
-    REC_DUMP_RESERVED = 8'h05
+    REC_DUMP_RESERVED = 8'h05,
+    REC_SB_RETIRED = 8'h06
   } record_type_e;
 
   typedef struct packed {

@@ -366,6 +366,7 @@ module ppl_top
   logic [SB_W-1:0] victim_sb;
   logic victim_done;
   logic victim_retire;
+  logic [GC_SLOT_W+1:0] victim_relocs;
   logic gc_rec_drop_valid;
   logic [ppl_nrg_pkg::DROP_COUNT_W-1:0] gc_rec_drop_count;
   logic gc_flush_req;
@@ -929,6 +930,7 @@ module ppl_top
       .victim_sb(victim_sb),
       .victim_done(victim_done),
       .victim_retire(victim_retire),
+      .victim_relocs(victim_relocs),
       .close_start(blk_close_start),
       .close_done(blk_close_done),
       .sum_wr_valid(sum_wr_valid),
@@ -1302,6 +1304,7 @@ module ppl_top
       .victim_sb(victim_sb),
       .victim_done(victim_done),
       .victim_retire(victim_retire),
+      .victim_relocs(victim_relocs),
       .least_worn_valid(),
       .least_worn_sb(),
       .gq_valid(gq_valid),

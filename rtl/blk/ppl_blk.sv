@@ -88,7 +88,8 @@ module ppl_blk
   input logic victim_valid,
   input logic [ppl_pkg::SB_W-1:0] victim_sb,
   input logic victim_done,
-  input logic victim_retire
+  input logic victim_retire,
+  input logic [RELOC_COUNT_W-1:0] victim_relocs
 );
 
   localparam int unsigned WORDS = Cfg.superblocks;
@@ -456,6 +457,9 @@ module ppl_blk
   logic open_evt_valid;
   logic open_evt_ready;
   blk_evt_t open_evt;
+  logic retire_evt_valid;
+  logic retire_evt_ready;
+  blk_evt_t retire_evt;
   ticket_t evt_pushed;
   ticket_t evt_sent;
 
@@ -480,6 +484,9 @@ module ppl_blk
     .open_evt_valid(open_evt_valid),
     .open_evt_ready(open_evt_ready),
     .open_evt(open_evt),
+    .retire_evt_valid(retire_evt_valid),
+    .retire_evt_ready(retire_evt_ready),
+    .retire_evt(retire_evt),
     .bevt_valid(bevt_valid),
     .bevt_ready(bevt_ready),
     .bevt(bevt),
@@ -632,6 +639,9 @@ module ppl_blk
   // release, read drain and return to the free pool
   logic hold_valid;
   sb_t hold_sb;
+  logic relocating;
+
+  assign relocating = victim_relocs != '0;
 
   ppl_blk_release #(
     .Cfg(Cfg)
@@ -645,10 +655,12 @@ module ppl_blk
     .close_rec(close_release),
     .durable_seq(durable_seq),
     .durable_valid(durable_valid),
+    .cur_seq(cur_seq),
     .rd_lookup_count(rd_lookup_count),
     .rd_queued_count(rd_queued_count),
     .hold_valid(hold_valid),
     .hold_sb(hold_sb),
+    .relocating(relocating),
     .release_op_valid(table_valid[TSRC_RELEASE]),
     .release_op_ready(table_ready[TSRC_RELEASE]),
     .release_op(table_op[TSRC_RELEASE]),
@@ -757,7 +769,8 @@ module ppl_blk
 
   // sweep reads and victims of the garbage collector
   ppl_blk_sweep #(
-    .sweep_entry_t(sweep_entry_t)
+    .sweep_entry_t(sweep_entry_t),
+    .blk_evt_t(blk_evt_t)
   ) u_sweep (
     .clk(clk),
     .rst_n(rst_n),
@@ -781,7 +794,10 @@ module ppl_blk
     .table_rsp(table_rsp),
     .read_count(query_count),
     .hold_valid(hold_valid),
-    .hold_sb(hold_sb)
+    .hold_sb(hold_sb),
+    .evt_valid(retire_evt_valid),
+    .evt_ready(retire_evt_ready),
+    .evt(retire_evt)
   );
 
   logic log_erase_waiting;
@@ -910,7 +926,7 @@ module ppl_blk
     a_erase_released :
     assert property (@(posedge clk) disable iff (!rst_n)
       erase_issue && erase_header.block == SB |->
-        valid_q == 0 && pend_q == 0 && !pending_in_bank &&
+        valid_q == 0 && pend_q == 0 && !pending_in_bank && !(hold_valid && hold_sb == SB && relocating) &&
         (state_q == ppl_pkg::SBS_ERASING || state_q == ppl_pkg::SBS_RESERVED) &&
         (!used_q || (durable_valid && durable_seq >= last_old_q)));
     a_place_open :

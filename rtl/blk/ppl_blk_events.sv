@@ -24,6 +24,9 @@ module ppl_blk_events
   input logic open_evt_valid,
   output logic open_evt_ready,
   input blk_evt_t open_evt,
+  input logic retire_evt_valid,
+  output logic retire_evt_ready,
+  input blk_evt_t retire_evt,
   output logic bevt_valid,
   input logic bevt_ready,
   output blk_evt_t bevt,
@@ -38,7 +41,7 @@ module ppl_blk_events
   localparam int unsigned NOTE_COUNT_W = $clog2(NOTE_DEPTH + 1);
   localparam int unsigned EVT_DEPTH = 4;
   localparam int unsigned EVT_COUNT_W = $clog2(EVT_DEPTH + 1);
-  localparam int unsigned SOURCES = 3;
+  localparam int unsigned SOURCES = 4;
 
   // die-bad reports from the scheduler, applied through the table
   logic bad_in_ready;
@@ -133,13 +136,15 @@ module ppl_blk_events
     source[0].die = note_out.die;
     source[1] = erase_evt;
     source[2] = open_evt;
+    source[3] = retire_evt;
   end
 
-  assign request = {open_evt_valid, erase_evt_valid, note_out_valid};
+  assign request = {retire_evt_valid, open_evt_valid, erase_evt_valid, note_out_valid};
   assign push = request != '0 && evt_in_ready;
   assign note_out_ready = grant[0] && evt_in_ready;
   assign erase_evt_ready = grant[1] && evt_in_ready;
   assign open_evt_ready = grant[2] && evt_in_ready;
+  assign retire_evt_ready = grant[3] && evt_in_ready;
 
   ppl_rr_arb #(
     .N(SOURCES)

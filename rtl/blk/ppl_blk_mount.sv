@@ -99,6 +99,10 @@ module ppl_blk_mount
         apply_op.kind = TOP_MARK_BAD;
         apply_op.dies = die_bit(bevt_apply.die);
       end
+      ppl_pkg::REC_SB_RETIRED: begin
+        apply_op.kind = TOP_STATE;
+        apply_op.state = ppl_pkg::SBS_RETIRED;
+      end
       // the record carries no stream or mode, so the dump superblock's own are set
       ppl_pkg::REC_DUMP_RESERVED: begin
         apply_op.kind = TOP_USE;

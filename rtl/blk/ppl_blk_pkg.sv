@@ -12,6 +12,7 @@ package ppl_blk_pkg;
   localparam int unsigned ERASE_SLOT_W = 1;
   localparam int unsigned TABLE_SOURCES = 14;
   localparam int unsigned TABLE_SOURCE_W = 4;
+  localparam int unsigned RELOC_COUNT_W = ppl_pkg::GC_SLOT_W + 2;
 
   typedef logic [ppl_pkg::SB_W-1:0] sb_t;
   typedef logic [ppl_pkg::PAGE_W-1:0] page_t;

@@ -12,10 +12,12 @@ module ppl_blk_release
   input release_t close_rec,
   input ppl_pkg::seq_t durable_seq,
   input logic durable_valid,
+  input ppl_pkg::seq_t cur_seq,
   input rd_count_t rd_lookup_count,
   input rd_count_t rd_queued_count,
   input logic hold_valid,
   input sb_t hold_sb,
+  input logic relocating,
   output logic release_op_valid,
   input logic release_op_ready,
   output table_op_t release_op,
@@ -44,6 +46,40 @@ module ppl_blk_release
     rd_count_t lookups;
   } drain_t;
 
+  // A victim that empties while relocations from it are outstanding takes its release sequence
+  // only when the last of them has retired, so that no remap can land once it is reused.
+  logic defer_take;
+  logic empty_queued;
+  logic deferred_push;
+  logic deferred_q;
+  sb_t deferred_sb_q;
+  vcount_t deferred_base_q;
+  release_t deferred_rec;
+
+  assign defer_take = empty_valid && relocating && hold_valid && (empty.sb == hold_sb);
+  assign empty_queued = empty_valid && !defer_take;
+  assign deferred_push = deferred_q && !relocating && !empty_queued;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deferred_q <= 1'b0;
+      deferred_sb_q <= '0;
+      deferred_base_q <= '0;
+    end else begin
+      if (defer_take) begin
+        deferred_q <= 1'b1;
+        deferred_sb_q <= empty.sb;
+        deferred_base_q <= empty.base;
+      end else if (deferred_push) begin
+        deferred_q <= 1'b0;
+      end
+    end
+  end
+
+  assign deferred_rec.sb = deferred_sb_q;
+  assign deferred_rec.seq = cur_seq;
+  assign deferred_rec.base = deferred_base_q;
+
   // release queue, in the order the superblocks emptied
   logic queue_in_valid;
   logic queue_in_ready;
@@ -53,9 +89,18 @@ module ppl_blk_release
   release_t queue_head;
   logic [QUEUE_COUNT_W-1:0] queue_count;
 
-  assign queue_in_valid = empty_valid || close_valid;
-  assign queue_in = empty_valid ? empty : close_rec;
-  assign close_ready = !empty_valid && queue_in_ready;
+  assign queue_in_valid = empty_queued || deferred_push || close_valid;
+  assign close_ready = !empty_queued && !deferred_push && queue_in_ready;
+
+  always_comb begin
+    if (empty_queued) begin
+      queue_in = empty;
+    end else if (deferred_push) begin
+      queue_in = deferred_rec;
+    end else begin
+      queue_in = close_rec;
+    end
+  end
 
   ppl_fifo #(
     .DEPTH(QUEUE_DEPTH),
@@ -167,7 +212,15 @@ module ppl_blk_release
   assign free_waiting = free_op_valid && !free_op_ready;
 
   a_empty_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) empty_valid |-> queue_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) empty_queued || deferred_push |-> queue_in_ready);
+  a_one_deferred :
+  assert property (@(posedge clk) disable iff (!rst_n) defer_take |-> !deferred_q);
+  a_victim_queued_unrelocated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_in_valid && queue_in_ready && hold_valid && (queue_in.sb == hold_sb) |-> !relocating);
+  a_victim_released_unrelocated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_pop && hold_valid && (queue_head.sb == hold_sb) |-> !relocating);
   a_release_durable :
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> durable_valid && durable_seq >= queue_head.seq);
   a_release_op_held :

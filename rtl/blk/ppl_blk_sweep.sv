@@ -1,7 +1,8 @@
 module ppl_blk_sweep
   import ppl_blk_pkg::*;
 #(
-  parameter type sweep_entry_t = ppl_pkg::sweep_entry_t
+  parameter type sweep_entry_t = ppl_pkg::sweep_entry_t,
+  parameter type blk_evt_t = ppl_pkg::blk_evt_t
 ) (
   input logic clk,
   input logic rst_n,
@@ -28,7 +29,10 @@ module ppl_blk_sweep
   /* verilator lint_on UNUSEDSIGNAL */
   input vcount_t read_count,
   output logic hold_valid,
-  output sb_t hold_sb
+  output sb_t hold_sb,
+  output logic evt_valid,
+  input logic evt_ready,
+  output blk_evt_t evt
 );
 
   // victim of the current pass
@@ -71,6 +75,30 @@ module ppl_blk_sweep
 
   assign retire_op_valid = retire_q;
 
+  // the retire is logged once the table holds it, so that a mount after a cut finds it retired
+  logic evt_q;
+  sb_t evt_sb_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_q <= 1'b0;
+      evt_sb_q <= '0;
+    end else begin
+      evt_q <= retire_take || (evt_q && !evt_ready);
+      if (retire_take) begin
+        evt_sb_q <= victim_q;
+      end
+    end
+  end
+
+  always_comb begin
+    evt = '0;
+    evt.rtype = ppl_pkg::REC_SB_RETIRED;
+    evt.sb = evt_sb_q;
+  end
+
+  assign evt_valid = evt_q;
+
   // sweep reads stop while a retire is pending, so that the next verify read finds the superblock retired
   assign read_op_valid = sweep_req_valid && mounted && !retire_q;
   assign sweep_req_ready = read_op_ready;
@@ -109,6 +137,8 @@ module ppl_blk_sweep
   assert property (@(posedge clk) disable iff (!rst_n) victim_valid |=> !victim_valid);
   a_victim_after_retire :
   assert property (@(posedge clk) disable iff (!rst_n) victim_valid |-> !retire_q && !victim_done);
+  a_retire_logged_once :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_take |-> !evt_q);
   a_retire_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) victim_retire |-> victim_done);
   a_done_names_victim :

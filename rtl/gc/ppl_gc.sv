@@ -35,6 +35,7 @@ module ppl_gc
     output logic [SB_W-1:0] victim_sb,
     output logic victim_done,
     output logic victim_retire,
+    output logic [RELOC_COUNT_W-1:0] victim_relocs,
     output logic least_worn_valid,
     output logic [SB_W-1:0] least_worn_sb,
 
@@ -404,6 +405,7 @@ module ppl_gc
       .rec_drop_valid(rec_drop_valid),
       .rec_drop_count(rec_drop_count),
       .evt_relocation(evt_gc_relocation),
+      .pending(victim_relocs),
       .busy(reloc_busy)
   );
 
@@ -446,6 +448,8 @@ module ppl_gc
   assert property (@(posedge clk) disable iff (!rst_n) victim_done |-> !pass_active);
   a_retire_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) victim_retire |-> victim_done);
+  a_relocs_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) victim_relocs != '0 |-> pass_active);
   a_no_start_in_dump :
   assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> !dump_active);
   a_no_program_request_in_dump :

@@ -30,6 +30,9 @@ package ppl_gc_pkg;
 
   typedef logic [ppl_pkg::GC_SLOT_W-1:0] gc_slot_t;
 
+  // a unit can be counted as a check, a live unit and a relocation, one GC slot each
+  localparam int unsigned RELOC_COUNT_W = ppl_pkg::GC_SLOT_W + 2;
+
 
   // a candidate unit held in a GC slot
   typedef struct packed {

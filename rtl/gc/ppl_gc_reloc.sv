@@ -52,6 +52,7 @@ module ppl_gc_reloc
     output logic rec_drop_valid,
     output logic [DROP_COUNT_W-1:0] rec_drop_count,
     output logic evt_relocation,
+    output logic [RELOC_COUNT_W-1:0] pending,
     output logic busy
 );
 
@@ -390,6 +391,9 @@ module ppl_gc_reloc
   assign busy = (checks_q != '0) || (relocs_q != '0) || (live_count != '0) || group_open_q ||
       (program_pending && !dump_q) || cand_valid;
 
+  // units of the victim from the candidate to the result of the check or of the remap
+  assign pending = RELOC_COUNT_W'(checks_q) + RELOC_COUNT_W'(live_count) + RELOC_COUNT_W'(relocs_q);
+
   ppl_handshake_check #(
       .payload_t(map_req_t)
   ) u_gq_check (
@@ -441,6 +445,9 @@ module ppl_gc_reloc
   a_bounds :
   assert property (@(posedge clk) disable iff (!rst_n)
       (checks_q <= COUNT_W'(GC_SLOTS)) && (relocs_q <= COUNT_W'(GC_SLOTS)));
+  a_pending_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (checks_q != '0) || (relocs_q != '0) || (live_count != '0) |-> pending != '0);
   a_controls_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       !$isunknown({gq_valid, gcu_valid, want_program, rec_drop_valid, busy}));

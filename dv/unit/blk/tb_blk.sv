@@ -88,6 +88,7 @@ module tb_blk;
   logic [SB_W-1:0] victim_sb = '0;
   logic victim_done = 1'b0;
   logic victim_retire = 1'b0;
+  logic [GC_SLOT_W+1:0] victim_relocs = '0;
   logic close_start = 1'b0;
   logic close_done;
   logic sum_wr_valid = 1'b0;
@@ -168,6 +169,7 @@ module tb_blk;
     .victim_sb(victim_sb),
     .victim_done(victim_done),
     .victim_retire(victim_retire),
+    .victim_relocs(victim_relocs),
     .close_start(close_start),
     .close_done(close_done),
     .sum_wr_valid(sum_wr_valid),
@@ -403,7 +405,21 @@ module tb_blk;
   longint mhist_end[SBS][$];
   longint merase_at[SBS];
   bit mretired_gc[SBS];
+  bit mretire_logged[SBS];
+  bit mdeferred[SBS];
   int victim = -1;
+  int deferrals = 0;
+
+  // a victim's empty test is taken where the block manager takes it, a few cycles after the delta
+  localparam int EMPTY_LAG = 3;
+
+  typedef struct {
+    int sb;
+    seq_t seq;
+    longint due;
+  } empty_t;
+
+  empty_t empty_wait[$];
   int sweep_next = 0;
   int resets = 0;
 
@@ -474,7 +490,10 @@ module tb_blk;
       mhist_end[sb].delete();
       merase_at[sb] = 0;
       mretired_gc[sb] = 1'b0;
+      mretire_logged[sb] = 1'b0;
+      mdeferred[sb] = 1'b0;
     end
+    empty_wait.delete();
     for (int s = 0; s < STREAMS; s++) begin
       open_sb[s] = -1;
       stream_inflight[s] = 0;
@@ -604,7 +623,9 @@ module tb_blk;
       int sb = entry_sb(value.old_entry);
       if (mvalid[sb] == 0) fail($sformatf("model count of superblock %0d below zero", sb));
       mvalid[sb]--;
-      if (mvalid[sb] == 0 && mstate[sb] == M_CLOSED) begin
+      if (mvalid[sb] == 0 && mstate[sb] == M_CLOSED && sb == victim) begin
+        empty_wait.push_back('{sb, seq, cycle + EMPTY_LAG});
+      end else if (mvalid[sb] == 0 && mstate[sb] == M_CLOSED) begin
         mstate[sb] = M_RELEASABLE;
         mrelseq[sb] = seq;
       end
@@ -688,6 +709,10 @@ module tb_blk;
         mdie[sb] = 0;
         mslc[sb] = 1'b1;
         mdump[sb] = 1'b1;
+      end
+      REC_SB_RETIRED: begin
+        if (!mretired_gc[sb] || mretire_logged[sb]) fail($sformatf("retire event for superblock %0d not expected", sb));
+        mretire_logged[sb] = 1'b1;
       end
       default: fail($sformatf("unknown block event type %0h", event_in.rtype));
     endcase
@@ -799,6 +824,28 @@ module tb_blk;
 
   // rules that move with time: close, release at a durable sequence
   function automatic void model_tick();
+    // A victim that empties with relocations outstanding takes the sequence at which they end,
+    // as the block manager sees it.
+    while (empty_wait.size() != 0 && empty_wait[0].due <= cycle) begin
+      empty_t waiting = empty_wait.pop_front();
+      int sb = waiting.sb;
+      if (mstate[sb] != M_CLOSED) continue;
+      if (sb == victim && victim_relocs != '0) begin
+        mdeferred[sb] = 1'b1;
+        deferrals++;
+      end else begin
+        mstate[sb] = M_RELEASABLE;
+        mrelseq[sb] = waiting.seq;
+      end
+    end
+    for (int sb = 0; sb < SBS; sb++) begin
+      if (mdeferred[sb] && mstate[sb] != M_CLOSED) mdeferred[sb] = 1'b0;
+      if (mdeferred[sb] && victim_relocs == '0) begin
+        mdeferred[sb] = 1'b0;
+        mstate[sb] = M_RELEASABLE;
+        mrelseq[sb] = cur_seq;
+      end
+    end
     for (int sb = 0; sb < SBS; sb++) begin
       if (mstate[sb] == M_FULL && mpend[sb] == 0 && madds[sb] == 0) begin
         mclosed_at[sb] = cycle;
@@ -909,6 +956,7 @@ module tb_blk;
     victim_valid = 1'b0;
     victim_done = 1'b0;
     victim_retire = 1'b0;
+    victim_relocs = '0;
     resets++;
     durable_valid = 1'b0;
     durable_seq = '0;
@@ -1033,6 +1081,7 @@ module tb_blk;
         fail($sformatf("%s: superblock %0d bad dies %h, model %h", label, sb, tbl_rd_rsp.bad_dies, mbad[sb]));
       end
       if (mpend[sb] != 0) fail($sformatf("%s: model pending %0d on superblock %0d", label, mpend[sb], sb));
+      if (mretired_gc[sb] && !mretire_logged[sb]) fail($sformatf("%s: retire of superblock %0d never logged", label, sb));
       if ((mbad[sb] & ~mreport[sb]) != '0) begin
         fail($sformatf("%s: superblock %0d bad dies %h never reported", label, sb, mbad[sb] & ~mreport[sb]));
       end
@@ -1420,6 +1469,7 @@ module tb_blk;
                polls_done);
       $display("tb_blk: %0d sweep reads, longest wait %0d cycles, %0d passes, %0d retired", sweeps_done,
                sweep_wait_max, passes_done, retires_done);
+      $display("tb_blk: %0d victims emptied with relocations outstanding", deferrals);
       $finish;
     end else begin
       $display("FAIL tb_blk: %0d errors", errors);
@@ -1482,17 +1532,23 @@ module tb_blk;
     retires_left = 0;
   endtask
 
-  // one pass of the garbage collector, dropped without its end if a reset comes first
+  // One pass of the garbage collector, dropped without its end if a reset comes first. Its
+  // relocations start after the victim is named and end before the pass does.
   task automatic run_pass(int target, bit retire, int length);
     int reset_count = resets;
+    int relocs_end = $urandom_range(length - 4, length / 2);
     @(negedge clk);
     victim_valid = 1'b1;
     victim_sb = SB_W'(target);
     @(negedge clk);
     victim_valid = 1'b0;
-    repeat (length) begin
+    for (int step = 0; step < length; step++) begin
       @(negedge clk);
       if (resets != reset_count) return;
+      if (step == 2 || (step > 2 && step < relocs_end && $urandom_range(63) == 0)) begin
+        victim_relocs = (GC_SLOT_W + 2)'($urandom_range(40, 1));
+      end
+      if (step >= relocs_end) victim_relocs = '0;
     end
     victim_done = 1'b1;
     victim_retire = retire;
@@ -1659,6 +1715,7 @@ module tb_blk;
         rstream[sb] = int'(STREAM_DUMP);
         rslc[sb] = 1'b1;
       end
+      REC_SB_RETIRED: rstate[sb] = SBS_RETIRED;
       default: ;
     endcase
     @(negedge clk);
@@ -1702,7 +1759,7 @@ module tb_blk;
     end
     repeat (2 * SBS) begin
       blk_evt_t event_in = '0;
-      int pick = $urandom_range(9);
+      int pick = $urandom_range(10);
       event_in.sb = SB_W'($urandom_range(SBS - 1));
       while (reserved_sb(int'(event_in.sb))) event_in.sb = SB_W'($urandom_range(SBS - 1));
       event_in.die = DIE_W'($urandom_range(DIES - 1));
@@ -1713,6 +1770,7 @@ module tb_blk;
       else if (pick < 6) event_in.rtype = 8'(REC_SB_ERASED);
       else if (pick < 8) event_in.rtype = 8'(REC_DIE_BAD);
       else if (pick < 9) event_in.rtype = 8'(REC_DUMP_RESERVED);
+      else if (pick < 10) event_in.rtype = 8'(REC_SB_RETIRED);
       else event_in.rtype = 8'(REC_PAD);
       if (rbad[event_in.sb] == (PRESENT & ~die_mask(int'(event_in.die))) && event_in.rtype == 8'(REC_DIE_BAD)) begin
         event_in.rtype = 8'(REC_PAD);
@@ -1887,6 +1945,78 @@ module tb_blk;
     defaults();
   endtask
 
+  // A victim emptied while relocations from it are outstanding takes its release sequence only
+  // when the last of them ends. The durable sequence is stopped between the emptying trim and that
+  // point, so a release sequence taken at the trim would free the superblock.
+  task automatic directed_relocation();
+    int target;
+    int waited = 0;
+    seq_t ended;
+    summary_entry_t entry;
+    defaults();
+    durable_lag = 0;
+    queued_lag = 0;
+    traffic = 1'b1;
+    while ((target = closed_victim()) < 0 && waited < 200000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (target < 0) begin
+      fail("relocation: no closed superblock");
+      return;
+    end
+    @(negedge clk);
+    victim_valid = 1'b1;
+    victim_sb = SB_W'(target);
+    @(negedge clk);
+    victim_valid = 1'b0;
+    wait_cycles(2);
+    @(negedge clk);
+    victim_relocs = (GC_SLOT_W + 2)'(7);
+    wait_empty(target);
+    wait_cycles(1500);
+    expect_state("emptied with relocations outstanding", target, SBS_CLOSED);
+    if (!mdeferred[target]) fail($sformatf("relocation: superblock %0d emptied but not deferred", target));
+
+    // the emptying trims are durable, later records are not
+    durable_frozen = 1'b1;
+    waited = 0;
+    while (seq_next - 1 <= durable_seq + 8 && waited < 100000) begin
+      @(posedge clk);
+      waited++;
+    end
+    @(negedge clk);
+    victim_relocs = '0;
+    ended = cur_seq;
+    if (ended <= durable_seq) fail("relocation: the sequence did not move past the durable one");
+    wait_cycles(4);
+    @(negedge clk);
+    victim_done = 1'b1;
+    @(negedge clk);
+    victim_done = 1'b0;
+    wait_cycles(2000);
+    read_summary(target, entry);
+    poll = 1'b1;
+    if (sb_state_e'(entry.state) != SBS_CLOSED || erase_seen[target]) begin
+      fail($sformatf("relocation: superblock %0d released at durable %0d, before its release sequence %0d (%s)",
+                     target, durable_seq, ended, sb_state_e'(entry.state)));
+    end
+
+    // released once the sequence at which the relocations ended is durable
+    durable_frozen = 1'b0;
+    waited = 0;
+    do begin
+      wait_cycles(100);
+      waited += 100;
+      read_summary(target, entry);
+    end while (sb_state_e'(entry.state) == SBS_CLOSED && waited < 20000);
+    poll = 1'b1;
+    if (sb_state_e'(entry.state) == SBS_CLOSED) fail($sformatf("relocation: superblock %0d never released", target));
+    $display("tb_blk: relocation: superblock %0d emptied with relocations outstanding, released at sequence %0d",
+             target, ended);
+    defaults();
+  endtask
+
   task automatic wait_until(string what, int limit, ref bit flag);
     int waited = 0;
     while (!flag && waited < limit) begin
@@ -2054,6 +2184,9 @@ module tb_blk;
 
     directed_retire();
     quiesce_and_check("retire");
+
+    directed_relocation();
+    quiesce_and_check("relocation");
 
     // passes in random traffic, one of them may retire its victim
     defaults();

@@ -132,6 +132,7 @@ module tb_gc;
   logic [SB_W-1:0] victim_sb;
   logic victim_done;
   logic victim_retire;
+  logic [GC_SLOT_W+1:0] victim_relocs;
   logic least_worn_valid;
   logic [SB_W-1:0] least_worn_sb;
   logic gq_valid;
@@ -190,6 +191,7 @@ module tb_gc;
       .victim_sb(victim_sb),
       .victim_done(victim_done),
       .victim_retire(victim_retire),
+      .victim_relocs(victim_relocs),
       .least_worn_valid(least_worn_valid),
       .least_worn_sb(least_worn_sb),
       .gq_valid(gq_valid),
@@ -272,6 +274,7 @@ module tb_gc;
   ppa_t gc_mem[GSLOTS];
   int gc_ops_out;
   int relocs_out;
+  int checks_out;
 
   // flash scheduler model
   read_t reads_q[$];
@@ -362,6 +365,8 @@ module tb_gc;
   longint n_ties;
   longint n_excluded_choices;
   longint n_rechosen;
+  longint n_reloc_checks;
+  int max_relocs;
   bit was_excluded[SBS];
 
   function automatic void fail(string msg);
@@ -600,6 +605,7 @@ module tb_gc;
     end
     gc_ops_out = 0;
     relocs_out = 0;
+    checks_out = 0;
     reads_q.delete();
     foreach (die_ready[d]) die_ready[d] = 0;
     req_beat = 0;
@@ -727,8 +733,11 @@ module tb_gc;
   always @(posedge clk) begin : models
     bit tb_busy_prev;
     bit pass_on_prev;
+    int relocs_known;
     tb_busy_prev = gc_ops_out > 0 || relocs_out > 0;
     pass_on_prev = pass_on;
+    relocs_known = checks_out + relocs_out;
+    foreach (live[i]) relocs_known += live[i].valid ? 1 : 0;
     cycle++;
     if (cycle > WATCHDOG) begin
       $display("FAIL tb_gc: watchdog expired at cycle %0d", cycle);
@@ -767,6 +776,18 @@ module tb_gc;
         fail("gc_active does not follow the pass");
       if (evt_gc_victim != victim_valid) fail("victim event does not match victim_valid");
       if (tb_busy_prev && !gc_busy) fail("gc_busy low with GC work outstanding");
+
+      // Every unit from its check to the result of its remap counts on the victim. A dump lets
+      // live units go without a result, so the bound holds only before one.
+      if (!dump_active && !dump_d1 && int'(victim_relocs) < relocs_known) begin
+        fail($sformatf("victim relocation count %0d, at least %0d outstanding", victim_relocs, relocs_known));
+      end
+      if (!pass_on_prev && !victim_valid && victim_relocs != '0) begin
+        fail($sformatf("victim relocation count %0d outside a pass", victim_relocs));
+      end
+      if (victim_done && victim_relocs != '0) fail($sformatf("pass ended with %0d relocations counted", victim_relocs));
+      if (relocs_known > 0) n_reloc_checks++;
+      if (int'(victim_relocs) > max_relocs) max_relocs = int'(victim_relocs);
       if (evt_gc_relocation) evt_reloc_count++;
 
       // sweep port
@@ -978,6 +999,7 @@ module tb_gc;
           exp_check[s].valid = 1'b0;
           if (dump_d1) checks_after_dump++;
           n_checks++;
+          checks_out++;
         end else if (gq_req.op == 3'(MOP_REMAP)) begin
           if (!exp_remap[s].valid || int'(gq_req.lpa) != exp_remap[s].lpa ||
               gq_req.expected != entry_from_ppa(
@@ -1078,6 +1100,7 @@ module tb_gc;
             int s;
             s = int'(m.req.gc_slot);
             gc_ops_out--;
+            checks_out--;
             r.applied = found == m.req.expected;
             if (r.applied) begin
               live[s].valid = 1'b1;
@@ -1561,7 +1584,9 @@ module tb_gc;
              n_checks, n_relocated, n_host_wins, n_flushes, n_exclusions);
     $display("tb_gc: %0d retires, %0d dumps, %0d resets, %0d ties, %0d multiplier checks",
              n_retires, n_dumps, n_resets, n_ties, n_mul_checks);
-    if (n_victim_checks == 0 || n_relocated == 0 || n_host_wins == 0 || n_flushes == 0) begin
+    $display("tb_gc: %0d cycles with relocations counted on the victim, at most %0d at once",
+             n_reloc_checks, max_relocs);
+    if (n_victim_checks == 0 || n_relocated == 0 || n_host_wins == 0 || n_flushes == 0 || n_reloc_checks == 0) begin
       fail("the run did not reach victim choice, relocation, host wins and flushes");
     end
     if (errors == 0) begin
