@@ -685,9 +685,17 @@ Placement serves one stream at a time and returns the next (page, die) of the
 stream's open superblock, skipping bad dies, die-major within a page row (dies
 0 to D−1 for page p, then page p+1), so consecutive stripes go to different
 channels. When a superblock is full it closes and records the current
-sequence as its close sequence. The next superblock is the least-worn erased
-one, and opening it logs ``REC_SB_OPEN``. Host streams and the GC stream use
-TLC mode, and the dump stream uses SLC mode in the dump superblock.
+sequence as its close sequence. The next superblock is the oldest erased one,
+and opening it logs ``REC_SB_OPEN``. Host streams and the GC stream use TLC
+mode, and the dump stream uses SLC mode in the dump superblock.
+
+Free superblocks wait in a FIFO, the free pool, in the order they were freed.
+Format and mount fill it by a walk in superblock order, and releases append to
+it. The block manager erases superblocks from its head so that one erased
+superblock is ready for each host stream and for GC (``host_streams + 1``),
+and an erased superblock opens in the order its erase finished. Every free
+superblock is therefore used once before any is used again. Erase counts are
+kept, logged and reported, but they play no part in the choice.
 
 A closed superblock whose valid count and pending count are both zero takes
 ``cur_seq`` as its release sequence, at least one cycle after the event that
@@ -697,14 +705,15 @@ still have to commit. The pending count of a GC victim also counts its
 relocations, from each GC check until its remap retires, hit or miss
 (``victim_relocs`` from ``ppl_gc``). A victim that empties while relocations
 are outstanding takes ``cur_seq`` as its release sequence when they end, so a
-late remap can never find one of its PPAs reused. The superblock becomes free when ``durable_seq`` reaches
-its release sequence. It is erased only when it is needed, after its read
-drain. The block manager captures ``rd_lookup_count`` at release and starts the
+late remap can never find one of its PPAs reused. The superblock becomes
+free when ``durable_seq`` reaches its release sequence, and it is erased only
+after its read drain. The block manager captures ``rd_lookup_count`` at release and starts the
 erase only after ``rd_queued_count`` has passed that value, so every host read
 that found a PPA in it is already queued to its die. Each die erase is
 admitted on its own. When every good die's erase has succeeded, the block
 manager logs ``REC_SB_ERASED``, and only then may the superblock open. An
-erase failure marks the die bad and logs ``REC_DIE_BAD``. A superblock with no good die left is retired.
+erase failure marks the die bad and logs ``REC_DIE_BAD``. A superblock with
+no good die left is retired.
 
 ``hold_blk`` is high while the free and erased data superblocks are at or
 below ``HOST_RESERVE``. GC and the dump may allocate below it.
@@ -982,7 +991,8 @@ Recovery runs in these steps.
    number seen in the anchor and in every page read. The log continues at the
    first position after the last programmed position in the final window.
    Recovery
-   reserves the least-worn free superblock as the dump superblock, erases it,
+   reserves the superblock at the head of the free pool as the dump
+   superblock, erases it,
    logs ``REC_DUMP_RESERVED``, waits until that record is durable and sets
    ``MOUNTED``.
 
@@ -1007,10 +1017,10 @@ victim of the last complete sweep. The sweep walks the table in the background
 and compares cost-benefit scores ``age × (1 − u) / 2u`` by cross
 multiplication, with ``u`` the valid count over the superblock's capacity and
 the age measured in records since the superblock closed. Of two equal
-scores the lower superblock number wins. It also notes the least-worn free
-superblock. A superblock with a valid count of zero is never a
-victim, because the release rule frees it, and neither is a superblock that is
-open, reserved, retired or excluded.
+scores the lower superblock number wins. A superblock with a valid count of
+zero is never a victim, because the release rule frees it, and neither is a
+full superblock (valid count equal to its capacity), because relocating it
+frees nothing, or a superblock that is open, reserved, retired or excluded.
 
 The victim's pages are read into GC slots, several dies at a time, each read
 admitted. Each unit with ``spare_valid`` becomes ``MOP_GC_CHECK`` with its PPA.

@@ -596,7 +596,6 @@ package ppl_pkg;
     logic slc;
     logic [MAX_DIES-1:0] bad_dies;
     logic [VCOUNT_W-1:0] valid_count;
-    logic [ECOUNT_W-1:0] erase_count;
     logic [31:0] close_seq;
   } sweep_entry_t;
 

@@ -1305,8 +1305,6 @@ module ppl_top
       .victim_done(victim_done),
       .victim_retire(victim_retire),
       .victim_relocs(victim_relocs),
-      .least_worn_valid(),
-      .least_worn_sb(),
       .gq_valid(gq_valid),
       .gq_ready(gq_ready),
       .gq_req(gq_req),

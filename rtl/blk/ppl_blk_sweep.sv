@@ -119,7 +119,6 @@ module ppl_blk_sweep
     sweep_rsp.slc = table_rsp.entry.slc;
     sweep_rsp.bad_dies = table_rsp.entry.bad_dies;
     sweep_rsp.valid_count = read_count;
-    sweep_rsp.erase_count = table_rsp.entry.erase_count;
     sweep_rsp.close_seq = table_rsp.entry.close_time;
   end
 

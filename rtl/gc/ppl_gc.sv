@@ -36,8 +36,6 @@ module ppl_gc
     output logic victim_done,
     output logic victim_retire,
     output logic [RELOC_COUNT_W-1:0] victim_relocs,
-    output logic least_worn_valid,
-    output logic [SB_W-1:0] least_worn_sb,
 
     // command unit, GC queue
     output logic gq_valid,
@@ -143,6 +141,7 @@ module ppl_gc
   logic reads_done;
   logic uncorrectable;
   logic reloc_busy;
+  logic drain_busy;
 
   logic hold_ready;
   logic entry_free;
@@ -248,7 +247,7 @@ module ppl_gc
   assign gc_active = pass_active;
   assign gc_victim = victim_sb_q;
   assign evt_gc_victim = victim_valid_q;
-  assign gc_busy = reloc_busy;
+  assign gc_busy = drain_busy;
 
   // one admission request at a time, programs first
   always_ff @(posedge clk or negedge rst_n) begin
@@ -305,9 +304,7 @@ module ppl_gc
       .verify_done(verify_done),
       .verify_entry(verify_entry),
       .result_valid(result_valid),
-      .result_sb(result_sb),
-      .least_worn_valid(least_worn_valid),
-      .least_worn_sb(least_worn_sb)
+      .result_sb(result_sb)
   );
 
   ppl_gc_slots #(
@@ -406,7 +403,8 @@ module ppl_gc
       .rec_drop_count(rec_drop_count),
       .evt_relocation(evt_gc_relocation),
       .pending(victim_relocs),
-      .busy(reloc_busy)
+      .busy(reloc_busy),
+      .drain_busy(drain_busy)
   );
 
   ppl_gc_hold #(

@@ -53,7 +53,8 @@ module ppl_gc_reloc
     output logic [DROP_COUNT_W-1:0] rec_drop_count,
     output logic evt_relocation,
     output logic [RELOC_COUNT_W-1:0] pending,
-    output logic busy
+    output logic busy,
+    output logic drain_busy
 );
 
   localparam int unsigned GC_SLOTS = Cfg.gc_slots;
@@ -389,6 +390,11 @@ module ppl_gc_reloc
 
   assign evt_relocation = evt_relocation_q;
   assign busy = (checks_q != '0) || (relocs_q != '0) || (live_count != '0) || group_open_q ||
+      (program_pending && !dump_q) || cand_valid;
+
+  // A dump waits only for checks in the map and for the units still to be handed over. Units in the
+  // write buffer are programmed only if their program is already at a sequencer, so they are not waited for.
+  assign drain_busy = (checks_q != '0) || ((relocs_q != '0) && !dump_q) || (live_count != '0) || group_open_q ||
       (program_pending && !dump_q) || cand_valid;
 
   // units of the victim from the candidate to the result of the check or of the remap

@@ -27,9 +27,7 @@ module ppl_gc_sweep
     output sweep_entry_t verify_entry,
 
     output logic result_valid,
-    output logic [SB_W-1:0] result_sb,
-    output logic least_worn_valid,
-    output logic [SB_W-1:0] least_worn_sb
+    output logic [SB_W-1:0] result_sb
 );
 
   localparam int unsigned SUPERBLOCKS = Cfg.superblocks;
@@ -62,14 +60,9 @@ module ppl_gc_sweep
   logic [LANES-1:0] best_valid_q;
   score_t best_q[LANES];
 
-  logic wear_valid_q;
-  logic [ECOUNT_W-1:0] wear_count_q;
-  logic [SB_W-1:0] wear_sb_q;
 
   logic result_valid_q;
   logic [SB_W-1:0] result_sb_q;
-  logic least_worn_valid_q;
-  logic [SB_W-1:0] least_worn_sb_q;
 
   // stage 1: entry as read
   logic s1_valid_q;
@@ -278,22 +271,6 @@ module ppl_gc_sweep
     end
   end
 
-  // least-worn free superblock, entries arrive in rising superblock order
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wear_valid_q <= 1'b0;
-      wear_count_q <= '0;
-      wear_sb_q <= '0;
-    end else if (state_q == SWEEP_START) begin
-      wear_valid_q <= 1'b0;
-    end else if (s1_valid_q && (s1_entry_q.state == SBS_FREE) &&
-                 (!wear_valid_q || (s1_entry_q.erase_count < wear_count_q))) begin
-      wear_valid_q <= 1'b1;
-      wear_count_q <= s1_entry_q.erase_count;
-      wear_sb_q <= s1_entry_q.sb;
-    end
-  end
-
   // stage 2
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -314,12 +291,12 @@ module ppl_gc_sweep
   assign s2_pages = s2_slc_q ? SLC_PAGES : TLC_PAGES;
   assign s2_capacity = (CAP_W'(s2_good_q) * CAP_W'(s2_pages)) << UNIT_W;
 
-  // stage 3
+  // stage 3: a full superblock is no candidate, because relocating it frees nothing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s3_valid_q <= 1'b0;
     end else begin
-      s3_valid_q <= s2_valid_q;
+      s3_valid_q <= s2_valid_q && (s2_capacity > s2_valid_count_q);
     end
   end
 
@@ -458,8 +435,6 @@ module ppl_gc_sweep
     if (!rst_n) begin
       result_valid_q <= 1'b0;
       result_sb_q <= '0;
-      least_worn_valid_q <= 1'b0;
-      least_worn_sb_q <= '0;
     end else begin
       if (!run || verify_req) begin
         result_valid_q <= 1'b0;
@@ -467,19 +442,11 @@ module ppl_gc_sweep
         result_valid_q <= best_valid_q[0];
         result_sb_q <= best_q[0].sb;
       end
-      if (!run) begin
-        least_worn_valid_q <= 1'b0;
-      end else if ((state_q == SWEEP_SETTLE) && !stop_walk && !pipe_busy) begin
-        least_worn_valid_q <= wear_valid_q;
-        least_worn_sb_q <= wear_sb_q;
-      end
     end
   end
 
   assign result_valid = result_valid_q;
   assign result_sb = result_sb_q;
-  assign least_worn_valid = least_worn_valid_q;
-  assign least_worn_sb = least_worn_sb_q;
 
   if (LANES < CMP_STAGES + 1) begin : g_lanes_check
     $error("ppl_gc_sweep needs a lane for every cycle of the compare");
@@ -519,7 +486,7 @@ module ppl_gc_sweep
       result_valid |-> (SB_W + 1)'(result_sb) < LAST_SB);
   a_controls_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({sweep_req_valid, verify_done, result_valid, least_worn_valid}));
+      !$isunknown({sweep_req_valid, verify_done, result_valid}));
   // verilog_format: on
 
 endmodule

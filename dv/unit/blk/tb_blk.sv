@@ -580,10 +580,6 @@ module tb_blk;
            request.at));
     end
     steady = mhist_end[sb].size() == 0 && cycle - merase_at[sb] > TABLE_LAG;
-    if (int'(entry.erase_count) != merase_count[sb] &&
-        !(cycle - merase_at[sb] <= TABLE_LAG && int'(entry.erase_count) + 1 == merase_count[sb])) begin
-      fail($sformatf("sweep: superblock %0d erase count %0d, model %0d", sb, entry.erase_count, merase_count[sb]));
-    end
     // a die is marked in the table before its event is logged
     if ((entry.bad_dies & ~mbad[sb]) != '0 ||
         (steady && mstate[sb] != M_ERASING && (mreport[sb] & ~entry.bad_dies) != '0)) begin

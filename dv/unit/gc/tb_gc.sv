@@ -133,8 +133,6 @@ module tb_gc;
   logic victim_done;
   logic victim_retire;
   logic [GC_SLOT_W+1:0] victim_relocs;
-  logic least_worn_valid;
-  logic [SB_W-1:0] least_worn_sb;
   logic gq_valid;
   logic gq_ready;
   map_req_t gq_req;
@@ -192,8 +190,6 @@ module tb_gc;
       .victim_done(victim_done),
       .victim_retire(victim_retire),
       .victim_relocs(victim_relocs),
-      .least_worn_valid(least_worn_valid),
-      .least_worn_sb(least_worn_sb),
       .gq_valid(gq_valid),
       .gq_ready(gq_ready),
       .gq_req(gq_req),
@@ -298,6 +294,8 @@ module tb_gc;
   int groups_started;
   int new_requests_in_dump;
   bit hold_in_dump;
+  bit drop_in_dump;
+  longint n_dump_drops;
 
   // write buffer model
   bit tb_group_open;
@@ -358,7 +356,6 @@ module tb_gc;
   longint n_exclusions;
   longint n_flushes;
   longint n_victim_checks;
-  longint n_worn_checks;
   longint n_resets;
   longint n_dumps;
   longint n_retires;
@@ -366,6 +363,8 @@ module tb_gc;
   longint n_excluded_choices;
   longint n_rechosen;
   longint n_reloc_checks;
+  longint n_full_worlds;
+  int worlds_made;
   int max_relocs;
   bit was_excluded[SBS];
 
@@ -481,6 +480,7 @@ module tb_gc;
   function automatic void setup_world();
     int lpa_next;
     int order[$];
+    bit all_full;
     for (int sb = 0; sb < SBS; sb++) begin
       int r;
       tbl[sb].state = int'(SBS_FREE);
@@ -524,18 +524,26 @@ module tb_gc;
     end
     foreach (map_mem[l]) map_mem[l] = ENTRY_UNMAPPED;
 
-    // closed superblocks get data, some with every unit stale
+    // closed superblocks get data, some with every unit stale and some full
     for (int sb = 0; sb < SBS; sb++) if (tbl[sb].state == int'(SBS_CLOSED)) order.push_back(sb);
     order.shuffle();
     lpa_next = 0;
+    // every fourth world has only full closed superblocks, none of which may become a victim
+    worlds_made++;
+    all_full = worlds_made % 4 == 3;
+    if (all_full) n_full_worlds++;
     foreach (order[k]) begin
       int sb;
       int pct;
       int written;
-      int fracs[7] = '{0, 1, 4, 10, 25, 50, 90};
+      int fracs[8] = '{0, 1, 4, 10, 25, 50, 90, 100};
       sb = order[k];
-      pct = fracs[rnd(0, 6)];
-      written = chance(85) ? pages_of(sb) : rnd(1, pages_of(sb) - 1);
+      if (all_full && lpa_next + capacity(tbl[sb], geo) > LPAS) begin
+        tbl[sb].state = int'(SBS_FREE);
+        continue;
+      end
+      pct = all_full ? 100 : fracs[rnd(0, 7)];
+      written = (all_full || chance(85)) ? pages_of(sb) : rnd(1, pages_of(sb) - 1);
       for (int page = 0; page < written; page++) begin
         for (int die = 0; die < DIES; die++) begin
           if (tbl[sb].bad[die]) continue;
@@ -734,7 +742,8 @@ module tb_gc;
     bit tb_busy_prev;
     bit pass_on_prev;
     int relocs_known;
-    tb_busy_prev = gc_ops_out > 0 || relocs_out > 0;
+    // in a dump only checks in the map keep GC busy, since units handed over may never be programmed
+    tb_busy_prev = dump_d1 ? checks_out > 0 : gc_ops_out > 0 || relocs_out > 0;
     pass_on_prev = pass_on;
     relocs_known = checks_out + relocs_out;
     foreach (live[i]) relocs_known += live[i].valid ? 1 : 0;
@@ -809,7 +818,6 @@ module tb_gc;
         e.slc = tbl[s.sb].slc;
         e.bad_dies = tbl[s.sb].bad;
         e.valid_count = VCOUNT_W'(tbl[s.sb].valid);
-        e.erase_count = ECOUNT_W'(tbl[s.sb].erase);
         e.close_seq = tbl[s.sb].close_seq;
         sweep_rsp <= e;
         sweep_rsp_valid <= 1'b1;
@@ -1212,8 +1220,8 @@ module tb_gc;
       gcu_ready <= chance(ready_gcu_pct);
       if (rec_drop_valid) got_drops += int'(rec_drop_count);
 
-      // program of a closed group, from the GC slots
-      if (programs_q.size() > 0 && programs_q[0].ready <= cycle) begin
+      // program of a closed group, from the GC slots; a dump may drop the groups not yet programmed
+      if (programs_q.size() > 0 && programs_q[0].ready <= cycle && !(dump_active && drop_in_dump)) begin
         group_t g;
         g = programs_q.pop_front();
         for (int i = 0; i < g.n; i++) begin
@@ -1274,7 +1282,7 @@ module tb_gc;
           n_victim_checks++;
         end
         if (was_excluded[cur_victim]) n_rechosen++;
-        if (!eligible(tbl[cur_victim], in_excl(cur_victim)))
+        if (!eligible(tbl[cur_victim], geo, in_excl(cur_victim)))
           fail($sformatf("victim %0d not eligible", cur_victim));
         pass_on = 1'b1;
         start_pass_tracking();
@@ -1318,7 +1326,7 @@ module tb_gc;
     longint kb;
     longint m;
     for (int sb = 0; sb < SBS; sb++) begin
-      if (eligible(tbl[sb], in_excl(sb)) && capacity(tbl[sb], geo) > tbl[sb].valid)
+      if (eligible(tbl[sb], geo, in_excl(sb)))
         cands.push_back(sb);
     end
     if (cands.size() < 2) return;
@@ -1336,9 +1344,8 @@ module tb_gc;
     n_ties++;
   endfunction
 
-  // the reference victim and least-worn superblock of a frozen table
-  task automatic check_selection(bit settled);
-    int ref_worn;
+  // the reference victim of a frozen table
+  task automatic check_selection();
     exp_victim = reference_victim();
     exp_victim_checked = 1'b1;
     foreach (entries[i])
@@ -1346,15 +1353,6 @@ module tb_gc;
         n_excluded_choices++;
         break;
       end
-    ref_worn = least_worn(tbl);
-    if (settled) begin
-      n_worn_checks++;
-      if (least_worn_valid != (ref_worn >= 0) ||
-          (ref_worn >= 0 && int'(least_worn_sb) != ref_worn)) begin
-        fail($sformatf(
-             "least-worn %0d/%0d, reference %0d", least_worn_valid, least_worn_sb, ref_worn));
-      end
-    end
   endtask
 
   task automatic wait_cycles(int n);
@@ -1393,7 +1391,7 @@ module tb_gc;
     dump_active <= 1'b0;
     free_count <= (SB_W + 1)'(trigger_at_release ? WATERMARK - 1 : WATERMARK + 2);
     exp_victim_checked = 1'b0;
-    if (trigger_at_release) check_selection(1'b0);
+    if (trigger_at_release) check_selection();
     @(posedge clk);
     rst_n <= 1'b1;
   endtask
@@ -1427,7 +1425,7 @@ module tb_gc;
     more = 1'b1;
     if (settled) begin
       freeze();
-      check_selection(1'b1);
+      check_selection();
       free_count <= (SB_W + 1)'(rnd(0, WATERMARK - 1));
     end
     if (mode == MODE_UNCORR && pass_no == 0 && exp_victim >= 0) begin
@@ -1461,6 +1459,8 @@ module tb_gc;
       saved = ready_gq_pct;
       // the energy unit may grant nothing once the dump has started
       hold_in_dump = chance(25);
+      // and the write buffer may drop the GC units not yet at a sequencer
+      drop_in_dump = chance(50);
       if (chance(50)) begin
         ready_gq_pct = 0;
         wait_cycles(rnd(20, 300));
@@ -1497,7 +1497,7 @@ module tb_gc;
   task automatic check_dump();
     int guard;
     guard = 0;
-    while (gc_busy || gc_ops_out > 0 || relocs_out > 0) begin
+    while (gc_busy || (drop_in_dump ? checks_out > 0 : gc_ops_out > 0 || relocs_out > 0)) begin
       @(posedge clk);
       guard++;
       if (guard > 5000) begin
@@ -1508,8 +1508,14 @@ module tb_gc;
     if (checks_after_dump > OUT_DEPTH + 1) begin
       fail($sformatf("%0d checks issued in the dump", checks_after_dump));
     end
-    // with every admission held the pass may wait for its read grant, but GC is idle
-    if (!hold_in_dump) wait_done(20000);
+    // With every admission held the pass may wait for its read grant, and with units dropped by
+    // the write buffer it never ends, but GC is idle either way.
+    if (!hold_in_dump && !drop_in_dump) wait_done(20000);
+    if (drop_in_dump && relocs_out > 0) n_dump_drops++;
+    // a request raised just before the dump still takes its grant, at most grant_max cycles on
+    if (!hold_in_dump) begin
+      for (int i = 0; i <= grant_max + 2 && adm_req_valid; i++) @(posedge clk);
+    end
     for (int i = 0; i < 300; i++) begin
       @(posedge clk);
       if (gc_busy || gcu_valid || gq_valid || (adm_req_valid && !hold_in_dump)) begin
@@ -1518,6 +1524,7 @@ module tb_gc;
       end
     end
     hold_in_dump = 1'b0;
+    drop_in_dump = 1'b0;
   endtask
 
   task automatic run_epoch(int epoch);
@@ -1571,6 +1578,7 @@ module tb_gc;
     exp_victim_checked = 1'b0;
     exp_victim = -1;
     hold_in_dump = 1'b0;
+    drop_in_dump = 1'b0;
     uncorr_cycle = NEVER;
     clear_flight();
     setup_world();
@@ -1578,14 +1586,15 @@ module tb_gc;
     wait_cycles(10);
     $display("tb_gc: %0d victims (%0d against the reference, %0d with a victim excluded),",
              n_victims, n_victim_checks, n_excluded_choices);
-    $display("tb_gc: %0d least-worn checks, %0d victims chosen again after an exclusion,",
-             n_worn_checks, n_rechosen);
+    $display("tb_gc: %0d victims chosen again after an exclusion,", n_rechosen);
     $display("tb_gc: %0d checks, %0d relocations, %0d host wins, %0d flushes, %0d exclusions,",
              n_checks, n_relocated, n_host_wins, n_flushes, n_exclusions);
     $display("tb_gc: %0d retires, %0d dumps, %0d resets, %0d ties, %0d multiplier checks",
              n_retires, n_dumps, n_resets, n_ties, n_mul_checks);
     $display("tb_gc: %0d cycles with relocations counted on the victim, at most %0d at once",
              n_reloc_checks, max_relocs);
+    $display("tb_gc: %0d worlds whose closed superblocks were all full", n_full_worlds);
+    $display("tb_gc: %0d dumps that dropped GC units at the write buffer", n_dump_drops);
     if (n_victim_checks == 0 || n_relocated == 0 || n_host_wins == 0 || n_flushes == 0 || n_reloc_checks == 0) begin
       fail("the run did not reach victim choice, relocation, host wins and flushes");
     end

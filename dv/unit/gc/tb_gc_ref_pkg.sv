@@ -25,8 +25,9 @@ package tb_gc_ref_pkg;
     return longint'(good) * (entry.slc ? geo.slc_pages : geo.tlc_pages) * UNITS_PER_PAGE;
   endfunction
 
-  function automatic bit eligible(sb_model_t entry, bit excluded);
-    return entry.state == int'(SBS_CLOSED) && entry.valid > 0 && !excluded;
+  // a full superblock is never a victim, since relocating it frees nothing
+  function automatic bit eligible(sb_model_t entry, geometry_t geo, bit excluded);
+    return entry.state == int'(SBS_CLOSED) && entry.valid > 0 && entry.valid < capacity(entry, geo) && !excluded;
   endfunction
 
   // Cost-benefit score age x (1 - u) / 2u with u = valid / capacity, kept as the
@@ -56,24 +57,13 @@ package tb_gc_ref_pkg;
     best_valid = 0;
     foreach (sbs[sb]) begin
       bit [127:0] num;
-      if (!eligible(sbs[sb], excluded[sb])) continue;
+      if (!eligible(sbs[sb], geo, excluded[sb])) continue;
       num = score_numerator(sbs[sb], geo, seq_now);
       if (best < 0 || better(num, sbs[sb].valid, best_num, best_valid)) begin
         best = sb;
         best_num = num;
         best_valid = sbs[sb].valid;
       end
-    end
-    return best;
-  endfunction
-
-  // least-worn free superblock, or -1; a tie goes to the lower superblock
-  function automatic int least_worn(sb_model_t sbs[]);
-    int best;
-    best = -1;
-    foreach (sbs[sb]) begin
-      if (sbs[sb].state != int'(SBS_FREE)) continue;
-      if (best < 0 || sbs[sb].erase < sbs[best].erase) best = sb;
     end
     return best;
   endfunction
