@@ -467,7 +467,8 @@ package ppl_pkg;
     REC_SB_OPEN = 8'h02,
     REC_SB_ERASED = 8'h03,
     REC_DIE_BAD = 8'h04,
-    REC_DUMP_RESERVED = 8'h05
+    REC_DUMP_RESERVED = 8'h05,
+    REC_SB_RETIRED = 8'h06
   } record_type_e;
 
   typedef struct packed {
@@ -595,7 +596,6 @@ package ppl_pkg;
     logic slc;
     logic [MAX_DIES-1:0] bad_dies;
     logic [VCOUNT_W-1:0] valid_count;
-    logic [ECOUNT_W-1:0] erase_count;
     logic [31:0] close_seq;
   } sweep_entry_t;
 

@@ -367,6 +367,7 @@ module ppl_top
   logic [SB_W-1:0] victim_sb;
   logic victim_done;
   logic victim_retire;
+  logic [GC_SLOT_W+1:0] victim_relocs;
   logic gc_rec_drop_valid;
   logic [ppl_nrg_pkg::DROP_COUNT_W-1:0] gc_rec_drop_count;
   logic gc_flush_req;
@@ -931,6 +932,7 @@ module ppl_top
       .victim_sb(victim_sb),
       .victim_done(victim_done),
       .victim_retire(victim_retire),
+      .victim_relocs(victim_relocs),
       .close_start(blk_close_start),
       .close_done(blk_close_done),
       .sum_wr_valid(sum_wr_valid),
@@ -1306,8 +1308,7 @@ module ppl_top
       .victim_sb(victim_sb),
       .victim_done(victim_done),
       .victim_retire(victim_retire),
-      .least_worn_valid(),
-      .least_worn_sb(),
+      .victim_relocs(victim_relocs),
       .gq_valid(gq_valid),
       .gq_ready(gq_ready),
       .gq_req(gq_req),
