@@ -307,8 +307,12 @@ module ppl_cmd_intake #(
     end
   end
 
-  assign idle = !s0_valid_q && !s1_valid_q && !queue_valid && host_empty && trim_idle;
+  // In a dump every descriptor still in the check stages or the queue completes with a status
+  // and admits nothing, so only admitted work counts there.
+  assign idle = host_empty && trim_idle && (dump_active || (!s0_valid_q && !s1_valid_q && !queue_valid));
 
+  a_nothing_admitted_in_dump :
+  assert property (@(posedge clk) disable iff (!rst_n) dump_active |-> !adm_take && !trim_go && !wq_valid);
   a_no_accept_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_cmd_tready);
   a_adm_held :

@@ -199,12 +199,22 @@ module tb_map;
   int unsigned tb_errors = 0;
   string phase = "start";
   int unsigned replays_sent = 0;
+  int unsigned dump_idle_cycle = 0;
   int unsigned replay_writes_seen = 0;
 
   task automatic fail(string message);
     tb_errors++;
     if (tb_errors <= 20) $display("ERROR tb [%s]: %s at cycle %0d", phase, message, cycle);
   endtask
+
+  // once intake reports idle in a dump, no host operation may still reach the map
+  always @(posedge clk) begin
+    if (rst_n && dump_active && intake_idle && dump_idle_cycle == 0) dump_idle_cycle = cycle;
+    if (!dump_active) dump_idle_cycle = 0;
+    if (rst_n && dump_idle_cycle != 0 && map_req_valid && map_req_ready && map_req.src == MSRC_HOST) begin
+      fail("host operation issued after intake reported idle in a dump");
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && replay_written) begin
@@ -1603,7 +1613,23 @@ module tb_map;
     dump_active <= 1'b1;
     model.power_fail();
     $display("  power-fail at cycle %0d", cycle);
-    wait_cycles(1500);
+    // descriptors keep coming back to back, and intake still goes idle once its admitted work has left
+    gen_rate = 100;
+    mix_bad = 0;
+    dump_idle_cycle = 0;
+    wait_cycles(2000);
+    begin
+      int unsigned busy_cycles;
+      busy_cycles = 0;
+      for (int i = 0; i < 1000; i++) begin
+        @(posedge clk);
+        if (!intake_idle) busy_cycles++;
+      end
+      if (busy_cycles != 0) begin
+        fail($sformatf("intake busy in %0d of 1000 cycles late in a dump with only refused descriptors arriving",
+                       busy_cycles));
+      end
+    end
     gen_rate = 0;
     gc_rate  = 0;
     drain(1'b0);
