@@ -184,7 +184,8 @@ top-level ports are in :doc:`interface`.
    * - ``intake_idle``, ``map_ops_in_flight``
      - out
      - ``ppl_dump``, ``ppl_csr``
-     - Intake empty, operations in flight
+     - Intake empty, operations in flight. During a dump only admitted work
+       counts, since every other descriptor completes with a status
 
 .. list-table:: ``ppl_map``
    :header-rows: 1
@@ -387,7 +388,11 @@ top-level ports are in :doc:`interface`.
    * - ``hold_log``, ``log_free``
      - out
      - ``ppl_cmd``, ``ppl_csr``
-     - Free log pages at or below ``LOG_RESERVE``, free count
+     - Intake held for log space (section Log space), free count
+   * - ``hold_relocation``
+     - out
+     - ``ppl_gc``
+     - No new GC relocation may start (section Log space)
    * - ``nrg_rec_valid``, ``nrg_page_valid``, ``nrg_page_records``
      - out, push
      - ``ppl_nrg``
@@ -749,9 +754,62 @@ The replay start is the lower of the position of the oldest of the latest
 snapshots of all segments (the format point while a segment has none) and the
 position of the newest summary. It is recorded in an anchor whenever it moves
 past a log superblock. A log superblock is erased for reuse only after an
-anchor whose start lies beyond it is durable on both mirrors. Free log space
-is the number of positions between the write position and the replay start,
-and ``hold_log`` is high while it is at or below ``LOG_RESERVE``.
+anchor whose start lies beyond it is durable on both mirrors.
+
+Log space
+~~~~~~~~~
+
+Free log space (``LOG_FREE``) is counted in positions, one page each: the rest
+of the write position's superblock and every other log superblock outside the
+ring from the replay start to the writer that has been erased. A superblock
+still waiting for its erase is not counted, because a dump erases nothing.
+The count is summed over the log superblocks one per cycle, so it lags the
+write position by up to one page.
+
+The writer also keeps the number of pages that a dump could still need. These
+are the pages that have a page number but no position yet, the rewrites
+waiting, the open page if it holds records, the summary and commit pages, and
+the pages that records still to come can fill. The last term is a constant of
+the configuration: one record for every slot, every map operation in flight,
+every GC slot and the records of a trim chunk, two block events per die, all
+packed at the capacity of a segment page, plus one page they may start part
+full. It is 3 pages in the test configuration and 5 in production.
+
+The page timer can close a page after a single record, which would make every
+record still to come a page of its own. The timer therefore closes no page
+while ``hold_log`` is high. Records then fill their pages, and a page closes
+only when it is full, when a snapshot needs it closed, or on a flush. With
+the one page of lag added, the limits are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - High while
+   * - ``hold_relocation``
+     - The free pages are fewer than the dump's pages plus 3. No new GC
+       relocation starts
+   * - ``hold_log``
+     - ``hold_relocation`` is high or the free pages are at or below
+       ``LOG_RESERVE``. WRITE and TRIM wait at intake, and the page timer is
+       stopped
+   * - Snapshot hold
+     - The free pages are fewer than the dump's pages plus 2. No snapshot
+       and no round summary starts
+
+While ``hold_log`` is high, snapshots are due back to back whether records
+arrive or not, so the checkpoint round goes on and the replay start moves.
+A stop therefore always finds a position for every page it writes, and a
+failed page of the dump is covered by the rewrites term only once it has
+failed. Further failures in a row, and positions lost to dies that go bad in
+the log, come out of ``LOG_RESERVE``.
+
+``LOG_RESERVE`` must also cover what the next mount needs before its first
+checkpoint round ends: one page per channel that a stop can leave torn or
+beyond the log end, and one round (a summary page and a page per segment).
+A log with room for less than two rounds can never move its replay start,
+because the start moves only at the end of a round, to that round's summary.
 
 Anchors
 ~~~~~~~

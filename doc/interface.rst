@@ -287,8 +287,13 @@ slots of its stream and released. The release beat for the slot never
 transfers before the WRITE's own completion.
 
 WRITE and TRIM wait at the head of intake while the free superblocks
-(``FREE_SB``) are at or below ``HOST_RESERVE`` or the free log pages
-(``LOG_FREE``) are at or below ``LOG_RESERVE``. READ is not held, but a
+(``FREE_SB``) are at or below ``HOST_RESERVE``, while the free log pages
+(``LOG_FREE``) are at or below ``LOG_RESERVE``, or while they are fewer than
+the pages a dump could still need plus three (``STATUS.HOLD_LOG`` shows both
+log conditions). The second limit depends on the pages in flight in the log
+writer. It lies between 8 and 25 free pages in the test configuration and
+between 10 and 27 in production, so intake is always held below 8 (or 10)
+free pages and never held by it at 25 (or 27) or more. READ is not held, but a
 WRITE or TRIM waiting there holds every later descriptor behind it.
 
 READ
@@ -1316,7 +1321,8 @@ durable. A dump then ends at once without a commit page
 (``DUMP_STATUS.PHASE`` = 7), and the next mount recovers the log as it was
 durable before the error. A log page that fails more than the rewrite limit
 (3 in production) times in a row is also fatal, and no later log page is
-written.
+written. ``CTRL.SHUTDOWN`` and a power-fail are still accepted in either case,
+and the dump runs no phase and ends at once in the same way.
 
 Reset
 -----

@@ -182,11 +182,14 @@ model and rules 10 to 15 from the pipeline model.
    current sequence as the release sequence only when both counts are zero.
 4. Free log space is counted in pages, with one page for every record that a
    dump may still have to write, because a timer can close the open page
-   after a single record.
+   after a single record. The RTL stops that timer instead while intake is
+   held for log space, so the records still to come fill their pages and are
+   counted at a page's capacity (:doc:`design`, section Log space).
 5. WRITE, TRIM and the start of a GC relocation are held while the free log
    pages are fewer than the dump's pages plus two (one for a checkpoint
    snapshot and one that a stop can tear). A snapshot is held while they are
-   fewer than the dump's pages plus one.
+   fewer than the dump's pages plus one. The RTL adds one page to each limit
+   for the lag of its free count.
 6. ``LOG_RESERVE`` also covers the pages that a stop leaves torn or beyond
    the log end (one per channel in flight), since they stay until a later
    checkpoint moves the replay start past them. A stop must leave room for

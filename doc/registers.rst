@@ -313,7 +313,8 @@ the same cycle as the clearing write leaves the bit set.
      - FREE_SB at or below HOST_RESERVE
    * - 11
      - ``HOLD_LOG``
-     - LOG_FREE at or below LOG_RESERVE
+     - LOG_FREE at or below LOG_RESERVE, or below the pages a dump could
+       still need plus three
    * - 12
      - ``GC_ACTIVE``
      - GC pass in progress
@@ -789,7 +790,10 @@ at sequence ``s`` is freed once ``DURABLE_SEQ`` is at least ``s``.
      - RO
      - 0x00000000
      -
-     - Page number the next log page will take
+     - Page number that the next page to be numbered will take. A page takes
+       its number when a snapshot attaches to it or when it closes, so an
+       open page with a segment holds ``NEXT_PAGE_NO`` − 1, and an open page
+       without one takes ``NEXT_PAGE_NO`` when it closes
    * - 0x22C
      - ``MOUNT_NO``
      - RO

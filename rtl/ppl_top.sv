@@ -1065,6 +1065,7 @@ module ppl_top
       .next_page_no(next_page_no),
       .mount_no(mount_no),
       .hold_log(hold_log),
+      .hold_relocation(),
       .log_free(log_free),
       .fatal(jrnl_fatal),
       .dump_active(dump_active),

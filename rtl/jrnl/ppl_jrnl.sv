@@ -105,6 +105,7 @@ module ppl_jrnl
   output page_no_t next_page_no,
   output logic [31:0] mount_no,
   output logic hold_log,
+  output logic hold_relocation,
   output logic [23:0] log_free,
   output logic fatal,
 
@@ -364,6 +365,22 @@ module ppl_jrnl
   logic snap_busy;
   page_no_t page_limit;
   page_no_t durable_page;
+  page_no_t issue_page_no;
+  logic [$clog2(LOG_BUFFERS + 1)-1:0] rewrites_waiting;
+  logic open_unnumbered;
+  logic snap_hold;
+  logic [23:0] dump_pages_q;
+
+  // pages a dump could still need: those numbered without a position, rewrites, the open page,
+  // the pages of records still to come, the summary and the commit page
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dump_pages_q <= '0;
+    end else begin
+      dump_pages_q <= 24'(next_page_no - issue_page_no) + 24'(rewrites_waiting) + 24'(open_unnumbered) +
+          24'(dump_record_pages(Cfg) + 2);
+    end
+  end
 
   ppl_jrnl_pager #(
     .Cfg(Cfg),
@@ -377,6 +394,9 @@ module ppl_jrnl
     .snap_interval(snap_interval_q),
     .mount(mount_q),
     .dump_sb(dump_sb),
+    .log_short(hold_log),
+    .snap_hold(snap_hold),
+    .open_unnumbered(open_unnumbered),
     .open_valid(open_valid),
     .open_bank(open_bank),
     .open_seg(open_seg),
@@ -651,8 +671,11 @@ module ppl_jrnl
     .erase_done(space_erase_done),
     .erase_failed(log_erase_failed),
     .log_reserve(log_reserve_q),
+    .dump_pages(dump_pages_q),
     .log_free(log_free),
-    .hold_log(hold_log)
+    .hold_log(hold_log),
+    .hold_relocation(hold_relocation),
+    .snap_hold(snap_hold)
   );
 
   // programs and the durable sequence
@@ -710,6 +733,8 @@ module ppl_jrnl
     .durable_valid(durable_valid),
     .durable_page(durable_page),
     .page_limit(page_limit),
+    .issue_page_no(issue_page_no),
+    .rewrites_waiting(rewrites_waiting),
     .replay_valid(replay_valid),
     .replay_page_no(replay_page_no),
     .replay_seq(replay_seq),
@@ -845,6 +870,23 @@ module ppl_jrnl
 
   assign fatal = prog_fatal || dram_error_q || anchor_stuck;
 
+  // Once the log has had room since its start, a stop always finds positions for every page it
+  // writes. Right after a mount the erased space may still be short of that.
+  logic room_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_seen_q <= 1'b0;
+    end else if (start) begin
+      room_seen_q <= 1'b0;
+    end else if (running_q && !hold_log) begin
+      room_seen_q <= 1'b1;
+    end
+  end
+
+  a_dump_finds_room :
+  assert property (@(posedge clk) disable iff (!rst_n) room_seen_q && dump_active && !$past(dump_active) |->
+      log_free >= dump_pages_q);
   a_erase_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) log_erase_done |-> erase_busy_q);
   a_erase_held :

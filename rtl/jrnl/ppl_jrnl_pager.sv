@@ -14,6 +14,9 @@ module ppl_jrnl_pager
   input logic [31:0] snap_interval,
   input logic [31:0] mount,
   input logic [ppl_pkg::SB_W-1:0] dump_sb,
+  input logic log_short,
+  input logic snap_hold,
+  output logic open_unnumbered,
 
   // intake
   output logic open_valid,
@@ -136,15 +139,15 @@ module ppl_jrnl_pager
     end else if (dump_summary_pending_q) begin
       extra_wanted = 1'b1;
       extra_kind = EXTRA_SUMMARY_DUMP;
-    end else if (round_pending_q && !dump_active) begin
+    end else if (round_pending_q && !dump_active && !snap_hold) begin
       extra_wanted = 1'b1;
     end
   end
 
   assign do_extra = running_q && !do_switch && extra_wanted && !numbered_q && !lane2_busy_q && room;
 
-  assign attach_wanted = running_q && snap_due && !dump_active && !snap_busy && round_summary_done_q &&
-      !round_pending_q;
+  assign attach_wanted = running_q && snap_due && !dump_active && !snap_busy && !snap_hold &&
+      round_summary_done_q && !round_pending_q;
   assign attach_blocked = has_seg_q || !seg_fits;
   assign do_attach = attach_wanted && !do_switch && !do_extra && !attach_blocked && (numbered_q || room);
 
@@ -214,7 +217,9 @@ module ppl_jrnl_pager
         if (flush_pending_q && ((count != '0) || numbered_q)) begin
           force_close_q <= 1'b1;
         end
-        if (idle_q == IDLE_W'(IDLE_CLOSE)) begin
+        // While the log is short, records fill their page instead, so the pages that a dump
+        // needs stay within the count that holds intake.
+        if ((idle_q == IDLE_W'(IDLE_CLOSE)) && !log_short) begin
           force_close_q <= 1'b1;
         end
       end
@@ -222,6 +227,7 @@ module ppl_jrnl_pager
   end
 
   assign open_valid = running_q;
+  assign open_unnumbered = (count != '0) && !numbered_q;
   assign open_bank = open_bank_q;
   assign open_seg = has_seg_q;
   assign switch_page = do_switch;
@@ -326,7 +332,8 @@ module ppl_jrnl_pager
       snap_due_q <= 1'b0;
     end else begin
       interval_q <= (snap_interval == '0) ? 32'd1 : snap_interval;
-      snap_due_q <= !do_attach && (since_snap_q >= interval_q);
+      // a short log takes snapshots back to back, so that the replay start moves without records
+      snap_due_q <= !do_attach && ((since_snap_q >= interval_q) || log_short);
     end
   end
 
@@ -466,6 +473,10 @@ module ppl_jrnl_pager
   assert property (@(posedge clk) disable iff (!rst_n) closed_valid |-> $past(do_switch));
   a_extra_lane_free :
   assert property (@(posedge clk) disable iff (!rst_n) do_extra |-> !lane2_busy_q);
+  a_snapshot_held :
+  assert property (@(posedge clk) disable iff (!rst_n) do_attach |-> !snap_hold);
+  a_round_summary_held :
+  assert property (@(posedge clk) disable iff (!rst_n) do_extra && (extra_kind == EXTRA_SUMMARY_ROUND) |-> !snap_hold);
   a_pages_not_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) running_q |-> next_page_no_q - durable_page <=
       page_no_t'(LOG_BUFFERS));

@@ -132,6 +132,15 @@ package ppl_jrnl_pkg;
     return (cfg.superblocks + RECORDS_PER_BEAT - 1) / RECORDS_PER_BEAT;
   endfunction
 
+  // pages that records still to come can fill, packed at segment-page capacity: one per admitted
+  // write, map operation in flight, GC unit and trim chunk record, two block events per die, and
+  // the page they may start part full
+  function automatic int unsigned dump_record_pages(ppl_pkg::ppl_cfg_t cfg);
+    int unsigned records;
+    records = cfg.slots + cfg.map_inflight + cfg.gc_slots + FULL_RECORDS + 2 * die_count(cfg);
+    return (records + segment_records(cfg) - 1) / segment_records(cfg) + 1;
+  endfunction
+
   function automatic int unsigned clog2_min1(int unsigned value);
     return (value > 1) ? $clog2(value) : 1;
   endfunction

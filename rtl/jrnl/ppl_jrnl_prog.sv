@@ -49,6 +49,8 @@ module ppl_jrnl_prog
   output logic durable_valid,
   output page_no_t durable_page,
   output page_no_t page_limit,
+  output page_no_t issue_page_no,
+  output logic [$clog2(LOG_BUFFERS + 1)-1:0] rewrites_waiting,
   output logic replay_valid,
   output page_no_t replay_page_no,
   output ppl_pkg::seq_t replay_seq,
@@ -367,6 +369,8 @@ module ppl_jrnl_prog
 
   assign durable_page = durable_page_q;
   assign page_limit = limit_q;
+  assign issue_page_no = issue_page_q;
+  assign rewrites_waiting = rw_count;
   assign fatal = fatal_q;
 
   // table updates

@@ -39,8 +39,11 @@ module ppl_jrnl_space
   input die_mask_t erase_failed,
 
   input logic [FREE_W-1:0] log_reserve,
+  input logic [FREE_W-1:0] dump_pages,
   output logic [FREE_W-1:0] log_free,
-  output logic hold_log
+  output logic hold_log,
+  output logic hold_relocation,
+  output logic snap_hold
 );
 
   localparam die_mask_t PRESENT = present_dies(Cfg);
@@ -265,6 +268,8 @@ module ppl_jrnl_space
       sum_q <= '0;
       log_free <= '0;
       hold_log <= 1'b1;
+      hold_relocation <= 1'b1;
+      snap_hold <= 1'b1;
     end else begin
       scan_q <= next_index(scan_q);
       scan_last_q <= scan_q == LAST_INDEX;
@@ -276,7 +281,8 @@ module ppl_jrnl_space
       if (entered_q && (scan_q == head_q)) begin
         above_q <= popcount(good_from);
         pages_q <= LAST_PAGE - pos_q.page;
-      end else if (in_ring(scan_q, anchored_q, head_q)) begin
+      end else if (in_ring(scan_q, anchored_q, head_q) || !ready_q[scan_q]) begin
+        // a superblock still to be erased is not counted, since a dump erases nothing
         counts_q <= 1'b0;
       end
       if (scan_valid_q) begin
@@ -285,10 +291,18 @@ module ppl_jrnl_space
           log_free <= sum_q;
         end
       end
-      hold_log <= !running_q || (log_free <= log_reserve);
+      // The free count lags the write position by up to one page, so each limit is one page higher.
+      hold_relocation <= !running_q || ((FREE_W + 1)'(log_free) < (FREE_W + 1)'(dump_pages) + 3);
+      hold_log <= !running_q || ((FREE_W + 1)'(log_free) < (FREE_W + 1)'(dump_pages) + 3) ||
+          (log_free <= log_reserve);
+      snap_hold <= !running_q || ((FREE_W + 1)'(log_free) < (FREE_W + 1)'(dump_pages) + 2);
     end
   end
 
+  a_holds_nested :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_hold |-> hold_relocation && hold_log);
+  a_relocation_with_intake :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_relocation |-> hold_log);
   a_take_valid :
   assert property (@(posedge clk) disable iff (!rst_n) pos_take |-> pos_valid);
   a_enter_ready :

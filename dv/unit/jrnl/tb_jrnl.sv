@@ -120,6 +120,7 @@ module tb_jrnl;
   logic [31:0] next_page_no;
   logic [31:0] mount_no;
   logic hold_log;
+  logic hold_relocation;
   logic [23:0] log_free;
   logic fatal;
   logic dump_active = 1'b0;
@@ -225,6 +226,7 @@ module tb_jrnl;
     .next_page_no(next_page_no),
     .mount_no(mount_no),
     .hold_log(hold_log),
+    .hold_relocation(hold_relocation),
     .log_free(log_free),
     .fatal(fatal),
     .dump_active(dump_active),
@@ -254,6 +256,15 @@ module tb_jrnl;
   int unsigned fail_percent = 2;
   int unsigned anchor_fail_percent = 5;
   int unsigned erase_fail_percent = 10;
+  bit erase_blocked = 0;
+  bit space_mode = 0;
+  bit no_failures = 0;
+  bit slow_all = 0;
+  int max_log_inflight = 0;
+  int min_good_channels = CFG.channels;
+  int unsigned held_budget = 0;
+  int unsigned held_first = 0;
+  int unsigned relocation_free_cycles = 0;
   int unsigned delta_percent = 60;
   int unsigned bevt_percent = 4;
   int unsigned ready_percent = 85;
@@ -577,7 +588,10 @@ module tb_jrnl;
       // credits and deltas
       if (delta_credit) credits++;
       delta_valid <= 1'b0;
-      if (traffic_on && running && credits != 0 && $urandom_range(99) < delta_percent) begin
+      // with the log short, only the records of work admitted before the hold still come
+      // with the log short the records still to come trickle in, slower than the page timer
+      if (traffic_on && running && credits != 0 && $urandom_range(99) < delta_percent &&
+          !(space_mode && hold_log && (held_budget == 0 || $urandom_range(IDLE_CLOSE * 3 / 2) != 0))) begin
         int lpa;
         entry_t current;
         delta_t value;
@@ -600,6 +614,7 @@ module tb_jrnl;
           credits--;
           delta_expect.push_back('{bits: delta_bits(value), cycle: cycle + 1});
           delivered++;
+          if (space_mode && hold_log) held_budget--;
         end
       end
       // a write installs a tag now and then, outside the locked segment
@@ -627,7 +642,7 @@ module tb_jrnl;
         if (running && inject_q.size() != 0) begin
           bevt_valid <= 1'b1;
           bevt <= inject_q.pop_front();
-        end else if (traffic_on && running && $urandom_range(25_000) == 0) begin
+        end else if (traffic_on && running && !space_mode && $urandom_range(25_000) == 0) begin
           // a die of a log superblock goes bad through an erase elsewhere, as the block manager logs it
           blk_evt_t value;
           int sb;
@@ -640,7 +655,7 @@ module tb_jrnl;
             bevt_valid <= 1'b1;
             bevt <= value;
           end
-        end else if (traffic_on && running && $urandom_range(99) < bevt_percent) begin
+        end else if (traffic_on && running && $urandom_range(99) < bevt_percent && !(space_mode && hold_log)) begin
           bevt_valid <= 1'b1;
           bevt <= random_bevt();
         end
@@ -820,7 +835,7 @@ module tb_jrnl;
         end
         erase_q.push_back(op);
       end
-      log_erase_ready <= erase_q.size() == 0 && $urandom_range(99) < 60;
+      log_erase_ready <= erase_q.size() == 0 && $urandom_range(99) < 60 && !erase_blocked;
       if (erase_q.size() != 0 && erase_q[0].due <= cycle) begin
         erase_t op;
         op = erase_q.pop_front();
@@ -1238,6 +1253,7 @@ module tb_jrnl;
     int fails;
     fails = page_seen.exists(page_no) ? page_seen[page_no].fails : 0;
     if (limit_mode && int'(page_no) == limit_page) return 1;
+    if (no_failures) return 0;
     if (fails >= REWRITE_LIMIT) return 0;
     if (limit_fails.exists(page_no)) return 1;
     // new failures stop once a superblock has lost half its dies, to keep the log usable
@@ -1292,6 +1308,7 @@ module tb_jrnl;
     // now and then a slow program, so every channel can be busy at once
     slow = $urandom_range(99) < 5;
     op.due = cycle + (slow ? $urandom_range(24_000, 12_000) : $urandom_range(600, 60));
+    if (slow_all) op.due = cycle + $urandom_range(30_000, 20_000);
     if (die_ops[die].size() != 0 && die_ops[die][$].due >= op.due) op.due = die_ops[die][$].due + 1;
     op.op_id = hdr.op_id;
     op.pos.sb = hdr.block;
@@ -1341,6 +1358,18 @@ module tb_jrnl;
       if (int'(hdr.block) < LOG_FIRST || int'(hdr.block) >= LOG_FIRST + LOG_SBS) fail("log page outside the log");
       if (log_inflight[channel] != 0) fail($sformatf("second log page in flight on channel %0d", channel));
       log_inflight[channel]++;
+      begin
+        int total;
+        total = 0;
+        for (int c = 0; c < CFG.channels; c++) total += log_inflight[c];
+        if (slow_all && total > max_log_inflight) max_log_inflight = total;
+        if (slow_all) begin
+          bit [CFG.channels-1:0] usable;
+          usable = '0;
+          for (int d = 0; d < DIES; d++) if (!log_bad[int'(op.pos.sb)-LOG_FIRST][d]) usable[d%CFG.channels] = 1'b1;
+          if ($countones(usable) < min_good_channels) min_good_channels = $countones(usable);
+        end
+      end
       // a page that waited for its channel comes right after that channel's status, long after the last one
       if (cycle - last_status[channel] < 60 && cycle - last_log_request > 1000) channel_waits++;
       last_log_request = cycle;
@@ -1510,6 +1539,8 @@ module tb_jrnl;
              "free log space %0d above the %0d positions before the replay start", log_free, free_positions_upper()));
       end
       if (fatal && !limit_mode && read_errors == 0 && write_errors == 0) fail("fatal without cause");
+      if (!hold_relocation) relocation_free_cycles++;
+      if (hold_relocation && !hold_log) fail("GC relocations held while intake is not");
     end
   end
 
@@ -1767,9 +1798,21 @@ module tb_jrnl;
     check_stage_ports(STAGE_CYCLES);
     apply_reset($urandom_range(6, 3));
 
-    // format, then traffic with a reset in the middle of it
+    // format, then every program slow while snapshots close pages fast: a page on every usable channel at once
     first_cycle_after_reset(1'b1);
+    slow_all = 1;
+    snap_interval = 32'($urandom_range(30, 10));
     traffic_on = 1'b1;
+    wait_cycles(60_000);
+    slow_all = 0;
+    snap_interval = 32'($urandom_range(260, 120));
+    $display("tb_jrnl: with every program slow, %0d log pages in flight at most, %0d channels with a good die",
+             max_log_inflight, min_good_channels);
+    if (max_log_inflight < min_good_channels) begin
+      fail($sformatf("at most %0d log pages in flight with %0d channels usable", max_log_inflight, min_good_channels));
+    end
+
+    // traffic with a reset in the middle of it
     wait_cycles(reset_at / 2);
     force_limit = 1;
     wait_cycles(reset_at / 4);
@@ -1925,6 +1968,93 @@ module tb_jrnl;
     wait_cycles(20_000);
     if (programs_after_fatal != 0) fail("log or anchor programs after a page buffer write error");
 
+    // a full log: erases never complete and intake has no reserve of its own, so only the writer's
+    // own limits keep room for the dump, which must still write every page
+    apply_reset(4);
+    write_errors = 0;
+    read_errors = 0;
+    first_cycle_after_reset(1'b0);
+    no_failures = 1;
+    snap_interval = 32'($urandom_range(60, 20));
+    traffic_on = 1'b1;
+    // the superblocks behind the replay start are erased again after the mount before the block
+    waited = 0;
+    while (log_free <= 48 && waited < 400_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (log_free <= 48) fail("the log was not reclaimed after the mount");
+    log_reserve = 24'(0);
+    erase_blocked = 1;
+    // the reserve reaches the hold through two registers
+    wait_cycles(4);
+    space_mode = 1;
+    held_budget = $urandom_range(20, 5);
+    held_first = held_budget;
+    waited = 0;
+    while (!hold_log && waited < 1_000_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!hold_log) fail("the log never filled with its erases blocked");
+    if (!hold_relocation) fail("GC relocations not held with the log full and no reserve");
+    // snapshots go on without records until only the dump's pages are left
+    begin
+      int unsigned quiet_cycles;
+      int unsigned locks_at_hold;
+      locks_at_hold = lock_requests;
+      quiet_cycles = 0;
+      waited = 0;
+      while (quiet_cycles < 30_000 && waited < 1_000_000) begin
+        @(posedge clk);
+        waited++;
+        quiet_cycles = (lock_req_valid || fop_req_valid || delta_valid || held_budget != 0) ? 0 : quiet_cycles + 1;
+      end
+      if (quiet_cycles < 30_000) fail("the writer did not come to rest with the log full");
+      $display("tb_jrnl: log full, %0d free pages, %0d snapshots and %0d records after the hold", log_free,
+               lock_requests - locks_at_hold, held_first);
+    end
+    traffic_on = 1'b0;
+    wait_cycles(200);
+    while (bevt_valid || inject_q.size() != 0) @(posedge clk);
+    dump_active <= 1'b1;
+    @(posedge clk);
+    flush_req <= 1'b1;
+    waited = 0;
+    while (!flush_done && waited < 200_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!flush_done) fail("no flush_done with the log full");
+    flush_req <= 1'b0;
+    @(posedge clk);
+    if (tb_durable_seq != delivered + seq_base - 1) fail("records left behind by the flush of a full log");
+    dump_summary_asked = 1;
+    dump_summary_from = next_page_no;
+    summary_req <= 1'b1;
+    waited = 0;
+    while (!summary_done && waited < 100_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!summary_done) fail("no summary_done with the log full");
+    summary_req <= 1'b0;
+    @(posedge clk);
+    commit_summary_sent = 1;
+    commit_reason_sent = 8'd1;
+    commit_summary <= 1'b1;
+    commit_reason <= 8'd1;
+    commit_req <= 1'b1;
+    waited = 0;
+    while (!commit_done && waited < 100_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!commit_done) fail("no commit_done with the log full");
+    commit_req <= 1'b0;
+    @(posedge clk);
+    dump_active <= 1'b0;
+
     $display("tb_jrnl: %0d pages, %0d records, %0d segments, %0d summaries, %0d anchors (%0d pair changes, %0d full)",
              pages_checked, records_checked, segments_checked, summaries_checked, anchors_checked, rollovers,
              full_rollovers);
@@ -1933,6 +2063,7 @@ module tb_jrnl;
     $display("tb_jrnl: %0d log programs, %0d failed, %0d anchor programs, %0d cycles", log_programs, log_failures,
              anchor_programs, cycle);
     if (full_rollovers == 0) fail("no rollover of a full anchor pair");
+    if (relocation_free_cycles == 0) fail("GC relocations never free to start");
     if (full_pages == 0 || channel_waits == 0) fail("no full page or no page waited for its channel");
     if (limit_pages == 0 || bursts == 0) fail("no page failed at the rewrite limit or no back-to-back failures");
     if (segments_checked < 10 || records_checked < 1000) fail("too little traffic checked");
