@@ -327,6 +327,13 @@ These sequences break rules 10 to 13 and are the directed tests for them.
 * Retirement before the write response (rule 13). INSTALL L1 retires at
   evaluate, and a snapshot locks and reads the segment before the write lands.
 
+Each sequence is driven through the ports by a top-level test of the same
+name: ``top_trim_range_dropped_early``, ``top_writes_from_different_ids``,
+``top_full_beat_writes`` and ``top_retirement_before_write_response``. While
+mounted, every map write they see must carry the map's AXI ID and a single
+entry's strobe. The content of every LPA is checked by the reference model,
+and the testbench's replay of the log must equal the map at the end.
+
 Checks of the models
 --------------------
 

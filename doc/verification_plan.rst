@@ -185,6 +185,21 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - Snapshots of segments under heavy traffic, tags in the segment. The
        durable log replays without inconsistency during the run, and its
        replay equals the map at the end
+   * - ``top_trim_range_dropped_early``
+     - TRIM ranges each followed at once by a WRITE and a READ of an LPA
+       inside them (protocol model rule 10)
+   * - ``top_writes_from_different_ids``
+     - Installs on the 8 entries of one beat from several streams, with
+       read data of different IDs interleaved. Every map write while
+       mounted uses the map's ID (rule 11)
+   * - ``top_full_beat_writes``
+     - Installs and trims on the entries of 4 beats in random order with
+       DRAM backpressure. Every map write while mounted has one entry's
+       strobe (rule 12)
+   * - ``top_retirement_before_write_response``
+     - A snapshot after every record while the LPAs of that segment are
+       written against 400-cycle DRAM. The durable log replays without
+       inconsistency (rule 13)
    * - ``top_multi_stream``
      - Streams fill separate superblocks, GC stream separate
    * - ``top_map_inflight``
@@ -210,6 +225,9 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - One more failure than the limit makes the block fatal. ``STATUS``,
        the interrupt, ``ST_FATAL`` completions and no later log page, then
        a reset without a dump, a mount and readback
+   * - ``top_log_rewrite_limit_shutdown``
+     - The same, then ``CTRL.SHUTDOWN``, whose dump must end at once with
+       ``DUMP_STATUS.PHASE`` 7 and no log page
    * - ``top_dram_error``
      - DRAM error responses on R and B of each client during commits, then
        ``ST_FATAL`` completions, shutdown, reset, mount and readback

@@ -35,6 +35,7 @@ class ppl_flash_channel;
   int sts_stall;
   int log_pages_sent;
   int stray_op_id = -1;
+  ppl_flash_op held[$];
 
   function new(int channel, virtual ppl_flash_if vif, virtual ppl_sys_if sys, ppl_tb_config cfg,
                ppl_nand_array nand_array, ppl_dram_model dram, ppl_cap_model cap);
@@ -253,6 +254,12 @@ class ppl_flash_channel;
       if (!busy.exists(die) && queue[die].size() > 0) begin
         ppl_flash_op op = queue[die].pop_front();
         op.finish = sys.cycle + duration(op);
+        if ((op.hdr.op == FOP_PROGRAM || op.hdr.op == FOP_SLC_PROGRAM) && nand_array.held_program(
+                die, int'(op.hdr.block), op.unit_list
+            )) begin
+          op.finish = 64'h7fff_ffff_ffff_ffff;
+          held.push_back(op);
+        end
         busy[die] = op;
         if (cap != null) begin
           cap.consume(energy(op));
@@ -336,6 +343,13 @@ class ppl_flash_channel;
     end
   endfunction
 
+  function void release_held();
+    foreach (held[i]) begin
+      held[i].finish = sys.cycle;
+    end
+    held.delete();
+  endfunction
+
   // status stream
 
   function void drive();
@@ -391,6 +405,7 @@ class ppl_flash_channel;
     busy.delete();
     queue.delete();
     done.delete();
+    held.delete();
     sending = null;
     send_shown = 0;
     assembling = null;
@@ -416,6 +431,7 @@ class ppl_flash_channel;
     busy.delete();
     queue.delete();
     done.delete();
+    held.delete();
     sending = null;
     send_shown = 0;
     powered = 0;

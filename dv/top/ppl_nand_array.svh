@@ -42,6 +42,9 @@ class ppl_nand_array;
   int erase_fail_next[int];
   int log_fail_next[int];
   int log_fail_page[longint];
+  int hold_die = -1;
+  int hold_block = -1;
+  bit hold_from_gc;
   int log_page_fails[longint];
 
   // operations between request and status, for the interface rules
@@ -189,6 +192,23 @@ class ppl_nand_array;
       written.unit_list[u] = unit;
     end
     return FRES_OK;
+  endfunction
+
+  // a program on the held die (and block, unless -1) whose units come from the GC slots or the
+  // host slots stays busy until released, as a very slow program would
+  function bit held_program(int die, int blk, fl_req_unit_t unit_list[$]);
+    longint unsigned first = hold_from_gc ? cfg.gc_base >> 12 : cfg.slot_base >> 12;
+    longint unsigned count = hold_from_gc ? cfg.geometry.gc_slots : cfg.geometry.slots;
+    if (die != hold_die || (hold_block >= 0 && blk != hold_block)) begin
+      return 0;
+    end
+    foreach (unit_list[u]) begin
+      longint unsigned addr = longint'(unit_list[u].addr);
+      if (unit_list[u].spare_valid && addr >= first && addr < first + count) begin
+        return 1;
+      end
+    end
+    return 0;
   endfunction
 
   // page number from the trailer of a log page still in its DRAM buffer, or -1

@@ -33,5 +33,6 @@ package ppl_tb_pkg;
   `include "ppl_test_energy.svh"
   `include "ppl_test_registers.svh"
   `include "ppl_test_log.svh"
+  `include "ppl_test_protocol.svh"
   `include "ppl_tests.svh"
 endpackage

@@ -15,6 +15,7 @@ virtual class ppl_test_log extends ppl_test;
   bit watching;
   int anchor_erases;
   int anchor_reuse_erases;
+  int erases_of[int];
   int log_erases[int];
   int anchor_programs;
   int log_programs_after;
@@ -119,6 +120,7 @@ virtual class ppl_test_log extends ppl_test;
     ppl_anchor_copy best;
     read_anchors(copies);
     best = newest(copies);
+    erases_of[blk] = erases_of.exists(blk) ? erases_of[blk] + 1 : 1;
     if (blk == 0) begin
       anchor_erases++;
       foreach (copies[i]) begin
@@ -451,6 +453,32 @@ virtual class ppl_test_log extends ppl_test;
       end
     end
   endfunction
+
+  // the durable log stays consistent while it grows
+  task check_durable_log(string when);
+    ppl_anchor_copy copies[$];
+    ppl_anchor_copy best;
+    int position;
+    read_anchors(copies);
+    best = newest(copies);
+    if (best == null) begin
+      ppl_tb_report::error($sformatf("%s: no valid anchor", when));
+      return;
+    end
+    void'(load_log_masked(best));
+    position = ppl_log_position_of(best.start_page_no);
+    ppl_tb_report::check(position >= 0, $sformatf("%s: replay start page %0d not in flash", when,
+                                                  best.start_page_no));
+    if (position >= 0) begin
+      void'(ppl_log_replay(best.start_page_no, position, window(), best.start_page_no == 0));
+      ppl_tb_report::check(ppl_log_history_errors() == 0, $sformatf(
+                           "%s: replay found %0d inconsistencies, last: %s",
+                           when,
+                           ppl_log_history_errors(),
+                           ppl_log_message()
+                           ));
+    end
+  endtask
 
   task expect_not_fatal(string when);
     expect_status_bits(STATUS_FATAL_MASK, 0, when);
@@ -922,32 +950,6 @@ class ppl_test_snapshot_collisions extends ppl_test_log;
           reads_with_tags++;
         end
       end
-    end
-  endtask
-
-  // the durable log stays consistent while it grows
-  task check_durable_log(string when);
-    ppl_anchor_copy copies[$];
-    ppl_anchor_copy best;
-    int position;
-    read_anchors(copies);
-    best = newest(copies);
-    if (best == null) begin
-      ppl_tb_report::error($sformatf("%s: no valid anchor", when));
-      return;
-    end
-    void'(load_log_masked(best));
-    position = ppl_log_position_of(best.start_page_no);
-    ppl_tb_report::check(position >= 0, $sformatf("%s: replay start page %0d not in flash", when,
-                                                  best.start_page_no));
-    if (position >= 0) begin
-      void'(ppl_log_replay(best.start_page_no, position, window(), best.start_page_no == 0));
-      ppl_tb_report::check(ppl_log_history_errors() == 0, $sformatf(
-                           "%s: replay found %0d inconsistencies, last: %s",
-                           when,
-                           ppl_log_history_errors(),
-                           ppl_log_message()
-                           ));
     end
   endtask
 

@@ -25,6 +25,13 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_log_reclaim log_reclaim;
   ppl_test_log_hold log_hold;
   ppl_test_log_rewrite_limit_shutdown log_rewrite_limit_shutdown;
+  ppl_test_trim_range_dropped_early trim_range_dropped_early;
+  ppl_test_writes_from_different_ids writes_from_different_ids;
+  ppl_test_full_beat_writes full_beat_writes;
+  ppl_test_retirement_before_write_response retirement_before_write_response;
+  ppl_test_relocation_reused_ppa relocation_reused_ppa;
+  ppl_test_last_stripe_empty_superblock last_stripe_empty_superblock;
+  ppl_test_summary_earlier_dump_reset summary_earlier_dump_reset;
   ppl_test_snapshot_collisions snapshot_collisions;
 
   case (name)
@@ -135,6 +142,34 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_log_rewrite_limit_shutdown": begin
       log_rewrite_limit_shutdown = new(env);
       return log_rewrite_limit_shutdown;
+    end
+    "top_trim_range_dropped_early": begin
+      trim_range_dropped_early = new(env);
+      return trim_range_dropped_early;
+    end
+    "top_writes_from_different_ids": begin
+      writes_from_different_ids = new(env);
+      return writes_from_different_ids;
+    end
+    "top_full_beat_writes": begin
+      full_beat_writes = new(env);
+      return full_beat_writes;
+    end
+    "top_retirement_before_write_response": begin
+      retirement_before_write_response = new(env);
+      return retirement_before_write_response;
+    end
+    "top_relocation_reused_ppa": begin
+      relocation_reused_ppa = new(env);
+      return relocation_reused_ppa;
+    end
+    "top_last_stripe_empty_superblock": begin
+      last_stripe_empty_superblock = new(env);
+      return last_stripe_empty_superblock;
+    end
+    "top_summary_earlier_dump_reset": begin
+      summary_earlier_dump_reset = new(env);
+      return summary_earlier_dump_reset;
     end
     default: return null;
   endcase
