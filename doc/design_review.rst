@@ -60,8 +60,10 @@ fixed plan.
        page number from a window of channels × (limit + 2) positions on
        either side of the page accepted last
      - ``jrnl`` (writer side), ``rcv_mount`` (rewritten pages found
-       within the window, back to back and at the rewrite limit).
-       ``top_log_rewrite_window`` not yet written
+       within the window, back to back and at the rewrite limit),
+       ``top_log_rewrite_back_to_back`` (pages at the limit found by the
+       testbench's replay), ``top_log_rewrite_limit`` (one failure more is
+       fatal, then a mount). ``top_log_rewrite_window`` not yet written
    * - 5
      - One anchor block is bad. The other fills and has to be erased, which
        destroys the only valid anchor, and a cut during that erase leaves
@@ -70,7 +72,9 @@ fixed plan.
      - Anchors go to mirror pairs of dies in superblock 0. The next good pair
        is used when one fills, a block holding the newest durable anchor is
        never erased, and a bad die is replaced by the next good one
-     - ``jrnl`` (rollover with a factory-bad die in superblock 0).
+     - ``jrnl`` (rollover with a factory-bad die in superblock 0),
+       ``top_anchor_rollover`` (the same at the top, every erase of an
+       anchor or log block checked against the anchors in flash).
        ``top_anchor_rollover_cut`` not yet written
    * - 6
      - A freed superblock is reopened while its erase is still queued. Host

@@ -182,7 +182,24 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_gc_host_rewrite_cut``
      - Cut while GC relocates an LPA that the host has just rewritten
    * - ``top_snapshot_collisions``
-     - Snapshots of segments under heavy traffic, tags in the segment
+     - Snapshots of segments under heavy traffic, tags in the segment. The
+       durable log replays without inconsistency during the run, and its
+       replay equals the map at the end
+   * - ``top_trim_range_dropped_early``
+     - TRIM ranges each followed at once by a WRITE and a READ of an LPA
+       inside them (protocol model rule 10)
+   * - ``top_writes_from_different_ids``
+     - Installs on the 8 entries of one beat from several streams, with
+       read data of different IDs interleaved. Every map write while
+       mounted uses the map's ID (rule 11)
+   * - ``top_full_beat_writes``
+     - Installs and trims on the entries of 4 beats in random order with
+       DRAM backpressure. Every map write while mounted has one entry's
+       strobe (rule 12)
+   * - ``top_retirement_before_write_response``
+     - A snapshot after every record while the LPAs of that segment are
+       written against 400-cycle DRAM. The durable log replays without
+       inconsistency (rule 13)
    * - ``top_multi_stream``
      - Streams fill separate superblocks, GC stream separate
    * - ``top_map_inflight``
@@ -191,8 +208,26 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_log_rewrite_window``
      - Back-to-back log program failures up to the rewrite limit, then cut
        and recovery
+   * - ``top_log_rewrite_back_to_back``
+     - Three log pages fail as often as the rewrite limit allows, two of
+       them back to back. The testbench's replay from the newest anchor
+       finds every rewrite, ends at ``DURABLE_SEQ`` and equals the map
+   * - ``top_log_reclaim``
+     - The log wraps and every log superblock is erased and reused. At the
+       start of each erase, the newest anchor starts replay beyond every page
+       of the block, and an anchor that does is on both mirrors
+   * - ``top_log_hold``
+     - ``LOG_RESERVE`` above ``LOG_FREE`` holds WRITE and the READ behind it
+       but not the READ ahead, with ``HOLD_LOG`` and ``INTAKE_HELD``. Single
+       trims then bring the free pages to the reserve, and intake must
+       resume with no register change
    * - ``top_log_rewrite_limit``
-     - One more failure than the limit makes the block fatal
+     - One more failure than the limit makes the block fatal. ``STATUS``,
+       the interrupt, ``ST_FATAL`` completions and no later log page, then
+       a reset without a dump, a mount and readback
+   * - ``top_log_rewrite_limit_shutdown``
+     - The same, then ``CTRL.SHUTDOWN``, whose dump must end at once with
+       ``DUMP_STATUS.PHASE`` 7 and no log page
    * - ``top_dram_error``
      - DRAM error responses on R and B of each client during commits, then
        ``ST_FATAL`` completions, shutdown, reset, mount and readback
@@ -223,6 +258,11 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_discarded_pages_remount``
      - Cut with log pages in flight after a torn page, mount, new traffic,
        cut, mount. Pages discarded by the first recovery are never replayed
+   * - ``top_anchor_rollover``
+     - Anchor pairs fill and roll over with a factory-bad block in
+       superblock 0, helped by log page failures that each bring an anchor.
+       No erase touches a block holding the newest anchor, and a valid
+       anchor is always in flash
    * - ``top_anchor_rollover_cut``
      - Cuts during anchor pair rollover with a factory-bad block in
        superblock 0

@@ -19,6 +19,20 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_completion_backpressure completion_backpressure;
   ppl_test_slot_ownership slot_ownership;
   ppl_test_power_fail_filter power_fail_filter;
+  ppl_test_log_rewrite_back_to_back log_rewrite_back_to_back;
+  ppl_test_log_rewrite_limit log_rewrite_limit;
+  ppl_test_anchor_rollover anchor_rollover;
+  ppl_test_log_reclaim log_reclaim;
+  ppl_test_log_hold log_hold;
+  ppl_test_log_rewrite_limit_shutdown log_rewrite_limit_shutdown;
+  ppl_test_trim_range_dropped_early trim_range_dropped_early;
+  ppl_test_writes_from_different_ids writes_from_different_ids;
+  ppl_test_full_beat_writes full_beat_writes;
+  ppl_test_retirement_before_write_response retirement_before_write_response;
+  ppl_test_relocation_reused_ppa relocation_reused_ppa;
+  ppl_test_last_stripe_empty_superblock last_stripe_empty_superblock;
+  ppl_test_summary_earlier_dump_reset summary_earlier_dump_reset;
+  ppl_test_snapshot_collisions snapshot_collisions;
 
   case (name)
     "top_smoke": begin
@@ -100,6 +114,62 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_power_fail_filter": begin
       power_fail_filter = new(env);
       return power_fail_filter;
+    end
+    "top_log_rewrite_back_to_back": begin
+      log_rewrite_back_to_back = new(env);
+      return log_rewrite_back_to_back;
+    end
+    "top_log_rewrite_limit": begin
+      log_rewrite_limit = new(env);
+      return log_rewrite_limit;
+    end
+    "top_anchor_rollover": begin
+      anchor_rollover = new(env);
+      return anchor_rollover;
+    end
+    "top_log_reclaim": begin
+      log_reclaim = new(env);
+      return log_reclaim;
+    end
+    "top_log_hold": begin
+      log_hold = new(env);
+      return log_hold;
+    end
+    "top_snapshot_collisions": begin
+      snapshot_collisions = new(env);
+      return snapshot_collisions;
+    end
+    "top_log_rewrite_limit_shutdown": begin
+      log_rewrite_limit_shutdown = new(env);
+      return log_rewrite_limit_shutdown;
+    end
+    "top_trim_range_dropped_early": begin
+      trim_range_dropped_early = new(env);
+      return trim_range_dropped_early;
+    end
+    "top_writes_from_different_ids": begin
+      writes_from_different_ids = new(env);
+      return writes_from_different_ids;
+    end
+    "top_full_beat_writes": begin
+      full_beat_writes = new(env);
+      return full_beat_writes;
+    end
+    "top_retirement_before_write_response": begin
+      retirement_before_write_response = new(env);
+      return retirement_before_write_response;
+    end
+    "top_relocation_reused_ppa": begin
+      relocation_reused_ppa = new(env);
+      return relocation_reused_ppa;
+    end
+    "top_last_stripe_empty_superblock": begin
+      last_stripe_empty_superblock = new(env);
+      return last_stripe_empty_superblock;
+    end
+    "top_summary_earlier_dump_reset": begin
+      summary_earlier_dump_reset = new(env);
+      return summary_earlier_dump_reset;
     end
     default: return null;
   endcase
