@@ -1,134 +1,134 @@
 module ppl_jrnl
   import ppl_jrnl_pkg::*;
 #(
-  parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
-  parameter type axi_req_t = ppl_pkg::axi_req_t,
-  parameter type axi_rsp_t = ppl_pkg::axi_rsp_t,
-  parameter type delta_t = ppl_pkg::delta_t,
-  parameter type blk_evt_t = ppl_pkg::blk_evt_t,
-  parameter type summary_t = ppl_pkg::summary_entry_t,
-  parameter int unsigned DELTA_CREDITS = 64,
-  parameter int unsigned IDLE_CLOSE = 4096,
-  localparam int unsigned LOG_SBS = Cfg.log_sb_count,
-  localparam int unsigned DataW = ppl_pkg::FL_DATA_W
+    parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
+    parameter type axi_req_t = ppl_pkg::axi_req_t,
+    parameter type axi_rsp_t = ppl_pkg::axi_rsp_t,
+    parameter type delta_t = ppl_pkg::delta_t,
+    parameter type blk_evt_t = ppl_pkg::blk_evt_t,
+    parameter type summary_t = ppl_pkg::summary_entry_t,
+    parameter int unsigned DELTA_CREDITS = 64,
+    parameter int unsigned IDLE_CLOSE = 4096,
+    localparam int unsigned LOG_SBS = Cfg.log_sb_count,
+    localparam int unsigned DataW = ppl_pkg::FL_DATA_W
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // registers
-  input logic [31:0] snap_interval,
-  input logic [23:0] log_reserve,
-  input logic [ppl_pkg::AXI_ADDR_W-1:0] map_base,
-  input ppl_pkg::unit_addr_t log_base,
-  input ppl_pkg::unit_addr_t pad_addr,
+    // registers
+    input logic [31:0] snap_interval,
+    input logic [23:0] log_reserve,
+    input logic [ppl_pkg::AXI_ADDR_W-1:0] map_base,
+    input ppl_pkg::unit_addr_t log_base,
+    input ppl_pkg::unit_addr_t pad_addr,
 
-  // start of the log after format or mount
-  input logic resume_valid,
-  input logic resume_format,
-  input page_no_t resume_page_no,
-  input ppl_pkg::seq_t resume_seq,
-  input logic [31:0] resume_mount,
-  input flash_pos_t resume_position,
-  input page_no_t resume_start_page_no,
-  input ppl_pkg::seq_t resume_start_seq,
-  input flash_pos_t resume_start_position,
-  input ppl_pkg::seq_t resume_anchor_no,
-  input logic [PAIR_W-1:0] resume_anchor_pair,
-  input logic [ppl_pkg::PAGE_W-1:0] resume_anchor_page,
-  input die_mask_t resume_anchor_bad,
-  input die_mask_t [LOG_SBS-1:0] resume_log_bad,
-  output logic running,
-  output logic anchor_durable,
+    // start of the log after format or mount
+    input logic resume_valid,
+    input logic resume_format,
+    input page_no_t resume_page_no,
+    input ppl_pkg::seq_t resume_seq,
+    input logic [31:0] resume_mount,
+    input flash_pos_t resume_position,
+    input page_no_t resume_start_page_no,
+    input ppl_pkg::seq_t resume_start_seq,
+    input flash_pos_t resume_start_position,
+    input ppl_pkg::seq_t resume_anchor_no,
+    input logic [PAIR_W-1:0] resume_anchor_pair,
+    input logic [ppl_pkg::PAGE_W-1:0] resume_anchor_page,
+    input die_mask_t resume_anchor_bad,
+    input die_mask_t [LOG_SBS-1:0] resume_log_bad,
+    output logic running,
+    output logic anchor_durable,
 
-  // staging access for recovery while the log is not running
-  input logic stage_en,
-  input logic stage_write,
-  input logic stage_bank,
-  input logic [STAGE_ADDR_W-1:0] stage_addr,
-  input beat_t stage_wr_data,
-  input logic stage_rd_en,
-  input logic stage_rd_bank,
-  input logic [STAGE_ADDR_W-1:0] stage_rd_addr,
-  output beat_t stage_rd_data,
+    // staging access for recovery while the log is not running
+    input logic stage_en,
+    input logic stage_write,
+    input logic stage_bank,
+    input logic [STAGE_ADDR_W-1:0] stage_addr,
+    input beat_t stage_wr_data,
+    input logic stage_rd_en,
+    input logic stage_rd_bank,
+    input logic [STAGE_ADDR_W-1:0] stage_rd_addr,
+    output beat_t stage_rd_data,
 
-  // records
-  input logic delta_valid,
-  input delta_t delta,
-  output logic delta_credit,
-  input logic bevt_valid,
-  output logic bevt_ready,
-  input blk_evt_t bevt,
+    // records
+    input logic delta_valid,
+    input delta_t delta,
+    output logic delta_credit,
+    input logic bevt_valid,
+    output logic bevt_ready,
+    input blk_evt_t bevt,
 
-  // DRAM, client 1
-  output axi_req_t dram_req,
-  input axi_rsp_t dram_rsp,
+    // DRAM, client 1
+    output axi_req_t dram_req,
+    input  axi_rsp_t dram_rsp,
 
-  // flash scheduler
-  output logic fop_req_valid,
-  input logic fop_req_ready,
-  output logic [DataW-1:0] fop_req_data,
-  output logic fop_req_last,
-  output logic [2:0] fop_req_cls,
-  input logic fop_sts_valid,
-  input logic [DataW-1:0] fop_sts_data,
-  input logic fop_sts_last,
+    // flash scheduler
+    output logic fop_req_valid,
+    input logic fop_req_ready,
+    output logic [DataW-1:0] fop_req_data,
+    output logic fop_req_last,
+    output logic [2:0] fop_req_cls,
+    input logic fop_sts_valid,
+    input logic [DataW-1:0] fop_sts_data,
+    input logic fop_sts_last,
 
-  // segment lock
-  output logic lock_req_valid,
-  output logic [ppl_pkg::SEG_W-1:0] lock_req_seg,
-  input logic lock_granted,
-  output logic lock_release,
+    // segment lock
+    output logic lock_req_valid,
+    output logic [ppl_pkg::SEG_W-1:0] lock_req_seg,
+    input logic lock_granted,
+    output logic lock_release,
 
-  // durable values of slots for snapshots
-  output logic snap_dur_rd_valid,
-  output ppl_pkg::slot_t snap_dur_rd_slot,
-  input ppl_pkg::entry_t snap_dur_rd_data,
+    // durable values of slots for snapshots
+    output logic snap_dur_rd_valid,
+    output ppl_pkg::slot_t snap_dur_rd_slot,
+    input ppl_pkg::entry_t snap_dur_rd_data,
 
-  // block manager
-  output logic sum_rd_valid,
-  input logic sum_rd_ready,
-  output logic [ppl_pkg::SB_W-1:0] sum_rd_sb,
-  input logic sum_rd_rsp_valid,
-  input summary_t sum_rd_rsp,
-  output logic log_erase_valid,
-  input logic log_erase_ready,
-  output logic [ppl_pkg::SB_W-1:0] log_erase_sb,
-  output die_mask_t log_erase_dies,
-  input logic log_erase_done,
-  input die_mask_t log_erase_failed,
-  input logic [ppl_pkg::SB_W-1:0] dump_sb,
+    // block manager
+    output logic sum_rd_valid,
+    input logic sum_rd_ready,
+    output logic [ppl_pkg::SB_W-1:0] sum_rd_sb,
+    input logic sum_rd_rsp_valid,
+    input summary_t sum_rd_rsp,
+    output logic log_erase_valid,
+    input logic log_erase_ready,
+    output logic [ppl_pkg::SB_W-1:0] log_erase_sb,
+    output die_mask_t log_erase_dies,
+    input logic log_erase_done,
+    input die_mask_t log_erase_failed,
+    input logic [ppl_pkg::SB_W-1:0] dump_sb,
 
-  // durable state
-  output ppl_pkg::seq_t durable_seq,
-  output logic durable_valid,
-  output ppl_pkg::seq_t cur_seq,
-  output page_no_t next_page_no,
-  output logic [31:0] mount_no,
-  output logic hold_log,
-  output logic hold_relocation,
-  output logic [23:0] log_free,
-  output logic fatal,
+    // durable state
+    output ppl_pkg::seq_t durable_seq,
+    output logic durable_valid,
+    output ppl_pkg::seq_t cur_seq,
+    output page_no_t next_page_no,
+    output logic [31:0] mount_no,
+    output logic hold_log,
+    output logic hold_relocation,
+    output logic [23:0] log_free,
+    output logic fatal,
 
-  // dump
-  input logic dump_active,
-  input logic flush_req,
-  output logic flush_done,
-  input logic summary_req,
-  output logic summary_done,
-  input logic commit_req,
-  input logic commit_summary,
-  input logic [7:0] commit_reason,
-  output logic commit_done,
+    // dump
+    input logic dump_active,
+    input logic flush_req,
+    output logic flush_done,
+    input logic summary_req,
+    output logic summary_done,
+    input logic commit_req,
+    input logic commit_summary,
+    input logic [7:0] commit_reason,
+    output logic commit_done,
 
-  // energy and counters
-  output logic nrg_rec_valid,
-  output logic nrg_page_valid,
-  output count_t nrg_page_records,
-  output logic [31:0] staged_records,
-  output logic [4:0] pages_in_flight,
-  output logic evt_page_ok,
-  output logic evt_rewrite,
-  output logic evt_snapshot
+    // energy and counters
+    output logic nrg_rec_valid,
+    output logic nrg_page_valid,
+    output count_t nrg_page_records,
+    output logic [31:0] staged_records,
+    output logic [4:0] pages_in_flight,
+    output logic evt_page_ok,
+    output logic evt_rewrite,
+    output logic evt_snapshot
 );
 
   localparam int unsigned INDEX_W = clog2_min1(LOG_SBS);
@@ -164,11 +164,11 @@ module ppl_jrnl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sts_valid_q <= 1'b0;
-      sts_data_q <= '0;
-      sts_last_q <= 1'b0;
+      sts_data_q  <= '0;
+      sts_last_q  <= 1'b0;
     end else begin
       sts_valid_q <= fop_sts_valid;
-      sts_last_q <= fop_sts_last;
+      sts_last_q  <= fop_sts_last;
       if (fop_sts_valid) begin
         sts_data_q <= fop_sts_data;
       end
@@ -178,8 +178,8 @@ module ppl_jrnl
   function automatic log_pos_t to_log_pos(flash_pos_t value);
     log_pos_t result;
     result.index = value.sb - ppl_pkg::SB_W'(Cfg.log_sb_first);
-    result.page = value.page;
-    result.die = value.die;
+    result.page  = value.page;
+    result.die   = value.die;
     return result;
   endfunction
 
@@ -282,46 +282,46 @@ module ppl_jrnl
   logic [ppl_pkg::DIE_W-1:0] evt_bad_die;
 
   ppl_jrnl_intake #(
-    .Cfg(Cfg),
-    .delta_t(delta_t),
-    .blk_evt_t(blk_evt_t),
-    .DELTA_CREDITS(DELTA_CREDITS)
+      .Cfg(Cfg),
+      .delta_t(delta_t),
+      .blk_evt_t(blk_evt_t),
+      .DELTA_CREDITS(DELTA_CREDITS)
   ) u_intake (
-    .clk(clk),
-    .rst_n(rst_n),
-    .start(start),
-    .start_seq(seq_q),
-    .start_last_seq(last_seq_q),
-    .delta_valid(delta_valid),
-    .delta(delta),
-    .delta_credit(delta_credit),
-    .bevt_valid(bevt_valid),
-    .bevt_ready(bevt_ready),
-    .bevt(bevt),
-    .open_valid(open_valid),
-    .open_bank(open_bank),
-    .open_seg(open_seg),
-    .switch_page(switch_page),
-    .count(open_count),
-    .full(open_full),
-    .seg_fits(seg_fits),
-    .rec_taken(rec_taken),
-    .next_seq(next_seq),
-    .last_seq(cur_seq),
-    .open_first_seq(open_first_seq),
-    .open_prev_last_seq(open_prev_last_seq),
-    .closed_valid(closed_valid),
-    .closed_count(closed_count),
-    .closed_first_seq(closed_first_seq),
-    .closed_last_seq(closed_last_seq),
-    .stage_wr_en(stage_wr_en),
-    .stage_wr_bank(stage_wr_bank),
-    .stage_wr_addr(stage_wr_addr),
-    .stage_wr_data(stage_wr_beat),
-    .evt_bad_valid(evt_bad_valid),
-    .evt_bad_sb(evt_bad_sb),
-    .evt_bad_die(evt_bad_die),
-    .nrg_rec_valid(nrg_rec_valid)
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(start),
+      .start_seq(seq_q),
+      .start_last_seq(last_seq_q),
+      .delta_valid(delta_valid),
+      .delta(delta),
+      .delta_credit(delta_credit),
+      .bevt_valid(bevt_valid),
+      .bevt_ready(bevt_ready),
+      .bevt(bevt),
+      .open_valid(open_valid),
+      .open_bank(open_bank),
+      .open_seg(open_seg),
+      .switch_page(switch_page),
+      .count(open_count),
+      .full(open_full),
+      .seg_fits(seg_fits),
+      .rec_taken(rec_taken),
+      .next_seq(next_seq),
+      .last_seq(cur_seq),
+      .open_first_seq(open_first_seq),
+      .open_prev_last_seq(open_prev_last_seq),
+      .closed_valid(closed_valid),
+      .closed_count(closed_count),
+      .closed_first_seq(closed_first_seq),
+      .closed_last_seq(closed_last_seq),
+      .stage_wr_en(stage_wr_en),
+      .stage_wr_bank(stage_wr_bank),
+      .stage_wr_addr(stage_wr_addr),
+      .stage_wr_data(stage_wr_beat),
+      .evt_bad_valid(evt_bad_valid),
+      .evt_bad_sb(evt_bad_sb),
+      .evt_bad_die(evt_bad_die),
+      .nrg_rec_valid(nrg_rec_valid)
   );
 
   // staging banks
@@ -330,25 +330,25 @@ module ppl_jrnl
   beat_t [BANKS-1:0] bank_rd_data;
 
   ppl_jrnl_stage u_stage (
-    .clk(clk),
-    .rst_n(rst_n),
-    .running(running_q),
-    .wr_en(stage_wr_en),
-    .wr_bank(stage_wr_bank),
-    .wr_addr(stage_wr_addr),
-    .wr_data(stage_wr_beat),
-    .rd_en(bank_rd_en),
-    .rd_addr(bank_rd_addr),
-    .rd_data(bank_rd_data),
-    .ext_en(stage_en),
-    .ext_write(stage_write),
-    .ext_bank(stage_bank),
-    .ext_addr(stage_addr),
-    .ext_wr_data(stage_wr_data),
-    .ext_rd_en(stage_rd_en),
-    .ext_rd_bank(stage_rd_bank),
-    .ext_rd_addr(stage_rd_addr),
-    .ext_rd_data(stage_rd_data)
+      .clk(clk),
+      .rst_n(rst_n),
+      .running(running_q),
+      .wr_en(stage_wr_en),
+      .wr_bank(stage_wr_bank),
+      .wr_addr(stage_wr_addr),
+      .wr_data(stage_wr_beat),
+      .rd_en(bank_rd_en),
+      .rd_addr(bank_rd_addr),
+      .rd_data(bank_rd_data),
+      .ext_en(stage_en),
+      .ext_write(stage_write),
+      .ext_bank(stage_bank),
+      .ext_addr(stage_addr),
+      .ext_wr_data(stage_wr_data),
+      .ext_rd_en(stage_rd_en),
+      .ext_rd_bank(stage_rd_bank),
+      .ext_rd_addr(stage_rd_addr),
+      .ext_rd_data(stage_rd_data)
   );
 
   // page sequencing
@@ -383,56 +383,56 @@ module ppl_jrnl
   end
 
   ppl_jrnl_pager #(
-    .Cfg(Cfg),
-    .IDLE_CLOSE(IDLE_CLOSE)
+      .Cfg(Cfg),
+      .IDLE_CLOSE(IDLE_CLOSE)
   ) u_pager (
-    .clk(clk),
-    .rst_n(rst_n),
-    .start(start),
-    .start_page_no(page_no_q),
-    .dump_active(dump_active),
-    .snap_interval(snap_interval_q),
-    .mount(mount_q),
-    .dump_sb(dump_sb),
-    .log_short(hold_log),
-    .snap_hold(snap_hold),
-    .open_unnumbered(open_unnumbered),
-    .open_valid(open_valid),
-    .open_bank(open_bank),
-    .open_seg(open_seg),
-    .switch_page(switch_page),
-    .count(open_count),
-    .full(open_full),
-    .seg_fits(seg_fits),
-    .rec_taken(rec_taken),
-    .open_first_seq(open_first_seq),
-    .open_prev_last_seq(open_prev_last_seq),
-    .closed_valid(closed_valid),
-    .closed_count(closed_count),
-    .closed_first_seq(closed_first_seq),
-    .closed_last_seq(closed_last_seq),
-    .bevt_valid(bevt_valid),
-    .job_valid(job_valid),
-    .job_info(job_info),
-    .seg_open_valid(seg_open_valid),
-    .seg_open_buf(seg_open_buf),
-    .commit_rec(commit_rec),
-    .lane_done(lane_done),
-    .snap_start_valid(snap_start_valid),
-    .snap_start_seg(snap_start_seg),
-    .snap_start_lane(snap_start_lane),
-    .snap_busy(snap_busy),
-    .page_limit(page_limit),
-    .durable_page(durable_page),
-    .next_page_no(next_page_no),
-    .flush_req(flush_req),
-    .flush_done(flush_done),
-    .summary_req(summary_req),
-    .summary_done(summary_done),
-    .commit_req(commit_req),
-    .commit_summary(commit_summary),
-    .commit_reason(commit_reason),
-    .commit_done(commit_done)
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(start),
+      .start_page_no(page_no_q),
+      .dump_active(dump_active),
+      .snap_interval(snap_interval_q),
+      .mount(mount_q),
+      .dump_sb(dump_sb),
+      .log_short(hold_log),
+      .snap_hold(snap_hold),
+      .open_unnumbered(open_unnumbered),
+      .open_valid(open_valid),
+      .open_bank(open_bank),
+      .open_seg(open_seg),
+      .switch_page(switch_page),
+      .count(open_count),
+      .full(open_full),
+      .seg_fits(seg_fits),
+      .rec_taken(rec_taken),
+      .open_first_seq(open_first_seq),
+      .open_prev_last_seq(open_prev_last_seq),
+      .closed_valid(closed_valid),
+      .closed_count(closed_count),
+      .closed_first_seq(closed_first_seq),
+      .closed_last_seq(closed_last_seq),
+      .bevt_valid(bevt_valid),
+      .job_valid(job_valid),
+      .job_info(job_info),
+      .seg_open_valid(seg_open_valid),
+      .seg_open_buf(seg_open_buf),
+      .commit_rec(commit_rec),
+      .lane_done(lane_done),
+      .snap_start_valid(snap_start_valid),
+      .snap_start_seg(snap_start_seg),
+      .snap_start_lane(snap_start_lane),
+      .snap_busy(snap_busy),
+      .page_limit(page_limit),
+      .durable_page(durable_page),
+      .next_page_no(next_page_no),
+      .flush_req(flush_req),
+      .flush_done(flush_done),
+      .summary_req(summary_req),
+      .summary_done(summary_done),
+      .commit_req(commit_req),
+      .commit_summary(commit_summary),
+      .commit_reason(commit_reason),
+      .commit_done(commit_done)
   );
 
   // snapshots
@@ -448,61 +448,61 @@ module ppl_jrnl
   logic read_error;
 
   ppl_jrnl_snap #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_snap (
-    .clk(clk),
-    .rst_n(rst_n),
-    .map_base(map_base_q),
-    .next_seq(next_seq),
-    .start_valid(snap_start_valid),
-    .start_seg(snap_start_seg),
-    .start_lane(snap_start_lane),
-    .busy(snap_busy),
-    .evt_snapshot(evt_snapshot),
-    .lock_req_valid(lock_req_valid),
-    .lock_req_seg(lock_req_seg),
-    .lock_granted(lock_granted),
-    .lock_release(lock_release),
-    .snap_dur_rd_valid(snap_dur_rd_valid),
-    .snap_dur_rd_slot(snap_dur_rd_slot),
-    .snap_dur_rd_data(snap_dur_rd_data),
-    .ar_valid(snap_ar_valid),
-    .ar_ready(dram_rsp.ar_ready),
-    .ar(snap_ar),
-    .r_valid(dram_rsp.r_valid),
-    .r_ready(snap_r_ready),
-    .r(dram_rsp.r),
-    .dram_error(read_error),
-    .out_valid(snap_valid),
-    .out_ready(snap_ready),
-    .out_data(snap_data),
-    .out_lane(snap_lane),
-    .out_seq(snap_seq),
-    .out_error(snap_error)
+      .clk(clk),
+      .rst_n(rst_n),
+      .map_base(map_base_q),
+      .next_seq(next_seq),
+      .start_valid(snap_start_valid),
+      .start_seg(snap_start_seg),
+      .start_lane(snap_start_lane),
+      .busy(snap_busy),
+      .evt_snapshot(evt_snapshot),
+      .lock_req_valid(lock_req_valid),
+      .lock_req_seg(lock_req_seg),
+      .lock_granted(lock_granted),
+      .lock_release(lock_release),
+      .snap_dur_rd_valid(snap_dur_rd_valid),
+      .snap_dur_rd_slot(snap_dur_rd_slot),
+      .snap_dur_rd_data(snap_dur_rd_data),
+      .ar_valid(snap_ar_valid),
+      .ar_ready(dram_rsp.ar_ready),
+      .ar(snap_ar),
+      .r_valid(dram_rsp.r_valid),
+      .r_ready(snap_r_ready),
+      .r(dram_rsp.r),
+      .dram_error(read_error),
+      .out_valid(snap_valid),
+      .out_ready(snap_ready),
+      .out_data(snap_data),
+      .out_lane(snap_lane),
+      .out_seq(snap_seq),
+      .out_error(snap_error)
   );
 
 
   // summary entries for the summary lane
-  logic sum_start;
-  logic sum_valid;
-  logic sum_ready;
+  logic  sum_start;
+  logic  sum_valid;
+  logic  sum_ready;
   beat_t sum_data;
 
   ppl_jrnl_sumrd #(
-    .Cfg(Cfg),
-    .summary_t(summary_t)
+      .Cfg(Cfg),
+      .summary_t(summary_t)
   ) u_sumrd (
-    .clk(clk),
-    .rst_n(rst_n),
-    .start(sum_start),
-    .sum_rd_valid(sum_rd_valid),
-    .sum_rd_ready(sum_rd_ready),
-    .sum_rd_sb(sum_rd_sb),
-    .sum_rd_rsp_valid(sum_rd_rsp_valid),
-    .sum_rd_rsp(sum_rd_rsp),
-    .out_valid(sum_valid),
-    .out_ready(sum_ready),
-    .out_data(sum_data)
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(sum_start),
+      .sum_rd_valid(sum_rd_valid),
+      .sum_rd_ready(sum_rd_ready),
+      .sum_rd_sb(sum_rd_sb),
+      .sum_rd_rsp_valid(sum_rd_rsp_valid),
+      .sum_rd_rsp(sum_rd_rsp),
+      .out_valid(sum_valid),
+      .out_ready(sum_ready),
+      .out_data(sum_data)
   );
 
   // assembly lanes
@@ -526,49 +526,49 @@ module ppl_jrnl
     localparam bit STAGED = l < BANKS;
 
     ppl_jrnl_lane #(
-      .Cfg(Cfg)
+        .Cfg(Cfg)
     ) u_lane (
-      .clk(clk),
-      .rst_n(rst_n),
-      .log_base(log_base_q),
-      .mount(mount_q),
-      .seg_open_valid(STAGED ? seg_open_valid[l%BANKS] : 1'b0),
-      .seg_open_buf(seg_open_buf),
-      .job_valid(job_valid[l]),
-      .job_info(job_info[l]),
-      .seg_valid(STAGED && snap_valid && (snap_lane == 1'(l))),
-      .seg_ready(lane_seg_ready[l]),
-      .seg_data(snap_data),
-      .seg_seq(snap_seq),
-      .seg_error(snap_error),
-      .stage_rd_en(lane_stage_rd_en[l]),
-      .stage_rd_addr(lane_stage_rd_addr[l]),
-      .stage_rd_data(bank_rd_data[l%BANKS]),
-      .sum_start(lane_sum_start[l]),
-      .sum_valid(!STAGED && sum_valid),
-      .sum_ready(lane_sum_ready[l]),
-      .sum_data(sum_data),
-      .commit_rec(commit_rec),
-      .burst_req(burst_req[l]),
-      .burst_addr(burst_addr[l]),
-      .burst_gnt(burst_gnt[l]),
-      .w_valid(src_w_valid[l]),
-      .w_ready(src_w_ready[l]),
-      .w_data(src_w_data[l]),
-      .b_done(b_done[l]),
-      .done(lane_done[l]),
-      .done_info(lane_info[l])
+        .clk(clk),
+        .rst_n(rst_n),
+        .log_base(log_base_q),
+        .mount(mount_q),
+        .seg_open_valid(STAGED ? seg_open_valid[l%BANKS] : 1'b0),
+        .seg_open_buf(seg_open_buf),
+        .job_valid(job_valid[l]),
+        .job_info(job_info[l]),
+        .seg_valid(STAGED && snap_valid && (snap_lane == 1'(l))),
+        .seg_ready(lane_seg_ready[l]),
+        .seg_data(snap_data),
+        .seg_seq(snap_seq),
+        .seg_error(snap_error),
+        .stage_rd_en(lane_stage_rd_en[l]),
+        .stage_rd_addr(lane_stage_rd_addr[l]),
+        .stage_rd_data(bank_rd_data[l%BANKS]),
+        .sum_start(lane_sum_start[l]),
+        .sum_valid(!STAGED && sum_valid),
+        .sum_ready(lane_sum_ready[l]),
+        .sum_data(sum_data),
+        .commit_rec(commit_rec),
+        .burst_req(burst_req[l]),
+        .burst_addr(burst_addr[l]),
+        .burst_gnt(burst_gnt[l]),
+        .w_valid(src_w_valid[l]),
+        .w_ready(src_w_ready[l]),
+        .w_data(src_w_data[l]),
+        .b_done(b_done[l]),
+        .done(lane_done[l]),
+        .done_info(lane_info[l])
     );
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank_read
-    assign bank_rd_en[b] = lane_stage_rd_en[b];
+    assign bank_rd_en[b]   = lane_stage_rd_en[b];
     assign bank_rd_addr[b] = lane_stage_rd_addr[b];
   end
 
   assign snap_ready = lane_seg_ready[LANE_W'(snap_lane)];
-  assign sum_start = lane_sum_start[SUMMARY_LANE];
-  assign sum_ready = lane_sum_ready[SUMMARY_LANE];
+  assign sum_start  = lane_sum_start[SUMMARY_LANE];
+  assign sum_ready  = lane_sum_ready[SUMMARY_LANE];
 
   // page buffer writes
   logic write_error;
@@ -579,25 +579,25 @@ module ppl_jrnl
   logic write_b_ready;
 
   ppl_jrnl_write u_write (
-    .clk(clk),
-    .rst_n(rst_n),
-    .burst_req(burst_req),
-    .burst_addr(burst_addr),
-    .burst_gnt(burst_gnt),
-    .src_w_valid(src_w_valid),
-    .src_w_ready(src_w_ready),
-    .src_w_data(src_w_data),
-    .b_done(b_done),
-    .aw_valid(write_aw_valid),
-    .aw_ready(dram_rsp.aw_ready),
-    .aw(write_aw),
-    .w_valid(write_w_valid),
-    .w_ready(dram_rsp.w_ready),
-    .w(write_w),
-    .b_valid(dram_rsp.b_valid),
-    .b_ready(write_b_ready),
-    .b(dram_rsp.b),
-    .dram_error(write_error)
+      .clk(clk),
+      .rst_n(rst_n),
+      .burst_req(burst_req),
+      .burst_addr(burst_addr),
+      .burst_gnt(burst_gnt),
+      .src_w_valid(src_w_valid),
+      .src_w_ready(src_w_ready),
+      .src_w_data(src_w_data),
+      .b_done(b_done),
+      .aw_valid(write_aw_valid),
+      .aw_ready(dram_rsp.aw_ready),
+      .aw(write_aw),
+      .w_valid(write_w_valid),
+      .w_ready(dram_rsp.w_ready),
+      .w(write_w),
+      .b_valid(dram_rsp.b_valid),
+      .b_ready(write_b_ready),
+      .b(dram_rsp.b),
+      .dram_error(write_error)
   );
 
   // response readies rise at the first edge after reset, so nothing transfers in reset
@@ -642,40 +642,40 @@ module ppl_jrnl
   logic space_erase_done;
 
   ppl_jrnl_space #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_space (
-    .clk(clk),
-    .rst_n(rst_n),
-    .start(start),
-    .start_format(format_q),
-    .start_pos(pos_q),
-    .start_anchored(replay_pos_q.index[INDEX_W-1:0]),
-    .start_bad(log_bad_q),
-    .dump_active(dump_active),
-    .pos(pos),
-    .pos_valid(pos_valid),
-    .pos_take(pos_take),
-    .fail_valid(fail_valid),
-    .fail_index(fail_pos.index),
-    .fail_die(fail_pos.die),
-    .evt_bad_valid(evt_bad_valid),
-    .evt_bad_sb(evt_bad_sb),
-    .evt_bad_die(evt_bad_die),
-    .bad_dies(log_bad),
-    .bad_changed(log_bad_changed),
-    .anchored_valid(anchored_valid),
-    .anchored_index(anchored_index),
-    .erase_valid(space_erase_valid),
-    .erase_ready(space_erase_ready),
-    .erase_sb(space_erase_sb),
-    .erase_done(space_erase_done),
-    .erase_failed(log_erase_failed),
-    .log_reserve(log_reserve_q),
-    .dump_pages(dump_pages_q),
-    .log_free(log_free),
-    .hold_log(hold_log),
-    .hold_relocation(hold_relocation),
-    .snap_hold(snap_hold)
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(start),
+      .start_format(format_q),
+      .start_pos(pos_q),
+      .start_anchored(replay_pos_q.index[INDEX_W-1:0]),
+      .start_bad(log_bad_q),
+      .dump_active(dump_active),
+      .pos(pos),
+      .pos_valid(pos_valid),
+      .pos_take(pos_take),
+      .fail_valid(fail_valid),
+      .fail_index(fail_pos.index),
+      .fail_die(fail_pos.die),
+      .evt_bad_valid(evt_bad_valid),
+      .evt_bad_sb(evt_bad_sb),
+      .evt_bad_die(evt_bad_die),
+      .bad_dies(log_bad),
+      .bad_changed(log_bad_changed),
+      .anchored_valid(anchored_valid),
+      .anchored_index(anchored_index),
+      .erase_valid(space_erase_valid),
+      .erase_ready(space_erase_ready),
+      .erase_sb(space_erase_sb),
+      .erase_done(space_erase_done),
+      .erase_failed(log_erase_failed),
+      .log_reserve(log_reserve_q),
+      .dump_pages(dump_pages_q),
+      .log_free(log_free),
+      .hold_log(hold_log),
+      .hold_relocation(hold_relocation),
+      .snap_hold(snap_hold)
   );
 
   // programs and the durable sequence
@@ -695,56 +695,56 @@ module ppl_jrnl
   logic dram_error_q;
 
   ppl_jrnl_prog #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_prog (
-    .clk(clk),
-    .rst_n(rst_n),
-    .start(start),
-    .start_page_no(page_no_q),
-    .start_last_seq(last_seq_q),
-    .start_format(format_q),
-    .log_base(log_base_q),
-    .pad_addr(pad_addr_q),
-    .halt(dram_error_q),
-    .asm_valid(lane_done),
-    .asm_info(lane_info),
-    .pos(pos),
-    .pos_valid(pos_valid),
-    .pos_take(pos_take),
-    .fail_valid(fail_valid),
-    .fail_pos(fail_pos),
-    .anc_req_valid(anc_req_valid),
-    .anc_req_ready(anc_req_ready),
-    .anc_req_die(anc_req_die),
-    .anc_req_page(anc_req_page),
-    .anc_req_mirror(anc_req_mirror),
-    .anc_sts_valid(anc_sts_valid),
-    .anc_sts_mirror(anc_sts_mirror),
-    .anc_sts_ok(anc_sts_ok),
-    .fop_req_valid(fop_req_valid),
-    .fop_req_ready(fop_req_ready),
-    .fop_req_data(fop_req_data),
-    .fop_req_last(fop_req_last),
-    .fop_req_cls(fop_req_cls),
-    .fop_sts_valid(sts_valid_q),
-    .fop_sts_data(sts_data_q),
-    .fop_sts_last(sts_last_q),
-    .durable_seq(durable_seq),
-    .durable_valid(durable_valid),
-    .durable_page(durable_page),
-    .page_limit(page_limit),
-    .issue_page_no(issue_page_no),
-    .rewrites_waiting(rewrites_waiting),
-    .replay_valid(replay_valid),
-    .replay_page_no(replay_page_no),
-    .replay_seq(replay_seq),
-    .replay_pos(replay_pos),
-    .fatal(prog_fatal),
-    .evt_page_ok(evt_page_ok),
-    .evt_rewrite(evt_rewrite),
-    .nrg_page_valid(nrg_page_valid),
-    .nrg_page_records(nrg_page_records),
-    .pages_in_flight(pages_in_flight)
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(start),
+      .start_page_no(page_no_q),
+      .start_last_seq(last_seq_q),
+      .start_format(format_q),
+      .log_base(log_base_q),
+      .pad_addr(pad_addr_q),
+      .halt(dram_error_q),
+      .asm_valid(lane_done),
+      .asm_info(lane_info),
+      .pos(pos),
+      .pos_valid(pos_valid),
+      .pos_take(pos_take),
+      .fail_valid(fail_valid),
+      .fail_pos(fail_pos),
+      .anc_req_valid(anc_req_valid),
+      .anc_req_ready(anc_req_ready),
+      .anc_req_die(anc_req_die),
+      .anc_req_page(anc_req_page),
+      .anc_req_mirror(anc_req_mirror),
+      .anc_sts_valid(anc_sts_valid),
+      .anc_sts_mirror(anc_sts_mirror),
+      .anc_sts_ok(anc_sts_ok),
+      .fop_req_valid(fop_req_valid),
+      .fop_req_ready(fop_req_ready),
+      .fop_req_data(fop_req_data),
+      .fop_req_last(fop_req_last),
+      .fop_req_cls(fop_req_cls),
+      .fop_sts_valid(sts_valid_q),
+      .fop_sts_data(sts_data_q),
+      .fop_sts_last(sts_last_q),
+      .durable_seq(durable_seq),
+      .durable_valid(durable_valid),
+      .durable_page(durable_page),
+      .page_limit(page_limit),
+      .issue_page_no(issue_page_no),
+      .rewrites_waiting(rewrites_waiting),
+      .replay_valid(replay_valid),
+      .replay_page_no(replay_page_no),
+      .replay_seq(replay_seq),
+      .replay_pos(replay_pos),
+      .fatal(prog_fatal),
+      .evt_page_ok(evt_page_ok),
+      .evt_rewrite(evt_rewrite),
+      .nrg_page_valid(nrg_page_valid),
+      .nrg_page_records(nrg_page_records),
+      .pages_in_flight(pages_in_flight)
   );
 
   // anchors
@@ -755,56 +755,56 @@ module ppl_jrnl
   logic anchor_stuck;
 
   ppl_jrnl_anchor #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_anchor (
-    .clk(clk),
-    .rst_n(rst_n),
-    .start(start),
-    .start_format(format_q),
-    .start_anchor_no(anchor_no_q),
-    .start_pair(anchor_pair_q),
-    .start_page(anchor_page_q),
-    .start_bad(anchor_bad_q),
-    .start_replay_page_no(replay_page_no_q),
-    .start_replay_seq(replay_seq_q),
-    .start_replay_pos(replay_pos_q),
-    .log_base(log_base_q),
-    .mount(mount_q),
-    .dump_sb(dump_sb),
-    .dump_active(dump_active),
-    .log_bad(log_bad),
-    .log_bad_changed(log_bad_changed),
-    .evt_bad_valid(evt_bad_valid),
-    .evt_bad_sb(evt_bad_sb),
-    .evt_bad_die(evt_bad_die),
-    .replay_valid(replay_valid),
-    .replay_page_no(replay_page_no),
-    .replay_seq(replay_seq),
-    .replay_pos(replay_pos),
-    .req_valid(anc_req_valid),
-    .req_ready(anc_req_ready),
-    .req_die(anc_req_die),
-    .req_page(anc_req_page),
-    .req_mirror(anc_req_mirror),
-    .sts_valid(anc_sts_valid),
-    .sts_mirror(anc_sts_mirror),
-    .sts_ok(anc_sts_ok),
-    .erase_valid(anchor_erase_valid),
-    .erase_ready(anchor_erase_ready),
-    .erase_dies(anchor_erase_dies),
-    .erase_done(anchor_erase_done),
-    .erase_failed(log_erase_failed),
-    .burst_req(burst_req[ANCHOR_SOURCE]),
-    .burst_addr(burst_addr[ANCHOR_SOURCE]),
-    .burst_gnt(burst_gnt[ANCHOR_SOURCE]),
-    .w_valid(src_w_valid[ANCHOR_SOURCE]),
-    .w_ready(src_w_ready[ANCHOR_SOURCE]),
-    .w_data(src_w_data[ANCHOR_SOURCE]),
-    .b_done(b_done[ANCHOR_SOURCE]),
-    .anchored_valid(anchored_valid),
-    .anchored_index(anchored_index),
-    .durable(anchor_durable),
-    .stuck(anchor_stuck)
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(start),
+      .start_format(format_q),
+      .start_anchor_no(anchor_no_q),
+      .start_pair(anchor_pair_q),
+      .start_page(anchor_page_q),
+      .start_bad(anchor_bad_q),
+      .start_replay_page_no(replay_page_no_q),
+      .start_replay_seq(replay_seq_q),
+      .start_replay_pos(replay_pos_q),
+      .log_base(log_base_q),
+      .mount(mount_q),
+      .dump_sb(dump_sb),
+      .dump_active(dump_active),
+      .log_bad(log_bad),
+      .log_bad_changed(log_bad_changed),
+      .evt_bad_valid(evt_bad_valid),
+      .evt_bad_sb(evt_bad_sb),
+      .evt_bad_die(evt_bad_die),
+      .replay_valid(replay_valid),
+      .replay_page_no(replay_page_no),
+      .replay_seq(replay_seq),
+      .replay_pos(replay_pos),
+      .req_valid(anc_req_valid),
+      .req_ready(anc_req_ready),
+      .req_die(anc_req_die),
+      .req_page(anc_req_page),
+      .req_mirror(anc_req_mirror),
+      .sts_valid(anc_sts_valid),
+      .sts_mirror(anc_sts_mirror),
+      .sts_ok(anc_sts_ok),
+      .erase_valid(anchor_erase_valid),
+      .erase_ready(anchor_erase_ready),
+      .erase_dies(anchor_erase_dies),
+      .erase_done(anchor_erase_done),
+      .erase_failed(log_erase_failed),
+      .burst_req(burst_req[ANCHOR_SOURCE]),
+      .burst_addr(burst_addr[ANCHOR_SOURCE]),
+      .burst_gnt(burst_gnt[ANCHOR_SOURCE]),
+      .w_valid(src_w_valid[ANCHOR_SOURCE]),
+      .w_ready(src_w_ready[ANCHOR_SOURCE]),
+      .w_data(src_w_data[ANCHOR_SOURCE]),
+      .b_done(b_done[ANCHOR_SOURCE]),
+      .anchored_valid(anchored_valid),
+      .anchored_index(anchored_index),
+      .durable(anchor_durable),
+      .stuck(anchor_stuck)
   );
 
   // erases through the block manager, one at a time
@@ -823,11 +823,11 @@ module ppl_jrnl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      erase_busy_q <= 1'b0;
+      erase_busy_q  <= 1'b0;
       erase_owner_q <= 1'b0;
     end else begin
       if (log_erase_valid && log_erase_ready) begin
-        erase_busy_q <= 1'b1;
+        erase_busy_q  <= 1'b1;
         erase_owner_q <= erase_pick_anchor;
       end else if (log_erase_done) begin
         erase_busy_q <= 1'b0;
@@ -885,8 +885,9 @@ module ppl_jrnl
   end
 
   a_dump_finds_room :
-  assert property (@(posedge clk) disable iff (!rst_n) room_seen_q && dump_active && !$past(dump_active) |->
-      log_free >= dump_pages_q);
+  assert property (@(posedge clk) disable iff (!rst_n) room_seen_q && dump_active && !$past(
+      dump_active
+  ) |-> log_free >= dump_pages_q);
   a_erase_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) log_erase_done |-> erase_busy_q);
   a_erase_held :
@@ -898,6 +899,8 @@ module ppl_jrnl
   assert property (@(posedge clk) disable iff (!rst_n) handed_q |-> staged_q + 32'(taken_q) >= 32'(handed_records_q));
   // recovery may hold resume_valid until it sees running, so one cycle of overlap is allowed
   a_resume_once :
-  assert property (@(posedge clk) disable iff (!rst_n) resume_valid && running_q |-> !$past(running_q));
+  assert property (@(posedge clk) disable iff (!rst_n) resume_valid && running_q |-> !$past(
+      running_q
+  ));
 
 endmodule

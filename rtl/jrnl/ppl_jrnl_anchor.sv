@@ -1,65 +1,65 @@
 module ppl_jrnl_anchor
   import ppl_jrnl_pkg::*;
 #(
-  parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
-  localparam int unsigned LOG_SBS = Cfg.log_sb_count,
-  localparam int unsigned INDEX_W = clog2_min1(LOG_SBS)
+    parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
+    localparam int unsigned LOG_SBS = Cfg.log_sb_count,
+    localparam int unsigned INDEX_W = clog2_min1(LOG_SBS)
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic start,
-  input logic start_format,
-  input ppl_pkg::seq_t start_anchor_no,
-  input logic [PAIR_W-1:0] start_pair,
-  input logic [ppl_pkg::PAGE_W-1:0] start_page,
-  input die_mask_t start_bad,
-  input page_no_t start_replay_page_no,
-  input ppl_pkg::seq_t start_replay_seq,
-  input log_pos_t start_replay_pos,
+    input logic start,
+    input logic start_format,
+    input ppl_pkg::seq_t start_anchor_no,
+    input logic [PAIR_W-1:0] start_pair,
+    input logic [ppl_pkg::PAGE_W-1:0] start_page,
+    input die_mask_t start_bad,
+    input page_no_t start_replay_page_no,
+    input ppl_pkg::seq_t start_replay_seq,
+    input log_pos_t start_replay_pos,
 
-  input ppl_pkg::unit_addr_t log_base,
-  input logic [31:0] mount,
-  input logic [ppl_pkg::SB_W-1:0] dump_sb,
-  input logic dump_active,
-  input die_mask_t [LOG_SBS-1:0] log_bad,
-  input logic log_bad_changed,
-  input logic evt_bad_valid,
-  input logic [ppl_pkg::SB_W-1:0] evt_bad_sb,
-  input logic [ppl_pkg::DIE_W-1:0] evt_bad_die,
+    input ppl_pkg::unit_addr_t log_base,
+    input logic [31:0] mount,
+    input logic [ppl_pkg::SB_W-1:0] dump_sb,
+    input logic dump_active,
+    input die_mask_t [LOG_SBS-1:0] log_bad,
+    input logic log_bad_changed,
+    input logic evt_bad_valid,
+    input logic [ppl_pkg::SB_W-1:0] evt_bad_sb,
+    input logic [ppl_pkg::DIE_W-1:0] evt_bad_die,
 
-  input logic replay_valid,
-  input page_no_t replay_page_no,
-  input ppl_pkg::seq_t replay_seq,
-  input log_pos_t replay_pos,
+    input logic replay_valid,
+    input page_no_t replay_page_no,
+    input ppl_pkg::seq_t replay_seq,
+    input log_pos_t replay_pos,
 
-  output logic req_valid,
-  input logic req_ready,
-  output logic [ppl_pkg::DIE_W-1:0] req_die,
-  output logic [ppl_pkg::PAGE_W-1:0] req_page,
-  output logic req_mirror,
-  input logic sts_valid,
-  input logic sts_mirror,
-  input logic sts_ok,
+    output logic req_valid,
+    input logic req_ready,
+    output logic [ppl_pkg::DIE_W-1:0] req_die,
+    output logic [ppl_pkg::PAGE_W-1:0] req_page,
+    output logic req_mirror,
+    input logic sts_valid,
+    input logic sts_mirror,
+    input logic sts_ok,
 
-  output logic erase_valid,
-  input logic erase_ready,
-  output die_mask_t erase_dies,
-  input logic erase_done,
-  input die_mask_t erase_failed,
+    output logic erase_valid,
+    input logic erase_ready,
+    output die_mask_t erase_dies,
+    input logic erase_done,
+    input die_mask_t erase_failed,
 
-  output logic burst_req,
-  output logic [ppl_pkg::AXI_ADDR_W-1:0] burst_addr,
-  input logic burst_gnt,
-  output logic w_valid,
-  input logic w_ready,
-  output beat_t w_data,
-  input logic b_done,
+    output logic burst_req,
+    output logic [ppl_pkg::AXI_ADDR_W-1:0] burst_addr,
+    input logic burst_gnt,
+    output logic w_valid,
+    input logic w_ready,
+    output beat_t w_data,
+    input logic b_done,
 
-  output logic anchored_valid,
-  output logic [INDEX_W-1:0] anchored_index,
-  output logic durable,
-  output logic stuck
+    output logic anchored_valid,
+    output logic [INDEX_W-1:0] anchored_index,
+    output logic durable,
+    output logic stuck
 );
 
   localparam int unsigned PAIRS = die_count(Cfg) / 2;
@@ -131,15 +131,15 @@ module ppl_jrnl_anchor
   logic capture;
 
   ppl_jrnl_counter #(
-    .WIDTH(ppl_pkg::SEQ_W)
+      .WIDTH(ppl_pkg::SEQ_W)
   ) u_number (
-    .clk(clk),
-    .rst_n(rst_n),
-    .load(start),
-    .load_value(start_anchor_no),
-    .increment(capture),
-    .value(anchor_no),
-    .value_next(anchor_no_next)
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(start),
+      .load_value(start_anchor_no),
+      .increment(capture),
+      .value(anchor_no),
+      .value_next(anchor_no_next)
   );
 
   // after a format there is no replay start until the first summary is durable
@@ -157,43 +157,43 @@ module ppl_jrnl_anchor
 
   always_comb begin
     feed_valid = state_q == ANC_FEED;
-    feed_data = '0;
+    feed_data  = '0;
     feed_bytes = CRC_BYTES_W'(ppl_pkg::BEAT_BYTES);
-    feed_last = 1'b0;
+    feed_last  = 1'b0;
     if (feed_q == '0) begin
       feed_data = beat_t'(body_q);
     end else if (feed_q == FEED_W'(1)) begin
-      feed_data = beat_t'(body_q >> ppl_pkg::AXI_DATA_W);
+      feed_data  = beat_t'(body_q >> ppl_pkg::AXI_DATA_W);
       feed_bytes = CRC_BYTES_W'(CRC_LAST_BYTES);
-      feed_last = 1'b1;
+      feed_last  = 1'b1;
     end else begin
       feed_data = beat_t'(area_q >> (32'(feed_q - FEED_W'(2)) * ppl_pkg::AXI_DATA_W));
       if (feed_q == FEED_W'(FEED_BEATS - 1)) begin
         feed_bytes = CRC_BYTES_W'(MASK_LAST_BYTES);
-        feed_last = 1'b1;
+        feed_last  = 1'b1;
       end
     end
   end
 
   ppl_crc32c #(
-    .DATA_W(ppl_pkg::AXI_DATA_W)
+      .DATA_W(ppl_pkg::AXI_DATA_W)
   ) u_crc (
-    .clk(clk),
-    .rst_n(rst_n),
-    .clear(1'b0),
-    .in_valid(feed_valid),
-    .in_data(feed_data),
-    .in_bytes(feed_bytes),
-    .in_last(feed_last),
-    .out_valid(crc_out_valid),
-    .out_crc(crc_out)
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(feed_valid),
+      .in_data(feed_data),
+      .in_bytes(feed_bytes),
+      .in_last(feed_last),
+      .out_valid(crc_out_valid),
+      .out_crc(crc_out)
   );
 
   // the anchor unit, written in bursts straight from the registers
   logic [UNIT_BURST_W-1:0] granted_q;
   logic [UNIT_BURST_W-1:0] written_q;
-  logic [UNIT_BEAT_W-1:0] sent_q;
-  logic [UNIT_BEAT_W-1:0] area_beat;
+  logic [ UNIT_BEAT_W-1:0] sent_q;
+  logic [ UNIT_BEAT_W-1:0] area_beat;
 
   assign burst_req = (state_q == ANC_WRITE) && (granted_q != UNIT_BURST_W'(UNIT_BURSTS));
   assign burst_addr = {log_base, 12'd0} + ppl_pkg::AXI_ADDR_W'(ANCHOR_BUFFER * ppl_pkg::LOG_PAGE_BYTES) +
@@ -374,7 +374,7 @@ module ppl_jrnl_anchor
           if (written_q == UNIT_BURST_W'(UNIT_BURSTS)) begin
             if ((page_q == PAGES) || pair_bad) begin
               state_q <= ANC_ROLL;
-              cand_q <= pair_q;
+              cand_q  <= pair_q;
               tried_q <= '0;
             end else begin
               state_q <= ANC_PROGRAM;
@@ -391,7 +391,7 @@ module ppl_jrnl_anchor
           end else if (tried_q == (PAIR_W + 1)'(PAIRS)) begin
             stuck <= 1'b1;
           end else begin
-            cand_q <= cand_next;
+            cand_q  <= cand_next;
             tried_q <= tried_q + 1'b1;
           end
         end
@@ -434,7 +434,7 @@ module ppl_jrnl_anchor
               anchored_index <= body_index_q;
             end else begin
               state_q <= ANC_ROLL;
-              cand_q <= pair_q;
+              cand_q  <= pair_q;
               tried_q <= '0;
             end
           end
@@ -449,9 +449,13 @@ module ppl_jrnl_anchor
   assign req_waiting = req_valid && !req_ready;
 
   a_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n) req_waiting |=> req_valid && $stable({req_die, req_page}));
+  assert property (@(posedge clk) disable iff (!rst_n) req_waiting |=> req_valid && $stable(
+      {req_die, req_page}
+  ));
   a_erase_held :
-  assert property (@(posedge clk) disable iff (!rst_n) erase_valid && !erase_ready |=> $stable(erase_dies));
+  assert property (@(posedge clk) disable iff (!rst_n) erase_valid && !erase_ready |=> $stable(
+      erase_dies
+  ));
   a_never_erase_durable :
   assert property (@(posedge clk) disable iff (!rst_n) erase_valid |-> !(has_durable_q && cand_q == durable_pair_q));
   a_number_steps :
@@ -463,7 +467,9 @@ module ppl_jrnl_anchor
   a_crc_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) crc_out_valid |-> state_q inside {ANC_FEED, ANC_CRC});
   a_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid && !w_ready |=> w_valid && $stable(w_data));
+  assert property (@(posedge clk) disable iff (!rst_n) w_valid && !w_ready |=> w_valid && $stable(
+      w_data
+  ));
   a_status_expected :
   assert property (@(posedge clk) disable iff (!rst_n) sts_valid |-> issued_q[sts_mirror] && !returned_q[sts_mirror]);
 

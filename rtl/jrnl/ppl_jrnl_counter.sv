@@ -1,14 +1,14 @@
 module ppl_jrnl_counter #(
-  parameter int unsigned WIDTH = 64,
-  localparam int unsigned HALF_W = WIDTH / 2
+    parameter  int unsigned WIDTH  = 64,
+    localparam int unsigned HALF_W = WIDTH / 2
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic load,
-  input logic [WIDTH-1:0] load_value,
-  input logic increment,
-  output logic [WIDTH-1:0] value,
-  output logic [WIDTH-1:0] value_next
+    input logic clk,
+    input logic rst_n,
+    input logic load,
+    input logic [WIDTH-1:0] load_value,
+    input logic increment,
+    output logic [WIDTH-1:0] value,
+    output logic [WIDTH-1:0] value_next
 );
 
   // The upper half takes a precomputed successor when the lower half wraps, so the carry never
@@ -34,7 +34,7 @@ module ppl_jrnl_counter #(
       high_q <= load_value[WIDTH-1:HALF_W];
       high_plus_q <= load_value[WIDTH-1:HALF_W] + 1'b1;
     end else begin
-      low_q <= low_next;
+      low_q  <= low_next;
       high_q <= high_next;
       if (wrap) begin
         high_plus_q <= high_plus_q + 1'b1;

@@ -1,53 +1,53 @@
 module ppl_jrnl_intake
   import ppl_jrnl_pkg::*;
 #(
-  parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
-  parameter type delta_t = ppl_pkg::delta_t,
-  parameter type blk_evt_t = ppl_pkg::blk_evt_t,
-  parameter int unsigned DELTA_CREDITS = 64,
-  localparam int unsigned CREDIT_W = $clog2(DELTA_CREDITS + 1)
+    parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
+    parameter type delta_t = ppl_pkg::delta_t,
+    parameter type blk_evt_t = ppl_pkg::blk_evt_t,
+    parameter int unsigned DELTA_CREDITS = 64,
+    localparam int unsigned CREDIT_W = $clog2(DELTA_CREDITS + 1)
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic start,
-  input ppl_pkg::seq_t start_seq,
-  input ppl_pkg::seq_t start_last_seq,
+    input logic start,
+    input ppl_pkg::seq_t start_seq,
+    input ppl_pkg::seq_t start_last_seq,
 
-  input logic delta_valid,
-  input delta_t delta,
-  output logic delta_credit,
-  input logic bevt_valid,
-  output logic bevt_ready,
-  input blk_evt_t bevt,
+    input logic delta_valid,
+    input delta_t delta,
+    output logic delta_credit,
+    input logic bevt_valid,
+    output logic bevt_ready,
+    input blk_evt_t bevt,
 
-  input logic open_valid,
-  input logic open_bank,
-  input logic open_seg,
-  input logic switch_page,
+    input logic open_valid,
+    input logic open_bank,
+    input logic open_seg,
+    input logic switch_page,
 
-  output count_t count,
-  output logic full,
-  output logic seg_fits,
-  output logic rec_taken,
-  output ppl_pkg::seq_t next_seq,
-  output ppl_pkg::seq_t last_seq,
-  output ppl_pkg::seq_t open_first_seq,
-  output ppl_pkg::seq_t open_prev_last_seq,
-  output logic closed_valid,
-  output count_t closed_count,
-  output ppl_pkg::seq_t closed_first_seq,
-  output ppl_pkg::seq_t closed_last_seq,
+    output count_t count,
+    output logic full,
+    output logic seg_fits,
+    output logic rec_taken,
+    output ppl_pkg::seq_t next_seq,
+    output ppl_pkg::seq_t last_seq,
+    output ppl_pkg::seq_t open_first_seq,
+    output ppl_pkg::seq_t open_prev_last_seq,
+    output logic closed_valid,
+    output count_t closed_count,
+    output ppl_pkg::seq_t closed_first_seq,
+    output ppl_pkg::seq_t closed_last_seq,
 
-  output logic stage_wr_en,
-  output logic stage_wr_bank,
-  output logic [STAGE_ADDR_W-1:0] stage_wr_addr,
-  output beat_t stage_wr_data,
+    output logic stage_wr_en,
+    output logic stage_wr_bank,
+    output logic [STAGE_ADDR_W-1:0] stage_wr_addr,
+    output beat_t stage_wr_data,
 
-  output logic evt_bad_valid,
-  output logic [ppl_pkg::SB_W-1:0] evt_bad_sb,
-  output logic [ppl_pkg::DIE_W-1:0] evt_bad_die,
-  output logic nrg_rec_valid
+    output logic evt_bad_valid,
+    output logic [ppl_pkg::SB_W-1:0] evt_bad_sb,
+    output logic [ppl_pkg::DIE_W-1:0] evt_bad_die,
+    output logic nrg_rec_valid
 );
 
   localparam count_t FULL_CAP = count_t'(FULL_RECORDS);
@@ -76,7 +76,7 @@ module ppl_jrnl_intake
     case (value.rtype)
       ppl_pkg::REC_SB_OPEN: begin
         rec.stream = 8'(value.stream);
-        rec.mode = 8'(value.slc);
+        rec.mode   = 8'(value.slc);
       end
       ppl_pkg::REC_SB_ERASED: rec.count = 32'(value.count);
       ppl_pkg::REC_DIE_BAD: rec.die = 8'(value.die);
@@ -147,26 +147,30 @@ module ppl_jrnl_intake
   record_t record;
 
   ppl_jrnl_counter #(
-    .WIDTH(ppl_pkg::SEQ_W)
+      .WIDTH(ppl_pkg::SEQ_W)
   ) u_seq (
-    .clk(clk),
-    .rst_n(rst_n),
-    .load(start),
-    .load_value(start_seq),
-    .increment(take),
-    .value(seq_value),
-    .value_next(seq_value_next)
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(start),
+      .load_value(start_seq),
+      .increment(take),
+      .value(seq_value),
+      .value_next(seq_value_next)
   );
 
-  assign record = dq_valid_q ? delta_record(dq_q, seq_value[15:0]) : block_record(bevt, seq_value[15:0]);
+  assign record = dq_valid_q ? delta_record(
+      dq_q, seq_value[15:0]
+  ) : block_record(
+      bevt, seq_value[15:0]
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_seq_q <= '0;
+      last_seq_q  <= '0;
       first_seq_q <= '0;
       prev_last_q <= '0;
     end else if (start) begin
-      last_seq_q <= start_last_seq;
+      last_seq_q  <= start_last_seq;
       first_seq_q <= start_seq;
       prev_last_q <= start_last_seq;
     end else begin
@@ -227,12 +231,12 @@ module ppl_jrnl_intake
   end
 
   always_comb begin
-    stage_wr_en = 1'b0;
+    stage_wr_en   = 1'b0;
     stage_wr_bank = open_bank;
     stage_wr_addr = STAGE_ADDR_W'(count_q >> 1);
     stage_wr_data = {record, pair_q};
     if (flush_q) begin
-      stage_wr_en = 1'b1;
+      stage_wr_en   = 1'b1;
       stage_wr_bank = pair_bank_q;
       stage_wr_addr = flush_addr_q;
       stage_wr_data = {record_t'(0), pair_q};
@@ -248,7 +252,9 @@ module ppl_jrnl_intake
   assign nrg_rec_valid = take_bevt;
 
   a_bevt_held :
-  assert property (@(posedge clk) disable iff (!rst_n) bevt_valid && !bevt_ready |=> bevt_valid && $stable(bevt));
+  assert property (@(posedge clk) disable iff (!rst_n) bevt_valid && !bevt_ready |=> bevt_valid && $stable(
+      bevt
+  ));
   a_delta_against_credit :
   assert property (@(posedge clk) disable iff (!rst_n) delta_valid |-> outstanding_q != '0);
   a_credit_bound :

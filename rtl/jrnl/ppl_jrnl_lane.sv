@@ -1,46 +1,46 @@
 module ppl_jrnl_lane
   import ppl_jrnl_pkg::*;
 #(
-  parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
-  parameter int unsigned FIFO_DEPTH = 32,
-  parameter int unsigned CRC_TIMEOUT = 16
+    parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
+    parameter int unsigned FIFO_DEPTH = 32,
+    parameter int unsigned CRC_TIMEOUT = 16
 ) (
-  input logic clk,
-  input logic rst_n,
-  input ppl_pkg::unit_addr_t log_base,
-  input logic [31:0] mount,
+    input logic clk,
+    input logic rst_n,
+    input ppl_pkg::unit_addr_t log_base,
+    input logic [31:0] mount,
 
-  input logic seg_open_valid,
-  input buf_t seg_open_buf,
-  input logic job_valid,
-  input page_info_t job_info,
+    input logic seg_open_valid,
+    input buf_t seg_open_buf,
+    input logic job_valid,
+    input page_info_t job_info,
 
-  input logic seg_valid,
-  output logic seg_ready,
-  input beat_t seg_data,
-  input ppl_pkg::seq_t seg_seq,
-  input logic seg_error,
+    input logic seg_valid,
+    output logic seg_ready,
+    input beat_t seg_data,
+    input ppl_pkg::seq_t seg_seq,
+    input logic seg_error,
 
-  output logic stage_rd_en,
-  output logic [STAGE_ADDR_W-1:0] stage_rd_addr,
-  input beat_t stage_rd_data,
+    output logic stage_rd_en,
+    output logic [STAGE_ADDR_W-1:0] stage_rd_addr,
+    input beat_t stage_rd_data,
 
-  output logic sum_start,
-  input logic sum_valid,
-  output logic sum_ready,
-  input beat_t sum_data,
-  input ppl_pkg::commit_rec_t commit_rec,
+    output logic sum_start,
+    input logic sum_valid,
+    output logic sum_ready,
+    input beat_t sum_data,
+    input ppl_pkg::commit_rec_t commit_rec,
 
-  output logic burst_req,
-  output logic [ppl_pkg::AXI_ADDR_W-1:0] burst_addr,
-  input logic burst_gnt,
-  output logic w_valid,
-  input logic w_ready,
-  output beat_t w_data,
-  input logic b_done,
+    output logic burst_req,
+    output logic [ppl_pkg::AXI_ADDR_W-1:0] burst_addr,
+    input logic burst_gnt,
+    output logic w_valid,
+    input logic w_ready,
+    output beat_t w_data,
+    input logic b_done,
 
-  output logic done,
-  output page_info_t done_info
+    output logic done,
+    output page_info_t done_info
 );
 
   localparam int unsigned SEG_BEATS = segment_beats(Cfg);
@@ -82,19 +82,19 @@ module ppl_jrnl_lane
   logic [FIFO_COUNT_W-1:0] fifo_count;
 
   ppl_fifo #(
-    .DEPTH(FIFO_DEPTH),
-    .data_t(beat_t),
-    .USE_RAM(1'b1)
+      .DEPTH  (FIFO_DEPTH),
+      .data_t (beat_t),
+      .USE_RAM(1'b1)
   ) u_fifo (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(fifo_in_valid),
-    .in_ready(fifo_in_ready),
-    .in_data(fifo_in_data),
-    .out_valid(w_valid),
-    .out_ready(w_ready),
-    .out_data(w_data),
-    .count(fifo_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(fifo_in_valid),
+      .in_ready(fifo_in_ready),
+      .in_data(fifo_in_data),
+      .out_valid(w_valid),
+      .out_ready(w_ready),
+      .out_data(w_data),
+      .count(fifo_count)
   );
 
   // second stage: one beat per cycle into the crc and the fifo
@@ -112,17 +112,17 @@ module ppl_jrnl_lane
   logic [31:0] crc_out;
 
   ppl_crc32c #(
-    .DATA_W(ppl_pkg::AXI_DATA_W)
+      .DATA_W(ppl_pkg::AXI_DATA_W)
   ) u_crc (
-    .clk(clk),
-    .rst_n(rst_n),
-    .clear(1'b0),
-    .in_valid(s1_valid_q),
-    .in_data(s1_data),
-    .in_bytes(s1_last_q ? CRC_BYTES_W'(CRC_LAST_BYTES) : CRC_BYTES_W'(ppl_pkg::BEAT_BYTES)),
-    .in_last(s1_last_q),
-    .out_valid(crc_out_valid),
-    .out_crc(crc_out)
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(s1_valid_q),
+      .in_data(s1_data),
+      .in_bytes(s1_last_q ? CRC_BYTES_W'(CRC_LAST_BYTES) : CRC_BYTES_W'(ppl_pkg::BEAT_BYTES)),
+      .in_last(s1_last_q),
+      .out_valid(crc_out_valid),
+      .out_crc(crc_out)
   );
 
   // trailer
@@ -163,7 +163,7 @@ module ppl_jrnl_lane
   logic in_body;
   logic body_wait;
 
-  assign in_body = body_q < body_limit;
+  assign in_body   = body_q < body_limit;
   assign body_wait = in_body && (info_q.body == BODY_SUMMARY) && !sum_valid;
 
   always_comb begin
@@ -212,16 +212,16 @@ module ppl_jrnl_lane
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid_q <= 1'b0;
-      s1_last_q <= 1'b0;
+      s1_valid_q  <= 1'b0;
+      s1_last_q   <= 1'b0;
       s1_source_q <= SRC_REGISTER;
-      s1_data_q <= '0;
+      s1_data_q   <= '0;
     end else begin
       s1_valid_q <= emit;
-      s1_last_q <= emit && emit_last;
+      s1_last_q  <= emit && emit_last;
       if (emit) begin
         s1_source_q <= emit_source;
-        s1_data_q <= emit_data;
+        s1_data_q   <= emit_data;
       end
     end
   end
@@ -237,7 +237,7 @@ module ppl_jrnl_lane
   assign fifo_in_data = crc_ready_q ? beat_t'(trailer >> ppl_pkg::AXI_DATA_W) : s1_data;
 
   // bursts of 16 beats leave once their beats are in the fifo
-  logic [BEATS_W-1:0] unclaimed_q;
+  logic [ BEATS_W-1:0] unclaimed_q;
   logic [BURSTS_W-1:0] granted_q;
   logic [BURSTS_W-1:0] written_q;
 
@@ -247,8 +247,8 @@ module ppl_jrnl_lane
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unclaimed_q <= '0;
-      granted_q <= '0;
-      written_q <= '0;
+      granted_q   <= '0;
+      written_q   <= '0;
     end else begin
       unclaimed_q <= unclaimed_q + BEATS_W'(fifo_in_valid && fifo_in_ready) - (burst_gnt ? BEATS_W'(BURST_BEATS) : '0);
       if (burst_gnt) begin
@@ -307,7 +307,7 @@ module ppl_jrnl_lane
           body_q <= '0;
           if (seg_open_valid) begin
             state_q <= LANE_SEGMENT;
-            base_q <= base_for;
+            base_q  <= base_for;
           end else if (job_valid) begin
             state_q <= LANE_BODY;
             base_q <= base_for;
@@ -353,7 +353,7 @@ module ppl_jrnl_lane
           end
         end
         LANE_HALT: ;
-        default: state_q <= LANE_IDLE;
+        default:   state_q <= LANE_IDLE;
       endcase
     end
   end
@@ -385,6 +385,8 @@ module ppl_jrnl_lane
   a_halt_final :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == LANE_HALT |=> state_q == LANE_HALT && !done && !emit);
   a_seg_taken_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) seg_valid && !seg_ready |=> seg_valid && $stable(seg_data));
+  assert property (@(posedge clk) disable iff (!rst_n) seg_valid && !seg_ready |=> seg_valid && $stable(
+      seg_data
+  ));
 
 endmodule

@@ -1,68 +1,68 @@
 module ppl_jrnl_pager
   import ppl_jrnl_pkg::*;
 #(
-  parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
-  parameter int unsigned IDLE_CLOSE = 4096,
-  localparam int unsigned IDLE_W = $clog2(IDLE_CLOSE + 1)
+    parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
+    parameter int unsigned IDLE_CLOSE = 4096,
+    localparam int unsigned IDLE_W = $clog2(IDLE_CLOSE + 1)
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic start,
-  input page_no_t start_page_no,
-  input logic dump_active,
-  input logic [31:0] snap_interval,
-  input logic [31:0] mount,
-  input logic [ppl_pkg::SB_W-1:0] dump_sb,
-  input logic log_short,
-  input logic snap_hold,
-  output logic open_unnumbered,
+    input logic start,
+    input page_no_t start_page_no,
+    input logic dump_active,
+    input logic [31:0] snap_interval,
+    input logic [31:0] mount,
+    input logic [ppl_pkg::SB_W-1:0] dump_sb,
+    input logic log_short,
+    input logic snap_hold,
+    output logic open_unnumbered,
 
-  // intake
-  output logic open_valid,
-  output logic open_bank,
-  output logic open_seg,
-  output logic switch_page,
-  input count_t count,
-  input logic full,
-  input logic seg_fits,
-  input logic rec_taken,
-  input ppl_pkg::seq_t open_first_seq,
-  input ppl_pkg::seq_t open_prev_last_seq,
-  input logic closed_valid,
-  input count_t closed_count,
-  input ppl_pkg::seq_t closed_first_seq,
-  input ppl_pkg::seq_t closed_last_seq,
-  input logic bevt_valid,
+    // intake
+    output logic open_valid,
+    output logic open_bank,
+    output logic open_seg,
+    output logic switch_page,
+    input count_t count,
+    input logic full,
+    input logic seg_fits,
+    input logic rec_taken,
+    input ppl_pkg::seq_t open_first_seq,
+    input ppl_pkg::seq_t open_prev_last_seq,
+    input logic closed_valid,
+    input count_t closed_count,
+    input ppl_pkg::seq_t closed_first_seq,
+    input ppl_pkg::seq_t closed_last_seq,
+    input logic bevt_valid,
 
-  // lanes
-  output logic [LANES-1:0] job_valid,
-  output page_info_t [LANES-1:0] job_info,
-  output logic [BANKS-1:0] seg_open_valid,
-  output buf_t seg_open_buf,
-  output ppl_pkg::commit_rec_t commit_rec,
-  input logic [LANES-1:0] lane_done,
+    // lanes
+    output logic [LANES-1:0] job_valid,
+    output page_info_t [LANES-1:0] job_info,
+    output logic [BANKS-1:0] seg_open_valid,
+    output buf_t seg_open_buf,
+    output ppl_pkg::commit_rec_t commit_rec,
+    input logic [LANES-1:0] lane_done,
 
-  // snapshots
-  output logic snap_start_valid,
-  output logic [ppl_pkg::SEG_W-1:0] snap_start_seg,
-  output logic snap_start_lane,
-  input logic snap_busy,
+    // snapshots
+    output logic snap_start_valid,
+    output logic [ppl_pkg::SEG_W-1:0] snap_start_seg,
+    output logic snap_start_lane,
+    input logic snap_busy,
 
-  // program side
-  input page_no_t page_limit,
-  input page_no_t durable_page,
-  output page_no_t next_page_no,
+    // program side
+    input  page_no_t page_limit,
+    input  page_no_t durable_page,
+    output page_no_t next_page_no,
 
-  // dump phases
-  input logic flush_req,
-  output logic flush_done,
-  input logic summary_req,
-  output logic summary_done,
-  input logic commit_req,
-  input logic commit_summary,
-  input logic [7:0] commit_reason,
-  output logic commit_done
+    // dump phases
+    input logic flush_req,
+    output logic flush_done,
+    input logic summary_req,
+    output logic summary_done,
+    input logic commit_req,
+    input logic commit_summary,
+    input logic [7:0] commit_reason,
+    output logic commit_done
 );
 
   localparam int unsigned SEGMENTS = segment_count(Cfg);
@@ -132,13 +132,13 @@ module ppl_jrnl_pager
 
   always_comb begin
     extra_wanted = 1'b0;
-    extra_kind = EXTRA_SUMMARY_ROUND;
+    extra_kind   = EXTRA_SUMMARY_ROUND;
     if (commit_pending_q) begin
       extra_wanted = 1'b1;
-      extra_kind = EXTRA_COMMIT;
+      extra_kind   = EXTRA_COMMIT;
     end else if (dump_summary_pending_q) begin
       extra_wanted = 1'b1;
-      extra_kind = EXTRA_SUMMARY_DUMP;
+      extra_kind   = EXTRA_SUMMARY_DUMP;
     end else if (round_pending_q && !dump_active && !snap_hold) begin
       extra_wanted = 1'b1;
     end
@@ -279,8 +279,8 @@ module ppl_jrnl_pager
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_valid <= '0;
-      job_info <= '0;
+      job_valid  <= '0;
+      job_info   <= '0;
       commit_rec <= '0;
     end else begin
       job_valid <= '0;
@@ -314,7 +314,7 @@ module ppl_jrnl_pager
       snap_start_seg <= '0;
       snap_start_lane <= 1'b0;
     end else begin
-      seg_open_valid <= '0;
+      seg_open_valid   <= '0;
       snap_start_valid <= do_attach;
       if (do_attach) begin
         seg_open_valid[open_bank_q] <= 1'b1;
@@ -428,7 +428,7 @@ module ppl_jrnl_pager
       if (commit_start) begin
         commit_pending_q <= 1'b1;
         commit_summary_q <= commit_summary;
-        commit_reason_q <= commit_reason;
+        commit_reason_q  <= commit_reason;
       end
       if (lane_done[SUMMARY_LANE]) begin
         lane2_busy_q <= 1'b0;
@@ -451,11 +451,11 @@ module ppl_jrnl_pager
       end else begin
         if (summary_wait_q && durable_past_summary) begin
           summary_wait_q <= 1'b0;
-          summary_done <= 1'b1;
+          summary_done   <= 1'b1;
         end
         if (commit_wait_q && durable_past_commit) begin
           commit_wait_q <= 1'b0;
-          commit_done <= 1'b1;
+          commit_done   <= 1'b1;
         end
       end
     end

@@ -52,22 +52,22 @@ package ppl_jrnl_pkg;
 
   // a log position; index counts log superblocks from the first one
   typedef struct packed {
-    logic [ppl_pkg::SB_W-1:0] index;
+    logic [ppl_pkg::SB_W-1:0]   index;
     logic [ppl_pkg::PAGE_W-1:0] page;
-    logic [ppl_pkg::DIE_W-1:0] die;
+    logic [ppl_pkg::DIE_W-1:0]  die;
   } log_pos_t;
 
   // a flash position as other units name it
   typedef struct packed {
-    logic [ppl_pkg::SB_W-1:0] sb;
+    logic [ppl_pkg::SB_W-1:0]   sb;
     logic [ppl_pkg::PAGE_W-1:0] page;
-    logic [ppl_pkg::DIE_W-1:0] die;
+    logic [ppl_pkg::DIE_W-1:0]  die;
   } flash_pos_t;
 
   typedef enum logic [1:0] {
-    BODY_STAGE = 2'd0,
+    BODY_STAGE   = 2'd0,
     BODY_SUMMARY = 2'd1,
-    BODY_COMMIT = 2'd2
+    BODY_COMMIT  = 2'd2
   } body_e;
 
   // everything the trailer and the program scheduler need to know of a page

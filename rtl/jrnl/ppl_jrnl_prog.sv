@@ -1,66 +1,66 @@
 module ppl_jrnl_prog
   import ppl_jrnl_pkg::*;
 #(
-  parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
-  parameter type req_hdr_t = ppl_pkg::fl_req_hdr_t,
-  parameter type req_unit_t = ppl_pkg::fl_req_unit_t,
-  parameter type sts_hdr_t = ppl_pkg::fl_sts_hdr_t,
-  localparam int unsigned DataW = ppl_pkg::FL_DATA_W
+    parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
+    parameter type req_hdr_t = ppl_pkg::fl_req_hdr_t,
+    parameter type req_unit_t = ppl_pkg::fl_req_unit_t,
+    parameter type sts_hdr_t = ppl_pkg::fl_sts_hdr_t,
+    localparam int unsigned DataW = ppl_pkg::FL_DATA_W
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic start,
-  input page_no_t start_page_no,
-  input ppl_pkg::seq_t start_last_seq,
-  input logic start_format,
-  input ppl_pkg::unit_addr_t log_base,
-  input ppl_pkg::unit_addr_t pad_addr,
-  input logic halt,
+    input logic start,
+    input page_no_t start_page_no,
+    input ppl_pkg::seq_t start_last_seq,
+    input logic start_format,
+    input ppl_pkg::unit_addr_t log_base,
+    input ppl_pkg::unit_addr_t pad_addr,
+    input logic halt,
 
-  input logic [LANES-1:0] asm_valid,
-  input page_info_t [LANES-1:0] asm_info,
+    input logic [LANES-1:0] asm_valid,
+    input page_info_t [LANES-1:0] asm_info,
 
-  input log_pos_t pos,
-  input logic pos_valid,
-  output logic pos_take,
-  output logic fail_valid,
-  output log_pos_t fail_pos,
+    input log_pos_t pos,
+    input logic pos_valid,
+    output logic pos_take,
+    output logic fail_valid,
+    output log_pos_t fail_pos,
 
-  input logic anc_req_valid,
-  output logic anc_req_ready,
-  input logic [ppl_pkg::DIE_W-1:0] anc_req_die,
-  input logic [ppl_pkg::PAGE_W-1:0] anc_req_page,
-  input logic anc_req_mirror,
-  output logic anc_sts_valid,
-  output logic anc_sts_mirror,
-  output logic anc_sts_ok,
+    input logic anc_req_valid,
+    output logic anc_req_ready,
+    input logic [ppl_pkg::DIE_W-1:0] anc_req_die,
+    input logic [ppl_pkg::PAGE_W-1:0] anc_req_page,
+    input logic anc_req_mirror,
+    output logic anc_sts_valid,
+    output logic anc_sts_mirror,
+    output logic anc_sts_ok,
 
-  output logic fop_req_valid,
-  input logic fop_req_ready,
-  output logic [DataW-1:0] fop_req_data,
-  output logic fop_req_last,
-  output logic [2:0] fop_req_cls,
-  input logic fop_sts_valid,
-  input logic [DataW-1:0] fop_sts_data,
-  input logic fop_sts_last,
+    output logic fop_req_valid,
+    input logic fop_req_ready,
+    output logic [DataW-1:0] fop_req_data,
+    output logic fop_req_last,
+    output logic [2:0] fop_req_cls,
+    input logic fop_sts_valid,
+    input logic [DataW-1:0] fop_sts_data,
+    input logic fop_sts_last,
 
-  output ppl_pkg::seq_t durable_seq,
-  output logic durable_valid,
-  output page_no_t durable_page,
-  output page_no_t page_limit,
-  output page_no_t issue_page_no,
-  output logic [$clog2(LOG_BUFFERS + 1)-1:0] rewrites_waiting,
-  output logic replay_valid,
-  output page_no_t replay_page_no,
-  output ppl_pkg::seq_t replay_seq,
-  output log_pos_t replay_pos,
-  output logic fatal,
-  output logic evt_page_ok,
-  output logic evt_rewrite,
-  output logic nrg_page_valid,
-  output count_t nrg_page_records,
-  output logic [4:0] pages_in_flight
+    output ppl_pkg::seq_t durable_seq,
+    output logic durable_valid,
+    output page_no_t durable_page,
+    output page_no_t page_limit,
+    output page_no_t issue_page_no,
+    output logic [$clog2(LOG_BUFFERS + 1)-1:0] rewrites_waiting,
+    output logic replay_valid,
+    output page_no_t replay_page_no,
+    output ppl_pkg::seq_t replay_seq,
+    output log_pos_t replay_pos,
+    output logic fatal,
+    output logic evt_page_ok,
+    output logic evt_rewrite,
+    output logic nrg_page_valid,
+    output count_t nrg_page_records,
+    output logic [4:0] pages_in_flight
 );
 
   localparam int unsigned CHANNELS = ppl_pkg::CHANNELS;
@@ -135,18 +135,18 @@ module ppl_jrnl_prog
   assign rw_push = fail_valid && (sts_rewrites != REWRITE_LIMIT);
 
   ppl_fifo #(
-    .DEPTH(LOG_BUFFERS),
-    .data_t(buf_t)
+      .DEPTH (LOG_BUFFERS),
+      .data_t(buf_t)
   ) u_rewrites (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(rw_push),
-    .in_ready(rw_in_ready),
-    .in_data(sts_buf),
-    .out_valid(rw_valid),
-    .out_ready(rw_pop),
-    .out_data(rw_buf),
-    .count(rw_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(rw_push),
+      .in_ready(rw_in_ready),
+      .in_data(sts_buf),
+      .out_valid(rw_valid),
+      .out_ready(rw_pop),
+      .out_data(rw_buf),
+      .count(rw_count)
   );
 
   // issue: rewrites first, then anchors, then new pages in page order
@@ -193,9 +193,9 @@ module ppl_jrnl_prog
   end
 
   assign fop_req_valid = ser_busy_q;
-  assign fop_req_data = (ser_beat_q == '0) ? DataW'(ser_hdr_q) : DataW'(unit);
-  assign fop_req_last = ser_beat_q == BEAT_W'(ppl_pkg::UNITS_PER_PAGE);
-  assign fop_req_cls = 3'(ppl_pkg::FCLS_LOG);
+  assign fop_req_data  = (ser_beat_q == '0) ? DataW'(ser_hdr_q) : DataW'(unit);
+  assign fop_req_last  = ser_beat_q == BEAT_W'(ppl_pkg::UNITS_PER_PAGE);
+  assign fop_req_cls   = 3'(ppl_pkg::FCLS_LOG);
 
   req_hdr_t new_hdr;
 
@@ -205,14 +205,14 @@ module ppl_jrnl_prog
     new_hdr.slc = 1'b1;
     new_hdr.unit_count = 5'(ppl_pkg::UNITS_PER_PAGE);
     if (pick_anchor) begin
-      new_hdr.die = anc_req_die;
+      new_hdr.die   = anc_req_die;
       new_hdr.block = '0;
-      new_hdr.page = anc_req_page;
+      new_hdr.page  = anc_req_page;
       new_hdr.op_id = ctx_anchor(anc_req_mirror);
     end else begin
-      new_hdr.die = pos.die;
+      new_hdr.die   = pos.die;
       new_hdr.block = pos.index + ppl_pkg::SB_W'(Cfg.log_sb_first);
-      new_hdr.page = pos.page;
+      new_hdr.page  = pos.page;
       new_hdr.op_id = ctx_log(ppl_pkg::die_channel(pos.die));
     end
   end
@@ -255,17 +255,17 @@ module ppl_jrnl_prog
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chan_busy_q <= '0;
-      chan_buf_q <= '0;
-      chan_pos_q <= '0;
-      anchors_q <= '0;
+      chan_buf_q  <= '0;
+      chan_pos_q  <= '0;
+      anchors_q   <= '0;
     end else begin
       if (sts_log) begin
         chan_busy_q[sts_channel] <= 1'b0;
       end
       if (pos_take) begin
         chan_busy_q[pick_channel] <= 1'b1;
-        chan_buf_q[pick_channel] <= pick_buf;
-        chan_pos_q[pick_channel] <= pos;
+        chan_buf_q[pick_channel]  <= pick_buf;
+        chan_pos_q[pick_channel]  <= pos;
       end
       anchors_q <= anchors_q + 2'(pick_anchor) - 2'(sts_anchor);
     end
@@ -454,10 +454,10 @@ module ppl_jrnl_prog
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      durable_before_q <= '0;
+      durable_before_q  <= '0;
       durable_checked_q <= 1'b0;
     end else begin
-      durable_before_q <= durable_seq;
+      durable_before_q  <= durable_seq;
       durable_checked_q <= running_q && !start;
     end
   end
@@ -471,7 +471,9 @@ module ppl_jrnl_prog
   assign req_waiting = fop_req_valid && !fop_req_ready;
 
   a_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n) req_waiting |=> fop_req_valid && $stable(fop_req_data));
+  assert property (@(posedge clk) disable iff (!rst_n) req_waiting |=> fop_req_valid && $stable(
+      fop_req_data
+  ));
   a_last_held :
   assert property (@(posedge clk) disable iff (!rst_n) req_waiting |=> $stable(fop_req_last));
   a_halted :

@@ -1,49 +1,49 @@
 module ppl_jrnl_snap
   import ppl_jrnl_pkg::*;
 #(
-  parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
-  parameter type axi_ax_t = ppl_pkg::axi_ax_t,
-  parameter type axi_r_t = ppl_pkg::axi_r_t,
-  parameter int unsigned READ_DEPTH = 128,
-  parameter int unsigned DUR_LATENCY = 2
+    parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
+    parameter type axi_ax_t = ppl_pkg::axi_ax_t,
+    parameter type axi_r_t = ppl_pkg::axi_r_t,
+    parameter int unsigned READ_DEPTH = 128,
+    parameter int unsigned DUR_LATENCY = 2
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic [ppl_pkg::AXI_ADDR_W-1:0] map_base,
-  input ppl_pkg::seq_t next_seq,
+    input logic clk,
+    input logic rst_n,
+    input logic [ppl_pkg::AXI_ADDR_W-1:0] map_base,
+    input ppl_pkg::seq_t next_seq,
 
-  input logic start_valid,
-  input logic [ppl_pkg::SEG_W-1:0] start_seg,
-  input logic start_lane,
-  output logic busy,
-  output logic evt_snapshot,
+    input logic start_valid,
+    input logic [ppl_pkg::SEG_W-1:0] start_seg,
+    input logic start_lane,
+    output logic busy,
+    output logic evt_snapshot,
 
-  output logic lock_req_valid,
-  output logic [ppl_pkg::SEG_W-1:0] lock_req_seg,
-  input logic lock_granted,
-  output logic lock_release,
+    output logic lock_req_valid,
+    output logic [ppl_pkg::SEG_W-1:0] lock_req_seg,
+    input logic lock_granted,
+    output logic lock_release,
 
-  output logic snap_dur_rd_valid,
-  output ppl_pkg::slot_t snap_dur_rd_slot,
-  input ppl_pkg::entry_t snap_dur_rd_data,
+    output logic snap_dur_rd_valid,
+    output ppl_pkg::slot_t snap_dur_rd_slot,
+    input ppl_pkg::entry_t snap_dur_rd_data,
 
-  output logic ar_valid,
-  input logic ar_ready,
-  output axi_ax_t ar,
-  input logic r_valid,
-  output logic r_ready,
-  // reads return in order on the one id, so the id and the last flag are not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  input axi_r_t r,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic dram_error,
+    output logic ar_valid,
+    input logic ar_ready,
+    output axi_ax_t ar,
+    input logic r_valid,
+    output logic r_ready,
+    // reads return in order on the one id, so the id and the last flag are not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input axi_r_t r,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic dram_error,
 
-  output logic out_valid,
-  input logic out_ready,
-  output beat_t out_data,
-  output logic out_lane,
-  output ppl_pkg::seq_t out_seq,
-  output logic out_error
+    output logic out_valid,
+    input logic out_ready,
+    output beat_t out_data,
+    output logic out_lane,
+    output ppl_pkg::seq_t out_seq,
+    output logic out_error
 );
 
   localparam int unsigned ENTRIES_PER_BEAT = ppl_pkg::AXI_DATA_W / ppl_pkg::ENTRY_W;
@@ -71,7 +71,7 @@ module ppl_jrnl_snap
   } snap_e;
 
   typedef struct packed {
-    logic error;
+    logic  error;
     beat_t data;
   } read_beat_t;
 
@@ -122,22 +122,22 @@ module ppl_jrnl_snap
   read_beat_t read_beat;
 
   assign read_error = r.resp != ppl_pkg::AXI_RESP_OKAY;
-  assign read_beat = '{error: read_error, data: r.data};
+  assign read_beat  = '{error: read_error, data: r.data};
 
   ppl_fifo #(
-    .DEPTH(READ_DEPTH),
-    .data_t(read_beat_t),
-    .USE_RAM(1'b1)
+      .DEPTH  (READ_DEPTH),
+      .data_t (read_beat_t),
+      .USE_RAM(1'b1)
   ) u_read_fifo (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(r_fire),
-    .in_ready(fifo_in_ready),
-    .in_data(read_beat),
-    .out_valid(fifo_out_valid),
-    .out_ready(fifo_out_ready),
-    .out_data(fifo_out_data),
-    .count(fifo_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(r_fire),
+      .in_ready(fifo_in_ready),
+      .in_data(read_beat),
+      .out_valid(fifo_out_valid),
+      .out_ready(fifo_out_ready),
+      .out_data(fifo_out_data),
+      .count(fifo_count)
   );
 
   assign dram_error = r_fire && read_error;
@@ -190,12 +190,15 @@ module ppl_jrnl_snap
       if (last_seg_q && (load_index_q == SEG_BEAT_W'(LAST_REAL_BEATS - 1)) && (e >= LAST_BEAT_ENTRIES)) begin
         load_data[e*ppl_pkg::ENTRY_W+:ppl_pkg::ENTRY_W] = ppl_pkg::ENTRY_UNMAPPED;
       end
-      load_tags[e] = load_real && !load_error && ppl_pkg::entry_is_tag(load_data[e*ppl_pkg::ENTRY_W+:ppl_pkg::ENTRY_W]);
+      load_tags[e] = load_real && !load_error &&
+          ppl_pkg::entry_is_tag(load_data[e*ppl_pkg::ENTRY_W+:ppl_pkg::ENTRY_W]);
     end
   end
 
   assign snap_dur_rd_valid = held_q && pick_valid;
-  assign snap_dur_rd_slot = ppl_pkg::entry_slot(held_data_q[pick*ppl_pkg::ENTRY_W+:ppl_pkg::ENTRY_W]);
+  assign snap_dur_rd_slot = ppl_pkg::entry_slot(
+      held_data_q[pick*ppl_pkg::ENTRY_W+:ppl_pkg::ENTRY_W]
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -234,9 +237,9 @@ module ppl_jrnl_snap
   end
 
   assign out_valid = held_done;
-  assign out_data = held_data_q;
-  assign out_lane = lane_q;
-  assign out_seq = seq_q;
+  assign out_data  = held_data_q;
+  assign out_lane  = lane_q;
+  assign out_seq   = seq_q;
   assign out_error = held_error_q;
 
   // control
@@ -290,7 +293,7 @@ module ppl_jrnl_snap
           // the snapshot sequence is the next one numbered once the segment is quiet
           if (granted_q && lock_granted) begin
             state_q <= SNAP_READ;
-            seq_q <= next_seq;
+            seq_q   <= next_seq;
           end
         end
         SNAP_READ: begin
@@ -336,9 +339,13 @@ module ppl_jrnl_snap
   assert property (@(posedge clk) disable iff (!rst_n)
       ar_valid |-> (ar.addr[BURST_SHIFT-1:0] == '0) && (ar.len < 8'(BURST_BEATS)));
   a_ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_valid && !ar_ready |=> ar_valid && $stable(ar));
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid && !ar_ready |=> ar_valid && $stable(
+      ar
+  ));
   a_out_held :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(out_data));
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ));
   a_lookup_in_lock :
   assert property (@(posedge clk) disable iff (!rst_n) snap_dur_rd_valid |-> lock_granted);
   a_release_held_lock :

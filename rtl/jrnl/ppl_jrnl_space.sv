@@ -1,49 +1,49 @@
 module ppl_jrnl_space
   import ppl_jrnl_pkg::*;
 #(
-  parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
-  localparam int unsigned LOG_SBS = Cfg.log_sb_count,
-  localparam int unsigned INDEX_W = clog2_min1(LOG_SBS),
-  localparam int unsigned FREE_W = 24
+    parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
+    localparam int unsigned LOG_SBS = Cfg.log_sb_count,
+    localparam int unsigned INDEX_W = clog2_min1(LOG_SBS),
+    localparam int unsigned FREE_W = 24
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic start,
-  input logic start_format,
-  input log_pos_t start_pos,
-  input logic [INDEX_W-1:0] start_anchored,
-  input die_mask_t [LOG_SBS-1:0] start_bad,
-  input logic dump_active,
+    input logic start,
+    input logic start_format,
+    input log_pos_t start_pos,
+    input logic [INDEX_W-1:0] start_anchored,
+    input die_mask_t [LOG_SBS-1:0] start_bad,
+    input logic dump_active,
 
-  output log_pos_t pos,
-  output logic pos_valid,
-  input logic pos_take,
+    output log_pos_t pos,
+    output logic pos_valid,
+    input logic pos_take,
 
-  input logic fail_valid,
-  input logic [ppl_pkg::SB_W-1:0] fail_index,
-  input logic [ppl_pkg::DIE_W-1:0] fail_die,
-  input logic evt_bad_valid,
-  input logic [ppl_pkg::SB_W-1:0] evt_bad_sb,
-  input logic [ppl_pkg::DIE_W-1:0] evt_bad_die,
-  output die_mask_t [LOG_SBS-1:0] bad_dies,
-  output logic bad_changed,
+    input logic fail_valid,
+    input logic [ppl_pkg::SB_W-1:0] fail_index,
+    input logic [ppl_pkg::DIE_W-1:0] fail_die,
+    input logic evt_bad_valid,
+    input logic [ppl_pkg::SB_W-1:0] evt_bad_sb,
+    input logic [ppl_pkg::DIE_W-1:0] evt_bad_die,
+    output die_mask_t [LOG_SBS-1:0] bad_dies,
+    output logic bad_changed,
 
-  input logic anchored_valid,
-  input logic [INDEX_W-1:0] anchored_index,
+    input logic anchored_valid,
+    input logic [INDEX_W-1:0] anchored_index,
 
-  output logic erase_valid,
-  input logic erase_ready,
-  output logic [ppl_pkg::SB_W-1:0] erase_sb,
-  input logic erase_done,
-  input die_mask_t erase_failed,
+    output logic erase_valid,
+    input logic erase_ready,
+    output logic [ppl_pkg::SB_W-1:0] erase_sb,
+    input logic erase_done,
+    input die_mask_t erase_failed,
 
-  input logic [FREE_W-1:0] log_reserve,
-  input logic [FREE_W-1:0] dump_pages,
-  output logic [FREE_W-1:0] log_free,
-  output logic hold_log,
-  output logic hold_relocation,
-  output logic snap_hold
+    input logic [FREE_W-1:0] log_reserve,
+    input logic [FREE_W-1:0] dump_pages,
+    output logic [FREE_W-1:0] log_free,
+    output logic hold_log,
+    output logic hold_relocation,
+    output logic snap_hold
 );
 
   localparam die_mask_t PRESENT = present_dies(Cfg);
@@ -80,7 +80,8 @@ module ppl_jrnl_space
   endfunction
 
   // ring position of an index relative to the oldest superblock still needed
-  function automatic logic in_ring(logic [INDEX_W-1:0] index, logic [INDEX_W-1:0] from, logic [INDEX_W-1:0] to);
+  function automatic logic in_ring(logic [INDEX_W-1:0] index, logic [INDEX_W-1:0] from,
+                                   logic [INDEX_W-1:0] to);
     return (from <= to) ? ((index >= from) && (index <= to)) : ((index >= from) || (index <= to));
   endfunction
 
@@ -172,7 +173,9 @@ module ppl_jrnl_space
     end else if (start) begin
       pos_q <= start_pos;
       entered_q <= !start_format && !start_fresh;
-      head_q <= start_fresh ? prev_index(start_pos.index[INDEX_W-1:0]) : start_pos.index[INDEX_W-1:0];
+      head_q <= start_fresh ? prev_index(
+          start_pos.index[INDEX_W-1:0]
+      ) : start_pos.index[INDEX_W-1:0];
     end else if (enter) begin
       entered_q <= 1'b1;
       head_q <= pos_q.index[INDEX_W-1:0];
@@ -181,12 +184,12 @@ module ppl_jrnl_space
         pos_q.die <= first_die(good_above);
       end else if (pos_q.page != LAST_PAGE) begin
         pos_q.page <= pos_q.page + 1'b1;
-        pos_q.die <= first_die(good_here);
+        pos_q.die  <= first_die(good_here);
       end else begin
         pos_q.index <= ppl_pkg::SB_W'(next_index(pos_q.index[INDEX_W-1:0]));
-        pos_q.page <= '0;
-        pos_q.die <= first_die(good_next);
-        entered_q <= 1'b0;
+        pos_q.page  <= '0;
+        pos_q.die   <= first_die(good_next);
+        entered_q   <= 1'b0;
       end
     end
   end
@@ -211,15 +214,17 @@ module ppl_jrnl_space
       erasing_q <= 1'b0;
       erasing_index_q <= '0;
     end else if (start) begin
-      running_q <= 1'b1;
-      erasing_q <= 1'b0;
+      running_q  <= 1'b1;
+      erasing_q  <= 1'b0;
       anchored_q <= start_anchored;
       if (start_format) begin
         ready_q <= '1;
-        tail_q <= start_anchored;
+        tail_q  <= start_anchored;
       end else begin
         ready_q <= '0;
-        tail_q <= start_fresh ? start_pos.index[INDEX_W-1:0] : next_index(start_pos.index[INDEX_W-1:0]);
+        tail_q <= start_fresh ? start_pos.index[INDEX_W-1:0] : next_index(
+            start_pos.index[INDEX_W-1:0]
+        );
       end
     end else begin
       if (anchored_valid) begin

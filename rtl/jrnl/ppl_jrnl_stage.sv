@@ -1,28 +1,28 @@
 module ppl_jrnl_stage
   import ppl_jrnl_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
-  input logic running,
+    input logic clk,
+    input logic rst_n,
+    input logic running,
 
-  input logic wr_en,
-  input logic wr_bank,
-  input logic [STAGE_ADDR_W-1:0] wr_addr,
-  input beat_t wr_data,
+    input logic wr_en,
+    input logic wr_bank,
+    input logic [STAGE_ADDR_W-1:0] wr_addr,
+    input beat_t wr_data,
 
-  input logic [BANKS-1:0] rd_en,
-  input logic [BANKS-1:0][STAGE_ADDR_W-1:0] rd_addr,
-  output beat_t [BANKS-1:0] rd_data,
+    input logic [BANKS-1:0] rd_en,
+    input logic [BANKS-1:0][STAGE_ADDR_W-1:0] rd_addr,
+    output beat_t [BANKS-1:0] rd_data,
 
-  input logic ext_en,
-  input logic ext_write,
-  input logic ext_bank,
-  input logic [STAGE_ADDR_W-1:0] ext_addr,
-  input beat_t ext_wr_data,
-  input logic ext_rd_en,
-  input logic ext_rd_bank,
-  input logic [STAGE_ADDR_W-1:0] ext_rd_addr,
-  output beat_t ext_rd_data
+    input logic ext_en,
+    input logic ext_write,
+    input logic ext_bank,
+    input logic [STAGE_ADDR_W-1:0] ext_addr,
+    input beat_t ext_wr_data,
+    input logic ext_rd_en,
+    input logic ext_rd_bank,
+    input logic [STAGE_ADDR_W-1:0] ext_rd_addr,
+    output beat_t ext_rd_data
 );
 
   logic ext_rd_bank_q;
@@ -36,39 +36,39 @@ module ppl_jrnl_stage
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     always_comb begin
       enable[b] = 1'b0;
-      write[b] = 1'b0;
-      addr[b] = rd_addr[b];
-      data[b] = wr_data;
+      write[b]  = 1'b0;
+      addr[b]   = rd_addr[b];
+      data[b]   = wr_data;
       if (!running) begin
         data[b] = ext_wr_data;
         if (ext_rd_en && (ext_rd_bank == 1'(b))) begin
           enable[b] = 1'b1;
-          addr[b] = ext_rd_addr;
+          addr[b]   = ext_rd_addr;
         end else begin
           enable[b] = ext_en && (ext_bank == 1'(b));
-          write[b] = ext_write;
-          addr[b] = ext_addr;
+          write[b]  = ext_write;
+          addr[b]   = ext_addr;
         end
       end else if (wr_en && (wr_bank == 1'(b))) begin
         enable[b] = 1'b1;
-        write[b] = 1'b1;
-        addr[b] = wr_addr;
+        write[b]  = 1'b1;
+        addr[b]   = wr_addr;
       end else begin
         enable[b] = rd_en[b];
       end
     end
 
     ppl_ram_1p #(
-      .WORDS(STAGE_WORDS),
-      .data_t(beat_t)
+        .WORDS (STAGE_WORDS),
+        .data_t(beat_t)
     ) u_ram (
-      .clk(clk),
-      .rst_n(rst_n),
-      .enable(enable[b]),
-      .write(write[b]),
-      .addr(addr[b]),
-      .wr_data(data[b]),
-      .rd_data(ram_rd_data[b])
+        .clk(clk),
+        .rst_n(rst_n),
+        .enable(enable[b]),
+        .write(write[b]),
+        .addr(addr[b]),
+        .wr_data(data[b]),
+        .rd_data(ram_rd_data[b])
     );
 
     assign rd_data[b] = ram_rd_data[b];

@@ -1,23 +1,23 @@
 module ppl_jrnl_sumrd
   import ppl_jrnl_pkg::*;
 #(
-  parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
-  parameter type summary_t = ppl_pkg::summary_entry_t,
-  parameter int unsigned DEPTH = 8
+    parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
+    parameter type summary_t = ppl_pkg::summary_entry_t,
+    parameter int unsigned DEPTH = 8
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic start,
+    input logic clk,
+    input logic rst_n,
+    input logic start,
 
-  output logic sum_rd_valid,
-  input logic sum_rd_ready,
-  output logic [ppl_pkg::SB_W-1:0] sum_rd_sb,
-  input logic sum_rd_rsp_valid,
-  input summary_t sum_rd_rsp,
+    output logic sum_rd_valid,
+    input logic sum_rd_ready,
+    output logic [ppl_pkg::SB_W-1:0] sum_rd_sb,
+    input logic sum_rd_rsp_valid,
+    input summary_t sum_rd_rsp,
 
-  output logic out_valid,
-  input logic out_ready,
-  output beat_t out_data
+    output logic  out_valid,
+    input  logic  out_ready,
+    output beat_t out_data
 );
 
   localparam int unsigned ENTRIES = Cfg.superblocks;
@@ -44,18 +44,18 @@ module ppl_jrnl_sumrd
   assign req_fire = sum_rd_valid && sum_rd_ready;
 
   ppl_fifo #(
-    .DEPTH(DEPTH),
-    .data_t(summary_t)
+      .DEPTH (DEPTH),
+      .data_t(summary_t)
   ) u_fifo (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(sum_rd_rsp_valid),
-    .in_ready(fifo_in_ready),
-    .in_data(sum_rd_rsp),
-    .out_valid(fifo_out_valid),
-    .out_ready(fifo_out_ready),
-    .out_data(fifo_out_data),
-    .count(fifo_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(sum_rd_rsp_valid),
+      .in_ready(fifo_in_ready),
+      .in_data(sum_rd_rsp),
+      .out_valid(fifo_out_valid),
+      .out_ready(fifo_out_ready),
+      .out_data(fifo_out_data),
+      .count(fifo_count)
   );
 
   // pairing: the even entry waits for its odd neighbour
@@ -109,7 +109,9 @@ module ppl_jrnl_sumrd
   assign request_waiting = sum_rd_valid && !sum_rd_ready;
 
   a_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n) request_waiting |=> sum_rd_valid && $stable(sum_rd_sb));
+  assert property (@(posedge clk) disable iff (!rst_n) request_waiting |=> sum_rd_valid && $stable(
+      sum_rd_sb
+  ));
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> (popped_q == ENTRY_COUNT_W'(ENTRIES)) && !low_valid_q);
 

@@ -167,7 +167,7 @@ module ppl_map_write #(
 
   assign replay_taken = taken_q != '0;
   assign replay_written = b_take && kind_early;
-  assign early_full   = early_q >= EARLY_W'(EARLY_MAX);
+  assign early_full = early_q >= EARLY_W'(EARLY_MAX);
 
   // write responses of ops still waiting to retire, in issue order
   logic b_in_ready;
