@@ -182,11 +182,14 @@ model and rules 10 to 15 from the pipeline model.
    current sequence as the release sequence only when both counts are zero.
 4. Free log space is counted in pages, with one page for every record that a
    dump may still have to write, because a timer can close the open page
-   after a single record.
+   after a single record. The RTL stops that timer instead while intake is
+   held for log space, so the records still to come fill their pages and are
+   counted at a page's capacity (:doc:`design`, section Log space).
 5. WRITE, TRIM and the start of a GC relocation are held while the free log
    pages are fewer than the dump's pages plus two (one for a checkpoint
    snapshot and one that a stop can tear). A snapshot is held while they are
-   fewer than the dump's pages plus one.
+   fewer than the dump's pages plus one. The RTL adds one page to each limit
+   for the lag of its free count.
 6. ``LOG_RESERVE`` also covers the pages that a stop leaves torn or beyond
    the log end (one per channel in flight), since they stay until a later
    checkpoint moves the replay start past them. A stop must leave room for
@@ -326,6 +329,13 @@ These sequences break rules 10 to 13 and are the directed tests for them.
   entry, and L1's tag is lost.
 * Retirement before the write response (rule 13). INSTALL L1 retires at
   evaluate, and a snapshot locks and reads the segment before the write lands.
+
+Each sequence is driven through the ports by a top-level test of the same
+name: ``top_trim_range_dropped_early``, ``top_writes_from_different_ids``,
+``top_full_beat_writes`` and ``top_retirement_before_write_response``. While
+mounted, every map write they see must carry the map's AXI ID and a single
+entry's strobe. The content of every LPA is checked by the reference model,
+and the testbench's replay of the log must equal the map at the end.
 
 Checks of the models
 --------------------

@@ -109,6 +109,9 @@ import "DPI-C" function int ppl_log_history_errors();
 import "DPI-C" function int ppl_log_rejected();
 import "DPI-C" function int ppl_log_position_of(input int unsigned page_no);
 import "DPI-C" function int ppl_log_summary_seen();
+import "DPI-C" function int unsigned ppl_log_summary_page_no();
+import "DPI-C" function int ppl_log_summary_state(input int sb);
+import "DPI-C" function int unsigned ppl_log_summary_valid(input int sb);
 import "DPI-C" function int ppl_log_anchor(input bit [511:0] words);
 import "DPI-C" function int unsigned ppl_log_anchor_start_page_no();
 import "DPI-C" function longint ppl_log_anchor_number();
@@ -168,9 +171,6 @@ import "DPI-C" function longint ppl_log_last_record_before(
 );
 import "DPI-C" function longint ppl_log_first_remap_after(input longint seq);
 import "DPI-C" function longint ppl_log_last_trim_seq();
-import "DPI-C" function int unsigned ppl_log_summary_page_no();
-import "DPI-C" function int unsigned ppl_log_summary_valid(input int sb);
-import "DPI-C" function int ppl_log_summary_state(input int sb);
 import "DPI-C" function int ppl_log_sb_erase_count(input int sb);
 import "DPI-C" function longint unsigned ppl_log_sb_bad_dies(input int sb);
 import "DPI-C" function int ppl_gc_compare(
