@@ -257,6 +257,11 @@ top-level ports are in :doc:`interface`.
      - out, in
      - ``ppl_fop``
      - Data programs and their statuses, context = stripe id
+   * - ``prg_req_retry``
+     - out
+     - ``ppl_fop``
+     - The program is a GC stripe placed again after a failure, held with
+       the request
    * - ``cq_valid``, ``cq_ready``, ``cq_req``
      - out
      - ``ppl_cmd``
@@ -349,6 +354,11 @@ top-level ports are in :doc:`interface`.
      - in, out
      - requesters ``jrnl``, ``hrd``, ``prg``, ``gc``, ``ers``, ``rcv``
      - Header beat (``op_id`` = requester context), then unit beats
+   * - ``prg_retry``
+     - in
+     - ``ppl_wbuf``
+     - The program requester's request is a GC program placed again after a
+       failure, which passed no admission of its own
    * - ``<r>_sts_valid``, ``<r>_sts_data[63:0]``, ``<r>_sts_last``
      - out, push
      - the same requesters
@@ -820,6 +830,12 @@ registered stages, the best class per die and then the round robin among the
 dies of the channel. An operation whose last beat is taken in cycle n can
 have its header on the channel from cycle n + 5.
 
+Host reads, GC reads and programs and erases pass admission before they reach
+the scheduler, and every other operation raises an energy event when its
+header is taken. A GC program that ``ppl_wbuf`` places again after a failure
+(``prg_retry``) passed no admission of its own, so it raises the event as
+well, because its failed status has already removed its cost.
+
 The op id sent to the sequencer holds the epoch, the die and the place, so it
 is unique among outstanding operations. Each place keeps the requester, its
 context, the class, the operation and the block, and routes the status back
@@ -864,9 +880,14 @@ locked while mounted, so every cost leaves the debt exactly as it entered.
      - ``ppl_nrg``
      - Its cost, in the grant cycle
    * - Stripe of a host or dump stream handed to the scheduler
-     - ``ppl_wbuf`` and ``ppl_fop``, same cycle
-     - ``B_s`` falls by the live units, program cost added. A GC stripe adds
-       nothing here, since its program was admitted
+     - ``ppl_fop`` when it takes the header, ``ppl_wbuf`` when the last beat
+       is taken
+     - Program cost added at the header, and ``B_s`` falls by the live units
+       at the last beat. A GC stripe adds nothing here, since its program was
+       admitted
+   * - GC stripe placed again after its program failed
+     - ``ppl_fop``, when it takes the header
+     - Program cost added again, since the failure removed it
    * - Superseded slot dropped from a queue
      - ``ppl_wbuf``
      - ``B_s`` and ``R`` fall by one

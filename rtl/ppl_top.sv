@@ -234,6 +234,7 @@ module ppl_top
   logic [Requesters-1:0][FL_DATA_W-1:0] fop_req_data;
   logic [Requesters-1:0] fop_req_last;
   logic [Requesters-1:0][ppl_fop_pkg::FOP_CLASS_W-1:0] fop_req_cls;
+  logic prg_retry;
   logic [Requesters-1:0] fop_sts_valid;
   logic [Requesters-1:0][FL_DATA_W-1:0] fop_sts_data;
   logic [Requesters-1:0] fop_sts_last;
@@ -828,6 +829,7 @@ module ppl_top
       .prg_req_data(fop_req_data[ppl_fop_pkg::FOP_REQ_PRG]),
       .prg_req_last(fop_req_last[ppl_fop_pkg::FOP_REQ_PRG]),
       .prg_req_cls(fop_req_cls[ppl_fop_pkg::FOP_REQ_PRG]),
+      .prg_req_retry(prg_retry),
       .prg_sts_valid(fop_sts_valid[ppl_fop_pkg::FOP_REQ_PRG]),
       .prg_sts_data(fop_sts_data[ppl_fop_pkg::FOP_REQ_PRG]),
       .prg_sts_last(fop_sts_last[ppl_fop_pkg::FOP_REQ_PRG]),
@@ -955,6 +957,7 @@ module ppl_top
       .req_data(fop_req_data),
       .req_last(fop_req_last),
       .req_cls(fop_req_cls),
+      .prg_retry(prg_retry),
       .sts_valid(fop_sts_valid),
       .sts_data(fop_sts_data),
       .sts_last(fop_sts_last),

@@ -25,6 +25,8 @@ module ppl_fop #(
     input logic [Requesters-1:0][DataW-1:0] req_data,
     input logic [Requesters-1:0] req_last,
     input logic [Requesters-1:0][ClassW-1:0] req_cls,
+    // a write-buffer GC program placed again after a failure, held with its header
+    input logic prg_retry,
     output logic [Requesters-1:0] sts_valid,
     output logic [Requesters-1:0][DataW-1:0] sts_data,
     output logic [Requesters-1:0] sts_last,
@@ -118,6 +120,7 @@ module ppl_fop #(
       .req_data(req_data),
       .req_last(req_last),
       .req_cls(req_cls),
+      .prg_retry(prg_retry),
       .log_intake_room(log_intake_room),
       .data_intake_room(data_intake_room),
       .beat_valid(beat_valid),

@@ -17,6 +17,7 @@ module ppl_fop_intake #(
     input logic [Requesters-1:0][DataW-1:0] req_data,
     input logic [Requesters-1:0] req_last,
     input logic [Requesters-1:0][ClassW-1:0] req_cls,
+    input logic prg_retry,
 
     input logic [Channels-1:0][DiesPerChannel-1:0] log_intake_room,
     input logic [Channels-1:0][DiesPerChannel-1:0] data_intake_room,
@@ -48,6 +49,7 @@ module ppl_fop_intake #(
   end
 
   // header decode per requester
+  logic [Requesters-1:0] req_retry;
   logic [Requesters-1:0] body_q;
   logic [Requesters-1:0][ChanW-1:0] body_channel_q;
   logic [Requesters-1:0][ChanW-1:0] header_channel;
@@ -68,7 +70,8 @@ module ppl_fop_intake #(
     assign header_room[r] = (req_cls[r] == ClassW'(ppl_pkg::FCLS_LOG)) ?
         log_intake_room[header_channel[r]][header_local] :
         data_intake_room[header_channel[r]][header_local];
-    assign admitted[r] = ppl_fop_pkg::fop_admitted(ReqW'(r), req_cls[r]);
+    assign req_retry[r] = (r == int'(ppl_fop_pkg::FOP_REQ_PRG)) && prg_retry;
+    assign admitted[r] = ppl_fop_pkg::fop_admitted(ReqW'(r), req_cls[r], req_retry[r]);
     assign cost[r] = ppl_fop_pkg::fop_cost(ReqW'(r), header.op);
   end
 
@@ -226,13 +229,13 @@ module ppl_fop_intake #(
     end
 
     ppl_handshake_check #(
-        .payload_t(logic [DataW+ClassW:0])
+        .payload_t(logic [DataW+ClassW+1:0])
     ) u_req_check (
         .clk(clk),
         .rst_n(rst_n),
         .valid(req_valid[r]),
         .ready(req_ready[r]),
-        .payload({req_data[r], req_cls[r], req_last[r]})
+        .payload({req_data[r], req_cls[r], req_last[r], req_retry[r]})
     );
 
     a_header_class :

@@ -68,11 +68,12 @@ package ppl_fop_pkg;
     return (op == ppl_pkg::FOP_PROGRAM) || (op == ppl_pkg::FOP_SLC_PROGRAM);
   endfunction
 
-  // host reads, GC reads and programs and block-manager erases pass admission before they are sent
+  // host reads, GC reads and programs and block-manager erases pass admission before they are sent,
+  // but a GC program placed again after a failure does not
   function automatic logic fop_admitted(logic [FOP_REQ_W-1:0] requester,
-                                        logic [FOP_CLASS_W-1:0] cls);
+                                        logic [FOP_CLASS_W-1:0] cls, logic retry);
     return (requester == FOP_REQ_HRD) || (requester == FOP_REQ_GC) || (requester == FOP_REQ_ERS) ||
-        ((requester == FOP_REQ_PRG) && (cls == FOP_CLASS_W'(ppl_pkg::FCLS_GC)));
+        ((requester == FOP_REQ_PRG) && (cls == FOP_CLASS_W'(ppl_pkg::FCLS_GC)) && !retry);
   endfunction
 
   // log writer programs are log pages, every other operation is costed by its kind

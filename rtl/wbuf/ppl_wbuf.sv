@@ -65,6 +65,8 @@ module ppl_wbuf
     output logic [FL_DATA_W-1:0] prg_req_data,
     output logic prg_req_last,
     output logic [2:0] prg_req_cls,
+    // a gc program placed again after a failure, which passed no admission of its own
+    output logic prg_req_retry,
     input logic prg_sts_valid,
     input logic [FL_DATA_W-1:0] prg_sts_data,
     input logic prg_sts_last,
@@ -313,6 +315,7 @@ module ppl_wbuf
       .prg_req_data(prg_req_data),
       .prg_req_last(prg_req_last),
       .prg_req_cls(prg_req_cls),
+      .prg_req_retry(prg_req_retry),
       .prg_sts_valid(prg_sts_valid),
       .prg_sts_data(prg_sts_data),
       .prg_sts_last(prg_sts_last),
@@ -437,6 +440,8 @@ module ppl_wbuf
       prg_req_last
   ) && $stable(
       prg_req_cls
+  ) && $stable(
+      prg_req_retry
   ));
   a_place_held :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -32,6 +32,7 @@ package ppl_wbuf_pkg;
     logic [PAGE_W-1:0] page;
     logic [DIE_W-1:0] die;
     logic slc;
+    logic retry;
   } stripe_job_t;
 
   // unit of a stripe, with a gc unit's gc slot in the slot field

@@ -28,6 +28,7 @@ module ppl_wbuf_program
     output logic [FL_DATA_W-1:0] prg_req_data,
     output logic prg_req_last,
     output logic [2:0] prg_req_cls,
+    output logic prg_req_retry,
     input logic prg_sts_valid,
     // a program status carries only its op id and result
     /* verilator lint_off UNUSEDSIGNAL */
@@ -139,6 +140,7 @@ module ppl_wbuf_program
   assign prg_req_valid = active_q && (!real_unit || unit_valid_q);
   assign prg_req_data = (beat_q == '0) ? FL_DATA_W'(header) : FL_DATA_W'(unit_beat);
   assign prg_req_last = beat_q == LAST_BEAT;
+  assign prg_req_retry = job_q.retry;
   assign handshake = prg_req_valid && prg_req_ready;
 
   always_comb begin
@@ -287,7 +289,7 @@ module ppl_wbuf_program
   assert property (@(posedge clk) disable iff (!rst_n)
       prg_req_valid && !prg_req_ready |=> prg_req_valid
       && $stable(
-      {prg_req_data, prg_req_last, prg_req_cls}
+      {prg_req_data, prg_req_last, prg_req_cls, prg_req_retry}
   ));
   a_done_held :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -262,7 +262,8 @@ module ppl_wbuf_retire
     end
   end
 
-  // a failed gc program is placed again as it is, since its group was admitted as one program
+  // A failed gc program is placed again as it is, since its group was admitted as one program. Its
+  // failure took the program cost out of the debt, so the retry is marked to bring it back.
   assign replace_valid = done_valid && done_fail && done_gc;
   assign replace_take = replace_valid && replace_ready;
   assign return_start = done_valid && done_fail && !done_gc && !return_active_q && !error_presented;
@@ -273,6 +274,7 @@ module ppl_wbuf_retire
     replace_job.page = '0;
     replace_job.die = '0;
     replace_job.slc = 1'b0;
+    replace_job.retry = 1'b1;
   end
 
   always_comb begin

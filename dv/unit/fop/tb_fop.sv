@@ -47,6 +47,7 @@ module tb_fop;
   logic [Requesters-1:0][FL_DATA_W-1:0] req_data = '0;
   logic [Requesters-1:0] req_last = '0;
   logic [Requesters-1:0][FOP_CLASS_W-1:0] req_cls = '0;
+  logic prg_retry = 1'b0;
   logic [Requesters-1:0] sts_valid;
   logic [Requesters-1:0][FL_DATA_W-1:0] sts_data;
   logic [Requesters-1:0] sts_last;
@@ -74,6 +75,7 @@ module tb_fop;
   logic [Requesters-1:0][FL_DATA_W-1:0] req_data_next;
   logic [Requesters-1:0] req_last_next;
   logic [Requesters-1:0][FOP_CLASS_W-1:0] req_cls_next;
+  logic prg_retry_next;
   logic [Channels-1:0] s_fl_sts_tvalid_next;
   logic [Channels-1:0][FL_DATA_W-1:0] s_fl_sts_tdata_next;
   logic [Channels-1:0] s_fl_sts_tlast_next;
@@ -90,6 +92,7 @@ module tb_fop;
       .req_data(req_data),
       .req_last(req_last),
       .req_cls(req_cls),
+      .prg_retry(prg_retry),
       .sts_valid(sts_valid),
       .sts_data(sts_data),
       .sts_last(sts_last),
@@ -118,6 +121,7 @@ module tb_fop;
     int id;
     int requester;
     int cls;
+    bit retry;
     int generation;
     fl_req_hdr_t hdr;
     logic [FL_DATA_W-1:0] unit_beats[$];
@@ -238,6 +242,7 @@ module tb_fop;
   int stray_pct = 0;
   int strays_sent = 0;
   int issue_events = 0;
+  int retry_issues = 0;
   int done_events = 0;
   int priority_checks = 0;
   int delivered_total = 0;
@@ -332,7 +337,9 @@ module tb_fop;
         if (choice < 6) begin
           return make_op(requester, die, block, FCLS_HOST_PROG, FOP_PROGRAM, UNITS_PER_PAGE);
         end else if (choice < 9 || !prg_dump_class) begin
-          return make_op(requester, die, block, FCLS_GC, FOP_PROGRAM, UNITS_PER_PAGE);
+          FlOp item = make_op(requester, die, block, FCLS_GC, FOP_PROGRAM, UNITS_PER_PAGE);
+          item.retry = chance(30);
+          return item;
         end
         return make_op(requester, die, block, FCLS_LOG, FOP_SLC_PROGRAM, UNITS_PER_PAGE);
       end
@@ -490,12 +497,13 @@ module tb_fop;
     end
   endfunction
 
-  // energy events: operations that passed no admission are charged when taken in, every status
-  // returned removes its cost; log writer programs are log pages
+  // energy events: operations that passed no admission, a GC program placed again after a failure
+  // among them, are charged when taken in, every status returned removes its cost; log writer
+  // programs are log pages
   function automatic bit admitted(FlOp item);
     return item.requester == int'(FOP_REQ_HRD) || item.requester == int'(FOP_REQ_GC) ||
         item.requester == int'(FOP_REQ_ERS) ||
-        (item.requester == int'(FOP_REQ_PRG) && item.cls == int'(FCLS_GC));
+        (item.requester == int'(FOP_REQ_PRG) && item.cls == int'(FCLS_GC) && !item.retry);
   endfunction
 
   function automatic int cost_of(FlOp item);
@@ -608,6 +616,7 @@ module tb_fop;
         if (!admitted(item)) begin
           exp_issue[chan_of(die)] = 1'b1;
           exp_issue_cost[chan_of(die)] = cost_of(item);
+          retry_issues += int'(item.retry);
         end
         if (is_data(item)) begin
           data_open++;
@@ -645,6 +654,9 @@ module tb_fop;
         req_data_next[r]  = req_cur[r].beat(req_beat[r]);
         req_last_next[r]  = req_beat[r] == int'(req_cur[r].hdr.unit_count);
         req_cls_next[r]   = FOP_CLASS_W'(req_cur[r].cls);
+        if (r == int'(FOP_REQ_PRG)) begin
+          prg_retry_next = req_cur[r].retry;
+        end
       end
     end
   endfunction
@@ -1090,6 +1102,9 @@ module tb_fop;
       req_data_next[r]  = req_cur[r].beat(0);
       req_last_next[r]  = req_cur[r].hdr.unit_count == 0;
       req_cls_next[r]   = FOP_CLASS_W'(req_cur[r].cls);
+      if (r == int'(FOP_REQ_PRG)) begin
+        prg_retry_next = req_cur[r].retry;
+      end
     end
   endfunction
 
@@ -1104,6 +1119,7 @@ module tb_fop;
     req_data_next = req_data;
     req_last_next = req_last;
     req_cls_next = req_cls;
+    prg_retry_next = prg_retry;
     s_fl_sts_tvalid_next = s_fl_sts_tvalid;
     s_fl_sts_tdata_next = s_fl_sts_tdata;
     s_fl_sts_tlast_next = s_fl_sts_tlast;
@@ -1183,6 +1199,7 @@ module tb_fop;
     req_data <= req_data_next;
     req_last <= req_last_next;
     req_cls <= req_cls_next;
+    prg_retry <= prg_retry_next;
     s_fl_sts_tvalid <= s_fl_sts_tvalid_next;
     s_fl_sts_tdata <= s_fl_sts_tdata_next;
     s_fl_sts_tlast <= s_fl_sts_tlast_next;
@@ -1464,6 +1481,10 @@ module tb_fop;
     $display(
         "tb_fop: %0d stray statuses dropped, %0d issue and %0d done events, status stall at most %0d cycles",
         strays_sent, issue_events, done_events, sts_stall_max);
+    $display("tb_fop: %0d retried GC programs charged when taken in", retry_issues);
+    if (phase == "all" && retry_issues == 0) begin
+      fail("no retried GC program was taken in");
+    end
     $display("PASS tb_fop");
     $finish;
   end

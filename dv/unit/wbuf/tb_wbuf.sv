@@ -134,6 +134,7 @@ module tb_wbuf;
   logic [FL_DATA_W-1:0] prg_req_data;
   logic prg_req_last;
   logic [2:0] prg_req_cls;
+  logic prg_req_retry;
   logic prg_sts_valid;
   logic [FL_DATA_W-1:0] prg_sts_data;
   logic prg_sts_last;
@@ -208,6 +209,7 @@ module tb_wbuf;
       .prg_req_data(prg_req_data),
       .prg_req_last(prg_req_last),
       .prg_req_cls(prg_req_cls),
+      .prg_req_retry(prg_req_retry),
       .prg_sts_valid(prg_sts_valid),
       .prg_sts_data(prg_sts_data),
       .prg_sts_last(prg_sts_last),
@@ -268,6 +270,7 @@ module tb_wbuf;
   int gc_first[GC_SLOTS];
   int gc_index[GC_SLOTS];
   int gc_size[GC_SLOTS];
+  bit gc_failed[GC_SLOTS];
   bit gc_sent_in_dump[GC_SLOTS];
   ppa_t gc_expect_ppa[GC_SLOTS];
   int gc_sb[GC_SLOTS];
@@ -318,6 +321,7 @@ module tb_wbuf;
   bit receiving;
   int beat;
   fl_req_hdr_t header;
+  logic header_retry;
   fl_req_unit_t unit_beats[UNITS];
 
   // counters
@@ -325,6 +329,7 @@ module tb_wbuf;
   int n_releases;
   int n_stripes;
   int n_gc_stripes;
+  int n_gc_retries;
   int n_fails;
   int n_hits;
   int n_misses;
@@ -641,6 +646,13 @@ module tb_wbuf;
     at_flash.push_back(stripe);
     n_stripes++;
     n_gc_stripes += int'(stripe.gc);
+
+    // a failed gc program comes back as a retry, which the scheduler charges to the debt again
+    if (header_retry != (stripe.gc && stripe.count > 0 && gc_failed[stripe.slots[0]])) begin
+      fail($sformatf(
+           "program retry flag %0d for a %s stripe", header_retry, stripe.gc ? "gc" : "host"));
+    end
+    n_gc_retries += int'(header_retry);
     last_stripe_at = cycle;
     last_stripe_count = stripe.count;
     last_stripe_stream = stream;
@@ -665,6 +677,7 @@ module tb_wbuf;
       ppa.unit = UNIT_W'(i);
       if (stripe.gc) begin
         gc_phase[n] = stripe.fail ? G_SENT : G_PROGRAMMED;
+        gc_failed[n] = gc_failed[n] || stripe.fail;
         gc_expect_ppa[n] = ppa;
         gc_sb[n] = stripe.sb;
       end else if (stripe.fail) begin
@@ -830,6 +843,7 @@ module tb_wbuf;
             gc_first[g] = first;
             gc_index[g] = i;
             gc_size[g] = size;
+            gc_failed[g] = 1'b0;
             gc_sending.push_back(g);
           end
         end
@@ -927,6 +941,7 @@ module tb_wbuf;
       if (prg_req_valid && prg_req_ready) begin
         if (!receiving) begin
           header = fl_req_hdr_t'(prg_req_data);
+          header_retry = prg_req_retry;
           receiving = 1'b1;
           beat = 0;
           if (prg_req_last) begin
@@ -1276,8 +1291,9 @@ module tb_wbuf;
     summary = {
       summary,
       $sformatf(
-          " gc stripes %0d fails %0d hits %0d misses %0d errors %0d",
+          " gc stripes %0d retried %0d fails %0d hits %0d misses %0d errors %0d",
           n_gc_stripes,
+          n_gc_retries,
           n_fails,
           n_hits,
           n_misses,
