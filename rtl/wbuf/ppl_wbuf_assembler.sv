@@ -125,6 +125,7 @@ module ppl_wbuf_assembler
   unit_count_t open_count_q[QUEUES];
   logic [QUEUES-1:0] inflight_q;
   logic [QUEUES-1:0][31:0] idle_q;
+  logic [QUEUES-1:0] flush_pending_q;
   logic [QUEUES-1:0] eligible;
   logic [CLOSERS-1:0] closable;
   logic [QUEUES-1:0] pop_grant;
@@ -140,13 +141,29 @@ module ppl_wbuf_assembler
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_eligible
     logic timed_out;
+    logic flush_hit;
     logic flushed;
+    logic drained;
     logic serve;
 
     // the dump queue is served only in dump mode, where slots of failed commits wait
     assign serve = (queue_t'(q) != DUMP_QUEUE) || dump_mode;
     assign timed_out = (idle_timeout != '0) && (idle_q[q] >= idle_timeout);
-    assign flushed = flush_req && flush_stream[stream_of_queue(queue_t'(q), DUMP_QUEUE)];
+
+    // A flush is kept until the queue holds no slot, because it can come as a one-cycle pulse and
+    // a close serves one queue per cycle.
+    assign flush_hit = flush_req && flush_stream[stream_of_queue(queue_t'(q), DUMP_QUEUE)];
+    assign flushed = flush_hit || flush_pending_q[q];
+    assign drained = (length[q] == '0) && !inflight_q[q] && !(open_q[q] && (open_count_q[q] != '0));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        flush_pending_q[q] <= 1'b0;
+      end else begin
+        flush_pending_q[q] <= flush_hit || (flush_pending_q[q] && !drained);
+      end
+    end
+
     assign eligible[q] = ready && serve && (length[q] != '0) && !head_pending[q] && !inflight_q[q]
         && !(requeue_valid && (requeue_queue == queue_t'(q)))
         && (open_q[q] ? (open_count_q[q] < FULL) : alloc_available);

@@ -1473,6 +1473,30 @@ module tb_wbuf;
     end
     drain("flush");
 
+    // a flush of one cycle still pads every stream it names, though a close serves one stream a cycle
+    begin
+      int stripes_before;
+      for (int i = 0; i < 3; i++) begin
+        write_lpa(30 + i, 3);
+      end
+      for (int i = 0; i < 2; i++) begin
+        write_lpa(34 + i, 1);
+      end
+      wait_cycles(200);
+      stripes_before = n_stripes;
+      flush_req = 1'b1;
+      flush_stream = 8'b0000_1010;
+      @(negedge clk);
+      flush_req = 1'b0;
+      flush_stream = '0;
+      wait_cycles(300);
+      if (n_stripes != stripes_before + 2) begin
+        fail($sformatf(
+             "a one-cycle flush of two streams issued %0d stripes", n_stripes - stripes_before));
+      end
+      drain("flush pulse");
+    end
+
     // a slot reused on another stream, held in its queue, while its old queue is empty
     write_lpa(20, 0);
     slot_x = last_write_slot;
