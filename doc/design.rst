@@ -294,6 +294,11 @@ top-level ports are in :doc:`interface`.
      - out, push
      - ``ppl_nrg``
      - Slots leaving or returning to the buffered term of a stream
+   * - ``stripe_valid``, ``stripe_live``
+     - out, push
+     - ``ppl_csr``
+     - Data program of any stream handed to the flash scheduler, with its
+       live units, for ``CNT_STRIPES`` and ``CNT_PAD_UNITS``
 
 .. list-table:: ``ppl_blk``
    :header-rows: 1

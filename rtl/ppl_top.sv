@@ -220,6 +220,8 @@ module ppl_top
   logic nrg_stripe_valid;
   logic [STREAM_W-1:0] nrg_stripe_stream;
   logic [UNIT_W:0] nrg_stripe_live;
+  logic stripe_valid;
+  logic [UNIT_W:0] stripe_live;
   logic nrg_drop_valid;
   logic [STREAM_W-1:0] nrg_drop_stream;
   logic nrg_return_valid;
@@ -628,8 +630,8 @@ module ppl_top
   // flash counters; program and erase statuses carry no unit beats
   assign prg_sts_hdr = fl_sts_hdr_t'(fop_sts_data[ppl_fop_pkg::FOP_REQ_PRG]);
   assign ers_sts_hdr = fl_sts_hdr_t'(fop_sts_data[ppl_fop_pkg::FOP_REQ_ERS]);
-  assign evt_stripe = nrg_stripe_valid;
-  assign evt_pad_units = nrg_stripe_valid ? ppl_csr_pkg::INCREMENT_W'(UNITS_PER_PAGE - int'(nrg_stripe_live)) : '0;
+  assign evt_stripe = stripe_valid;
+  assign evt_pad_units = stripe_valid ? ppl_csr_pkg::INCREMENT_W'(UNITS_PER_PAGE - int'(stripe_live)) : '0;
   assign evt_prog_fail = fop_sts_valid[ppl_fop_pkg::FOP_REQ_PRG] && (prg_sts_hdr.result == FRES_FAIL);
 
   // host read and recovery statuses carry unit beats after a read's header
@@ -853,7 +855,9 @@ module ppl_top
       .nrg_drop_stream(nrg_drop_stream),
       .nrg_return_valid(nrg_return_valid),
       .nrg_return_stream(nrg_return_stream),
-      .nrg_return_count(nrg_return_count)
+      .nrg_return_count(nrg_return_count),
+      .stripe_valid(stripe_valid),
+      .stripe_live(stripe_live)
   );
 
   // block manager

@@ -94,7 +94,11 @@ module ppl_wbuf
     output stream_t nrg_drop_stream,
     output logic nrg_return_valid,
     output stream_t nrg_return_stream,
-    output logic [UNIT_W:0] nrg_return_count
+    output logic [UNIT_W:0] nrg_return_count,
+
+    // every data program handed to the flash scheduler, with its live units
+    output logic stripe_valid,
+    output logic [UNIT_W:0] stripe_live
 );
 
   localparam queue_t DUMP_QUEUE = queue_t'(Cfg.host_streams);
@@ -325,7 +329,9 @@ module ppl_wbuf
       .done_job(done_job),
       .nrg_stripe_valid(nrg_stripe_valid),
       .nrg_stripe_stream(nrg_stripe_stream),
-      .nrg_stripe_live(nrg_stripe_live)
+      .nrg_stripe_live(nrg_stripe_live),
+      .stripe_valid(stripe_valid),
+      .stripe_live(stripe_live)
   );
 
   ppl_wbuf_retire #(
@@ -465,7 +471,8 @@ module ppl_wbuf
         ledger_ready,
         nrg_stripe_valid,
         nrg_drop_valid,
-        nrg_return_valid
+        nrg_return_valid,
+        stripe_valid
       }
   ));
 

@@ -43,7 +43,10 @@ module ppl_wbuf_program
 
     output logic nrg_stripe_valid,
     output stream_t nrg_stripe_stream,
-    output unit_count_t nrg_stripe_live
+    output unit_count_t nrg_stripe_live,
+
+    output logic stripe_valid,
+    output unit_count_t stripe_live
 );
 
   localparam queue_t DUMP_QUEUE = queue_t'(Cfg.host_streams);
@@ -186,6 +189,10 @@ module ppl_wbuf_program
   assign nrg_stripe_valid = issued && (job_q.stream != STREAM_GC);
   assign nrg_stripe_stream = stream_of_queue(job_q.origin, DUMP_QUEUE);
   assign nrg_stripe_live = job_q.count;
+
+  // every data program, gc stripes included, for the counters
+  assign stripe_valid = issued;
+  assign stripe_live = job_q.count;
 
   // stripe record for the status
   stripe_job_t meta_rd;

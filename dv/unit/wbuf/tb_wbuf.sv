@@ -159,6 +159,8 @@ module tb_wbuf;
   logic nrg_return_valid;
   logic [STREAM_W-1:0] nrg_return_stream;
   logic [UNIT_W:0] nrg_return_count;
+  logic stripe_valid;
+  logic [UNIT_W:0] stripe_live;
 
   ppl_wbuf #(
       .Cfg(Cfg)
@@ -233,7 +235,9 @@ module tb_wbuf;
       .nrg_drop_stream(nrg_drop_stream),
       .nrg_return_valid(nrg_return_valid),
       .nrg_return_stream(nrg_return_stream),
-      .nrg_return_count(nrg_return_count)
+      .nrg_return_count(nrg_return_count),
+      .stripe_valid(stripe_valid),
+      .stripe_live(stripe_live)
   );
 
   // run state
@@ -956,6 +960,9 @@ module tb_wbuf;
           if (beat == UNITS) begin
             receiving = 1'b0;
             flash_request_done(prg_req_cls);
+            if (!stripe_valid || int'(stripe_live) != last_stripe_count) begin
+              fail("data program not reported to the counters with its live units");
+            end
             if (last_stripe_stream == GC) begin
               if (nrg_stripe_valid) begin
                 fail("a gc stripe was reported as buffered slots");
@@ -971,6 +978,9 @@ module tb_wbuf;
       end
       if (nrg_stripe_valid && !(prg_req_valid && prg_req_ready && prg_req_last)) begin
         fail("stripe reported to the energy estimator outside its last beat");
+      end
+      if (stripe_valid && !(prg_req_valid && prg_req_ready && prg_req_last)) begin
+        fail("data program reported to the counters outside its last beat");
       end
       prg_req_ready <= chance(prg_ready_pct);
 
