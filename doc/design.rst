@@ -885,11 +885,9 @@ locked while mounted, so every cost leaves the debt exactly as it entered.
      - ``ppl_nrg``
      - Its cost, in the grant cycle
    * - Stripe of a host or dump stream handed to the scheduler
-     - ``ppl_fop`` when it takes the header, ``ppl_wbuf`` when the last beat
-       is taken
-     - Program cost added at the header, and ``B_s`` falls by the live units
-       at the last beat. A GC stripe adds nothing here, since its program was
-       admitted
+     - ``ppl_wbuf`` and ``ppl_fop``, both when the scheduler takes the header
+     - ``B_s`` falls by the live units, program cost added. A GC stripe adds
+       nothing here, since its program was admitted
    * - GC stripe placed again after its program failed
      - ``ppl_fop``, when it takes the header
      - Program cost added again, since the failure removed it

@@ -182,11 +182,14 @@ module ppl_wbuf_program
     end
   end
 
-  // a gc program was admitted, so only host and dump stripes are reported
+  // A gc program was admitted, so only host and dump stripes are reported. The report goes with the
+  // header, in the cycle in which the scheduler adds the program cost, so the debt never holds both.
   logic issued;
+  logic header_taken;
 
   assign issued = handshake && prg_req_last;
-  assign nrg_stripe_valid = issued && (job_q.stream != STREAM_GC);
+  assign header_taken = handshake && (beat_q == '0);
+  assign nrg_stripe_valid = header_taken && (job_q.stream != STREAM_GC);
   assign nrg_stripe_stream = stream_of_queue(job_q.origin, DUMP_QUEUE);
   assign nrg_stripe_live = job_q.count;
 

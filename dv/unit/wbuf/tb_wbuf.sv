@@ -323,9 +323,13 @@ module tb_wbuf;
 
   // flash request being received
   bit receiving;
+  bit receiving_before;
   int beat;
   fl_req_hdr_t header;
   logic header_retry;
+  logic header_nrg_valid;
+  int header_nrg_stream;
+  int header_nrg_live;
   fl_req_unit_t unit_beats[UNITS];
 
   // counters
@@ -942,10 +946,14 @@ module tb_wbuf;
       end
 
       // flash requests
+      receiving_before = receiving;
       if (prg_req_valid && prg_req_ready) begin
         if (!receiving) begin
           header = fl_req_hdr_t'(prg_req_data);
           header_retry = prg_req_retry;
+          header_nrg_valid = nrg_stripe_valid;
+          header_nrg_stream = int'(nrg_stripe_stream);
+          header_nrg_live = int'(nrg_stripe_live);
           receiving = 1'b1;
           beat = 0;
           if (prg_req_last) begin
@@ -963,21 +971,22 @@ module tb_wbuf;
             if (!stripe_valid || int'(stripe_live) != last_stripe_count) begin
               fail("data program not reported to the counters with its live units");
             end
+            // the energy report comes with the header, when the scheduler adds the program cost
             if (last_stripe_stream == GC) begin
-              if (nrg_stripe_valid) begin
+              if (header_nrg_valid) begin
                 fail("a gc stripe was reported as buffered slots");
               end
-            end else if (!nrg_stripe_valid || int'(nrg_stripe_live) != last_stripe_count
-                         || int'(nrg_stripe_stream) != queue_stream[at_flash[$].slots[0]]) begin
+            end else if (!header_nrg_valid || header_nrg_live != last_stripe_count
+                         || header_nrg_stream != queue_stream[at_flash[$].slots[0]]) begin
               fail("stripe not reported to the energy estimator with its origin and live units");
             end else begin
-              buffered_change(int'(nrg_stripe_stream), -last_stripe_count, "a stripe");
+              buffered_change(header_nrg_stream, -last_stripe_count, "a stripe");
             end
           end
         end
       end
-      if (nrg_stripe_valid && !(prg_req_valid && prg_req_ready && prg_req_last)) begin
-        fail("stripe reported to the energy estimator outside its last beat");
+      if (nrg_stripe_valid && !(prg_req_valid && prg_req_ready && !receiving_before)) begin
+        fail("stripe reported to the energy estimator outside its header beat");
       end
       if (stripe_valid && !(prg_req_valid && prg_req_ready && prg_req_last)) begin
         fail("data program reported to the counters outside its last beat");
