@@ -294,6 +294,11 @@ top-level ports are in :doc:`interface`.
      - out, push
      - ``ppl_nrg``
      - Slots leaving or returning to the buffered term of a stream
+   * - ``gcx_valid``, ``gcx_gc_slot``, ``gcx_last``
+     - out, push
+     - ``ppl_gc``
+     - GC unit let go in a dump and never programmed, ``gcx_last`` on the
+       last unit of its stripe
    * - ``stripe_valid``, ``stripe_live``
      - out, push
      - ``ppl_csr``
@@ -687,6 +692,15 @@ one for each commit hit or miss of those units.
 In dump mode every queued slot, including the units of a failed program, is
 moved to the dump stream, whose stripes are SLC programs in the dump
 superblock, committed with the dump source.
+
+No GC stripe is handed to the scheduler in dump mode. A GC group still closes
+when its last unit arrives, and every GC stripe that has not reached the
+scheduler (closed, placed, or failed and waiting to be placed again) is let go
+instead. Each of its units goes back to ``ppl_gc`` on ``gcx_valid``, one per
+cycle, the last one with ``gcx_last``, and a placed stripe gives back its
+pending count as a failed program does. The data stays at the victim's PPA,
+which the map still holds. A GC program that was already handed over finishes
+and is remapped as usual.
 
 The per-slot tables, the stream links, the stripe units and the queue of
 slots whose commit met a DRAM error are one-read, one-write RAMs behind the

@@ -53,6 +53,10 @@ module ppl_wbuf
     output logic gcd_valid,
     output logic [GC_SLOT_W-1:0] gcd_gc_slot,
     output ppa_t gcd_ppa,
+    // gc units let go in a dump, never programmed, the last one of each stripe marked
+    output logic gcx_valid,
+    output logic [GC_SLOT_W-1:0] gcx_gc_slot,
+    output logic gcx_last,
 
     output logic place_req_valid,
     input logic place_req_ready,
@@ -146,6 +150,10 @@ module ppl_wbuf
   logic emit_valid;
   logic emit_ready;
   stripe_job_t emit_job;
+  logic drop_valid;
+  logic drop_ready;
+  stripe_job_t drop_job;
+  logic drop_placed;
   logic [2:0] fetch_req_valid;
   logic [2:0] fetch_req_ready;
   logic [2:0][STRIPE_UNIT_W-1:0] fetch_req_addr;
@@ -164,7 +172,6 @@ module ppl_wbuf
 
   assign commit_sent = cq_valid && cq_ready;
   assign dropped = pop_done_valid && !pop_done_live;
-  assign fetch_req_gc[OWNER_RETURN] = 1'b0;
 
   ppl_wbuf_ledger #(
       .Cfg(Cfg),
@@ -267,6 +274,10 @@ module ppl_wbuf
       .emit_valid(emit_valid),
       .emit_ready(emit_ready),
       .emit_job(emit_job),
+      .drop_valid(drop_valid),
+      .drop_ready(drop_ready),
+      .drop_job(drop_job),
+      .drop_placed(drop_placed),
       .pend_add_valid(pend_add_valid),
       .pend_add_sb(pend_add_sb),
       .pend_add_count(pend_add_count)
@@ -354,6 +365,7 @@ module ppl_wbuf
       .return_fetch_valid(fetch_req_valid[OWNER_RETURN]),
       .return_fetch_ready(fetch_req_ready[OWNER_RETURN]),
       .return_fetch_addr(fetch_req_addr[OWNER_RETURN]),
+      .return_fetch_gc(fetch_req_gc[OWNER_RETURN]),
       .return_res_valid(fetch_res_valid[OWNER_RETURN]),
       .return_res_ready(fetch_res_ready[OWNER_RETURN]),
       .return_res(fetch_res[OWNER_RETURN]),
@@ -378,6 +390,13 @@ module ppl_wbuf
       .replace_valid(replace_valid),
       .replace_ready(replace_ready),
       .replace_job(replace_job),
+      .drop_valid(drop_valid),
+      .drop_ready(drop_ready),
+      .drop_job(drop_job),
+      .drop_placed(drop_placed),
+      .gcx_valid(gcx_valid),
+      .gcx_gc_slot(gcx_gc_slot),
+      .gcx_last(gcx_last),
       .pend_sub_valid(pend_sub_valid),
       .pend_sub_sb(pend_sub_sb),
       .pend_sub_count(pend_sub_count),
@@ -472,7 +491,8 @@ module ppl_wbuf
         nrg_stripe_valid,
         nrg_drop_valid,
         nrg_return_valid,
-        stripe_valid
+        stripe_valid,
+        gcx_valid
       }
   ));
 

@@ -56,6 +56,12 @@ module ppl_wbuf_assembler
     input logic emit_ready,
     output stripe_job_t emit_job,
 
+    // gc stripes let go in a dump, with whether they were placed
+    output logic drop_valid,
+    input logic drop_ready,
+    output stripe_job_t drop_job,
+    output logic drop_placed,
+
     output logic pend_add_valid,
     output logic [SB_W-1:0] pend_add_sb,
     output unit_count_t pend_add_count
@@ -171,8 +177,8 @@ module ppl_wbuf_assembler
         || ((open_count_q[q] != '0) && (length[q] == '0) && (flushed || dump_mode || timed_out)));
   end
 
-  // no new tlc stripe forms in a dump, so gc groups wait
-  assign closable[QUEUES] = gc_open_q && gc_full_q && !dump_mode;
+  // a gc group still closes in a dump, and is then let go instead of placed
+  assign closable[QUEUES] = gc_open_q && gc_full_q;
 
   ppl_rr_arb #(
       .N(QUEUES)
@@ -353,8 +359,14 @@ module ppl_wbuf_assembler
   logic place_credit;
   logic place_handshake;
   logic placed_ready;
+  logic placed_valid;
+  stripe_job_t placed_head;
   logic held_q;
   stream_t held_stream_q;
+  logic wait_drop;
+  logic emit_drop;
+  logic wait_drop_take;
+  logic emit_drop_take;
 
   always_comb begin
     closed_job = '0;
@@ -385,14 +397,24 @@ module ppl_wbuf_assembler
       .in_ready(close_space),
       .in_data(replace_valid ? replace_job : closed_job),
       .out_valid(waiting_valid),
-      .out_ready(place_handshake),
+      .out_ready(place_handshake || wait_drop_take),
       .out_data(waiting_job),
       .count()
   );
 
+  // No gc stripe is handed to the scheduler in a dump. One that waits for placement is let go at
+  // once, unless its request is already held out, and one already placed is let go at the emit.
+  assign wait_drop = waiting_valid && dump_mode && (waiting_job.stream == STREAM_GC) && !held_q;
+  assign emit_drop = placed_valid && dump_mode && (placed_head.stream == STREAM_GC);
+  assign emit_drop_take = emit_drop && drop_ready;
+  assign wait_drop_take = wait_drop && !emit_drop && drop_ready;
+  assign drop_valid = emit_drop || wait_drop;
+  assign drop_job = emit_drop ? placed_head : waiting_job;
+  assign drop_placed = emit_drop;
+
   // responses return in request order, and the emit queue keeps room for every one in flight
   assign place_credit = 32'(requested_count) + 32'(placed_count) < PLACE_DEPTH;
-  assign place_req_valid = waiting_valid && place_credit;
+  assign place_req_valid = waiting_valid && place_credit && !wait_drop;
   assign place_handshake = place_req_valid && place_req_ready;
 
   always_comb begin
@@ -451,11 +473,14 @@ module ppl_wbuf_assembler
       .in_valid(place_rsp_valid),
       .in_ready(placed_ready),
       .in_data(placed_job),
-      .out_valid(emit_valid),
-      .out_ready(emit_ready),
-      .out_data(emit_job),
+      .out_valid(placed_valid),
+      .out_ready((emit_valid && emit_ready) || emit_drop_take),
+      .out_data(placed_head),
       .count(placed_count)
   );
+
+  assign emit_valid = placed_valid && !emit_drop;
+  assign emit_job   = placed_head;
 
   logic pend_add_valid_q;
   logic [SB_W-1:0] pend_add_sb_q;
@@ -495,6 +520,12 @@ module ppl_wbuf_assembler
       gc_take && gc_open_q && (gc_count_q == FULL - 1'b1) |-> gc_head.last);
   a_free_room :
   assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> free_ready);
+  a_drop_in_dump :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_valid |-> dump_mode && (drop_job.stream == STREAM_GC));
+  a_no_gc_emit_in_dump :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      emit_valid && dump_mode |-> emit_job.stream != STREAM_GC);
   a_replace_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       replace_valid && !replace_ready |=> replace_valid && $stable(

@@ -24,6 +24,7 @@ module ppl_wbuf_retire
     output logic return_fetch_valid,
     input logic return_fetch_ready,
     output logic [STRIPE_UNIT_W-1:0] return_fetch_addr,
+    output logic return_fetch_gc,
     input logic return_res_valid,
     output logic return_res_ready,
     // a returned unit needs only its slot
@@ -56,6 +57,18 @@ module ppl_wbuf_retire
     input logic replace_ready,
     output stripe_job_t replace_job,
 
+    // gc stripes let go in a dump, and their units back to ppl_gc
+    input logic drop_valid,
+    output logic drop_ready,
+    // a stripe let go needs only its number, unit count and superblock
+    /* verilator lint_off UNUSEDSIGNAL */
+    input stripe_job_t drop_job,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic drop_placed,
+    output logic gcx_valid,
+    output logic [GC_SLOT_W-1:0] gcx_gc_slot,
+    output logic gcx_last,
+
     output logic pend_sub_valid,
     output logic [SB_W-1:0] pend_sub_sb,
     output unit_count_t pend_sub_count,
@@ -72,7 +85,9 @@ module ppl_wbuf_retire
 
   logic done_gc;
   logic commit_start;
+  logic host_return;
   logic return_start;
+  logic drop_start;
   logic replace_take;
   logic commit_free_take;
   logic return_free_take;
@@ -175,8 +190,10 @@ module ppl_wbuf_retire
     end
   end
 
-  // failed program, units back to the queue head, last unit first
+  // Failed program, units back to the queue head, last unit first. A gc stripe let go in a dump
+  // takes the same walk, and each of its units goes back to ppl_gc instead.
   logic return_active_q;
+  logic return_drop_q;
   logic return_free_q;
   stripe_t return_stripe_q;
   queue_t return_queue_q;
@@ -190,12 +207,19 @@ module ppl_wbuf_retire
   assign return_fetch_valid = return_active_q && !return_free_q
       && (return_fetched_q < return_count_q);
   assign return_fetch_addr = {return_stripe_q, return_index};
-  assign return_step = return_active_q && !return_free_q && return_res_valid && requeue_ready;
+  assign return_fetch_gc = return_drop_q;
+  assign return_step = return_active_q && !return_free_q && return_res_valid &&
+      (return_drop_q || requeue_ready);
   assign return_res_ready = return_step;
+
+  assign gcx_valid = return_active_q && return_drop_q && !return_free_q && return_res_valid;
+  assign gcx_gc_slot = GC_SLOT_W'(return_res.slot);
+  assign gcx_last = return_pushed_q + 1'b1 == return_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       return_active_q <= 1'b0;
+      return_drop_q <= 1'b0;
       return_free_q <= 1'b0;
       return_stripe_q <= '0;
       return_queue_q <= '0;
@@ -203,11 +227,12 @@ module ppl_wbuf_retire
       return_fetched_q <= '0;
       return_pushed_q <= '0;
     end else begin
-      if (return_start) begin
+      if (return_start || drop_start) begin
         return_active_q  <= 1'b1;
-        return_stripe_q  <= done_job.stripe;
+        return_drop_q    <= drop_start;
+        return_stripe_q  <= drop_start ? drop_job.stripe : done_job.stripe;
         return_queue_q   <= queue_of_stream(done_job.stream, DUMP_QUEUE);
-        return_count_q   <= done_job.count;
+        return_count_q   <= drop_start ? drop_job.count : done_job.count;
         return_fetched_q <= '0;
         return_pushed_q  <= '0;
       end else if (return_free_take) begin
@@ -252,7 +277,7 @@ module ppl_wbuf_retire
 
   always_comb begin
     if (return_active_q) begin
-      requeue_valid = !return_free_q && return_res_valid;
+      requeue_valid = !return_drop_q && !return_free_q && return_res_valid;
       requeue_queue = return_queue_q;
       requeue_slot  = return_res.slot;
     end else begin
@@ -266,7 +291,11 @@ module ppl_wbuf_retire
   // failure took the program cost out of the debt, so the retry is marked to bring it back.
   assign replace_valid = done_valid && done_fail && done_gc;
   assign replace_take = replace_valid && replace_ready;
-  assign return_start = done_valid && done_fail && !done_gc && !return_active_q && !error_presented;
+  assign host_return = done_valid && done_fail && !done_gc;
+  assign return_start = host_return && !return_active_q && !error_presented;
+  assign drop_start = drop_valid && !host_return && !return_active_q && !error_presented &&
+      !(drop_placed && replace_take);
+  assign drop_ready = drop_start;
 
   always_comb begin
     replace_job = done_job;
@@ -304,10 +333,13 @@ module ppl_wbuf_retire
       nrg_return_stream_q <= '0;
       nrg_return_count_q <= '0;
     end else begin
-      pend_sub_valid_q <= return_start || replace_take;
+      pend_sub_valid_q <= return_start || replace_take || (drop_start && drop_placed);
       if (return_start || replace_take) begin
         pend_sub_sb_q <= done_job.sb;
         pend_sub_count_q <= done_job.count;
+      end else if (drop_start) begin
+        pend_sub_sb_q <= drop_job.sb;
+        pend_sub_count_q <= drop_job.count;
       end
       nrg_return_valid_q <= return_start || error_take;
       if (return_start) begin
@@ -346,6 +378,11 @@ module ppl_wbuf_retire
   ) && $stable(
       requeue_slot
   ));
+  a_drop_gc :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_start |-> drop_job.stream == STREAM_GC);
+  a_one_pending_sub :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(replace_take && drop_start && drop_placed) && !(return_start && drop_start));
   a_error_room :
   assert property (@(posedge clk) disable iff (!rst_n) error_valid |-> error_room);
   a_jobs_counted :

@@ -122,6 +122,9 @@ module tb_wbuf;
   ppa_t gcu_old_ppa;
   logic gcu_last;
   logic gcd_valid;
+  logic gcx_valid;
+  logic [GC_SLOT_W-1:0] gcx_gc_slot;
+  logic gcx_last;
   logic [GC_SLOT_W-1:0] gcd_gc_slot;
   ppa_t gcd_ppa;
   logic place_req_valid;
@@ -201,6 +204,9 @@ module tb_wbuf;
       .gcd_valid(gcd_valid),
       .gcd_gc_slot(gcd_gc_slot),
       .gcd_ppa(gcd_ppa),
+      .gcx_valid(gcx_valid),
+      .gcx_gc_slot(gcx_gc_slot),
+      .gcx_last(gcx_last),
       .place_req_valid(place_req_valid),
       .place_req_ready(place_req_ready),
       .place_req(place_req),
@@ -338,6 +344,10 @@ module tb_wbuf;
   int n_stripes;
   int n_gc_stripes;
   int n_gc_retries;
+  int n_gc_dropped;
+  int gc_dropped_of[GC_SLOTS];
+  int gc_drop_claims[int];
+  longint dump_ended = -1;
   int n_fails;
   int n_hits;
   int n_misses;
@@ -403,6 +413,7 @@ module tb_wbuf;
     at_flash.delete();
     dur_checks.delete();
     place_stream.delete();
+    gc_drop_claims.delete();
     pending_sb.delete();
     added_sb.delete();
     programmed_sb.delete();
@@ -837,6 +848,36 @@ module tb_wbuf;
       if (gcd_valid) begin
         check_programmed_gc(int'(gcd_gc_slot), gcd_ppa);
       end
+
+      // a dump lets go of every gc stripe not yet handed to the scheduler, unit by unit
+      if (gcx_valid) begin
+        int g;
+        int first;
+        g = int'(gcx_gc_slot);
+        first = gc_first[g];
+        if (!dump_mode && !(dump_ended >= 0 && cycle < dump_ended + 200)) begin
+          fail($sformatf("gc slot %0d let go outside a dump", g));
+        end
+        if (gc_phase[g] != G_SENT) begin
+          fail($sformatf("gc slot %0d let go in phase %s", g, gc_phase[g].name()));
+        end
+        gc_dropped_of[first]++;
+        if (gcx_last != (gc_dropped_of[first] == gc_size[first])) begin
+          fail($sformatf(
+               "gc slot %0d let go with last %0d as unit %0d of %0d",
+               g,
+               gcx_last,
+               gc_dropped_of[first],
+               gc_size[first]
+               ));
+        end
+        if (gcx_last) begin
+          gc_dropped_of[first] = 0;
+        end
+        gc_phase[g] = G_FREE;
+        gc_pool.push_back(g);
+        n_gc_dropped++;
+      end
       if (gc_sending.size() == 0 && gc_on && chance(5)) begin
         int size;
         size = rand_range(1, UNITS);
@@ -881,9 +922,25 @@ module tb_wbuf;
             found = i;
           end
         end
-        if (found < 0) begin
+        // A placed gc stripe let go in a dump gives back its pending count. Its position is never
+        // programmed, so the subs of a superblock stay below its gc positions left unprogrammed.
+        if (found < 0 && dump_mode) begin
+          int open_positions;
+          open_positions = 0;
+          foreach (place_stream[key]) begin
+            open_positions += int'((key >> 20) == int'(pend_sub_sb) && place_stream[key] == GC);
+          end
+          if (!gc_drop_claims.exists(int'(pend_sub_sb))) begin
+            gc_drop_claims[int'(pend_sub_sb)] = 0;
+          end
+          if (open_positions > gc_drop_claims[int'(pend_sub_sb)]) begin
+            gc_drop_claims[int'(pend_sub_sb)]++;
+            found = -2;
+          end
+        end
+        if (found == -1) begin
           fail($sformatf("unexpected pending sub sb %0d count %0d", pend_sub_sb, pend_sub_count));
-        end else begin
+        end else if (found >= 0) begin
           expect_sub.delete(found);
         end
         pend_change(int'(pend_sub_sb), -int'(pend_sub_count));
@@ -1596,7 +1653,8 @@ module tb_wbuf;
     random_trims = 1'b0;
     wait_cycles(500);
     drain_slots("dump mode");
-    dump_mode = 1'b0;
+    dump_mode  = 1'b0;
+    dump_ended = cycle;
     drain("dump mode, then gc");
 
     // commits that meet a DRAM error keep their slots for the dump
@@ -1615,15 +1673,18 @@ module tb_wbuf;
     dump_since = cycle;
     drain_slots("commit errors, then dump");
     dump_mode = 1'b0;
+    dump_ended = cycle;
     commit_errors = 1'b0;
     drain("commit errors, then gc");
 
     wait_cycles(20);
     $display("corner cases: joint %0d, two releases %0d, drops %0d, requeues %0d", c_joint,
              c_two_releases, c_drops, c_requeues);
-    $display("corner cases: both lanes %0d, bypass reads %0d", c_both_lanes, c_bypass_reads);
+    $display("corner cases: both lanes %0d, bypass reads %0d, gc units let go in a dump %0d",
+             c_both_lanes, c_bypass_reads, n_gc_dropped);
     if (n_dur_checks == 0 || n_hits == 0 || n_fails == 0 || n_pads == 0 || n_errors == 0
-        || n_remaps == 0 || n_gc_stripes == 0 || c_joint == 0 || c_two_releases == 0
+        || n_remaps == 0 || n_gc_stripes == 0 || n_gc_dropped == 0 || c_joint == 0
+        || c_two_releases == 0
         || c_drops == 0 || c_requeues == 0 || c_both_lanes == 0 || c_bypass_reads == 0) begin
       fail("a check or corner case never ran");
     end
