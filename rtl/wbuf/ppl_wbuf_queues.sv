@@ -175,6 +175,21 @@ module ppl_wbuf_queues
 
   assign head_pending = head_pending_q;
 
+  a_queues_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!push_valid || (push_queue < queue_t'(QUEUES)))
+      && (!requeue_valid || (requeue_queue < queue_t'(QUEUES)))
+      && (!pop_valid || (pop_queue < queue_t'(QUEUES))));
+  a_requeue_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      requeue_valid && !requeue_ready |=> requeue_valid && $stable(
+      {requeue_queue, requeue_slot}
+  ));
+  a_controls_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {push_valid, requeue_valid, pop_valid}
+  ));
+
   // queue membership shadow
 `ifndef SYNTHESIS
   logic [Cfg.slots-1:0] queued_q;
@@ -205,19 +220,6 @@ module ppl_wbuf_queues
   )] && !(push_valid && (push_slot == requeue_slot)));
   a_pop_queued :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> queued_q[pop_head]);
-`endif  a_queues_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (!push_valid || (push_queue < queue_t'(QUEUES)))
-      && (!requeue_valid || (requeue_queue < queue_t'(QUEUES)))
-      && (!pop_valid || (pop_queue < queue_t'(QUEUES))));
-  a_requeue_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      requeue_valid && !requeue_ready |=> requeue_valid && $stable(
-      {requeue_queue, requeue_slot}
-  ));
-  a_controls_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {push_valid, requeue_valid, pop_valid}
-  ));
+`endif
 
 endmodule
