@@ -681,13 +681,17 @@ committing). Each host stream, the GC stream (6) and the dump stream (7) has
 its own queue. A stripe takes the next 16 live slots of one stream. A stream
 whose queue holds 1 to 15 live slots and has taken none for ``IDLE_TIMEOUT``
 cycles is padded. Its live units take units 0 onward and the rest name
-``PAD_ADDR`` with ``spare_valid`` clear. ``flush_req`` pads at once.
+``PAD_ADDR`` with ``spare_valid`` clear. ``flush_req`` pads at once, and each
+queue that ``flush_stream`` names keeps the request until it holds no slot, so
+a request of one cycle pads every stream it names.
 
 When a program fails, its units go back to the head of their queue and are
 placed again, the die is marked bad by ``ppl_fop`` and the pending count of
 the superblock drops by the stripe's live units. The pending count of a
 superblock rises by the live units of every stripe placed in it and falls by
-one for each commit hit or miss of those units.
+one for each commit hit or miss of those units. A failed GC program is placed
+again as it is, since its group was admitted as one program, and goes to the
+scheduler marked with ``prg_req_retry``.
 
 In dump mode every queued slot, including the units of a failed program, is
 moved to the dump stream, whose stripes are SLC programs in the dump
