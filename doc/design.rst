@@ -258,6 +258,11 @@ top-level ports are in :doc:`interface`.
      - out, in
      - ``ppl_fop``
      - Data programs and their statuses, context = stripe id
+   * - ``prg_req_retry``
+     - out
+     - ``ppl_fop``
+     - The program is a GC stripe placed again after a failure, held with
+       the request
    * - ``cq_valid``, ``cq_ready``, ``cq_req``
      - out
      - ``ppl_cmd``
@@ -290,6 +295,16 @@ top-level ports are in :doc:`interface`.
      - out, push
      - ``ppl_nrg``
      - Slots leaving or returning to the buffered term of a stream
+   * - ``gcx_valid``, ``gcx_gc_slot``, ``gcx_last``
+     - out, push
+     - ``ppl_gc``
+     - GC unit let go in a dump and never programmed, ``gcx_last`` on the
+       last unit of its stripe
+   * - ``stripe_valid``, ``stripe_live``
+     - out, push
+     - ``ppl_csr``
+     - Data program of any stream handed to the flash scheduler, with its
+       live units, for ``CNT_STRIPES`` and ``CNT_PAD_UNITS``
 
 .. list-table:: ``ppl_blk``
    :header-rows: 1
@@ -350,6 +365,11 @@ top-level ports are in :doc:`interface`.
      - in, out
      - requesters ``jrnl``, ``hrd``, ``prg``, ``gc``, ``ers``, ``rcv``
      - Header beat (``op_id`` = requester context), then unit beats
+   * - ``prg_retry``
+     - in
+     - ``ppl_wbuf``
+     - The program requester's request is a GC program placed again after a
+       failure, which passed no admission of its own
    * - ``<r>_sts_valid``, ``<r>_sts_data[63:0]``, ``<r>_sts_last``
      - out, push
      - the same requesters
@@ -667,17 +687,30 @@ committing). Each host stream, the GC stream (6) and the dump stream (7) has
 its own queue. A stripe takes the next 16 live slots of one stream. A stream
 whose queue holds 1 to 15 live slots and has taken none for ``IDLE_TIMEOUT``
 cycles is padded. Its live units take units 0 onward and the rest name
-``PAD_ADDR`` with ``spare_valid`` clear. ``flush_req`` pads at once.
+``PAD_ADDR`` with ``spare_valid`` clear. ``flush_req`` pads at once, and each
+queue that ``flush_stream`` names keeps the request until it holds no slot, so
+a request of one cycle pads every stream it names.
 
 When a program fails, its units go back to the head of their queue and are
 placed again, the die is marked bad by ``ppl_fop`` and the pending count of
 the superblock drops by the stripe's live units. The pending count of a
 superblock rises by the live units of every stripe placed in it and falls by
-one for each commit hit or miss of those units.
+one for each commit hit or miss of those units. A failed GC program is placed
+again as it is, since its group was admitted as one program, and goes to the
+scheduler marked with ``prg_req_retry``.
 
 In dump mode every queued slot, including the units of a failed program, is
 moved to the dump stream, whose stripes are SLC programs in the dump
 superblock, committed with the dump source.
+
+No GC stripe is handed to the scheduler in dump mode. A GC group still closes
+when its last unit arrives, and every GC stripe that has not reached the
+scheduler (closed, placed, or failed and waiting to be placed again) is let go
+instead. Each of its units goes back to ``ppl_gc`` on ``gcx_valid``, one per
+cycle, the last one with ``gcx_last``, and a placed stripe gives back its
+pending count as a failed program does. The data stays at the victim's PPA,
+which the map still holds. A GC program that was already handed over finishes
+and is remapped as usual.
 
 The per-slot tables, the stream links, the stripe units and the queue of
 slots whose commit met a DRAM error are one-read, one-write RAMs behind the
@@ -894,6 +927,12 @@ registered stages, the best class per die and then the round robin among the
 dies of the channel. An operation whose last beat is taken in cycle n can
 have its header on the channel from cycle n + 5.
 
+Host reads, GC reads and programs and erases pass admission before they reach
+the scheduler, and every other operation raises an energy event when its
+header is taken. A GC program that ``ppl_wbuf`` places again after a failure
+(``prg_retry``) passed no admission of its own, so it raises the event as
+well, because its failed status has already removed its cost.
+
 The op id sent to the sequencer holds the epoch, the die and the place, so it
 is unique among outstanding operations. Each place keeps the requester, its
 context, the class, the operation and the block, and routes the status back
@@ -938,9 +977,12 @@ locked while mounted, so every cost leaves the debt exactly as it entered.
      - ``ppl_nrg``
      - Its cost, in the grant cycle
    * - Stripe of a host or dump stream handed to the scheduler
-     - ``ppl_wbuf`` and ``ppl_fop``, same cycle
+     - ``ppl_wbuf`` and ``ppl_fop``, both when the scheduler takes the header
      - ``B_s`` falls by the live units, program cost added. A GC stripe adds
        nothing here, since its program was admitted
+   * - GC stripe placed again after its program failed
+     - ``ppl_fop``, when it takes the header
+     - Program cost added again, since the failure removed it
    * - Superseded slot dropped from a queue
      - ``ppl_wbuf``
      - ``B_s`` and ``R`` fall by one

@@ -221,6 +221,8 @@ module ppl_top
   logic nrg_stripe_valid;
   logic [STREAM_W-1:0] nrg_stripe_stream;
   logic [UNIT_W:0] nrg_stripe_live;
+  logic stripe_valid;
+  logic [UNIT_W:0] stripe_live;
   logic nrg_drop_valid;
   logic [STREAM_W-1:0] nrg_drop_stream;
   logic nrg_return_valid;
@@ -235,6 +237,7 @@ module ppl_top
   logic [Requesters-1:0][FL_DATA_W-1:0] fop_req_data;
   logic [Requesters-1:0] fop_req_last;
   logic [Requesters-1:0][ppl_fop_pkg::FOP_CLASS_W-1:0] fop_req_cls;
+  logic prg_retry;
   logic [Requesters-1:0] fop_sts_valid;
   logic [Requesters-1:0][FL_DATA_W-1:0] fop_sts_data;
   logic [Requesters-1:0] fop_sts_last;
@@ -629,8 +632,8 @@ module ppl_top
   // flash counters; program and erase statuses carry no unit beats
   assign prg_sts_hdr = fl_sts_hdr_t'(fop_sts_data[ppl_fop_pkg::FOP_REQ_PRG]);
   assign ers_sts_hdr = fl_sts_hdr_t'(fop_sts_data[ppl_fop_pkg::FOP_REQ_ERS]);
-  assign evt_stripe = nrg_stripe_valid;
-  assign evt_pad_units = nrg_stripe_valid ? ppl_csr_pkg::INCREMENT_W'(UNITS_PER_PAGE - int'(nrg_stripe_live)) : '0;
+  assign evt_stripe = stripe_valid;
+  assign evt_pad_units = stripe_valid ? ppl_csr_pkg::INCREMENT_W'(UNITS_PER_PAGE - int'(stripe_live)) : '0;
   assign evt_prog_fail = fop_sts_valid[ppl_fop_pkg::FOP_REQ_PRG] && (prg_sts_hdr.result == FRES_FAIL);
 
   // host read and recovery statuses carry unit beats after a read's header
@@ -821,6 +824,9 @@ module ppl_top
       .gcd_valid(gcd_valid),
       .gcd_gc_slot(gcd_gc_slot),
       .gcd_ppa(gcd_ppa),
+      .gcx_valid(),
+      .gcx_gc_slot(),
+      .gcx_last(),
       .place_req_valid(place_req_valid),
       .place_req_ready(place_req_ready),
       .place_req(place_req),
@@ -831,6 +837,7 @@ module ppl_top
       .prg_req_data(fop_req_data[ppl_fop_pkg::FOP_REQ_PRG]),
       .prg_req_last(fop_req_last[ppl_fop_pkg::FOP_REQ_PRG]),
       .prg_req_cls(fop_req_cls[ppl_fop_pkg::FOP_REQ_PRG]),
+      .prg_req_retry(prg_retry),
       .prg_sts_valid(fop_sts_valid[ppl_fop_pkg::FOP_REQ_PRG]),
       .prg_sts_data(fop_sts_data[ppl_fop_pkg::FOP_REQ_PRG]),
       .prg_sts_last(fop_sts_last[ppl_fop_pkg::FOP_REQ_PRG]),
@@ -854,7 +861,9 @@ module ppl_top
       .nrg_drop_stream(nrg_drop_stream),
       .nrg_return_valid(nrg_return_valid),
       .nrg_return_stream(nrg_return_stream),
-      .nrg_return_count(nrg_return_count)
+      .nrg_return_count(nrg_return_count),
+      .stripe_valid(stripe_valid),
+      .stripe_live(stripe_live)
   );
 
   // block manager
@@ -959,6 +968,7 @@ module ppl_top
       .req_data(fop_req_data),
       .req_last(fop_req_last),
       .req_cls(fop_req_cls),
+      .prg_retry(prg_retry),
       .sts_valid(fop_sts_valid),
       .sts_data(fop_sts_data),
       .sts_last(fop_sts_last),
