@@ -1,6 +1,6 @@
 #!/bin/bash
 # prove a synthesized or routed netlist equal to its RTL
-# usage: equiv.sh NETLIST TOP "LISTS" "DEFINES" "LIBS" STAGES FOLDER
+# usage: equiv.sh NETLIST TOP "LISTS" "DEFINES" "LIBS" STAGES FOLDER ["PARAMETERS"]
 netlist=$1
 top=$2
 lists=$3
@@ -8,6 +8,7 @@ defines=$4
 libs=$5
 stages=$6
 folder=$7
+parameters=$8
 
 # the checker refuses links and inputs in its own folder, so it runs in the real folder with the inputs below it
 mkdir -p "$folder/in"
@@ -19,6 +20,7 @@ cp -r "$stages" "$folder/in/stages"
 args=()
 for list in $lists; do args+=(-F "$list"); done
 for define in $defines; do args+=(-D "$define"); done
+for parameter in $parameters; do args+=(-G "$parameter"); done
 for lib in $libs; do args+=(--lib "$lib"); done
 if ! gatesyn ref --top "$top" "${args[@]}" -o "$folder/in/ref.v" --findings "$folder/in/findings.txt" \
     > "$folder/ref.log" 2>&1; then

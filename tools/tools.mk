@@ -16,6 +16,11 @@ SIM_BUILD_verilator = verilator --binary --timing --assert --timescale $(SIM_TIM
   -F $(1)/files.f $(6) --top-module $(2) -Mdir $(7)/obj -o sim --build-jobs 2
 SIM_RUN_verilator = $(7)/obj/sim +verilator+seed+$(3) +verilator+rand+reset+2 $(4)
 
+# gate-level run of file list $(1) with top $(2), seed $(3), plusargs $(4), C sources $(5) and cell models $(6):
+# four states from unknown, cell models without their timing
+SIM_GATES_poppy = poppy sim --timescale $(SIM_TIMESCALE) -nospecify $(addprefix -v ,$(6)) -F $(1) $(5) --top $(2) \
+  --seed $(3) $(4)
+
 # lint of file lists $(1) with top $(2)
 LINT_VERILATOR = verilator --lint-only -Wall --quiet rtl/ppl_lint.vlt $(addprefix -F ,$(1)) --top-module $(2)
 LINT_SLANG = slang -q -Wextra $(addprefix -F ,$(1)) $(addprefix --top ,$(2))
@@ -24,9 +29,10 @@ LINT_SLANG = slang -q -Wextra $(addprefix -F ,$(1)) $(addprefix --top ,$(2))
 ELAB_RUN = gatesyn lint --rules chip --no-latches --portable $(addprefix -F ,$(1)) $(addprefix --ours ,$(3)) --top $(2)
 
 # synthesis of file lists $(1) with top $(2) against Liberty files $(3), standard cells first, and constraints $(4),
-# with defines $(6) and cells $(7) left unused, into folder $(5): netlist $(5)/$(2).v, the stages that guide the
-# equivalence check in $(5)/stages, and the reports on standard output
-SYNTH_RUN = gatesyn tools/synth.tcl $(2) $(5) $(4) "$(1)" "$(3)" "$(6)" "$(7)" $(JOBS)
+# with defines $(6), top parameters $(7) (name=value), cells $(8) left unused and modules $(9) kept in place, into
+# folder $(5): netlist $(5)/$(2).v, the stages that guide the equivalence check in $(5)/stages, and the reports on
+# standard output
+SYNTH_RUN = gatesyn tools/synth.tcl $(2) $(5) $(4) "$(1)" "$(3)" "$(6)" "$(7)" "$(8)" "$(9)" $(JOBS)
 
 # one line of cells, area, slack and latest path for each synthesis folder $(2) of $(1)
 SYNTH_TABLE = tools/synth_table.sh $(1) $(2)
@@ -34,9 +40,9 @@ SYNTH_TABLE = tools/synth_table.sh $(1) $(2)
 # the router, run by the layout flow in place of openroad
 ROUTER_EXE := $(shell command -v laypnr)
 
-# equivalence of netlist $(1) with top $(2) and the RTL of file lists $(3), defines $(4) and Liberty files $(5),
-# guided by the stages $(6) of its synthesis, checked in folder $(7)
-EQUIV_RUN = tools/equiv.sh $(1) $(2) "$(3)" "$(4)" "$(5)" $(6) $(7)
+# equivalence of netlist $(1) with top $(2) and the RTL of file lists $(3), defines $(4), top parameters $(8) and
+# Liberty files $(5), guided by the stages $(6) of its synthesis, checked in folder $(7)
+EQUIV_RUN = tools/equiv.sh $(1) $(2) "$(3)" "$(4)" "$(5)" $(6) $(7) "$(8)"
 
 # protocol models: the checker source $(2) of model $(1), then its binary $(2) from that source $(1)
 MODEL_GEN = rumur $(1) --output $(2)
