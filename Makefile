@@ -22,7 +22,7 @@ entry = $(filter $(1):%,$(2))
 tops = $(subst +, ,$(call field,$(1),3))
 lists = $(subst +, ,$(call field,$(1),2))
 
-.PHONY: ci check-tools lint elab test cmodel mutants synth pnr model clean lint.% elab.% model.% synth.%
+.PHONY: ci check-tools lint elab test cmodel mutants synth pnr gates model clean lint.% elab.% model.% synth.%
 
 # every step runs, any failure fails the whole, and the tests go last so that their summary closes the output
 CI_TARGETS ?= lint elab cmodel mutants test
@@ -125,11 +125,15 @@ model.%:
 	  { grep -m1 -B2 -A30 "error trace" $(BUILD)/model/$*/log | head -40; echo "model $*: failed"; exit 1; }
 
 # synthesis and layout, outside CI: the whole design once ppl_top exists, until then each unit as its own top
-SYN_DIR ?= $(BUILD)/syn
+SYN_CFG ?= PPL_CFG_PROD
+SYN_DIR ?= $(BUILD)/syn/$(SYN_CFG)
 SYN_UNITS := $(patsubst rtl/%/,%,$(sort $(dir $(wildcard rtl/*/ppl_*.f))))
 SYN_TOPS ?= $(if $(shell grep -ls '^module ppl_top\b' rtl/*.sv rtl/*/*.sv),ppl_top,$(addprefix ppl_,$(SYN_UNITS)))
 SYN_DEFINES := PPL_SRAM_MACROS
+SYN_PARAMETERS = Cfg=ppl_pkg::$(SYN_CFG)
 syn_lists = $(if $(filter ppl_top,$(1)),rtl/ppl_top.f,rtl/ppl_prim.f rtl/$(patsubst ppl_%,%,$(1))/$(1).f)
+# the units and the DRAM arbiter keep their borders in ppl_top, so that each gets its own figures
+syn_keep = $(if $(filter ppl_top,$(1)),$(addprefix ppl_,$(SYN_UNITS)) ppl_axi_arb)
 layout_var = $(shell MAKEFLAGS= $(MAKE) -s --no-print-directory -f syn/platform.mk print-$(1))
 
 synth:
@@ -139,18 +143,23 @@ synth:
 synth.%:
 	@mkdir -p $(SYN_DIR)/$*
 	@echo "synth $*"
-	@$(call SYNTH_RUN,$(call syn_lists,$*),$*,$(call layout_var,WC_LIB_FILES),syn/ppl_synth.sdc,$(SYN_DIR)/$*,$(SYN_DEFINES),$(call \
-	  layout_var,DONT_USE_CELLS)) > $(SYN_DIR)/$*/synth.log 2>&1 || { tail -20 $(SYN_DIR)/$*/synth.log; exit 1; }
+	@$(call SYNTH_RUN,$(call syn_lists,$*),$*,$(call layout_var,WC_LIB_FILES),syn/ppl_synth.sdc,$(SYN_DIR)/$*,$(SYN_DEFINES),$(SYN_PARAMETERS),$(call \
+	  layout_var,DONT_USE_CELLS),$(call syn_keep,$*)) > $(SYN_DIR)/$*/synth.log 2>&1 || \
+	  { tail -20 $(SYN_DIR)/$*/synth.log; exit 1; }
 
 # one unit through the layout flow, then the routed netlist against its RTL
 PNR_UNIT ?= ppl_map
-PNR_DIR ?= $(BUILD)/pnr/$(PNR_UNIT)
+# units of more than 40,000 cells at production size that are laid out at the smaller layout configuration
+PNR_REDUCED := ppl_blk ppl_cmd ppl_fop ppl_jrnl ppl_rcv
+PNR_CFG ?= $(if $(filter $(PNR_UNIT),$(PNR_REDUCED)),PPL_CFG_LAYOUT,PPL_CFG_PROD)
+PNR_DIR ?= $(BUILD)/pnr/$(PNR_CFG)/$(PNR_UNIT)
 PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
 
 PNR_FLOW = cd $(PNR_DIR) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   PNR_UNIT=$(PNR_UNIT) PPL_NETLIST=$(abspath $(SYN_DIR)/$(PNR_UNIT)/$(PNR_UNIT).v) OPENROAD_EXE=$(ROUTER_EXE) \
   NUM_CORES=$(JOBS)
 
+pnr: SYN_CFG = $(PNR_CFG)
 pnr: synth.$(PNR_UNIT)
 	@mkdir -p $(PNR_DIR)
 	@echo "pnr $(PNR_UNIT)"
@@ -158,10 +167,36 @@ pnr: synth.$(PNR_UNIT)
 	@$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl > report.log 2>&1 || { tail -5 $(PNR_DIR)/report.log; exit 1; }
 	@grep '^pnr ' $(PNR_DIR)/report.log
 	@$(call EQUIV_RUN,$(PNR_RESULTS)/6_final.v,$(PNR_UNIT),$(call syn_lists,$(PNR_UNIT)),$(SYN_DEFINES),$(call \
-	  layout_var,WC_LIB_FILES),$(SYN_DIR)/$(PNR_UNIT)/stages,$(PNR_DIR)/equiv)
+	  layout_var,WC_LIB_FILES),$(SYN_DIR)/$(PNR_UNIT)/stages,$(PNR_DIR)/equiv,$(SYN_PARAMETERS))
 	@awk '/^pnr .* unrouted/ { bad += $$6 + $$8 } /^pnr .* corner/ { bad += ($$6 == "" || $$6 < 0) + ($$8 == "" || $$8 < 0) } \
 	  END { exit bad > 0 }' \
 	  $(PNR_DIR)/report.log || { echo "pnr $(PNR_UNIT): unrouted nets, router violations or negative slack"; exit 1; }
+
+# the synthesized top at the test configuration in one top-level test, from unknown state with the kit's cell models;
+# the testbench sets Cfg on its instance, so the netlist gets a parameter of that name that nothing reads
+GATES_CFG := PPL_CFG_TEST
+GATES_TEST ?= top_smoke
+GATES_SEED ?= $(firstword $(call test_seeds,top/$(GATES_TEST)))
+GATES_TIMEOUT ?= 3600
+GATES_DIR ?= $(BUILD)/gates
+GATES_NETLIST = $(BUILD)/syn/$(GATES_CFG)/ppl_top/ppl_top.v
+CELL_MODELS = $(wildcard $(call layout_var,PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*.v)
+gates_sim = $(call SIM_GATES_$(SIM),$(abspath $(GATES_DIR)/files.f),tb,$(GATES_SEED),$(1),$(call \
+  c_sources,dv/top),$(CELL_MODELS))
+
+gates:
+	@$(MAKE) --no-print-directory synth.ppl_top SYN_CFG=$(GATES_CFG)
+	@mkdir -p $(GATES_DIR)
+	@sed 's/^module ppl_top(/module ppl_top #(parameter Cfg = 0) (/' $(GATES_NETLIST) > $(GATES_DIR)/ppl_top.v
+	@grep -q '^module ppl_top #(parameter Cfg' $(GATES_DIR)/ppl_top.v || { echo "gates: no ppl_top in $(GATES_NETLIST)"; exit 1; }
+	@{ echo $(abspath rtl/ppl_pkg.sv); echo $(abspath $(GATES_DIR)/ppl_top.v); sed 's|^|$(abspath rtl)/|' \
+	  rtl/ppl_sram_models.f; sed -e '/^-F .*ppl_top\.f/d' -e 's|^+incdir+|+incdir+$(abspath dv/top)/|' \
+	  -e '/^[-+]/!s|^|$(abspath dv/top)/|' dv/top/files.f; } > $(GATES_DIR)/files.f
+	@if $(call gates_sim,--lint-only) > $(GATES_DIR)/build.log 2>&1; then echo ok; else echo failed; fi > $(GATES_DIR)/status
+	@dv/scripts/run_test.sh $(GATES_DIR)/$(GATES_TEST)@$(GATES_SEED) $(GATES_TIMEOUT) $(abspath $(GATES_DIR)/status) -- \
+	  $(call gates_sim,+test=$(GATES_TEST))
+	@result=$$(cat $(GATES_DIR)/$(GATES_TEST)@$(GATES_SEED)/result); \
+	  echo "gates $(GATES_TEST) seed $(GATES_SEED): $$result"; [ "$$result" = PASS ]
 
 clean:
 	rm -rf $(BUILD)

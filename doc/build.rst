@@ -35,13 +35,21 @@ Targets
        on its own copy of the tree, in parallel, with a limit of
        ``MUTANT_TIMEOUT`` seconds (300) per run
    * - ``make synth``
-     - Synthesis of ``ppl_top`` at full size once it exists, until then of
-       every unit as its own top, at the ASAP7 slow corner. Prints cells,
-       macros, area, worst slack and the latest path of each top
+     - Synthesis of ``ppl_top`` at ``PPL_CFG_PROD`` and the ASAP7 slow
+       corner. Prints cells, macros, area, both slacks and the latest path,
+       then one line per unit and the ten worst paths. ``SYN_CFG`` names
+       another configuration of ``ppl_pkg`` and ``SYN_TOPS`` other tops,
+       such as units. Outside CI
    * - ``make pnr PNR_UNIT=ppl_map``
-     - Synthesis of one unit, the layout flow with the router, a report of
-       unrouted nets, router violations and setup and hold slack at both
-       corners, and the equivalence check of the routed netlist. Outside CI
+     - Synthesis of one unit at its layout size, the layout flow with the
+       router, a report of unrouted nets, router violations and setup and
+       hold slack at both corners, and the equivalence check of the routed
+       netlist. Outside CI
+   * - ``make gates``
+     - Synthesis of ``ppl_top`` at ``PPL_CFG_TEST``, then one top-level test
+       (``GATES_TEST``, ``top_smoke`` by default, on its first seed) on the
+       netlist, from unknown state with the cell models of the kit. Outside
+       CI
    * - ``make model``
      - Every Murphi model in ``dv/murphi``, each with a limit of
        ``MODEL_TIMEOUT`` seconds (300); fails if there is none
@@ -131,17 +139,109 @@ is a false path because it only feeds a synchronizer. Synthesis reads
 net is not buffered until placement. The layout times it.
 
 Synthesis reads the RTL with ``PPL_SRAM_MACROS`` defined, so that the RAM
-wrappers place the fakeram macros, and takes the slow corner Liberty files
-and the cells left unused from the layout configuration, as the flow itself
-reads them from the platform. ``make synth`` reports two slacks for each top.
-The estimate includes the wires, clock tree and buffers that layout will add,
-and the bare netlist slack has none of them, so a net with a large fan-out
-that layout buffers can make the second far worse than the first.
+wrappers place the fakeram macros for every memory over 4,096 bits, and
+stops on a memory of registers over that size. It takes the slow corner
+Liberty files and the cells left unused from the layout configuration, as
+the flow itself reads them from the platform, and the configuration from
+``SYN_CFG`` as the ``Cfg`` parameter of the top. Results go to
+``build/syn/<configuration>/<top>``.
+
+``make synth`` reports two slacks for each top. The estimate includes the
+wires, clock tree and buffers that layout will add, and the bare netlist
+slack has none of them, so a net with a large fan-out that layout buffers can
+make the second far worse than the first. In ``ppl_top`` every unit and the
+DRAM arbiter keep their borders, so that each is counted alone. Logic is not
+optimized across these borders, which matches the layout of one unit at a
+time. The slack of a unit is that of the bare netlist at its own registers
+and macro pins, given with the largest fan-out on that path, and the line
+``ports`` covers the paths to the output ports.
 
 ``config.mk`` is the configuration of OpenROAD-flow-scripts for one unit at a
 time on asap7, with the macros, the corners ``WC`` and ``BC`` and the
 synthesized netlist as input. The flow runs with the router in place of
-``openroad``. Units are laid out one at a time. A unit over 40,000 cells
-needs a reduced configuration, which is not set up yet. The tool behind each
-step is named in the README of the tools folder.
+``openroad``. The tool behind each step is named in the README of the tools
+folder.
 
+Layout sizes
+------------
+
+Units are laid out one at a time. A unit with more than 40,000 cells at
+production size is laid out at ``PPL_CFG_LAYOUT``, which keeps the RTL and
+the 8 channels and reduces the geometry to one die per channel, 256
+superblocks and 512 write-buffer slots. ``PNR_REDUCED`` lists these units,
+and ``make pnr`` takes the configuration from it.
+
+The GC unit and the write buffer stay at production size although they
+exceed 40,000 cells. At the reduced sizes their slot tables fall to 4,096
+bits or less, so the RAM wrappers build them from registers and both units
+grow. Most cells of the log writer are its CRC engines on the 256-bit beat, and
+of recovery its read queues and CRC engines, none of which depend on the
+geometry, so these two shrink little.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Unit
+     - Cells, production
+     - Cells, layout size
+     - Laid out at
+   * - ``ppl_blk``
+     - 44,811
+     - 32,170
+     - layout size
+   * - ``ppl_cmd``
+     - 44,431
+     - 37,295
+     - layout size
+   * - ``ppl_csr``
+     - 5,969
+     - not measured
+     - production
+   * - ``ppl_dump``
+     - 455
+     - not measured
+     - production
+   * - ``ppl_fop``
+     - 129,019
+     - 46,987
+     - layout size
+   * - ``ppl_gc``
+     - 46,479
+     - 54,090
+     - production
+   * - ``ppl_jrnl``
+     - 78,937
+     - 75,265
+     - layout size
+   * - ``ppl_map``
+     - 28,407
+     - not measured
+     - production
+   * - ``ppl_nrg``
+     - 26,627
+     - not measured
+     - production
+   * - ``ppl_rcv``
+     - 85,710
+     - 75,662
+     - layout size
+   * - ``ppl_wbuf``
+     - 40,699
+     - 68,109
+     - production
+
+Cells are counted by ``make synth SYN_TOPS=ppl_<unit>`` and ``make synth
+SYN_CFG=PPL_CFG_LAYOUT SYN_TOPS=ppl_<unit>``, each unit as its own top.
+
+Gate-level test
+---------------
+
+``make gates`` synthesizes ``ppl_top`` at ``PPL_CFG_TEST`` and runs the
+top-level testbench on the netlist with the cell models of the kit and the
+macro models of ``rtl/ppl_sram_models.f``. Every register and memory word
+starts unknown, with no random start value, and the testbench assertion on
+the control outputs checks that each one is known in every cycle after
+reset. The netlist gets an unread parameter ``Cfg`` so that the
+testbench's instance can set it. The run passes by the same rule as any
+test.

@@ -75,6 +75,25 @@ package ppl_pkg;
     rewrite_limit: 2
   };
 
+  // reduced geometry for layout of the largest units: one die per channel, a quarter of the slots and superblocks
+  localparam ppl_cfg_t PPL_CFG_LAYOUT = '{
+    channels: 8,
+    dies_per_channel: 1,
+    tlc_pages: 2048,
+    slc_pages: 682,
+    superblocks: 256,
+    lpas: 58593750,
+    slots: 512,
+    gc_slots: 256,
+    segment_entries: 8192,
+    host_streams: 4,
+    map_inflight: 64,
+    log_sb_first: 1,
+    log_sb_count: 8,
+    fop_queue_depth: 16,
+    rewrite_limit: 3
+  };
+
   // fixed field widths, sized for the production geometry
   localparam int unsigned CHANNELS = 8;
   localparam int unsigned MAX_DIES = 64;
