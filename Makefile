@@ -168,9 +168,10 @@ pnr: synth.$(PNR_UNIT)
 	@grep '^pnr ' $(PNR_DIR)/report.log
 	@$(call EQUIV_RUN,$(PNR_RESULTS)/6_final.v,$(PNR_UNIT),$(call syn_lists,$(PNR_UNIT)),$(SYN_DEFINES),$(call \
 	  layout_var,WC_LIB_FILES),$(SYN_DIR)/$(PNR_UNIT)/stages,$(PNR_DIR)/equiv,$(SYN_PARAMETERS))
-	@awk '/^pnr .* unrouted/ { bad += $$6 + $$8 } /^pnr .* corner/ { bad += ($$6 == "" || $$6 < 0) + ($$8 == "" || $$8 < 0) } \
-	  END { exit bad > 0 }' \
-	  $(PNR_DIR)/report.log || { echo "pnr $(PNR_UNIT): unrouted nets, router violations or negative slack"; exit 1; }
+	@awk '/^pnr .* unrouted/ { bad += $$6 + $$8; seen++ } /^pnr .* corner/ { bad += ($$6 == "" || $$6 < 0) + ($$8 == "" || \
+	  $$8 < 0); seen++ } /^pnr .* without both delays/ { bad += $$NF; seen++ } END { exit bad > 0 || seen != 4 }' \
+	  $(PNR_DIR)/report.log || { echo "pnr $(PNR_UNIT): unrouted nets, router violations, negative slack or ports without delays"; \
+	  exit 1; }
 
 # the synthesized top at the test configuration in one top-level test, from unknown state with the kit's cell models;
 # the testbench sets Cfg on its instance, so the netlist gets a parameter of that name that nothing reads

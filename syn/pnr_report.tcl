@@ -47,6 +47,32 @@ if {[file exists $report]} {
 
 puts "pnr $::env(DESIGN_NAME) instances [llength [[ord::get_db_block] getInsts]] unrouted $unrouted drc $violations"
 
+# every port but the clock needs a minimum and a maximum delay of its own
+set constraints [file join $::env(REPORTS_DIR) port_delays.sdc]
+write_sdc $constraints
+set handle [open $constraints]
+set delays {}
+foreach line [split [read $handle] "\n"] {
+  if {[regexp {^set_(input|output)_delay .* -(min|max) .*\[get_ports \{(.*)\}\]$} $line -> kind bound port] ||
+      [regexp {^set_(input|output)_delay .* -(min|max) .*\[get_ports ([^ ]*)\]$} $line -> kind bound port]} {
+    dict set delays $kind,$bound,$port 1
+  }
+}
+close $handle
+set ports 0
+set undelayed 0
+foreach {kind list} [list input [all_inputs -no_clocks] output [all_outputs]] {
+  foreach port $list {
+    set name [get_full_name $port]
+    incr ports
+    if {![dict exists $delays $kind,min,$name] || ![dict exists $delays $kind,max,$name]} {
+      incr undelayed
+      puts "port $name lacks a minimum or maximum $kind delay"
+    }
+  }
+}
+puts "pnr $::env(DESIGN_NAME) ports $ports without both delays $undelayed"
+
 foreach corner $::env(CORNERS) {
   puts "pnr $::env(DESIGN_NAME) corner $corner setup [corner_slack $corner max] hold [corner_slack $corner min]"
 }
