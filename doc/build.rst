@@ -42,9 +42,9 @@ Targets
        such as units. Outside CI
    * - ``make pnr PNR_UNIT=ppl_map``
      - Synthesis of one unit at its layout size, the layout flow with the
-       router, a report of unrouted nets, router violations and setup and
-       hold slack at both corners, and the equivalence check of the routed
-       netlist. Outside CI
+       router, a report of unrouted nets, router violations, ports without
+       both a minimum and a maximum delay, and setup and hold slack at both
+       corners, and the equivalence check of the routed netlist. Outside CI
    * - ``make gates``
      - Synthesis of ``ppl_top`` at ``PPL_CFG_TEST``, then one top-level test
        (``GATES_TEST``, ``top_smoke`` by default, on its first seed) on the
