@@ -163,8 +163,9 @@ pnr: SYN_CFG = $(PNR_CFG)
 pnr: synth.$(PNR_UNIT)
 	@mkdir -p $(PNR_DIR)
 	@echo "pnr $(PNR_UNIT)"
-	@$(PNR_FLOW) > flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
-	@$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl > report.log 2>&1 || { tail -5 $(PNR_DIR)/report.log; exit 1; }
+	@$(PNR_FLOW) > $(abspath $(PNR_DIR))/flow.log 2>&1 || { tail -30 $(abspath $(PNR_DIR))/flow.log; exit 1; }
+	@$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl > $(abspath $(PNR_DIR))/report.log 2>&1 || \
+	  { tail -5 $(abspath $(PNR_DIR))/report.log; exit 1; }
 	@grep '^pnr ' $(PNR_DIR)/report.log
 	@$(call EQUIV_RUN,$(PNR_RESULTS)/6_final.v,$(PNR_UNIT),$(call syn_lists,$(PNR_UNIT)),$(SYN_DEFINES),$(call \
 	  layout_var,WC_LIB_FILES),$(SYN_DIR)/$(PNR_UNIT)/stages,$(PNR_DIR)/equiv,$(SYN_PARAMETERS))
