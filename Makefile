@@ -63,12 +63,16 @@ elab.%:
 # tests: every folder under dv/unit, and each name in dv/top/tests.list
 UNIT_TESTS := $(patsubst dv/unit/%/,%,$(wildcard dv/unit/*/))
 TOP_TESTS := $(addprefix top/,$(shell sed -e 's/#.*//' dv/top/tests.list 2>/dev/null))
-T ?= $(UNIT_TESTS) $(TOP_TESTS)
+CHAIN_LIST := dv/top/chains.list
+CHAIN_TESTS := $(addprefix chain/,$(shell sed -e 's/#.*//' $(CHAIN_LIST) 2>/dev/null | awk 'NF { print $$1 }'))
+T ?= $(UNIT_TESTS) $(TOP_TESTS) $(CHAIN_TESTS)
 
 test_dir = $(if $(filter top/%,$(1)),dv/top,dv/unit/$(1))
 folder_top = $(if $(filter dv/top,$(1)),tb,tb_$(notdir $(1)))
 test_args = $(if $(filter top/%,$(1)),+test=$(patsubst top/%,%,$(1)))
-test_seeds = $(or $(shell sed -e 's/#.*//' $(call test_dir,$(1))/seeds 2>/dev/null),none)
+chain_seeds = $(or $(wildcard dv/top/chain_seeds.$(patsubst chain/%,%,$(1))),dv/top/chain_seeds)
+test_seeds = $(or $(shell sed -e 's/#.*//' $(if $(filter chain/%,$(1)),$(call chain_seeds,$(1)),$(call \
+  test_dir,$(1))/seeds) 2>/dev/null),none)
 test_scopes = $(or $(shell cat $(call test_dir,$(1))/random_state 2>/dev/null),dut)
 folder_build = $(OUT)/build/$(patsubst dv/%,%,$(1))
 c_sources = $(abspath $(wildcard $(1)/*.c))
@@ -92,6 +96,35 @@ test:
 $(OUT)/build/%/status:
 	@mkdir -p $(@D)
 	@if $(call sim_build,dv/$*) > $(@D)/build.log 2>&1; then echo ok; else echo failed; fi > $@
+
+# power-cut chains: one simulator run per cut, each loading the flash and the expected contents that
+# the run before it saved; a line of the chain list gives the chain's name, its cut count, the test
+# of its first run and of the later ones, and plusargs for every run; @SEED@ takes each run's seed
+chain_line = $(shell sed -e 's/#.*//' $(CHAIN_LIST) | awk '$$1 == "$(1)"')
+chain_sim = $(call SIM_RUN_$(SIM),$(abspath dv/top),tb,@SEED@,,$(call test_scopes,top/chain),$(call \
+  c_sources,dv/top),$(abspath $(call folder_build,dv/top)))
+chain_run = dv/scripts/cut_chain.sh $(1) $(2) $(3) $(TEST_TIMEOUT) $(abspath $(call folder_build,dv/top))/status \
+  -f "+test=$(4) $(6)" -n "+test=$(5) $(6)" -- $(chain_sim)
+
+$(OUT)/chain/%/result: $(call folder_build,dv/top)/status
+	@$(call chain_run,$(@D),$(call run_seed,$*),$(word 2,$(call chain_line,$(call run_test,$*))),$(word \
+	  3,$(call chain_line,$(call run_test,$*))),$(word 4,$(call chain_line,$(call run_test,$*))),$(wordlist \
+	  5,99,$(call chain_line,$(call run_test,$*))))
+
+# the long power-cut run, outside CI: POWERCUT_CUTS cuts of top_powercut on each seed of its list
+POWERCUT_SEEDS := $(shell sed -e 's/#.*//' dv/top/powercut_seeds 2>/dev/null)
+POWERCUT_CUTS ?= 20
+POWERCUT_ARGS ?=
+
+.PHONY: powercut
+powercut:
+	@rm -rf $(OUT)/powercut $(OUT)/build/top/status
+	@$(MAKE) -j$(JOBS) --no-print-directory $(addprefix $(OUT)/powercut/,$(addsuffix /result,$(POWERCUT_SEEDS))) \
+	  > /dev/null
+	@dv/scripts/cut_summary.sh $(OUT)/powercut $(POWERCUT_SEEDS)
+
+$(OUT)/powercut/%/result: $(call folder_build,dv/top)/status
+	@$(call chain_run,$(@D),$*,$(POWERCUT_CUTS),top_powercut,top_powercut,$(POWERCUT_ARGS))
 
 .SECONDEXPANSION:
 $(OUT)/%/result: $$(call folder_build,$$(call test_dir,$$(call run_test,$$*)))/status

@@ -10,6 +10,7 @@
 #define TRAILER_OFFSET (PAGE_BYTES - 64)
 #define CRC_OFFSET (PAGE_BYTES - 4)
 #define RECORD_BYTES 16
+#define UNIT_BEATS 128
 #define PAGE_MAGIC 0x474c5050u
 #define ANCHOR_BYTES 64
 #define ENTRY_UNMAPPED 0xffffffffu
@@ -85,6 +86,7 @@ typedef struct {
   unsigned anchor_start_sb;
   unsigned anchor_start_page;
   unsigned anchor_start_die;
+  int anchor_found;
 
   /* what the last replay applied */
   int deltas;
@@ -580,6 +582,212 @@ unsigned long long ppl_log_sb_bad_dies(int sb)
 {
   return sb >= 0 && sb < lg->superblocks ? lg->sb[sb].bad_dies : 0;
 }
+
+/* flash state as the testbench saves it */
+
+/* the DRAM model's background, which a unit holds where its source beat was never written */
+static unsigned long long background_mix(unsigned long long value)
+{
+  value ^= value >> 30;
+  value *= 0xbf58476d1ce4e5b9ull;
+  value ^= value >> 27;
+  value *= 0x94d049bb133111ebull;
+  value ^= value >> 31;
+  return value;
+}
+
+static void background_beat(unsigned long long seed, unsigned long long beat, unsigned char *out)
+{
+  int word;
+  int byte;
+  for (word = 0; word < 4; word++) {
+    unsigned long long value =
+        background_mix(seed ^ ((beat * 4 + (unsigned long long)word) * 0x9e3779b97f4a7c15ull));
+    for (byte = 0; byte < 8; byte++) {
+      out[8 * word + byte] = (unsigned char)(value >> (8 * byte));
+    }
+  }
+}
+
+/* a beat printed most significant digit first, into little-endian bytes */
+static int hex_beat(const char *text, unsigned char *out)
+{
+  int length = (int)strcspn(text, " \r\n");
+  int i;
+  memset(out, 0, BEAT_BYTES);
+  if (length > 2 * BEAT_BYTES) {
+    return 0;
+  }
+  for (i = 0; i < length; i++) {
+    char c = text[length - 1 - i];
+    int digit = c >= '0' && c <= '9' ? c - '0' : c >= 'a' && c <= 'f' ? c - 'a' + 10
+                : c >= 'A' && c <= 'F' ? c - 'A' + 10 : -1;
+    if (digit < 0) {
+      return 0;
+    }
+    out[i / 2] |= (unsigned char)(digit << (4 * (i % 2)));
+  }
+  return 1;
+}
+
+static void anchor_bytes(const unsigned char *bytes)
+{
+  uint32_t words[ANCHOR_BYTES / 4];
+  int i;
+  unsigned long long previous = lg->anchor_number;
+  unsigned saved[5] = {lg->anchor_mount, lg->anchor_start_page_no, lg->anchor_start_sb,
+                       lg->anchor_start_page, lg->anchor_start_die};
+  int had = lg->anchor_found;
+  for (i = 0; i < ANCHOR_BYTES / 4; i++) {
+    words[i] = read32(bytes + 4 * i);
+  }
+  if (!ppl_log_anchor(words)) {
+    return;
+  }
+  if (had && lg->anchor_number <= previous) {
+    lg->anchor_number = previous;
+    lg->anchor_mount = saved[0];
+    lg->anchor_start_page_no = saved[1];
+    lg->anchor_start_sb = saved[2];
+    lg->anchor_start_page = saved[3];
+    lg->anchor_start_die = saved[4];
+  }
+  lg->anchor_found = 1;
+}
+
+/*
+ * every readable page of the log superblocks, at its log position, and the newest anchor
+ * of superblock 0 that passes its CRC; a torn page or a block whose erase was cut is
+ * unreadable
+ */
+int ppl_log_load_file(const char *path, int log_sb_first, int log_sb_count, int slc_pages)
+{
+  FILE *file = fopen(path, "r");
+  char *line;
+  size_t line_cap = 4096;
+  int dies;
+  int superblocks;
+  int blk = -1;
+  int die = -1;
+  int page = -1;
+  int unit = -1;
+  int usable_block = 0;
+  int usable_page = 0;
+  int loaded = 0;
+  unsigned long long source_unit = 0;
+  unsigned long long source_seed = 0;
+  unsigned char written[UNIT_BEATS];
+  unsigned char anchor[ANCHOR_BYTES];
+  int anchor_beats = 0;
+
+  lg->anchor_found = 0;
+  lg->anchor_number = 0;
+  if (!file) {
+    note("cannot read %s", path);
+    return -1;
+  }
+  line = (char *)malloc(line_cap);
+  if (!fgets(line, (int)line_cap, file) || sscanf(line, "ppl_nand %d %d", &dies, &superblocks) != 2) {
+    note("%s is not a saved flash state", path);
+    fclose(file);
+    free(line);
+    return -1;
+  }
+
+  for (;;) {
+    int more = fgets(line, (int)line_cap, file) != NULL;
+    char kind = more ? line[0] : 0;
+
+    /* a unit ends at the next U, P, B line or at the end of the file */
+    if (unit >= 0 && kind != 'D') {
+      int b;
+      for (b = 0; b < UNIT_BEATS; b++) {
+        if (!written[b]) {
+          unsigned char beat[BEAT_BYTES];
+          background_beat(source_seed, (source_unit << 7) + (unsigned long long)b, beat);
+          if (usable_page && blk > 0) {
+            memcpy(lg->current + (unit * UNIT_BEATS + b) * BEAT_BYTES, beat, BEAT_BYTES);
+          } else if (usable_page && unit == 0 && b < 2) {
+            memcpy(anchor + b * BEAT_BYTES, beat, BEAT_BYTES);
+            anchor_beats++;
+          }
+        }
+      }
+      if (usable_page && blk == 0 && unit == 0 && anchor_beats == 2) {
+        anchor_bytes(anchor);
+      }
+      unit = -1;
+    }
+    if (page >= 0 && kind != 'D' && kind != 'U') {
+      if (usable_page && blk > 0) {
+        ppl_log_page_end();
+        loaded++;
+      }
+      page = -1;
+    }
+    if (!more) {
+      break;
+    }
+
+    if (kind == 'B') {
+      int key;
+      int values[6];
+      if (sscanf(line, "B %d %d %d %d %d %d %d", &key, &values[0], &values[1], &values[2],
+                 &values[3], &values[4], &values[5]) != 7) {
+        note("%s: unreadable line %s", path, line);
+        break;
+      }
+      die = key / superblocks;
+      blk = key % superblocks;
+      usable_block = !values[5] &&
+                     (blk == 0 || (blk >= log_sb_first && blk < log_sb_first + log_sb_count));
+    } else if (kind == 'P') {
+      int torn;
+      int slc;
+      unsigned uncorrectable;
+      if (sscanf(line, "P %d %d %d %u", &page, &torn, &slc, &uncorrectable) != 4) {
+        note("%s: unreadable line %s", path, line);
+        break;
+      }
+      usable_page = usable_block && !torn && !uncorrectable && page < slc_pages;
+      if (usable_page && blk > 0) {
+        ppl_log_page_begin(((blk - log_sb_first) * slc_pages + page) * dies + die);
+      }
+    } else if (kind == 'U') {
+      int valid;
+      unsigned lpa;
+      int beats;
+      if (sscanf(line, "U %d %d %u %llx %llx %d", &unit, &valid, &lpa, &source_unit,
+                 &source_seed, &beats) != 6) {
+        note("%s: unreadable line %s", path, line);
+        break;
+      }
+      memset(written, 0, sizeof(written));
+      anchor_beats = 0;
+    } else if (kind == 'D' && unit >= 0) {
+      int b;
+      char *data;
+      unsigned char beat[BEAT_BYTES];
+      if (sscanf(line, "D %d", &b) != 1 || b < 0 || b >= UNIT_BEATS ||
+          !(data = strchr(line + 2, ' ')) || !hex_beat(data + 1, beat)) {
+        note("%s: unreadable line %s", path, line);
+        break;
+      }
+      written[b] = 1;
+      if (usable_page && blk > 0) {
+        memcpy(lg->current + (unit * UNIT_BEATS + b) * BEAT_BYTES, beat, BEAT_BYTES);
+      } else if (usable_page && unit == 0 && b < 2) {
+        memcpy(anchor + b * BEAT_BYTES, beat, BEAT_BYTES);
+        anchor_beats++;
+      }
+    }
+  }
+  fclose(file);
+  free(line);
+  return loaded;
+}
+
+int ppl_log_anchor_found(void) { return lg->anchor_found; }
 
 /* anchor, the first 64 bytes of an anchor page */
 

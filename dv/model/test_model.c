@@ -560,6 +560,66 @@ static int page_feed(int position)
   return ppl_log_page_end();
 }
 
+/* one log page and one anchor in the testbench's saved flash format */
+static void test_log_file(void)
+{
+  FILE *file = fopen("test_model_nand.txt", "w");
+  unsigned char anchor[64];
+  int unit;
+  int beat;
+  int byte;
+
+  page_mount = 4;
+  page_start();
+  page_delta(0, 1, 9, 0xffffffffu, ppa(5, 0, 0, 2));
+  page_finish(0, 1, 1, -1, 0);
+
+  memset(anchor, 0, sizeof(anchor));
+  put32(anchor, 0x474c5050u);
+  anchor[4] = 4;
+  anchor[6] = 1;
+  put64(anchor + 8, 3);
+  put32(anchor + 16, 4);
+  put32(anchor + 20, 0);
+  anchor[32] = 1;
+  put32(anchor + 60, ppl_crc32c(anchor, 60));
+
+  fprintf(file, "ppl_nand 8 32\n");
+  fprintf(file, "B %d 1 0 0 2 1 0\n", 3 * 32 + 1);
+  fprintf(file, "P 0 0 1 0\n");
+  for (unit = 0; unit < 16; unit++) {
+    fprintf(file, "U %d 0 0 %x 1234 128\n", unit, unit);
+    for (beat = 0; beat < 128; beat++) {
+      fprintf(file, "D %d ", beat);
+      for (byte = 31; byte >= 0; byte--) {
+        fprintf(file, "%02x", page_buffer[(unit * 128 + beat) * 32 + byte]);
+      }
+      fprintf(file, "\n");
+    }
+  }
+  fprintf(file, "B %d 1 0 0 2 1 0\n", 2 * 32);
+  fprintf(file, "P 0 0 1 0\n");
+  fprintf(file, "U 0 0 0 0 99 2\n");
+  for (beat = 0; beat < 2; beat++) {
+    fprintf(file, "D %d ", beat);
+    for (byte = 31; byte >= 0; byte--) {
+      fprintf(file, "%02x", anchor[beat * 32 + byte]);
+    }
+    fprintf(file, "\n");
+  }
+  fclose(file);
+
+  ppl_log_reset(LPAS, SEGMENT_ENTRIES, SUPERBLOCKS, 64);
+  EXPECT(ppl_log_load_file("test_model_nand.txt", 1, 4, 8) == 1, "saved flash: one log page");
+  EXPECT(ppl_log_anchor_found() && ppl_log_anchor_number() == 3 && ppl_log_anchor_mount() == 4,
+         "saved flash: the anchor");
+  EXPECT(ppl_log_anchor_start_position(1, 8, 8) == 0 && ppl_log_position_of(0) == 3,
+         "saved flash: positions");
+  EXPECT(ppl_log_replay(0, 0, 4, 1) == 1 && ppl_log_entry(9) == ppa(5, 0, 0, 2),
+         "saved flash: replayed");
+  remove("test_model_nand.txt");
+}
+
 static void test_log(void)
 {
   int i;
@@ -692,6 +752,7 @@ static void test_log(void)
   EXPECT(page_feed(14) == PPL_PAGE_LOG, "empty page of a later mount");
   EXPECT(ppl_log_replay(10, 0, 4, 1) == 10 && !ppl_log_counts_from_summary(),
          "no counts from a summary when the commit page is not last");
+  test_log_file();
 }
 
 /* estimator arithmetic against the double-precision model at every ADC code */

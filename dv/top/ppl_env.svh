@@ -11,6 +11,8 @@ class ppl_env;
   ppl_cpl_monitor cpl;
   ppl_host host;
   bit apb_busy;
+  int apb_next_ticket;
+  int apb_serving;
   bit finished;
   int fatal_seen;
   bit flash_powered = 1;
@@ -128,11 +130,21 @@ class ppl_env;
     cap.cut_supply();
     power.power_fail <= 1;
     ppl_model_power_fail(sys.cycle);
-    ppl_tb_report::info("power cut");
+    ppl_tb_report::info($sformatf("power cut at cycle %0d", sys.cycle));
     fork
-      watch_dump();
+      watch_dump(0);
     join_none
   endfunction
+
+  // a planned stop: the dump runs on the supply, which is switched off when it has ended
+  task shutdown();
+    reg_write(CTRL, CTRL_SHUTDOWN_MASK);
+    ppl_model_power_fail(sys.cycle);
+    ppl_tb_report::info($sformatf("shutdown requested at cycle %0d", sys.cycle));
+    fork
+      watch_dump(1);
+    join_none
+  endtask
 
   // what the ports and registers show, for a run that stopped making progress
   task report_ports();
@@ -170,12 +182,14 @@ class ppl_env;
   endtask
 
   // the flash and DRAM lose power when the dump ends or at Vmin, whichever comes first
-  task watch_dump();
+  task watch_dump(bit planned);
     bit [31:0] status;
+    bit [31:0] started = planned ? STATUS_DUMP_ACTIVE_MASK | STATUS_DUMP_DONE_MASK :
+        STATUS_PF_LATCHED_MASK;
     do begin
       cycles(1);
       reg_read(STATUS, status);
-    end while (flash_powered && (status & STATUS_PF_LATCHED_MASK) == 0);
+    end while (flash_powered && (status & started) == 0);
     if (!flash_powered) begin
       return;
     end
@@ -274,26 +288,35 @@ class ppl_env;
 
   // registers
 
-  task reg_write(bit [11:0] addr, bit [31:0] data);
-    while (apb_busy) @(posedge sys.clk);
+  // register accesses from several threads take turns in the order they asked
+  task apb_take();
+    int ticket = apb_next_ticket++;
+    while (apb_busy || ticket != apb_serving) @(posedge sys.clk);
     apb_busy = 1;
-    apb.write(addr, data);
+  endtask
+
+  function void apb_give();
     apb_busy = 0;
+    apb_serving++;
+  endfunction
+
+  task reg_write(bit [11:0] addr, bit [31:0] data);
+    apb_take();
+    apb.write(addr, data);
+    apb_give();
   endtask
 
   task reg_read(bit [11:0] addr, output bit [31:0] data);
-    while (apb_busy) @(posedge sys.clk);
-    apb_busy = 1;
+    apb_take();
     apb.read(addr, data);
-    apb_busy = 0;
+    apb_give();
   endtask
 
   task reg_access(bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb,
                   output bit [31:0] rdata, output bit slverr);
-    while (apb_busy) @(posedge sys.clk);
-    apb_busy = 1;
+    apb_take();
     apb.transfer(write, addr, wdata, strb, rdata, slverr);
-    apb_busy = 0;
+    apb_give();
   endtask
 
   task write_base(bit [11:0] low, longint unsigned address);

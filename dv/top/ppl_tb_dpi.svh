@@ -109,6 +109,13 @@ import "DPI-C" function int ppl_log_history_errors();
 import "DPI-C" function int ppl_log_rejected();
 import "DPI-C" function int ppl_log_position_of(input int unsigned page_no);
 import "DPI-C" function int ppl_log_summary_seen();
+import "DPI-C" function int ppl_log_load_file(
+  input string path,
+  input int log_sb_first,
+  input int log_sb_count,
+  input int slc_pages
+);
+import "DPI-C" function int ppl_log_anchor_found();
 import "DPI-C" function int ppl_log_anchor(input bit [511:0] words);
 import "DPI-C" function int unsigned ppl_log_anchor_start_page_no();
 import "DPI-C" function longint ppl_log_anchor_number();

@@ -4,6 +4,11 @@ class ppl_test_powercut extends ppl_test;
   localparam int OUTSIDE_READS = 64;
   localparam int HOT_LPAS = 8;
 
+  // how the run before ended, kept in the model's notes
+  localparam int END_CUT = 1;
+  localparam int END_SHUTDOWN = 2;
+  localparam int END_MOUNT_CUT = 3;
+
   // the longest dump that COST_FIXED pays static power for
   localparam longint LONGEST_DUMP_CYCLES = 100_000;
 
@@ -17,7 +22,11 @@ class ppl_test_powercut extends ppl_test;
   bit [31:0] free_at_mount;
   string mount_cut = "";
   bit traffic_after_cut = 1;
-  int gap_after_cut = -1;
+  int gap_after_cut = 50;
+  bit cut_with_gc = 1;
+  int shutdown_percent = 15;
+  string cut_on = "";
+  bit shutdown;
   int mount_cut_delay;
 
   function new(ppl_env env);
@@ -26,6 +35,9 @@ class ppl_test_powercut extends ppl_test;
     void'($value$plusargs("mount_cut=%s", mount_cut));
     void'($value$plusargs("traffic_after_cut=%d", traffic_after_cut));
     void'($value$plusargs("gap_after_cut=%d", gap_after_cut));
+    void'($value$plusargs("cut_with_gc=%d", cut_with_gc));
+    void'($value$plusargs("shutdown_percent=%d", shutdown_percent));
+    void'($value$plusargs("cut_on=%s", cut_on));
   endfunction
 
   function int data_superblocks();
@@ -103,35 +115,26 @@ class ppl_test_powercut extends ppl_test;
     ppl_tb_report::info($sformatf("GC_WATERMARK %0d with %0d superblocks free", watermark, free_sb));
   endtask
 
-  // the log as flash holds it, replayed by the model from the newest anchor
+  // the log as the flash file holds it, replayed by the model from the newest anchor
   function int replay_log(output int applied);
     ppl_cfg_t g = cfg.geometry;
     int window = int'(g.channels * (g.rewrite_limit + 2));
-    longint best = -1;
-    int start_position = -1;
+    int start_position;
     int unsigned start_page_no;
-    void'(env.load_log());
-    for (int die = 0; die < cfg.dies; die++) begin
-      for (int page = 0; page < int'(g.slc_pages); page++) begin
-        ppl_nand_page held = env.nand_array.readable_page(die, 0, page);
-        if (held != null && ppl_log_anchor(
-                {env.nand_array.unit_beat(
-                    held.unit_list[0], 1
-                ), env.nand_array.unit_beat(
-                    held.unit_list[0], 0)}
-            ) != 0 && ppl_log_anchor_number() > best) begin
-          best = ppl_log_anchor_number();
-          start_page_no = ppl_log_anchor_start_page_no();
-          start_position = ppl_log_anchor_start_position(int'(g.log_sb_first), int'(g.slc_pages),
-                                                         cfg.dies);
-        end
-      end
-    end
-    if (best < 0) begin
-      ppl_tb_report::error("no anchor in superblock 0 passes its CRC");
+    int pages;
+    ppl_log_reset(int'(g.lpas), int'(g.segment_entries), int'(g.superblocks),
+                  int'(g.log_sb_count * g.slc_pages) * cfg.dies);
+    pages = ppl_log_load_file(cfg.nand_load, int'(g.log_sb_first), int'(g.log_sb_count),
+                              int'(g.slc_pages));
+    if (pages < 0 || ppl_log_anchor_found() == 0) begin
+      ppl_tb_report::error($sformatf("no log or no valid anchor in %s: %s", cfg.nand_load,
+                                     ppl_log_message()));
       applied = 0;
       return -1;
     end
+    start_page_no = ppl_log_anchor_start_page_no();
+    start_position = ppl_log_anchor_start_position(int'(g.log_sb_first), int'(g.slc_pages),
+                                                   cfg.dies);
     applied = ppl_log_replay(start_page_no, start_position, window, start_page_no == 0);
     ppl_tb_report::check(ppl_log_history_errors() == 0, $sformatf(
                          "log replay: %0d inconsistencies, last: %s",
@@ -139,8 +142,9 @@ class ppl_test_powercut extends ppl_test;
                          ppl_log_message()
                          ));
     ppl_tb_report::info($sformatf(
-                        "log: anchor %0d starts at page %0d, %0d pages applied up to page %0d, %0d records, %0d deltas, %0d pages with a segment",
-                        best,
+                        "log: %0d pages read, anchor %0d starts at page %0d, %0d pages applied up to page %0d, %0d records, %0d deltas, %0d pages with a segment",
+                        pages,
+                        ppl_log_anchor_number(),
                         start_page_no,
                         applied,
                         ppl_log_last_page_no(),
@@ -172,6 +176,8 @@ class ppl_test_powercut extends ppl_test;
     int unsigned mount_high;
     int wrong = 0;
     longint start;
+    bit [3:0] step = 0;
+    string steps = "";
 
     void'(replay_log(applied));
     used = used_superblocks();
@@ -187,6 +193,11 @@ class ppl_test_powercut extends ppl_test;
     end
     do begin
       env.reg_read(STATUS, status);
+      env.reg_read(RCV_STATUS, value);
+      if (value[3:0] != step) begin
+        step = value[3:0];
+        steps = {steps, $sformatf(" %0d@%0d", step, env.sys.cycle - start)};
+      end
       if (env.sys.cycle - start > 4_000_000) begin
         ppl_tb_report::error($sformatf("mount still running after 4000000 cycles, STATUS %h",
                                        status));
@@ -194,6 +205,7 @@ class ppl_test_powercut extends ppl_test;
       end
     end while ((status & (STATUS_MOUNTED_MASK | STATUS_MOUNT_FAILED_MASK)) == 0);
     mount_cycles = env.sys.cycle - start;
+    ppl_tb_report::info($sformatf("mount steps (RCV_STATUS state at cycle):%s", steps));
     if (env.cap.supply_lost && (status & STATUS_MOUNTED_MASK) == 0) begin
       env.reg_read(RCV_STATUS, value);
       ppl_tb_report::check(value[3:0] == 4'd8 && value[11:8] == 4'd4, $sformatf(
@@ -220,6 +232,11 @@ class ppl_test_powercut extends ppl_test;
     env.reg_read(RCV_STATUS, value);
     ppl_tb_report::check(value[3:0] == 4'd7 && value[11:8] == 0, $sformatf(
                          "RCV_STATUS %h after the mount", value));
+    if (ppl_model_note("last_end") == END_SHUTDOWN) begin
+      ppl_tb_report::check(value[12], $sformatf(
+                           "RCV_STATUS %h: valid counts not from the summary after a shutdown",
+                           value));
+    end
     ppl_tb_report::check(value[12] == ppl_log_counts_from_summary(), $sformatf(
                          "RCV_STATUS %h: valid counts from the summary %0d, the log says %0d",
                          value,
@@ -304,8 +321,9 @@ class ppl_test_powercut extends ppl_test;
                                     value));
     end
     env.cycles(mount_cut_delay);
-    ppl_tb_report::info($sformatf("power cut at cycle %0d, %0d cycles into the mount, RCV_STATUS %h",
-                                  env.sys.cycle, env.sys.cycle - start, value));
+    ppl_model_note_set("last_end", END_MOUNT_CUT);
+    ppl_tb_report::info($sformatf("cut %0d cycles into the mount, RCV_STATUS %h",
+                                  env.sys.cycle - start, value));
     env.cut_power();
   endtask
 
@@ -348,18 +366,62 @@ class ppl_test_powercut extends ppl_test;
       // the cycle was given, and the testbench cuts there
       env.cycles(int'(cfg.watchdog_cycles));
     end
-    wait_for_gc = ppl_tb_random::chance(80);
-    if (wait_for_gc) begin
+    // after format no superblock has closed yet, while every mount closes the open ones
+    wait_for_gc = mounted_run && ppl_tb_random::chance(80);
+    if (mounted_run && cut_on == "gc_active") begin
+      wait_gc_active();
+      shutdown_percent = 0;
+    end else if (wait_for_gc) begin
       wait_gc();
       env.cycles(ppl_tb_random::range(0, 40_000));
     end else begin
       env.cycles(ppl_tb_random::range(2_000, 60_000));
     end
-    ppl_tb_report::info($sformatf("power cut at cycle %0d, %0d cycles into the traffic",
-                                  env.sys.cycle, env.sys.cycle - traffic_start));
-    host.stop_traffic = !traffic_after_cut;
-    env.cut_power();
+    if (!cut_with_gc) begin
+      stop_gc();
+    end
+    shutdown = ppl_tb_random::chance(shutdown_percent);
+    if (shutdown) begin
+      ppl_tb_report::info($sformatf("shutdown after %0d cycles of traffic",
+                                    env.sys.cycle - traffic_start));
+      ppl_model_note_set("last_end", END_SHUTDOWN);
+      host.stop_traffic = 1;
+      env.shutdown();
+    end else begin
+      ppl_tb_report::info($sformatf("cut after %0d cycles of traffic",
+                                    env.sys.cycle - traffic_start));
+      ppl_model_note_set("last_end", END_CUT);
+      host.stop_traffic = !traffic_after_cut;
+      env.cut_power();
+    end
     env.cycles(int'(cfg.watchdog_cycles));
+  endtask
+
+  // GC stopped and its pass finished before the cut, for runs that must not cut a relocation
+  task stop_gc();
+    bit [31:0] value;
+    longint start = env.sys.cycle;
+    env.reg_write(GC_WATERMARK, 0);
+    do begin
+      env.cycles(16);
+      env.reg_read(GC_STATUS, value);
+    end while (value[0] && env.sys.cycle - start < 400_000);
+    ppl_tb_report::check(!value[0], "GC still active 400000 cycles after its watermark was cleared");
+  endtask
+
+  // a cut while a GC pass is relocating
+  task wait_gc_active();
+    bit [31:0] value;
+    bit [31:0] relocations;
+    longint start = env.sys.cycle;
+    do begin
+      env.cycles(16);
+      env.reg_read(GC_STATUS, value);
+      env.reg_read(CNT_GC_RELOCATIONS, relocations);
+    end while (!(value[0] && relocations > 0) && env.sys.cycle - start < 1_500_000);
+    ppl_tb_report::check(value[0] && relocations > 0, $sformatf(
+                         "no GC pass relocating within %0d cycles of traffic",
+                         env.sys.cycle - start));
   endtask
 
   // GC must choose a victim in this run
