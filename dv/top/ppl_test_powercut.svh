@@ -20,7 +20,13 @@ class ppl_test_powercut extends ppl_test;
   longint traffic_start;
   longint mount_cycles;
   bit [31:0] free_at_mount;
+  string mount_cuts = "";
   string mount_cut = "";
+  int mount_cut_percent;
+  bit idle_run;
+  int write_percent = 60;
+  longint traffic_cycles;
+  int snap_interval;
   bit traffic_after_cut = 1;
   int gap_after_cut = 50;
   bit cut_with_gc = 1;
@@ -32,7 +38,12 @@ class ppl_test_powercut extends ppl_test;
   function new(ppl_env env);
     super.new(env);
     void'($value$plusargs("span=%d", span));
-    void'($value$plusargs("mount_cut=%s", mount_cut));
+    void'($value$plusargs("mount_cut=%s", mount_cuts));
+    void'($value$plusargs("mount_cut_percent=%d", mount_cut_percent));
+    void'($value$plusargs("idle_run=%d", idle_run));
+    void'($value$plusargs("write_percent=%d", write_percent));
+    void'($value$plusargs("traffic_cycles=%d", traffic_cycles));
+    void'($value$plusargs("snap_interval=%d", snap_interval));
     void'($value$plusargs("traffic_after_cut=%d", traffic_after_cut));
     void'($value$plusargs("gap_after_cut=%d", gap_after_cut));
     void'($value$plusargs("cut_with_gc=%d", cut_with_gc));
@@ -84,14 +95,14 @@ class ppl_test_powercut extends ppl_test;
       )] : int'(ppl_tb_random::below(
           span
       ));
-      if (pick < 60) begin
+      if (pick < write_percent) begin
         int stream = ppl_tb_random::chance(
             50
         ) ? 0 : int'(ppl_tb_random::range(
             1, int'(cfg.geometry.host_streams) - 1
         ));
         write(lpa, stream);
-      end else if (pick < 85) begin
+      end else if (pick < write_percent + (100 - write_percent) * 5 / 8) begin
         host.read(lpa);
       end else begin
         int left = span - lpa;
@@ -178,6 +189,9 @@ class ppl_test_powercut extends ppl_test;
     longint start;
     bit [3:0] step = 0;
     string steps = "";
+    longint replay_start;
+    longint replay_end;
+    bit [31:0] rcv_cycles;
 
     void'(replay_log(applied));
     used = used_superblocks();
@@ -195,7 +209,13 @@ class ppl_test_powercut extends ppl_test;
       env.reg_read(STATUS, status);
       env.reg_read(RCV_STATUS, value);
       if (value[3:0] != step) begin
+        if (step == 4'd4) begin
+          replay_end = env.sys.cycle;
+        end
         step = value[3:0];
+        if (step == 4'd4) begin
+          replay_start = env.sys.cycle;
+        end
         steps = {steps, $sformatf(" %0d@%0d", step, env.sys.cycle - start)};
       end
       if (env.sys.cycle - start > 4_000_000) begin
@@ -255,6 +275,20 @@ class ppl_test_powercut extends ppl_test;
                         ppl_log_deltas(),
                         used
                         ));
+    env.reg_read(RCV_CYCLES, rcv_cycles);
+    ppl_tb_report::info($sformatf(
+                        "replay rate: %0d deltas in %0d log pages (%0d with a segment), %0d cycles from the CTRL.MOUNT write to MOUNTED seen in STATUS: %.3f deltas per cycle; replay step (RCV_STATUS 4 to 5, polled) %0d cycles: %.3f deltas per cycle; RCV_RECORDS %0d in RCV_CYCLES %0d",
+                        ppl_log_deltas(),
+                        applied,
+                        ppl_log_segment_pages(),
+                        mount_cycles,
+                        real'(ppl_log_deltas()) / real'(mount_cycles),
+                        replay_end - replay_start,
+                        replay_end > replay_start ?
+                            real'(ppl_log_deltas()) / real'(replay_end - replay_start) : 0.0,
+                        value,
+                        rcv_cycles
+                        ));
 
     // the block's map against the replayed log, before any traffic
     for (int lpa = 0; lpa < int'(cfg.geometry.lpas); lpa++) begin
@@ -297,14 +331,47 @@ class ppl_test_powercut extends ppl_test;
                          ));
   endtask
 
-  // a second cut while the mount runs, at a step seen in RCV_STATUS
+  // the mount step cut in this run: entry k-1 of the list for run k, or a random one
+  function void choose_mount_cut();
+    string steps[$];
+    string word = "";
+    string names[6] = '{"anchor", "fill", "pages", "replay", "counts", "reserve"};
+    for (int i = 0; i <= mount_cuts.len(); i++) begin
+      if (i == mount_cuts.len() || mount_cuts[i] == ",") begin
+        steps.push_back(word);
+        word = "";
+      end else begin
+        word = {word, mount_cuts[i]};
+      end
+    end
+    if (mount_cuts != "" && runs >= 1 && runs - 1 < steps.size()) begin
+      mount_cut = steps[runs-1];
+    end
+    if (mount_cut == "" && ppl_tb_random::chance(mount_cut_percent)) begin
+      mount_cut = names[ppl_tb_random::below(6)];
+    end
+    if (mount_cut == "none") begin
+      mount_cut = "";
+    end
+    if (mount_cut == "random") begin
+      mount_cut = names[ppl_tb_random::below(6)];
+    end
+    if (mount_cut != "" && mount_cut_delay == 0 &&
+        !$value$plusargs("mount_cut_delay=%d", mount_cut_delay)) begin
+      mount_cut_delay = ppl_tb_random::range(0, 400);
+    end
+  endfunction
+
+  // a second cut while the mount runs, at a step seen in RCV_STATUS, or after a number of flash
+  // page reads in the replay step
   task cut_during_mount(longint start);
     int state;
+    int reads;
     bit [31:0] value;
     case (mount_cut)
       "anchor": state = 2;
       "fill": state = 3;
-      "replay": state = 4;
+      "pages", "replay": state = 4;
       "counts": state = 5;
       "reserve": state = 6;
       default: begin
@@ -312,15 +379,25 @@ class ppl_test_powercut extends ppl_test;
         return;
       end
     endcase
-    void'($value$plusargs("mount_cut_delay=%d", mount_cut_delay));
     do begin
+      env.cycles(1);
       env.reg_read(RCV_STATUS, value);
     end while (int'(value[3:0]) < state);
     if (int'(value[3:0]) != state) begin
       ppl_tb_report::info($sformatf("the mount passed step %0d unseen, RCV_STATUS %h", state,
                                     value));
     end
-    env.cycles(mount_cut_delay);
+    if (mount_cut == "pages") begin
+      // a random number of the log page reads that this replay needs, counted at the channels
+      reads = env.nand_array.reads + ppl_tb_random::range(1, ppl_log_last_page_no() -
+                                                         ppl_log_anchor_start_page_no() + 1);
+      while (env.nand_array.reads < reads && int'(value[3:0]) == state) begin
+        env.cycles(1);
+        env.reg_read(RCV_STATUS, value);
+      end
+    end else begin
+      env.cycles(mount_cut_delay);
+    end
     ppl_model_note_set("last_end", END_MOUNT_CUT);
     ppl_tb_report::info($sformatf("cut %0d cycles into the mount, RCV_STATUS %h",
                                   env.sys.cycle - start, value));
@@ -336,7 +413,11 @@ class ppl_test_powercut extends ppl_test;
     env.cycles(4);
     env.check_identity();
     env.configure();
+    if (snap_interval > 0) begin
+      env.reg_write(SNAP_INTERVAL, snap_interval);
+    end
     if (mounted_run) begin
+      choose_mount_cut();
       mount_and_check();
     end else begin
       env.format();
@@ -348,6 +429,17 @@ class ppl_test_powercut extends ppl_test;
       env.cycles(int'(cfg.watchdog_cycles));
     end
 
+    // a run without writes ends with a shutdown, so its mount must leave the pool as it found it
+    if (mounted_run && ppl_model_note("idle") != 0) begin
+      ppl_tb_report::check(free_at_mount == ppl_model_note("free_at_mount"), $sformatf(
+                           "FREE_SB %0d after this mount, %0d after the last, with no write between",
+                           free_at_mount,
+                           ppl_model_note("free_at_mount")
+                           ));
+    end
+    ppl_model_note_set("free_at_mount", free_at_mount);
+    ppl_model_note_set("idle", idle_run);
+
     if (mounted_run) begin
       env.read_back(0, span);
       for (int i = 0; i < OUTSIDE_READS; i++) begin
@@ -355,6 +447,12 @@ class ppl_test_powercut extends ppl_test;
       end
       host.wait_idle(400_000);
       env.scan_map();
+    end
+
+    if (idle_run) begin
+      ppl_model_note_set("last_end", END_SHUTDOWN);
+      env.shutdown();
+      env.cycles(int'(cfg.watchdog_cycles));
     end
 
     start_gc(int'(free_at_mount));
@@ -368,7 +466,9 @@ class ppl_test_powercut extends ppl_test;
     end
     // after format no superblock has closed yet, while every mount closes the open ones
     wait_for_gc = mounted_run && ppl_tb_random::chance(80);
-    if (mounted_run && cut_on == "gc_active") begin
+    if (traffic_cycles > 0) begin
+      env.cycles(int'(traffic_cycles));
+    end else if (mounted_run && cut_on == "gc_active") begin
       wait_gc_active();
       shutdown_percent = 0;
     end else if (wait_for_gc) begin
