@@ -64,6 +64,7 @@ elab.%:
 UNIT_TESTS := $(patsubst dv/unit/%/,%,$(wildcard dv/unit/*/))
 TOP_TESTS := $(addprefix top/,$(shell sed -e 's/#.*//' dv/top/tests.list 2>/dev/null))
 CHAIN_LIST := dv/top/chains.list
+CHAIN_EXTRA := dv/top/chains_extra.list
 CHAIN_TESTS := $(addprefix chain/,$(shell sed -e 's/#.*//' $(CHAIN_LIST) 2>/dev/null | awk 'NF { print $$1 }'))
 T ?= $(UNIT_TESTS) $(TOP_TESTS) $(CHAIN_TESTS)
 
@@ -100,7 +101,7 @@ $(OUT)/build/%/status:
 # power-cut chains: one simulator run per cut, each loading the flash and the expected contents that
 # the run before it saved; a line of the chain list gives the chain's name, its cut count, the test
 # of its first run and of the later ones, and plusargs for every run; @SEED@ takes each run's seed
-chain_line = $(shell sed -e 's/#.*//' $(CHAIN_LIST) | awk '$$1 == "$(1)"')
+chain_line = $(shell sed -e 's/#.*//' $(CHAIN_LIST) $(CHAIN_EXTRA) | awk '$$1 == "$(1)"')
 chain_sim = $(call SIM_RUN_$(SIM),$(abspath dv/top),tb,@SEED@,,$(call test_scopes,top/chain),$(call \
   c_sources,dv/top),$(abspath $(call folder_build,dv/top)))
 chain_run = dv/scripts/cut_chain.sh $(1) $(2) $(3) $(TEST_TIMEOUT) $(abspath $(call folder_build,dv/top))/status \
@@ -110,6 +111,16 @@ $(OUT)/chain/%/result: $(call folder_build,dv/top)/status
 	@$(call chain_run,$(@D),$(call run_seed,$*),$(word 2,$(call chain_line,$(call run_test,$*))),$(word \
 	  3,$(call chain_line,$(call run_test,$*))),$(word 4,$(call chain_line,$(call run_test,$*))),$(wordlist \
 	  5,99,$(call chain_line,$(call run_test,$*))))
+
+# replay rate at the top level, outside CI, from the chains of the extra list named top_replay_rate*
+REPLAY_RATE_CHAINS := $(addprefix chain/,$(shell sed -e 's/#.*//' $(CHAIN_EXTRA) 2>/dev/null | awk '$$1 ~ \
+  /^top_replay_rate/ { print $$1 }'))
+
+.PHONY: replay_rate
+replay_rate:
+	@$(MAKE) --no-print-directory test T="$(REPLAY_RATE_CHAINS)"; rc=$$?; \
+	  for t in $(REPLAY_RATE_CHAINS); do for d in $(OUT)/$$t@*; do grep -h 'replay rate:' $$d/cut*/log 2>/dev/null | \
+	  tail -1 | sed "s|^\[[0-9]*\] |$${d#$(OUT)/}: |"; done; done; exit $$rc
 
 # the long power-cut run, outside CI: POWERCUT_CUTS cuts of top_powercut on each seed of its list
 POWERCUT_SEEDS := $(shell sed -e 's/#.*//' dv/top/powercut_seeds 2>/dev/null)

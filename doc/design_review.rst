@@ -28,7 +28,9 @@ fixed plan.
        in the grant cycle. Steps that lower or keep the debt never wait.
        Erases need an extra margin, so they are held first
      - ``nrg`` (every grant against a reference, debt within the ceiling
-       after each grant). ``top_admission_saturate_gc`` and
+       after each grant). ``top_powercut`` (every cut with GC active on a
+       capacitor of 10 to 40 uF, the dump must end before the capacitor
+       model reaches Vmin). ``top_admission_saturate_gc`` and
        ``top_dump_energy_8mib`` not yet written
    * - 2
      - A first cut writes a summary and a commit record. A superblock free in
@@ -128,7 +130,8 @@ fixed plan.
        and applied from there, double-buffered, with at least eight page
        reads in flight. Replay writes free their hazard entries at issue
      - ``rcv_mount`` (replay rate with a segment in every page, 0.52
-       deltas per cycle). ``top_replay_rate_segments`` not yet written
+       deltas per cycle). ``top_replay_rate_segments`` (the same at the
+       top level, ``make replay_rate``)
    * - 12
      - With one log page programmed at a time behind busy dies, the log
        drains fewer records than steady GC produces, staging backs up and
@@ -166,7 +169,9 @@ fixed plan.
        the recovered log and its summary was applied in the same recovery
        with the same mount number. Otherwise the map is scanned
      - ``rcv_mount`` (counts from a summary only when its commit record
-       is the last page). ``top_remount_unclean_reset`` not yet written
+       is the last page). ``top_powercut`` (shutdown, mount with the counts
+       from the summary, and after a cut the counts as the last page
+       decides). ``top_remount_unclean_reset`` not yet written
    * - 16
      - Issuing a buffered stripe as a TLC program raised the debt and needed
        admission, so with the debt at the ceiling, or during a health test,

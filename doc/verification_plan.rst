@@ -56,13 +56,17 @@ simulator and in Verilator, which also measures line and branch coverage.
 
 A power cut in a test runs as follows. At a seeded cycle the capacitor model
 stops charging and raises ``power_fail``. The dump runs on the energy the
-model holds. When the voltage reaches Vmin the NAND model tears the programs
-in progress, the DRAM model discards its content and the DUT is restarted from
-random state (two-state random initialization of every flop, then reset).
-Firmware steps reprogram the registers, mount, and the host driver reads back
-every LPA. Every read must return its last acknowledged content, or for an
-LPA written after the last durable point, an acknowledged version no older
-than its last durable one.
+model holds, whose voltage falls with every flash operation and with the
+static load. When the dump has ended, or when the voltage reaches Vmin if that
+comes first, the NAND model tears the operations in progress, the DRAM model
+discards its content, and the flash and the expected contents are saved. A
+dump that has not ended at Vmin is a failure, because admission must have
+covered it. The DUT restarts in a new simulator run that loads both, with
+every flop, RAM and the DRAM model random. Firmware steps reprogram the
+registers and mount, and the host driver reads back every LPA. Every read
+must return its last acknowledged content, and a trimmed LPA reads unmapped.
+After a reset without a dump, an LPA may instead return an acknowledged
+version no older than its last durable one.
 
 Configurations
 ~~~~~~~~~~~~~~
@@ -209,11 +213,24 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - Program failures on a die during dump phase 2
    * - ``top_shutdown_remount``
      - Shutdown, reset, mount with valid counts from the summary
-   * - ``top_power_cut_random``
-     - Seeded random cuts under mixed random writes, trims and GC. 20 cuts
-       per seed
-   * - ``top_cut_during_replay``
-     - A second cut at random points of the replay, then a clean mount
+   * - ``top_powercut``
+     - Chain of seeded cuts under mixed random writes, reads, trims and GC
+       on every stream, one simulator run per cut. Each mount is checked
+       against the log replayed by the model, ``FREE_SB``, ``MOUNT_NO`` and
+       ``RCV_STATUS``, and every LPA is read back. 15% of the runs end with
+       a shutdown, whose mount must take its counts from the summary
+   * - ``top_mount_cuts``
+     - A second cut at each step of the mount (anchor search, map fill, log
+       page reads, replay, count rebuild, dump reservation), chosen from
+       ``RCV_STATUS`` and the reads seen at the flash channels, then a full
+       mount
+   * - ``top_pool_remount``
+     - Runs without writes that end with a shutdown. ``FREE_SB`` after each
+       mount equals the count after the mount before
+   * - ``top_cut_gc_active``
+     - Cut while GC relocates, then mount
+   * - ``top_cut_host_flood``
+     - Cut while descriptors keep arriving at about one per cycle
    * - ``top_two_cuts_summary_skipped``
      - Two cuts in a row, the second with the summary skipped, then readback
        and block state check
@@ -234,9 +251,9 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_cut_during_health_test``
      - Cut during a health test with the capacitor partly drained
    * - ``top_replay_rate_segments``
-     - Recovery of a log in which every page carries a segment, against
-       120-cycle DRAM. Reports deltas per cycle from ``RCV_RECORDS`` and
-       ``RCV_CYCLES``
+     - Recovery of a log in which every page carries a segment and 512 LPAs
+       repeat, against 120-cycle DRAM. Reports deltas per cycle measured at
+       the ports, with the deltas counted by the model's log parser
    * - ``top_steady_state_op7``
      - Seeded random writes at 7% overprovisioning. Map and block states
        against the model after every checkpoint. Reports staging occupancy
@@ -413,8 +430,8 @@ Targets
      - worst 0.29%, never high. ``top_health_test_aged`` not yet written
    * - Power cuts
      - 2,000 seeded cuts, every acknowledged LPA reads back its last content
-     - ``top_power_cut_random`` (100 seeds)
-     - ``cuts``
+     - ``top_powercut`` (100 seeds)
+     - ``powercut``
      - not yet measured
    * - Steady state
      - 7% overprovisioning, map and block states match after every
@@ -428,8 +445,9 @@ Targets
      - ``coverage``
      - not yet measured
 
-``make test`` runs ``top_power_cut_random`` on 2 seeds (40 cuts) to stay within
-the CI time. ``make cuts`` runs the full 2,000 and is required for a release.
+``make test`` runs the ``top_powercut`` chain for 2 cuts on each of 2 seeds
+to stay within the CI time, and the directed chains once. ``make powercut``
+runs the full 2,000 cuts and is required for a release.
 
 Assertions
 ----------

@@ -22,11 +22,13 @@ class ppl_test_powercut extends ppl_test;
   bit [31:0] free_at_mount;
   string mount_cuts = "";
   string mount_cut = "";
-  int mount_cut_percent;
+  int mount_cut_percent = 10;
   bit idle_run;
   int write_percent = 60;
   longint traffic_cycles;
   int snap_interval;
+  bit end_after_mount;
+  int replay_target_permille;
   bit traffic_after_cut = 1;
   int gap_after_cut = 50;
   bit cut_with_gc = 1;
@@ -44,6 +46,8 @@ class ppl_test_powercut extends ppl_test;
     void'($value$plusargs("write_percent=%d", write_percent));
     void'($value$plusargs("traffic_cycles=%d", traffic_cycles));
     void'($value$plusargs("snap_interval=%d", snap_interval));
+    void'($value$plusargs("end_after_mount=%d", end_after_mount));
+    void'($value$plusargs("replay_target_permille=%d", replay_target_permille));
     void'($value$plusargs("traffic_after_cut=%d", traffic_after_cut));
     void'($value$plusargs("gap_after_cut=%d", gap_after_cut));
     void'($value$plusargs("cut_with_gc=%d", cut_with_gc));
@@ -289,6 +293,17 @@ class ppl_test_powercut extends ppl_test;
                         value,
                         rcv_cycles
                         ));
+    if (replay_target_permille > 0) begin
+      ppl_tb_report::check(
+          replay_end > replay_start &&
+              1000.0 * real'(ppl_log_deltas()) / real'(replay_end - replay_start) >=
+              real'(replay_target_permille), $sformatf(
+          "replay step at %.3f deltas per cycle, the target is %.3f",
+          replay_end > replay_start ? real'(ppl_log_deltas()) / real'(replay_end - replay_start) :
+              0.0,
+          real'(replay_target_permille) / 1000.0
+          ));
+    end
 
     // the block's map against the replayed log, before any traffic
     for (int lpa = 0; lpa < int'(cfg.geometry.lpas); lpa++) begin
@@ -406,6 +421,7 @@ class ppl_test_powercut extends ppl_test;
 
   task body();
     runs = int'(ppl_model_note("runs"));
+    ppl_model_note_set("runs", runs + 1);
     mounted_run = cfg.nand_load != "";
     host.run_tag = 16'(runs + 1);
     choose_energy();
@@ -421,9 +437,9 @@ class ppl_test_powercut extends ppl_test;
       mount_and_check();
     end else begin
       env.format();
+      ppl_model_note_set("runs", runs + 1);
       check_free_pool(0);
     end
-    ppl_model_note_set("runs", runs + 1);
     if (mount_cut != "") begin
       // the cut ends the run
       env.cycles(int'(cfg.watchdog_cycles));
@@ -447,6 +463,9 @@ class ppl_test_powercut extends ppl_test;
       end
       host.wait_idle(400_000);
       env.scan_map();
+      if (end_after_mount) begin
+        env.finish();
+      end
     end
 
     if (idle_run) begin
