@@ -184,7 +184,12 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_gc_victim_tags``
      - GC victims whose LPAs hold tags, padding, exclusion and reselection
    * - ``top_gc_host_rewrite_cut``
-     - Cut while GC relocates an LPA that the host has just rewritten
+     - Cut while GC relocates an LPA that the host has just rewritten. Each
+       LPA of the victim is rewritten when a GC program carrying it is seen
+       at a flash channel, so its remap must miss and the host data survive
+   * - ``top_trim_buffered_cut``
+     - Trims of LPAs whose writes are still in partial stripes, then a cut.
+       They read unmapped after the mount
    * - ``top_snapshot_collisions``
      - Snapshots of segments under heavy traffic, tags in the segment
    * - ``top_multi_stream``

@@ -92,6 +92,7 @@ typedef struct {
   int deltas;
   int records;
   int segment_pages;
+  int log_pages;
   unsigned max_mount;
   unsigned last_type;
   unsigned last_mount;
@@ -445,6 +446,7 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
   lg->deltas = 0;
   lg->records = 0;
   lg->segment_pages = 0;
+  lg->log_pages = 0;
   lg->max_mount = 0;
   lg->last_type = 0;
   lg->last_mount = 0;
@@ -466,6 +468,7 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
     }
     if (page->type == PG_LOG) {
       apply_page(page, from_format);
+      lg->log_pages++;
     } else if (page->type == PG_SUMMARY) {
       apply_summary(page);
     } else if (page->type == PG_COMMIT) {
@@ -505,6 +508,8 @@ int ppl_log_deltas(void) { return lg->deltas; }
 int ppl_log_records(void) { return lg->records; }
 
 int ppl_log_segment_pages(void) { return lg->segment_pages; }
+
+int ppl_log_log_pages(void) { return lg->log_pages; }
 
 unsigned ppl_log_max_mount(void) { return lg->max_mount; }
 

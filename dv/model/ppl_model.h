@@ -110,6 +110,7 @@ unsigned ppl_log_last_page_no(void);
 int ppl_log_deltas(void);
 int ppl_log_records(void);
 int ppl_log_segment_pages(void);
+int ppl_log_log_pages(void);
 unsigned ppl_log_max_mount(void);
 unsigned ppl_log_max_mount_read(void);
 int ppl_log_counts_from_summary(void);

@@ -661,7 +661,8 @@ static void test_log(void)
   EXPECT(ppl_log_history_errors() == 0, "old entries agree");
   EXPECT(ppl_log_valid_count(3) == 2 && ppl_log_valid_count(2) == 1, "valid counts");
   EXPECT(ppl_log_last_seq() == 4, "last sequence");
-  EXPECT(ppl_log_deltas() == 4 && ppl_log_records() == 4 && ppl_log_segment_pages() == 1,
+  EXPECT(ppl_log_deltas() == 4 && ppl_log_records() == 4 && ppl_log_segment_pages() == 1 &&
+             ppl_log_log_pages() == 2,
          "deltas, records and segment pages replayed");
   EXPECT(ppl_log_max_mount() == 1 && !ppl_log_counts_from_summary(), "mount, no commit page");
 

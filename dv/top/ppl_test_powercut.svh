@@ -25,6 +25,9 @@ class ppl_test_powercut extends ppl_test;
   int mount_cut_percent = 10;
   bit idle_run;
   int write_percent = 60;
+  int hot_percent = 30;
+  int read_percent = 25;
+  int trim_max;
   longint traffic_cycles;
   int snap_interval;
   bit end_after_mount;
@@ -44,6 +47,9 @@ class ppl_test_powercut extends ppl_test;
     void'($value$plusargs("mount_cut_percent=%d", mount_cut_percent));
     void'($value$plusargs("idle_run=%d", idle_run));
     void'($value$plusargs("write_percent=%d", write_percent));
+    void'($value$plusargs("hot_percent=%d", hot_percent));
+    void'($value$plusargs("read_percent=%d", read_percent));
+    void'($value$plusargs("trim_max=%d", trim_max));
     void'($value$plusargs("traffic_cycles=%d", traffic_cycles));
     void'($value$plusargs("snap_interval=%d", snap_interval));
     void'($value$plusargs("end_after_mount=%d", end_after_mount));
@@ -93,7 +99,7 @@ class ppl_test_powercut extends ppl_test;
       begin
       int pick = int'(ppl_tb_random::below(100));
       int lpa = ppl_tb_random::chance(
-          30
+          hot_percent
       ) ? hot[ppl_tb_random::below(
           HOT_LPAS
       )] : int'(ppl_tb_random::below(
@@ -106,12 +112,12 @@ class ppl_test_powercut extends ppl_test;
             1, int'(cfg.geometry.host_streams) - 1
         ));
         write(lpa, stream);
-      end else if (pick < write_percent + (100 - write_percent) * 5 / 8) begin
+      end else if (pick < write_percent + read_percent) begin
         host.read(lpa);
       end else begin
         int left = span - lpa;
-        int count = ppl_tb_random::chance(5) ? ppl_tb_random::range(16, 256) :
-            ppl_tb_random::range(1, 8);
+        int count = trim_max > 0 ? ppl_tb_random::range(1, trim_max) :
+            ppl_tb_random::chance(5) ? ppl_tb_random::range(16, 256) : ppl_tb_random::range(1, 8);
         host.trim(lpa, count < left ? count : left);
       end
       end
@@ -281,9 +287,10 @@ class ppl_test_powercut extends ppl_test;
                         ));
     env.reg_read(RCV_CYCLES, rcv_cycles);
     ppl_tb_report::info($sformatf(
-                        "replay rate: %0d deltas in %0d log pages (%0d with a segment), %0d cycles from the CTRL.MOUNT write to MOUNTED seen in STATUS: %.3f deltas per cycle; replay step (RCV_STATUS 4 to 5, polled) %0d cycles: %.3f deltas per cycle; RCV_RECORDS %0d in RCV_CYCLES %0d",
+                        "replay rate: %0d deltas in %0d pages (%0d log pages, %0d with a segment), %0d cycles from the CTRL.MOUNT write to MOUNTED seen in STATUS: %.3f deltas per cycle; replay step (RCV_STATUS 4 to 5, polled) %0d cycles: %.3f deltas per cycle; RCV_RECORDS %0d in RCV_CYCLES %0d",
                         ppl_log_deltas(),
                         applied,
+                        ppl_log_log_pages(),
                         ppl_log_segment_pages(),
                         mount_cycles,
                         real'(ppl_log_deltas()) / real'(mount_cycles),
@@ -356,7 +363,7 @@ class ppl_test_powercut extends ppl_test;
         steps.push_back(word);
         word = "";
       end else begin
-        word = {word, mount_cuts[i]};
+        word = {word, mount_cuts.substr(i, i)};
       end
     end
     if (mount_cuts != "" && runs >= 1 && runs - 1 < steps.size()) begin
@@ -419,7 +426,8 @@ class ppl_test_powercut extends ppl_test;
     env.cut_power();
   endtask
 
-  task body();
+  // format, or mount with its checks and the readback, as every run of a chain starts
+  task start_run();
     runs = int'(ppl_model_note("runs"));
     ppl_model_note_set("runs", runs + 1);
     mounted_run = cfg.nand_load != "";
@@ -468,6 +476,17 @@ class ppl_test_powercut extends ppl_test;
       end
     end
 
+  endtask
+
+  // a cut now, after which the environment ends the run
+  task cut_now();
+    ppl_model_note_set("last_end", END_CUT);
+    env.cut_power();
+    env.cycles(int'(cfg.watchdog_cycles));
+  endtask
+
+  task body();
+    start_run();
     if (idle_run) begin
       ppl_model_note_set("last_end", END_SHUTDOWN);
       env.shutdown();
@@ -576,5 +595,141 @@ class ppl_test_powercut extends ppl_test;
                         relocations,
                         free_sb
                         ));
+  endtask
+endclass
+
+// a cut while GC relocates LPAs that the host rewrites during the pass: each remap that finds the
+// host's tag misses, and the host's data must survive the cut
+class ppl_test_gc_host_rewrite_cut extends ppl_test_powercut;
+  localparam int REWRITES = 48;
+  typedef int lpa_list_t[$];
+
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  // LPAs of the span that the block's map places in a superblock, found only to aim the writes
+  function void lpas_by_superblock(ref lpa_list_t found[int]);
+    found.delete();
+    for (int lpa = 0; lpa < span; lpa++) begin
+      int unsigned entry = env.dram.read32(cfg.map_base + 4 * longint'(lpa));
+      ppa_t ppa = entry_ppa(entry);
+      if (!entry[ENTRY_TAG_BIT]) begin
+        found[int'(ppa.sb)].push_back(lpa);
+      end
+    end
+  endfunction
+
+  task body();
+    bit [31:0] gc_status;
+    bit [31:0] relocations;
+    int victim_lpas[$];
+    lpa_list_t by_superblock[int];
+    int programs_before[int];
+    longint start;
+    int rewritten = 0;
+
+    // only the second run of a chain is directed, the others are plain chain runs
+    if (int'(ppl_model_note("runs")) != 1) begin
+      super.body();
+      return;
+    end
+    start_run();
+
+    // where every LPA sits before GC starts, so the victim's LPAs are known when it is named
+    lpas_by_superblock(by_superblock);
+    env.reg_write(GC_WATERMARK, free_at_mount + 4);
+    start = env.sys.cycle;
+    do begin
+      env.cycles(4);
+      env.reg_read(GC_STATUS, gc_status);
+    end while (!(gc_status[0] && by_superblock.exists(int'(gc_status[25:16]))) &&
+               env.sys.cycle - start < 1_000_000);
+    ppl_tb_report::check(gc_status[0], "GC did not start after the mount");
+    if (by_superblock.exists(int'(gc_status[25:16]))) begin
+      victim_lpas = by_superblock[int'(gc_status[25:16])];
+    end
+    ppl_tb_report::info($sformatf("GC relocates superblock %0d, which holds %0d LPAs of the span",
+                                  gc_status[25:16], victim_lpas.size()));
+
+    // a GC program that carries an LPA of the victim is seen at a flash channel, and the host
+    // rewrites that LPA while the program runs, so its remap must miss
+    foreach (victim_lpas[i]) begin
+      programs_before[victim_lpas[i]] = env.nand_array.program_requests.exists(victim_lpas[i]) ?
+          env.nand_array.program_requests[victim_lpas[i]] : 0;
+    end
+    start = env.sys.cycle;
+    while (rewritten < REWRITES && rewritten < victim_lpas.size() &&
+           env.sys.cycle - start < 300_000) begin
+      env.cycles(1);
+      foreach (victim_lpas[i]) begin
+        int lpa = victim_lpas[i];
+        if (!programs_before.exists(lpa)) begin
+          continue;
+        end
+        if (env.nand_array.program_requests.exists(lpa) &&
+            env.nand_array.program_requests[lpa] > programs_before[lpa]) begin
+          programs_before.delete(lpa);
+          write(lpa, rewritten % int'(cfg.geometry.host_streams));
+          rewritten++;
+        end
+      end
+    end
+    env.cycles(ppl_tb_random::range(0, 1500));
+    env.reg_read(GC_STATUS, gc_status);
+    env.reg_read(CNT_GC_RELOCATIONS, relocations);
+    ppl_tb_report::info($sformatf(
+                        "%0d LPAs rewritten by the host while GC programmed them, GC_STATUS %h and %0d relocations at the cut",
+                        rewritten,
+                        gc_status,
+                        relocations
+                        ));
+    ppl_tb_report::check(rewritten > 0, "no GC program of a victim LPA was seen to rewrite behind");
+    cut_now();
+  endtask
+endclass
+
+// trims of LPAs whose writes are still buffered, then a cut: the next mount must read them unmapped
+class ppl_test_trim_buffered_cut extends ppl_test_powercut;
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    int base;
+    if (cfg.nand_load != "") begin
+      super.body();
+      return;
+    end
+    start_run();
+    base = int'(ppl_tb_random::below(span - 64));
+
+    // a full stripe on stream 0 makes the first 16 LPAs durable in flash
+    for (int i = 0; i < 16; i++) begin
+      write(base + i, 0);
+    end
+    env.drain();
+
+    // partial stripes are never padded, so these writes stay buffered until the dump
+    env.reg_write(IDLE_TIMEOUT, 0);
+    for (int i = 0; i < 8; i++) begin
+      write(base + i, 1);
+    end
+    for (int i = 32; i < 40; i++) begin
+      write(base + i, 2);
+    end
+    write(base + 33, 2);
+    host.wait_idle(100_000);
+
+    // buffered over a durable PPA, buffered over unmapped, written twice, and a range
+    host.trim(base, 1);
+    host.trim(base + 2, 2);
+    host.trim(base + 32, 1);
+    host.trim(base + 33, 1);
+    host.trim(base + 36, 3);
+    host.wait_idle(100_000);
+    ppl_tb_report::info($sformatf("buffered LPAs from %0d trimmed, cut follows", base));
+    env.cycles(ppl_tb_random::range(0, 200));
+    cut_now();
   endtask
 endclass

@@ -20,6 +20,8 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_slot_ownership slot_ownership;
   ppl_test_power_fail_filter power_fail_filter;
   ppl_test_powercut powercut;
+  ppl_test_gc_host_rewrite_cut gc_host_rewrite_cut;
+  ppl_test_trim_buffered_cut trim_buffered_cut;
 
   case (name)
     "top_smoke": begin
@@ -105,6 +107,14 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_powercut": begin
       powercut = new(env);
       return powercut;
+    end
+    "top_gc_host_rewrite_cut": begin
+      gc_host_rewrite_cut = new(env);
+      return gc_host_rewrite_cut;
+    end
+    "top_trim_buffered_cut": begin
+      trim_buffered_cut = new(env);
+      return trim_buffered_cut;
     end
     default: return null;
   endcase
