@@ -673,6 +673,23 @@ In dump mode every queued slot, including the units of a failed program, is
 moved to the dump stream, whose stripes are SLC programs in the dump
 superblock, committed with the dump source.
 
+The per-slot tables, the stream links, the stripe units and the queue of
+slots whose commit met a DRAM error are one-read, one-write RAMs behind the
+RAM wrapper. A table of 32 bits or less packs 2 to 16 words into one row
+(``ppl_wbuf_ram``), as many as fit in the 64 bits of a macro. A write enables
+its lane through the wrapper's lane mask, and a read selects the lane by the
+registered low address bits, so the read latency stays one cycle. In the
+production configuration this takes the unit from 231 macros to 73.
+
+The event lane (installs, pins, commits, trims) and the unpin lane (unpins and
+queue pops) each own one half of a slot's control word and write only that
+half, so both can update one slot in the same cycle. Their pin tests compare
+the two halves directly instead of forming the count first. The release queue
+registers the releases it takes, and a stripe takes its unit address base
+(``SLOT_BASE`` or ``GC_BASE``) when it starts, so that neither the ledger's
+release decision nor a base register reaches a RAM pin or the request port in
+the same cycle.
+
 Block manager
 -------------
 
@@ -794,9 +811,19 @@ never picked ahead of an older erase of its (die, block), and an erase is
 never picked ahead of an older operation of its (die, block). Each channel
 then serves its dies round robin, one request at a time.
 
-Op ids come from a free list and are unique among outstanding operations. The
-op id table keeps the requester, its context, the class and the die, and
-routes each status back with the context restored. A data program failure
+Each channel takes the beats of one requester at a time. Headers are
+arbitrated one cycle ahead, among the requesters whose die has queue room,
+and a granted header is always taken in the next cycle. The descriptor
+allocation and the energy event of a header therefore come from registers,
+and no requester port reaches them in the same cycle. The pick has two
+registered stages, the best class per die and then the round robin among the
+dies of the channel. An operation whose last beat is taken in cycle n can
+have its header on the channel from cycle n + 5.
+
+The op id sent to the sequencer holds the epoch, the die and the place, so it
+is unique among outstanding operations. Each place keeps the requester, its
+context, the class, the operation and the block, and routes the status back
+with the context restored. A data program failure
 sends a bad-die event to the block manager and the status to the writer. An
 erase failure does the same. An uncorrectable host read becomes
 ``ST_MEDIA_ERROR``. The status streams of the 8 channels are taken round
@@ -971,9 +998,17 @@ Recovery runs in these steps.
    it names was applied in this recovery with the same mount number.
    Otherwise recovery waits for every replay write to complete and scans the
    whole map, adding one to the superblock of every PPA.
-6. Block states. Superblocks that were open at the cut are closed. Closed
-   superblocks with a valid count of zero are released at once, and free ones
-   are erased before use.
+6. Block states. Superblocks that were open at the cut are closed. A
+   superblock that is still reserved after replay and is neither superblock 0
+   nor a log superblock is the dump superblock of an earlier mount. Its SLC
+   stripes hold the units of that mount's dump, which replay mapped, so it is
+   closed as a superblock of the dump stream in SLC mode. Closed superblocks
+   with a valid count of zero, including a dump superblock that no dump
+   wrote, are released at once, and free ones are erased before use. The
+   others keep their valid counts and are freed by the release rule when they
+   empty, so no mount leaves a superblock reserved for good. Replay applies
+   ``REC_DUMP_RESERVED`` as the reservation itself does (state reserved,
+   stream 7, SLC), whatever the record's stream and mode fields hold.
 7. New mount. The mount number becomes one more than the highest mount
    number seen in the anchor and in every page read. The log continues at the
    first position after the last programmed position in the final window.
@@ -1002,8 +1037,9 @@ When the free superblocks fall below ``GC_WATERMARK``, ``ppl_gc`` takes the best
 victim of the last complete sweep. The sweep walks the table in the background
 and compares cost-benefit scores ``age × (1 − u) / 2u`` by cross
 multiplication, with ``u`` the valid count over the superblock's capacity and
-the age measured in records since the superblock closed. It also notes the
-least-worn free superblock. A superblock with a valid count of zero is never a
+the age measured in records since the superblock closed. Of two equal
+scores the lower superblock number wins. It also notes the least-worn free
+superblock. A superblock with a valid count of zero is never a
 victim, because the release rule frees it, and neither is a superblock that is
 open, reserved, retired or excluded.
 
@@ -1051,6 +1087,17 @@ Every later map operation except those of the dump source is dropped with
 ``error`` set, so the hazard entries still free. A slot whose commit was
 dropped stays live and is written again by the dump. A log page that exceeds
 the rewrite limit also sets ``fatal``.
+
+An error beat of a snapshot read travels through the snapshot's read FIFO with
+its flag. The snapshot looks up no tag of it, issues no further read, drops
+the beats still to come, releases the segment lock and stays failed until
+reset, so no later snapshot starts. The lane that receives the flagged beat
+writes nothing more of its page and never hands it to the program scheduler.
+Any DRAM error of the log writer also stops the program scheduler from
+picking another page, rewrite or anchor, because a page buffer written with
+an error may hold wrong data. The durable sequence and the replay start
+therefore stay where they were, and the dump sequencer sees the log as
+stopped.
 
 Every control flop is reset by ``rst_n``. RAM contents are not, and no RAM is
 read before it has been written since reset. The block table is written by

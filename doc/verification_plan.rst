@@ -79,6 +79,18 @@ units, and runs on a testbench configuration that differs from ``PPL_CFG_TEST`` 
 reserved ones hold 1.07 times the LPAs in TLC mode. Formal proofs run on
 ``PPL_CFG_FORMAL``.
 
+That LPA count cannot reach a steady state. Its spare space is 3,484 units,
+1.7 superblocks, while the free pool needs ``HOST_RESERVE`` (4 superblocks),
+the open superblocks of four host streams and GC, and room up to
+``GC_WATERMARK`` (8), about 13 superblocks, so writes would stay held at the
+host reserve. The steady-state test therefore runs on ``PPL_CFG_STEADY``:
+1,024 superblocks of 2 TLC pages on 8 dies (256 units each), of which 1,014
+hold data, and 242,602 LPAs, which is 7.0% overprovisioning. The reserves
+are then about 18% of the spare space, close to production, where 1,014 data
+superblocks at 7% leave 71 spare superblocks. The 8 MiB dump test runs on
+``PPL_CFG_DUMP8M``. Both are in ``ppl_pkg``, and ``dv/top/configs`` names the
+tests that are built with a configuration other than ``PPL_CFG_TEST``.
+
 Unit tests
 ----------
 
@@ -178,6 +190,30 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - Host reads of a superblock that empties and is erased behind them
    * - ``top_close_pending_commit``
      - A superblock closes while its last stripes still have to commit
+   * - ``top_gc_victim_choice``
+     - Three closed superblocks of known close sequence and valid count,
+       where the lowest valid count is not the best score. The first two
+       victims against the model's cost-benefit choice, with the ages taken
+       as intervals from the log and ties left to either superblock
+   * - ``top_gc_relocation_race``
+     - Host writes and trims aimed at the victim read, the GC program and
+       the remap of single relocations. Every LPA reads its last content
+   * - ``top_gc_victim_uncorrectable``
+     - An uncorrectable unit in the victim ends its pass, the victim is
+       never erased or chosen again, and every other LPA reads back
+   * - ``top_gc_program_fail``
+     - GC stripes whose programs fail are placed again and remapped, and
+       ``CNT_GC_RELOCATIONS`` counts the live units of the successful ones
+   * - ``top_gc_host_reserve``
+     - Writes over one superblock's worth of LPAs until intake holds at
+       ``HOST_RESERVE``. GC must free superblocks so that every write
+       completes
+   * - ``top_event_counters``
+     - Every event counter against counts taken from the ports, after
+       format, traffic with every refusal and flash fault, a GC pass, a
+       health test, a held admission, a dump, a reset and a mount. Counters
+       read zero after reset. Wrapping at 2\ :sup:`32` is not reached in
+       simulation
    * - ``top_idle_partial_stripe_gc``
      - One partial stripe left idle while GC needs its victim, with the idle
        timeout on and off
@@ -191,7 +227,9 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - Trims of LPAs whose writes are still in partial stripes, then a cut.
        They read unmapped after the mount
    * - ``top_snapshot_collisions``
-     - Snapshots of segments under heavy traffic, tags in the segment
+     - Snapshots of segments under heavy traffic, tags in the segment. The
+       durable log replays without inconsistency during the run, and its
+       replay equals the map at the end
    * - ``top_multi_stream``
      - Streams fill separate superblocks, GC stream separate
    * - ``top_map_inflight``
@@ -200,8 +238,23 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_log_rewrite_window``
      - Back-to-back log program failures up to the rewrite limit, then cut
        and recovery
+   * - ``top_log_rewrite_back_to_back``
+     - Three log pages fail as often as the rewrite limit allows, two of
+       them back to back. The testbench's replay from the newest anchor
+       finds every rewrite, ends at ``DURABLE_SEQ`` and equals the map
+   * - ``top_log_reclaim``
+     - The log wraps and every log superblock is erased and reused. At the
+       start of each erase, the newest anchor starts replay beyond every page
+       of the block, and an anchor that does is on both mirrors
+   * - ``top_log_hold``
+     - ``LOG_RESERVE`` above ``LOG_FREE`` holds WRITE and the READ behind it
+       but not the READ ahead, with ``HOLD_LOG`` and ``INTAKE_HELD``. Single
+       trims then bring the free pages to the reserve, and intake must
+       resume with no register change
    * - ``top_log_rewrite_limit``
-     - One more failure than the limit makes the block fatal
+     - One more failure than the limit makes the block fatal. ``STATUS``,
+       the interrupt, ``ST_FATAL`` completions and no later log page, then
+       a reset without a dump, a mount and readback
    * - ``top_dram_error``
      - DRAM error responses on R and B of each client during commits, then
        ``ST_FATAL`` completions, shutdown, reset, mount and readback
@@ -245,6 +298,11 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_discarded_pages_remount``
      - Cut with log pages in flight after a torn page, mount, new traffic,
        cut, mount. Pages discarded by the first recovery are never replayed
+   * - ``top_anchor_rollover``
+     - Anchor pairs fill and roll over with a factory-bad block in
+       superblock 0, helped by log page failures that each bring an anchor.
+       No erase touches a block holding the newest anchor, and a valid
+       anchor is always in flash
    * - ``top_anchor_rollover_cut``
      - Cuts during anchor pair rollover with a factory-bad block in
        superblock 0

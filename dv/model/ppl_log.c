@@ -13,6 +13,7 @@
 #define UNIT_BEATS 128
 #define PAGE_MAGIC 0x474c5050u
 #define ANCHOR_BYTES 64
+#define ANCHOR_MASKS_MAX 7
 #define ENTRY_UNMAPPED 0xffffffffu
 #define ENTRY_TAG_BIT 0x80000000u
 #define PPA_SB_SHIFT 21
@@ -80,6 +81,9 @@ typedef struct {
   int history_errors;
   int rejected;
 
+  int *applied;
+  int applied_count;
+
   unsigned anchor_start_page_no;
   unsigned long long anchor_number;
   unsigned anchor_mount;
@@ -87,6 +91,8 @@ typedef struct {
   unsigned anchor_start_page;
   unsigned anchor_start_die;
   int anchor_found;
+  unsigned long long anchor_masks[ANCHOR_MASKS_MAX];
+  int anchor_mask_count;
 
   /* what the last replay applied */
   int deltas;
@@ -142,6 +148,7 @@ static void log_free(void)
   free(lg->sb);
   free(lg->summary);
   free(lg->valid);
+  free(lg->applied);
   free(lg);
   lg = NULL;
 }
@@ -443,6 +450,7 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
   lg->summary_seen = 0;
   lg->last_seq = 0;
   lg->last_page_no = start_page_no - 1;
+  lg->applied_count = 0;
   lg->deltas = 0;
   lg->records = 0;
   lg->segment_pages = 0;
@@ -466,6 +474,9 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
       lg->history_errors++;
       note("page %u starts at sequence %llu, expected %llu", expected, page->first_seq, next_seq);
     }
+    lg->applied = (int *)realloc(lg->applied, (size_t)(applied + 1) * sizeof(int));
+    lg->applied[applied] = (int)(page - lg->pages);
+    lg->applied_count = applied + 1;
     if (page->type == PG_LOG) {
       apply_page(page, from_format);
       lg->log_pages++;
@@ -793,6 +804,98 @@ int ppl_log_load_file(const char *path, int log_sb_first, int log_sb_count, int 
 }
 
 int ppl_log_anchor_found(void) { return lg->anchor_found; }
+/* records of the pages applied by the last replay, in sequence order */
+
+typedef int (*record_test_t)(const unsigned char *record, unsigned long long seq, const void *arg);
+
+static long long find_record(record_test_t test, const void *arg, int last)
+{
+  long long found = -1;
+  int a;
+  for (a = 0; a < lg->applied_count; a++) {
+    const page_t *page = &lg->pages[lg->applied[a]];
+    unsigned offset = (page->flags & FLAG_SEGMENT) ? (unsigned)lg->segment_entries * 4 : 0;
+    unsigned i;
+    if (page->type != PG_LOG) {
+      continue;
+    }
+    for (i = 0; i < page->record_count; i++) {
+      unsigned long long seq = page->first_seq + i;
+      if (test(page->data + offset + i * RECORD_BYTES, seq, arg)) {
+        found = (long long)seq;
+        if (!last) {
+          return found;
+        }
+      }
+    }
+  }
+  return found;
+}
+
+typedef struct {
+  unsigned sb;
+  unsigned page;
+  unsigned die;
+} place_t;
+
+static int delta_into(const unsigned char *record, unsigned long long seq, const void *arg)
+{
+  const place_t *place = (const place_t *)arg;
+  unsigned entry = read32(record + 10);
+  (void)seq;
+  return record[0] == REC_MAP_DELTA && !(entry & ENTRY_TAG_BIT) &&
+         (entry >> PPA_SB_SHIFT) == place->sb && ((entry >> 10) & 0x7ffu) == place->page &&
+         ((entry >> 4) & 0x3fu) == place->die;
+}
+
+long long ppl_log_first_delta_into(int sb, int page, int die)
+{
+  place_t place;
+  place.sb = (unsigned)sb;
+  place.page = (unsigned)page;
+  place.die = (unsigned)die;
+  return find_record(delta_into, &place, 0);
+}
+
+typedef struct {
+  unsigned long long seq;
+  int deltas_only;
+} before_t;
+
+static int record_before(const unsigned char *record, unsigned long long seq, const void *arg)
+{
+  const before_t *before = (const before_t *)arg;
+  return seq < before->seq && record[0] != REC_PAD &&
+         (!before->deltas_only || record[0] == REC_MAP_DELTA);
+}
+
+long long ppl_log_last_record_before(long long seq, int deltas_only)
+{
+  before_t before;
+  before.seq = (unsigned long long)seq;
+  before.deltas_only = deltas_only;
+  return find_record(record_before, &before, 1);
+}
+
+static int remap_after(const unsigned char *record, unsigned long long seq, const void *arg)
+{
+  return record[0] == REC_MAP_DELTA && record[1] == 2 && seq > *(const unsigned long long *)arg;
+}
+
+long long ppl_log_first_remap_after(long long seq)
+{
+  unsigned long long after = (unsigned long long)seq;
+  return find_record(remap_after, &after, 0);
+}
+
+static int trim_delta(const unsigned char *record, unsigned long long seq, const void *arg)
+{
+  (void)seq;
+  (void)arg;
+  return record[0] == REC_MAP_DELTA && record[1] == 1;
+}
+
+long long ppl_log_last_trim_seq(void) { return find_record(trim_delta, NULL, 1); }
 
 /* anchor, the first 64 bytes of an anchor page */
 
@@ -835,5 +938,46 @@ int ppl_log_anchor_start_position(int log_sb_first, int slc_pages, int dies)
 unsigned ppl_log_anchor_start_page_no(void) { return lg->anchor_start_page_no; }
 
 long long ppl_log_anchor_number(void) { return (long long)lg->anchor_number; }
+
+/*
+ * bad-die masks of the log superblocks, from anchor page bytes 64 to 127,
+ * one 64-bit mask per log superblock followed by the CRC-32C of the masks
+ */
+int ppl_log_anchor_masks(const uint32_t *words, int log_sbs)
+{
+  unsigned char bytes[ANCHOR_BYTES];
+  int i;
+  if (log_sbs < 1 || log_sbs > ANCHOR_MASKS_MAX) {
+    note("anchor masks for %d log superblocks", log_sbs);
+    return 0;
+  }
+  for (i = 0; i < ANCHOR_BYTES / 4; i++) {
+    bytes[4 * i] = (unsigned char)(words[i] & 0xffu);
+    bytes[4 * i + 1] = (unsigned char)((words[i] >> 8) & 0xffu);
+    bytes[4 * i + 2] = (unsigned char)((words[i] >> 16) & 0xffu);
+    bytes[4 * i + 3] = (unsigned char)(words[i] >> 24);
+  }
+  if (ppl_crc32c(bytes, (unsigned long)(8 * log_sbs)) != read32(bytes + 8 * log_sbs)) {
+    note("anchor mask CRC mismatch");
+    return 0;
+  }
+  for (i = 0; i < log_sbs; i++) {
+    lg->anchor_masks[i] = read64(bytes + 8 * i);
+  }
+  lg->anchor_mask_count = log_sbs;
+  return 1;
+}
+
+unsigned long long ppl_log_anchor_mask(int index)
+{
+  return index >= 0 && index < lg->anchor_mask_count ? lg->anchor_masks[index] : 0;
+}
+
+/* log position of the replay start, as superblock, SLC page and die */
+unsigned ppl_log_anchor_start_sb(void) { return lg->anchor_start_sb; }
+
+unsigned ppl_log_anchor_start_page(void) { return lg->anchor_start_page; }
+
+unsigned ppl_log_anchor_start_die(void) { return lg->anchor_start_die; }
 
 const char *ppl_log_message(void) { return lg ? lg->message : "log parser not reset"; }
