@@ -29,6 +29,12 @@ class ppl_dram_model;
   int reads;
   int writes;
 
+  // beats per channel, cycles with a beat on both data channels, and read data the block held off
+  longint r_beats;
+  longint w_beats;
+  longint rw_beats;
+  longint r_held;
+
   ppl_dram_burst aw_wait[$];
   bit [AXI_DATA_W-1:0] w_data[$];
   bit [AXI_STRB_W-1:0] w_strb[$];
@@ -256,6 +262,11 @@ class ppl_dram_model;
       end
       aw_wait.push_back(burst);
     end
+
+    r_beats += vif.rvalid && vif.rready;
+    w_beats += vif.wvalid && vif.wready;
+    rw_beats += vif.rvalid && vif.rready && vif.wvalid && vif.wready;
+    r_held += vif.rvalid && !vif.rready;
 
     if (vif.wvalid && vif.wready) begin
       w_data.push_back(vif.wdata);

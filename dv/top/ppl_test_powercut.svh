@@ -28,6 +28,7 @@ class ppl_test_powercut extends ppl_test;
   int hot_percent = 30;
   int read_percent = 25;
   int trim_max;
+  int stream_count;
   longint traffic_cycles;
   int snap_interval;
   bit end_after_mount;
@@ -50,6 +51,7 @@ class ppl_test_powercut extends ppl_test;
     void'($value$plusargs("hot_percent=%d", hot_percent));
     void'($value$plusargs("read_percent=%d", read_percent));
     void'($value$plusargs("trim_max=%d", trim_max));
+    void'($value$plusargs("stream_count=%d", stream_count));
     void'($value$plusargs("traffic_cycles=%d", traffic_cycles));
     void'($value$plusargs("snap_interval=%d", snap_interval));
     void'($value$plusargs("end_after_mount=%d", end_after_mount));
@@ -106,11 +108,9 @@ class ppl_test_powercut extends ppl_test;
           span
       ));
       if (pick < write_percent) begin
-        int stream = ppl_tb_random::chance(
-            50
-        ) ? 0 : int'(ppl_tb_random::range(
-            1, int'(cfg.geometry.host_streams) - 1
-        ));
+        int stream = stream_count > 0 ? int'(ppl_tb_random::below(stream_count)) :
+            ppl_tb_random::chance(50) ? 0 :
+            int'(ppl_tb_random::range(1, int'(cfg.geometry.host_streams) - 1));
         write(lpa, stream);
       end else if (pick < write_percent + read_percent) begin
         host.read(lpa);
@@ -201,6 +201,8 @@ class ppl_test_powercut extends ppl_test;
     string steps = "";
     longint replay_start;
     longint replay_end;
+    longint beats_at_start[4];
+    longint beats_at_end[4];
     bit [31:0] rcv_cycles;
 
     void'(replay_log(applied));
@@ -225,6 +227,12 @@ class ppl_test_powercut extends ppl_test;
         step = value[3:0];
         if (step == 4'd4) begin
           replay_start = env.sys.cycle;
+          beats_at_start = '{env.dram.r_beats, env.dram.w_beats, env.dram.rw_beats,
+                             env.dram.r_held};
+        end
+        if (step == 4'd5) begin
+          beats_at_end = '{env.dram.r_beats, env.dram.w_beats, env.dram.rw_beats,
+                           env.dram.r_held};
         end
         steps = {steps, $sformatf(" %0d@%0d", step, env.sys.cycle - start)};
       end
@@ -299,6 +307,13 @@ class ppl_test_powercut extends ppl_test;
                             real'(ppl_log_deltas()) / real'(replay_end - replay_start) : 0.0,
                         value,
                         rcv_cycles
+                        ));
+    ppl_tb_report::info($sformatf(
+                        "DRAM in the replay step: %0d read beats, %0d write beats, %0d cycles with both, %0d cycles of read data held off by the block",
+                        beats_at_end[0] - beats_at_start[0],
+                        beats_at_end[1] - beats_at_start[1],
+                        beats_at_end[2] - beats_at_start[2],
+                        beats_at_end[3] - beats_at_start[3]
                         ));
     if (replay_target_permille > 0) begin
       ppl_tb_report::check(
