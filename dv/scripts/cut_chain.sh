@@ -48,7 +48,7 @@ for ((k = 0; k < cuts; k++)); do
   (cd $here && timeout "$limit" "${args[@]}" +seed=$run_seed $plusargs +nand_save=nand.txt \
     +model_save=model.txt > log 2>&1)
   rc=$?
-  cycle=$(sed -n 's/.*power cut at cycle \([0-9]*\).*/\1/p' $here/log | tail -1)
+  cycle=$(sed -n 's/.*\(power cut\|shutdown requested\) at cycle \([0-9]*\).*/\2/p' $here/log | tail -1)
   why=
   if [ $rc -eq 124 ]; then
     why="timed out after $limit s"

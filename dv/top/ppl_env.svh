@@ -181,6 +181,9 @@ class ppl_env;
     end
   endtask
 
+  // a shutdown runs on the supply, so a dump that does not end is caught by time instead of by Vmin
+  localparam longint PLANNED_DUMP_LIMIT = 400_000;
+
   // the flash and DRAM lose power when the dump ends or at Vmin, whichever comes first
   task watch_dump(bit planned);
     bit [31:0] status;
@@ -213,6 +216,13 @@ class ppl_env;
 
     while (flash_powered && !dump_done) begin
       bit [31:0] phase;
+      if (planned && sys.cycle - pf_cycle > PLANNED_DUMP_LIMIT) begin
+        ppl_tb_report::error($sformatf("shutdown dump still running after %0d cycles",
+                                       PLANNED_DUMP_LIMIT));
+        report_ports();
+        power_down();
+        return;
+      end
       reg_read(STATUS, status);
       dump_done = (status & STATUS_DUMP_DONE_MASK) != 0;
       reg_read(DUMP_STATUS, phase);
