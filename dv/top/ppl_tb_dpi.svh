@@ -100,6 +100,7 @@ import "DPI-C" function longint ppl_log_last_seq();
 import "DPI-C" function int ppl_log_deltas();
 import "DPI-C" function int ppl_log_records();
 import "DPI-C" function int ppl_log_segment_pages();
+import "DPI-C" function int ppl_log_log_pages();
 import "DPI-C" function int unsigned ppl_log_max_mount();
 import "DPI-C" function int unsigned ppl_log_max_mount_read();
 import "DPI-C" function int ppl_log_counts_from_summary();
@@ -112,6 +113,13 @@ import "DPI-C" function int ppl_log_summary_seen();
 import "DPI-C" function int unsigned ppl_log_summary_page_no();
 import "DPI-C" function int ppl_log_summary_state(input int sb);
 import "DPI-C" function int unsigned ppl_log_summary_valid(input int sb);
+import "DPI-C" function int ppl_log_load_file(
+  input string path,
+  input int log_sb_first,
+  input int log_sb_count,
+  input int slc_pages
+);
+import "DPI-C" function int ppl_log_anchor_found();
 import "DPI-C" function int ppl_log_anchor(input bit [511:0] words);
 import "DPI-C" function int unsigned ppl_log_anchor_start_page_no();
 import "DPI-C" function longint ppl_log_anchor_number();

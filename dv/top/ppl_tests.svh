@@ -44,6 +44,8 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_summary_earlier_dump_reset summary_earlier_dump_reset;
   ppl_test_snapshot_collisions snapshot_collisions;
   ppl_test_powercut powercut;
+  ppl_test_gc_host_rewrite_cut gc_host_rewrite_cut;
+  ppl_test_trim_buffered_cut trim_buffered_cut;
 
   case (name)
     "top_smoke": begin
@@ -225,6 +227,14 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_summary_earlier_dump_reset": begin
       summary_earlier_dump_reset = new(env);
       return summary_earlier_dump_reset;
+    end
+    "top_gc_host_rewrite_cut": begin
+      gc_host_rewrite_cut = new(env);
+      return gc_host_rewrite_cut;
+    end
+    "top_trim_buffered_cut": begin
+      trim_buffered_cut = new(env);
+      return trim_buffered_cut;
     end
     default: return null;
   endcase
