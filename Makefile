@@ -8,6 +8,7 @@ SIM ?= $(SIM_DEFAULT)
 BUILD := build
 OUT := $(BUILD)/$(SIM)
 TEST_TIMEOUT ?= 900
+PLUSARGS ?=
 MODEL_TIMEOUT ?= 300
 
 # builds checked by lint and elab, as name:file list[+file list...]:top[+top...]
@@ -67,7 +68,7 @@ T ?= $(UNIT_TESTS) $(TOP_TESTS)
 
 test_dir = $(if $(filter top/%,$(1)),dv/top,dv/unit/$(1))
 folder_top = $(if $(filter dv/top,$(1)),tb,tb_$(notdir $(1)))
-test_args = $(if $(filter top/%,$(1)),+test=$(patsubst top/%,%,$(1)) $(call test_define,$(1)))
+test_args = $(if $(filter top/%,$(1)),+test=$(patsubst top/%,%,$(1)) $(call test_define,$(1)) $(PLUSARGS))
 
 # a top-level test listed in dv/top/configs is built with its own geometry, in a build folder of its own
 test_config = $(if $(filter top/%,$(1)),$(shell awk '$$1 == "$(patsubst top/%,%,$(1))" { print $$2 }' \
@@ -104,6 +105,20 @@ $(OUT)/build/%/status:
 .SECONDEXPANSION:
 $(OUT)/%/result: $(OUT)/build/$$(call build_key,$$(call run_test,$$*))/status
 	@dv/scripts/run_test.sh $(@D) $(TEST_TIMEOUT) $(abspath $<) -- $(call sim_run,$(call run_test,$*),$(call run_seed,$*))
+
+# the steady state over three writes of the logical space at 7% overprovisioning, outside CI; programs take
+# 600 cycles so that the run ends within hours
+STEADY_WRITES ?= 727806
+STEADY_PLUSARGS ?= +steady_full +steady_writes=$(STEADY_WRITES) +steady_checkpoints=6 +watchdog=400000000 +t_prog_tlc=600
+
+.PHONY: steady
+steady:
+	@$(MAKE) --no-print-directory test T=top/top_steady_state_op7 TEST_TIMEOUT=86400 PLUSARGS="$(STEADY_PLUSARGS)"
+
+# the 8 MiB dump with GC relocating at the cut, outside CI because the victim takes 26,624 writes
+.PHONY: dump8m
+dump8m:
+	@$(MAKE) --no-print-directory test T=top/top_dump_energy_8mib TEST_TIMEOUT=7200 PLUSARGS="+dump_gc"
 
 # mutants of the units whose own tests pass, each on a copy of the tree
 MUTANT_UNITS ?= ppl_cmd ppl_map ppl_wbuf ppl_jrnl ppl_nrg ppl_dump ppl_csr ppl_blk ppl_gc ppl_rcv ppl_fop

@@ -28,8 +28,11 @@ fixed plan.
        in the grant cycle. Steps that lower or keep the debt never wait.
        Erases need an extra margin, so they are held first
      - ``nrg`` (every grant against a reference, debt within the ceiling
-       after each grant). ``top_admission_saturate_gc`` and
-       ``top_dump_energy_8mib`` not yet written
+       after each grant). ``top_admission_saturate_gc`` (debt sampled
+       against the ceiling and against the operations in flight on the flash
+       streams under saturating writes, reads and GC, and an estimate below
+       the debt holding every step that raises it). ``top_dump_energy_8mib``
+       (energy of the dump after a cut at full admission)
    * - 2
      - A first cut writes a summary and a commit record. A superblock free in
        that summary fills, and a second cut skips its summary. Recovery takes
@@ -50,7 +53,8 @@ fixed plan.
      - The test first lowers the admission ceiling to the energy at its lower
        threshold less a margin and waits for the debt to fall below it
      - ``nrg`` (health test under saturating write load).
-       ``top_health_test_aged`` not yet written
+       ``top_health_test_aged`` (a test started under saturating writes at
+       each of five capacitances from 20% to 100% of nominal)
    * - 4
      - Two log page programs fail in a row. The rewritten page lands two
        positions later, recovery looks only one position ahead, ends the log
@@ -117,8 +121,7 @@ fixed plan.
      - No derate. Costs are upper bounds, admission keeps the debt within the
        estimate times a headroom fraction, and the granted energy is the
        estimate at the cut
-     - ``nrg``, ``top_energy_estimate``. ``top_dump_energy_8mib`` not
-       yet written
+     - ``nrg``, ``top_energy_estimate``, ``top_dump_energy_8mib``
    * - 11
      - Replay reads every page twice from DRAM, once for its CRC and once to
        apply it, which limits pages with a segment to about 0.4996 deltas
@@ -137,7 +140,8 @@ fixed plan.
      - One log page per channel is in flight on different dies, every die
        keeps a sequencer place for log and dump pages, and the durable
        sequence advances over the longest completed run
-     - ``top_steady_state_op7`` not yet written
+     - ``top_steady_state_op7`` (``HOLD_LOG`` sampled through the run,
+       log records per cycle reported)
    * - 13
      - A DRAM read error on a commit makes it compare against garbage,
        retire and release its slot. The tag stays in the map, a later dump
@@ -203,7 +207,8 @@ fixed plan.
        partial stripes holding its victim's remaining slots and excludes that
        victim until their commits have retired
      - ``wbuf`` (idle padding), ``gc`` (flush and exclusion of a victim
-       held by tags)
+       held by tags), ``top_idle_partial_stripe_gc`` (fails with the idle
+       timeout off, see the known failures)
    * - 20
      - A recovery discards log pages after a torn page, and the pages written after
        that mount reuse their page numbers. The next recovery finds the discarded pages

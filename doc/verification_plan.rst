@@ -233,14 +233,25 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - DRAM error responses on R and B of each client during commits, then
        ``ST_FATAL`` completions, shutdown, reset, mount and readback
    * - ``top_admission_saturate_gc``
-     - Saturating writes with GC active. Asserts that ``DEBT`` never exceeds
-       the ceiling after a grant
+     - Saturating writes and host reads with GC relocating, on a capacitor
+       that lets about twelve stripes in above the fixed terms. ``DEBT`` and
+       ``CEILING`` are sampled back to back: the debt stays within the
+       ceiling, never falls below the debt that the operations in flight on
+       the flash streams prove, and the ceiling equals the model's. With the
+       estimate forced below the debt, ``ENERGY_LOW`` and its interrupt rise,
+       and no write completes, no host or GC read and no erase is issued and
+       the debt does not rise until the estimate recovers. The grant cycle
+       itself is not visible at the ports, so the bound after each grant is
+       left to the design's assertion and to ``nrg``
    * - ``top_admission_stripe_drain``
      - Debt held at the ceiling and a health test started, while every
        buffered stripe must still drain without admission
    * - ``top_dump_energy_8mib``
-     - Full 8 MiB admission with GC in flight, cut, energy used by the dump
-       from the capacitor model against the estimate at the cut
+     - On ``PPL_CFG_DUMP8M``: every one of the 2,048 slots held by the block
+       and GC relocating, then a cut. The energy the capacitor model loses
+       from the cut to ``DUMP_DONE``, with flash work in progress at the cut
+       charged in full, must be at most 85% of the model's estimate at the
+       cut
    * - ``top_dump_program_fail``
      - Program failures on a die during dump phase 2
    * - ``top_shutdown_remount``
@@ -265,8 +276,12 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_health_test_under_load``
      - Health test under saturating writes completes within 1%
    * - ``top_health_test_aged``
-     - Capacitance from 20% to 100% of nominal, measurement and the
-       admission that follows it
+     - Capacitance at 100%, 80%, 60%, 40% and 20% of nominal, each test
+       started under saturating writes. ``HT_CAP_MEASURED`` within 1% of the
+       capacitor model and never high, equal to the register arithmetic of
+       ``HT_CYCLES``, and copied to ``CAP``. ``CEILING`` then equals the
+       model's for the new ``CAP``, and the fixed cost is set so that the
+       ceiling binds at 20%, where fewer writes are admitted
    * - ``top_cut_during_health_test``
      - Cut during a health test with the capacitor partly drained
    * - ``top_replay_rate_segments``
@@ -274,9 +289,18 @@ initial state and with assertions on. Random tests run on fixed seeds.
        120-cycle DRAM. Reports deltas per cycle from ``RCV_RECORDS`` and
        ``RCV_CYCLES``
    * - ``top_steady_state_op7``
-     - Seeded random writes at 7% overprovisioning. Map and block states
-       against the model after every checkpoint. Reports staging occupancy
-       and log throughput
+     - On ``PPL_CFG_STEADY``: seeded random writes and reads, with trims in
+       the second half. At each checkpoint traffic and GC stop and the log
+       is flushed, and the model's parser replays the log from the newest
+       anchor: its map must equal the DUT's map at every LPA, its valid
+       counts the scan's, and its erase counts the flash model's. After a
+       final shutdown the dump's summary must match the replay in valid
+       count and state. ``HOLD_LOG`` must never be seen. Reports write
+       amplification, host writes per cycle and log records per cycle.
+       Staging occupancy is not visible at the ports or registers. ``make
+       test`` runs 24,000 commands over 16,384 LPAs with the watermark
+       raised so that GC runs early, and ``make steady`` writes the whole
+       logical space three times at the reset watermark
    * - ``top_reset_mid_traffic``
      - Reset at random points of traffic, GC and the dump, with the
        sequencers and DRAM reset with it, then mount. Every LPA returns an
@@ -440,13 +464,16 @@ Targets
      - At most 85% of the granted energy, full 8 MiB admission with GC in
        flight
      - ``top_dump_energy_8mib``
-     - ``test``
-     - not yet measured
+     - ``test``, ``dump8m``
+     - 27.8% with all 2,048 slots held and no GC (``test``). With GC in
+       flight (``dump8m``) not yet measured
    * - Capacitance measurement
      - Within 1% from 20% to 100% of nominal, never high
-     - ``nrg``
+     - ``nrg``, ``top_health_test_aged``
      - ``test``
-     - worst 0.29%, never high. ``top_health_test_aged`` not yet written
+     - worst 0.29%, never high (``nrg``). Worst 0.30%, never high, over
+       the five capacitances of ``top_health_test_aged``, which still fails
+       on its debt check (see the known failures)
    * - Power cuts
      - 2,000 seeded cuts, every acknowledged LPA reads back its last content
      - ``top_power_cut_random`` (100 seeds)
@@ -678,10 +705,20 @@ Status
 ------
 
 Every unit has its own test, and every unit runs at the top level. Of the
-top-level tests, 20 are written, and 19 pass on both seeds.
-``top_freed_superblock_reuse`` fails because no superblock is reused in its
-run. All 30 mutants have been drawn and run: 21 are killed, 2 are waived as
+top-level tests, 33 are written. The 13 tests of GC, the steady state, the
+holdup energy and the event counters are new. ``top_freed_superblock_reuse``
+fails because no superblock is reused in its run, and the known failures
+list the new tests that fail with the reason seen. All 30 mutants have been drawn and run: 21 are killed, 2 are waived as
 equivalent and 7 survive, each listed as a known failure. Coverage, the
-formal proofs, the power-cut runs, the 8 MiB dump energy run and the
-steady-state run have not been run, and the results above marked as not yet
-measured stand.
+formal proofs, the power-cut runs, the 8 MiB dump energy run with GC and
+the full steady-state run have not been run, and the results above marked as
+not yet measured stand.
+
+The dump energy test runs on 8 dies, where production has 64. Its 2,048
+slots become 128 SLC stripes, 16 per die instead of two, so phase 2 takes
+about eight times as long, and the static power drawn over the dump, which
+``COST_FIXED`` must cover, grows with it. The flash times of the testbench
+are also far shorter than a real die's, which shrinks the static share
+again. The test sets ``COST_FIXED`` to 1 mJ and a capacitor whose
+admission ceiling, 10 mJ, is a little above the debt of 2,048 held slots, so
+the energy granted at the cut is close to what admission let in.

@@ -336,6 +336,7 @@ static void apply_summary(const page_t *page)
     out->bad_dies = read64(entry + 8);
     lg->sb[i].erase_count = out->erase_count;
     lg->sb[i].bad_dies = out->bad_dies;
+    lg->sb[i].open = out->state == 3 || out->state == 4 || out->state == 5;
   }
   lg->summary_seen = 1;
   lg->summary_page_no = page->page_no;
@@ -516,6 +517,10 @@ int ppl_log_sb_erase_count(int sb)
 {
   return sb >= 0 && sb < lg->superblocks ? (int)lg->sb[sb].erase_count : -1;
 }
+
+int ppl_log_sb_open(int sb) { return sb >= 0 && sb < lg->superblocks ? lg->sb[sb].open : -1; }
+
+int ppl_log_dump_sb(void) { return lg->dump_sb; }
 
 unsigned long long ppl_log_sb_bad_dies(int sb)
 {

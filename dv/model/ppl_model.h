@@ -117,6 +117,8 @@ unsigned ppl_log_summary_valid(int sb);
 int ppl_log_summary_state(int sb);
 int ppl_log_sb_erase_count(int sb);
 unsigned long long ppl_log_sb_bad_dies(int sb);
+int ppl_log_sb_open(int sb);
+int ppl_log_dump_sb(void);
 int ppl_log_anchor(const uint32_t *words);
 unsigned ppl_log_anchor_start_page_no(void);
 long long ppl_log_anchor_number(void);

@@ -45,11 +45,13 @@ class ppl_flash_tally extends ppl_flash_observer;
   int commit_pages;
   int log_page_numbers[int];
   bit collect_log;
+  longint log_records;
 
   // victims in the order of their GC reads
   int victims[$];
   longint victim_started[$];
   int gc_reads_of[int];
+  longint last_erase_request[int];
 
   // successful programs and erases per (die, block)
   int programs_of[int];
@@ -128,6 +130,9 @@ class ppl_flash_tally extends ppl_flash_observer;
         end
       end
       pad_units += record.pads;
+    end
+    if (record.kind == ERASE) begin
+      last_erase_request[int'(op.hdr.block)] = sys.cycle;
     end
     if (record.kind == GC_READ) begin
       int blk = int'(op.hdr.block);
@@ -212,6 +217,9 @@ class ppl_flash_tally extends ppl_flash_observer;
     end
     beat = nand_array.unit_beat(held.unit_list[UNITS_PER_PAGE-1], 126);
     page_no = int'(beat[127:96]);
+    if (!log_page_numbers.exists(page_no)) begin
+      log_records += longint'(beat[207:192]);
+    end
     log_page_numbers[page_no] = 1;
     if (beat[40]) begin
       snapshot_pages[page_no] = 1;

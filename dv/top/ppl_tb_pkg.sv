@@ -41,5 +41,6 @@ package ppl_tb_pkg;
   `include "ppl_test_gc.svh"
   `include "ppl_test_counters.svh"
   `include "ppl_test_holdup.svh"
+  `include "ppl_test_steady.svh"
   `include "ppl_tests.svh"
 endpackage

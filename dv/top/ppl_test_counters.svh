@@ -146,19 +146,21 @@ class ppl_test_event_counters extends ppl_gc_test;
     size = capacity();
     cfg.snap_interval = 256;
     bring_up_quiet();
-    take_base();
     check_all("after format", 0);
 
     // host traffic with every refusal, a hit, an uncorrectable read and flash faults
-    env.nand_array.program_fail_next[1] = 1;
-    env.nand_array.log_fail_next[2] = 1;
-    env.nand_array.erase_fail_next[3] = 1;
     refused_commands();
     fill_superblock(0, 0, victim);
     if (victim < 0) begin
       return;
     end
     trim_alternate(0, size);
+    env.nand_array.program_fail_next[1] = 1;
+    env.nand_array.log_fail_next[2] = 1;
+    env.nand_array.erase_fail_next[3] = 1;
+    for (int k = 0; k < 160; k++) begin
+      write(size + 400 + k, 1);
+    end
     write(size + 1, 2);
     host.read(size + 1);
     env.drain();

@@ -534,13 +534,36 @@ class ppl_test_idle_partial_stripe_gc extends ppl_gc_test;
     return -1;
   endfunction
 
+  // data superblocks whose first program since a cycle came after it, so they were opened then
+  function int opened_after(longint after);
+    int earlier[int];
+    int opened[int];
+    foreach (tally.records[i]) begin
+      ppl_flash_record record = tally.records[i];
+      int blk = int'(record.hdr.block);
+      if (!(record.kind inside {ppl_flash_tally::HOST_PROGRAM, ppl_flash_tally::GC_PROGRAM})) begin
+        continue;
+      end
+      if (record.requested <= after) begin
+        earlier[blk] = 1;
+      end else if (!earlier.exists(blk)) begin
+        opened[blk] = 1;
+      end
+    end
+    return opened.size();
+  endfunction
+
+  int still_held;
+
   task phase(int first, int stream, int background, int idle_timeout, output bit done);
     int size = capacity();
     int victim;
     int held[$];
     longint started;
     longint flushed;
-    longint erased;
+    bit [31:0] free_start;
+    bit [31:0] free_end;
+    int freed;
     int victims_before = tally.victims.size();
 
     done = 0;
@@ -562,6 +585,7 @@ class ppl_test_idle_partial_stripe_gc extends ppl_gc_test;
     host.wait_idle(100_000);
     env.cycles(20000);
 
+    env.reg_read(FREE_SB, free_start);
     start_gc();
     wait_victims(victims_before + 1, 1_000_000);
     if (tally.victims.size() <= victims_before) begin
@@ -580,14 +604,11 @@ class ppl_test_idle_partial_stripe_gc extends ppl_gc_test;
       end
     join_none
     flushed = -1;
-    erased = -1;
-    while (env.sys.cycle < started + 600_000 && erased < 0) begin
+    while (env.sys.cycle < started + 300_000 && flushed < 0) begin
       env.cycles(512);
-      if (flushed < 0) begin
-        flushed = flushed_after(held, started);
-      end
-      erased = erased_after(victim, started);
+      flushed = flushed_after(held, started);
     end
+    env.cycles(200_000);
     stop_gc();
     ppl_tb_report::check(flushed > 0, $sformatf(
                          "the partial stripe of stream %0d holding the victim's LPAs was not padded and issued",
@@ -599,8 +620,24 @@ class ppl_test_idle_partial_stripe_gc extends ppl_gc_test;
                            idle_timeout
                            ));
     end
-    ppl_tb_report::check(erased > 0, $sformatf(
-                         "victim %0d was not erased within 600,000 cycles of its choice", victim));
+    // freed superblocks are erased only when needed, so FREE_SB shows the release: it must
+    // count this victim, and an earlier one that was still held, beside those opened since
+    env.reg_read(FREE_SB, free_end);
+    freed = int'(free_end) - int'(free_start) + opened_after(started - 20000);
+    ppl_tb_report::info($sformatf(
+                        "FREE_SB %0d before GC, %0d after, %0d superblocks opened since",
+                        free_start,
+                        free_end,
+                        opened_after(
+                            started - 20000
+                        )));
+    ppl_tb_report::check(freed == 1 + still_held, $sformatf(
+                         "%0d superblocks freed while victim %0d and %0d held earlier should be",
+                         freed,
+                         victim,
+                         still_held
+                         ));
+    still_held = freed >= 1 + still_held ? 0 : 1 + still_held - freed;
     wait_gc_idle(1_000_000);
     env.drain();
     env.scan_map();
@@ -620,6 +657,7 @@ class ppl_test_idle_partial_stripe_gc extends ppl_gc_test;
 
   task body();
     bit done;
+    cfg.snap_interval = 64;
     bring_up_quiet();
     phase(0, 3, 300, 0, done);
     if (done) begin
@@ -671,6 +709,20 @@ class ppl_test_gc_victim_uncorrectable extends ppl_gc_test;
         count_victim++;
       end
     end
+    env.scan_map();
+    ppl_tb_report::info($sformatf(
+                        "after the pass: LPA %0d maps to %08h, superblock %0d holds %0d valid units, first erase at %0d",
+                        broken,
+                        env.dram.read32(
+                            cfg.map_base + 4 * longint'(broken)
+                        ),
+                        victim,
+                        ppl_model_scan_valid_count(
+                            victim
+                        ),
+                        erased_after(
+                            victim, 0
+                        )));
     ppl_tb_report::check(tally.victims.size() > 0 && tally.victims[0] == victim, $sformatf(
                          "the only closed superblock %0d was not chosen", victim));
     ppl_tb_report::check(tally.uncorrectable_reads > 0, "no GC read met the uncorrectable unit");
@@ -746,6 +798,9 @@ endclass
 class ppl_test_gc_host_reserve extends ppl_gc_test;
   function new(ppl_env env);
     super.new(env);
+    if (!$test$plusargs("watchdog")) begin
+      cfg.watchdog_cycles = 2_000_000;
+    end
   endfunction
 
   task body();
@@ -796,7 +851,7 @@ class ppl_test_gc_host_reserve extends ppl_gc_test;
         write(int'(ppl_tb_random::below(span)), 0);
       end
     end
-    host.wait_idle(3_000_000);
+    host.wait_idle(1_500_000);
     watching = 0;
     env.drain(1_000_000);
     env.reg_read(IRQ_STATUS, irq);

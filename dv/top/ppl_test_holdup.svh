@@ -1,16 +1,16 @@
 // holdup energy at the top: health test, admission under GC, and the dump's use of the energy
 virtual class ppl_holdup_test extends ppl_gc_test;
   localparam real Q48 = 281474976710656.0;
-  localparam int THRESH_HIGH = 3490;
-  localparam int THRESH_LOW = 3470;
-  localparam real LOAD_AMPS = 2.0;
+  localparam int THRESH_HIGH = 3495;
+  localparam int THRESH_LOW = 3485;
+  real load_amps = 2.0;
 
   function new(ppl_env env);
     super.new(env);
   endfunction
 
   function int unsigned load_current();
-    return 32'(longint'($floor(LOAD_AMPS * cfg.clock_period() * Q48)));
+    return 32'(longint'($floor(load_amps * cfg.clock_period() * Q48)));
   endfunction
 
   function longint unsigned headroom_reg();
@@ -38,7 +38,7 @@ virtual class ppl_holdup_test extends ppl_gc_test;
   endtask
 
   task program_health_test();
-    env.cap.test_amps = LOAD_AMPS;
+    env.cap.test_amps = load_amps;
     env.reg_write(HT_THRESH_HIGH, THRESH_HIGH);
     env.reg_write(HT_THRESH_LOW, THRESH_LOW);
     env.reg_write(HT_LOAD_CURRENT, load_current());
@@ -72,6 +72,18 @@ virtual class ppl_holdup_test extends ppl_gc_test;
   int ceiling_wrong;
   longint unsigned worst_debt;
 
+  // the ceiling is only compared while the ADC is not forced and its windows have refilled
+  longint ceiling_settle;
+
+  function bit ceiling_steady();
+    return env.cap.forced_code < 0 && env.sys.cycle >= ceiling_settle;
+  endfunction
+
+  function void release_code();
+    env.cap.forced_code = -1;
+    ceiling_settle = env.sys.cycle + 4 * cfg.adc_window * cfg.adc_period * 2;
+  endfunction
+
   // the least debt the ports prove: fixed terms and every operation between request and status
   function longint unsigned port_debt();
     longint unsigned units = longint'(cfg.cost_units(cfg.cost_fixed));
@@ -99,6 +111,8 @@ virtual class ppl_holdup_test extends ppl_gc_test;
     longint unsigned ceiling;
     longint unsigned least;
     longint unsigned least_after;
+    longint unsigned previous_debt = '1;
+    longint unsigned previous_ceiling = 0;
     sampling = 1;
     while (sampling) begin
       least = port_debt();
@@ -109,11 +123,16 @@ virtual class ppl_holdup_test extends ppl_gc_test;
       if (debt > worst_debt) begin
         worst_debt = debt;
       end
-      if (debt > ceiling && tally.failed[ppl_flash_tally::HOST_PROGRAM] == 0 &&
+      // a lower CAP can leave earlier grants above a new ceiling; the debt must then not rise,
+      // since a grant leaves it within the ceiling, except by a block event's share of a log page
+      if (debt > ceiling && debt > previous_debt + 256 * longint'(cfg.cost_units(cfg.cost_log_page)) &&
+          ceiling == previous_ceiling &&
+          ceiling_steady() && tally.failed[ppl_flash_tally::HOST_PROGRAM] == 0 &&
           tally.failed[ppl_flash_tally::GC_PROGRAM] == 0) begin
         above_ceiling++;
         if (above_ceiling <= 5) begin
-          ppl_tb_report::error($sformatf("DEBT %0d above CEILING %0d", debt, ceiling));
+          ppl_tb_report::error($sformatf(
+                               "DEBT rose from %0d to %0d above CEILING %0d", previous_debt, debt, ceiling));
         end
       end
       if (debt < (least < least_after ? least : least_after)) begin
@@ -126,7 +145,7 @@ virtual class ppl_holdup_test extends ppl_gc_test;
                                ));
         end
       end
-      if (check_ceiling_value && env.cap.forced_code < 0 && env.cap.volts() >= cfg.v_full) begin
+      if (check_ceiling_value && ceiling_steady() && env.cap.volts() >= cfg.v_full) begin
         bit [31:0] cap_reg;
         env.reg_read(CAP, cap_reg);
         if (ceiling != model_ceiling(cap_reg, full_code())) begin
@@ -144,6 +163,8 @@ virtual class ppl_holdup_test extends ppl_gc_test;
           end
         end
       end
+      previous_debt = debt;
+      previous_ceiling = ceiling;
       env.cycles(ppl_tb_random::range(0, 20));
     end
   endtask
@@ -178,19 +199,28 @@ class ppl_test_health_test_aged extends ppl_holdup_test;
 
   function new(ppl_env env);
     super.new(env);
+    if (!$test$plusargs("watchdog")) begin
+      cfg.watchdog_cycles = 10_000_000;
+    end
   endfunction
 
   task body();
-    real nominal = cfg.cap_farads;
+    real nominal;
     real worst = 0.0;
     int writes_at[LEVELS];
     real low_ceiling;
 
-    // the fixed cost leaves about five stripes of room at 20%, so the ceiling binds there only
+    // a small capacitor and load, so that the 1% tolerance of a measurement is below one stripe
+    // and a fixed cost can leave about six stripes of room at 20% only
+    nominal = 47.0e-6;
+    load_amps = 0.02;
+    cfg.cap_farads = nominal;
+    env.cap.set_capacitance(nominal);
+    env.cap.energy = 0.5 * nominal * cfg.v_full * cfg.v_full;
     low_ceiling = 0.5 * 0.2 * nominal * cfg.lsb_volts * cfg.lsb_volts *
         (real'(full_code()) * real'(full_code()) - real'(cfg.vmin_code) * real'(cfg.vmin_code)) *
         cfg.headroom;
-    cfg.cost_fixed = low_ceiling * 0.985 - 2 * cfg.cost_tlc_prog - cfg.cost_log_page - 5 * cfg.cost_tlc_prog;
+    cfg.cost_fixed = low_ceiling * 0.99 - 2 * cfg.cost_tlc_prog - cfg.cost_log_page - 6 * cfg.cost_tlc_prog;
     bring_up_quiet();
     program_health_test();
     wait_charged(2_000_000);
@@ -256,7 +286,7 @@ class ppl_test_health_test_aged extends ppl_holdup_test;
       join_none
       env.reg_read(CNT_WRITES, counted);
       writes_start = int'(counted);
-      env.cycles(100_000);
+      env.cycles(60_000);
       env.reg_read(CNT_WRITES, counted);
       writes_at[level] = int'(counted) - writes_start;
       stop_sampling();
@@ -264,7 +294,7 @@ class ppl_test_health_test_aged extends ppl_holdup_test;
       host.wait_idle(500_000);
       env.drain(1_000_000);
       ppl_tb_report::info($sformatf(
-                          "%0d writes admitted in 100,000 cycles at %0.1f%% of nominal",
+                          "%0d writes admitted in 60,000 cycles at %0.1f%% of nominal",
                           writes_at[level],
                           100.0 * levels[level]
                           ));
@@ -301,10 +331,12 @@ class ppl_test_admission_saturate_gc extends ppl_holdup_test;
     bit [31:0] counted;
     real room;
 
-    // a capacitor for about twelve stripes above the fixed terms, so admission binds
+    // a capacitor for one erase with its margin and about twelve stripes above the fixed terms,
+    // so admission binds and erases wait once writes hold more than six stripes
     size = capacity();
     cfg.cost_fixed = 1.0e-3;
-    room = cfg.cost_fixed + 2 * cfg.cost_tlc_prog + cfg.cost_log_page + 12 * cfg.cost_tlc_prog;
+    room = cfg.cost_fixed + 2 * cfg.cost_tlc_prog + cfg.cost_log_page + cfg.cost_erase +
+        cfg.cost_erase_margin + 6 * cfg.cost_tlc_prog;
     cfg.cap_farads = 2.0 * room / cfg.headroom / (cfg.lsb_volts * cfg.lsb_volts *
         (real'(full_code()) * real'(full_code()) - real'(cfg.vmin_code) * real'(cfg.vmin_code)));
     env.cap.set_capacitance(cfg.cap_farads);
@@ -373,7 +405,7 @@ class ppl_test_admission_saturate_gc extends ppl_holdup_test;
                          ));
 
     // and everything resumes
-    env.cap.forced_code = -1;
+    release_code();
     env.cycles(50_000);
     env.reg_read(CNT_WRITES, counted);
     ppl_tb_report::check(int'(counted) > writes_before, "writes did not resume after the estimate rose");
@@ -396,18 +428,32 @@ class ppl_test_admission_saturate_gc extends ppl_holdup_test;
   endtask
 endclass
 
-// 2,048 acknowledged slots with GC relocating, a cut, and the energy the dump drew against the
-// estimate at the cut
+// 2,048 acknowledged slots, with GC relocating in the long run, a cut, and the energy the dump
+// drew against the estimate at the cut
 class ppl_test_dump_energy_8mib extends ppl_holdup_test;
+  bit with_gc;
+
   function new(ppl_env env);
     super.new(env);
+    with_gc = $test$plusargs("dump_gc");
+    if (!$test$plusargs("watchdog")) begin
+      cfg.watchdog_cycles = 6_000_000;
+    end
+  endfunction
+
+  function void hold_statuses(bit hold);
+    foreach (env.channels[c]) begin
+      env.channels[c].sts_stall = hold ? 100 : cfg.fl_sts_stall;
+    end
   endfunction
 
   task body();
     int size;
     int lpas;
     bit [31:0] status;
+    bit [31:0] gc_status;
     longint unsigned estimate;
+    longint unsigned debt;
     int code;
     real granted;
     real used;
@@ -416,53 +462,81 @@ class ppl_test_dump_energy_8mib extends ppl_holdup_test;
     int slots = int'(cfg.geometry.slots);
 
     // the fixed cost covers the summary, the commit page, their retries and static power over
-    // the longest dump of this geometry, and the capacitor lets about 2,048 slots and GC in
+    // the longest dump of this geometry, and the ceiling of 10 mJ is a little above the debt of
+    // 2,048 held slots, so the granted energy is close to what admission let in
     size = capacity();
     lpas = int'(cfg.geometry.lpas);
     cfg.cost_fixed = 1.0e-3;
-    cfg.cap_farads = 2.0 * 20.0e-3 / (cfg.lsb_volts * cfg.lsb_volts *
+    cfg.cap_farads = 2.0 * (10.0e-3 / cfg.headroom) / (cfg.lsb_volts * cfg.lsb_volts *
         (real'(full_code()) * real'(full_code()) - real'(cfg.vmin_code) * real'(cfg.vmin_code)));
     env.cap.set_capacitance(cfg.cap_farads);
     env.cap.energy = 0.5 * cfg.cap_farads * cfg.v_full * cfg.v_full;
     cfg.idle_timeout = 1500;
     bring_up_quiet();
 
-    // one closed superblock with half its units valid, written with short programs
-    cfg.t_prog_tlc = 300;
-    for (int pass = 0; pass * lpas < size + 2048; pass++) begin
-      for (int lpa = 0; lpa < lpas && pass * lpas + lpa < size + 2048; lpa++) begin
-        write(lpa, 0);
+    // one closed superblock with part of its units valid, written with short programs
+    if (with_gc) begin
+      cfg.t_prog_tlc = 300;
+      for (int pass = 0; pass * lpas < size + 2048; pass++) begin
+        for (int lpa = 0; lpa < lpas && pass * lpas + lpa < size + 2048; lpa++) begin
+          write(lpa, 0);
+        end
       end
+      env.drain(4_000_000);
+      cfg.t_prog_tlc = 2400;
+      wait_charged(1_000_000);
+      start_gc();
     end
-    env.drain(4_000_000);
-    cfg.t_prog_tlc = 2400;
-    wait_charged(1_000_000);
 
-    // GC relocating, every slot taken by the host, then the cut
-    start_gc();
+    // writes until GC has flash work in flight, then statuses held so that every slot stays
+    // acknowledged and not durable
     fork
       saturate(0, lpas, 0);
     join_none
-    wait_victims(1, 2_000_000);
+    if (with_gc) begin
+      wait_victims(1, 2_000_000);
+      start = env.sys.cycle;
+      while (tally.outstanding[ppl_flash_tally::GC_PROGRAM] +
+             tally.outstanding[ppl_flash_tally::GC_READ] == 0 && env.sys.cycle - start < 1_000_000) begin
+        env.cycles(16);
+      end
+    end else begin
+      env.cycles(20000);
+    end
+    hold_statuses(1);
     start = env.sys.cycle;
-    while ((ppl_model_block_slots() < slots - 8 || tally.outstanding[ppl_flash_tally::GC_PROGRAM] +
-            tally.outstanding[ppl_flash_tally::GC_READ] == 0) && env.sys.cycle - start < 1_000_000) begin
+    while ((ppl_model_block_slots() < slots || host.in_flight > 0) &&
+           env.sys.cycle - start < 1_000_000) begin
       env.cycles(16);
     end
-    ppl_tb_report::check(ppl_model_block_slots() >= slots - 8, $sformatf(
-                         "only %0d of %0d slots held by the block at the cut",
+    env.reg_read(GC_STATUS, gc_status);
+    ppl_tb_report::check(ppl_model_block_slots() == slots && host.in_flight == 0, $sformatf(
+                         "%0d of %0d slots held by the block and %0d commands outstanding at the cut",
                          ppl_model_block_slots(),
-                         slots
+                         slots,
+                         host.in_flight
                          ));
+    if (with_gc) begin
+      ppl_tb_report::check(gc_status[0] && tally.outstanding[ppl_flash_tally::GC_PROGRAM] +
+                           tally.outstanding[ppl_flash_tally::GC_READ] > 0, $sformatf(
+                           "GC_STATUS %h and %0d GC operations in flight at the cut",
+                           gc_status,
+                           tally.outstanding[ppl_flash_tally::GC_PROGRAM] +
+                           tally.outstanding[ppl_flash_tally::GC_READ]
+                           ));
+    end
     env.reg_read64(ESTIMATE_LO, estimate);
+    env.reg_read64(DEBT_LO, debt);
     code = env.cap.code_of(env.cap.volts());
     granted = ppl_energy_joules(cfg.cap_farads, cfg.lsb_volts, cfg.vmin_code, code);
     ppl_tb_report::info($sformatf(
-                        "cut with %0d slots held, %0d GC operations in flight, ESTIMATE %g J, model %g J",
+                        "cut with %0d slots held, GC_STATUS %h, %0d GC operations in flight, ESTIMATE %g J, DEBT %g J, model %g J",
                         ppl_model_block_slots(),
+                        gc_status,
                         tally.outstanding[ppl_flash_tally::GC_PROGRAM] +
                         tally.outstanding[ppl_flash_tally::GC_READ],
                         real'(estimate) / 1099511627776.0,
+                        real'(debt) / 1099511627776.0,
                         granted
                         ));
     saturating = 0;
@@ -470,6 +544,7 @@ class ppl_test_dump_energy_8mib extends ppl_holdup_test;
     foreach (env.channels[c]) begin
       env.channels[c].charge_in_progress();
     end
+    hold_statuses(0);
 
     // the energy drawn from the cut to the end of the dump
     start = env.sys.cycle;

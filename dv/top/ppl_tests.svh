@@ -29,6 +29,7 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_health_test_aged health_test_aged;
   ppl_test_admission_saturate_gc admission_saturate_gc;
   ppl_test_dump_energy_8mib dump_energy_8mib;
+  ppl_test_steady_state_op7 steady_state_op7;
 
   case (name)
     "top_smoke": begin
@@ -150,6 +151,10 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_dump_energy_8mib": begin
       dump_energy_8mib = new(env);
       return dump_energy_8mib;
+    end
+    "top_steady_state_op7": begin
+      steady_state_op7 = new(env);
+      return steady_state_op7;
     end
     default: return null;
   endcase
