@@ -108,7 +108,7 @@ $(OUT)/%/result: $(OUT)/build/$$(call build_key,$$(call run_test,$$*))/status
 
 # the steady state over three writes of the logical space at 7% overprovisioning, outside CI; programs take
 # 600 cycles so that the run ends within hours
-STEADY_WRITES ?= 727806
+STEADY_WRITES ?= 2166189
 STEADY_PLUSARGS ?= +steady_full +steady_writes=$(STEADY_WRITES) +steady_checkpoints=6 +watchdog=400000000 +t_prog_tlc=600
 
 .PHONY: steady

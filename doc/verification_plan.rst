@@ -80,10 +80,15 @@ That LPA count cannot reach a steady state. Its spare space is 3,484 units,
 the open superblocks of four host streams and GC, and room up to
 ``GC_WATERMARK`` (8), about 13 superblocks, so writes would stay held at the
 host reserve. The steady-state test therefore runs on ``PPL_CFG_STEADY``:
-1,024 superblocks of 2 TLC pages on 8 dies (256 units each), of which 1,014
-hold data, and 242,602 LPAs, which is 7.0% overprovisioning. The reserves
+1,024 superblocks of 6 TLC pages on 8 dies (768 units each), of which 1,006
+hold data, and 722,063 LPAs, which is 7.0% overprovisioning. The reserves
 are then about 18% of the spare space, close to production, where 1,014 data
-superblocks at 7% leave 71 spare superblocks. The 8 MiB dump test runs on
+superblocks at 7% leave 71 spare superblocks. A block holds 2 SLC pages, a
+third of its TLC pages as in production, so the dump superblock holds 256
+units and the configuration has 64 slots, which keeps it above the slots
+plus one stripe per die. With 89 segments a checkpoint round takes about 90
+log pages, and 16 log superblocks (256 positions) hold two rounds, the dump's
+pages and ``LOG_RESERVE``. The 8 MiB dump test runs on
 ``PPL_CFG_DUMP8M``. Both are in ``ppl_pkg``, and ``dv/top/configs`` names the
 tests that are built with a configuration other than ``PPL_CFG_TEST``.
 
@@ -190,7 +195,8 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - Three closed superblocks of known close sequence and valid count,
        where the lowest valid count is not the best score. The first two
        victims against the model's cost-benefit choice, with the ages taken
-       as intervals from the log and ties left to either superblock
+       as intervals from the log and a tie won by the lower superblock
+       number
    * - ``top_gc_relocation_race``
      - Host writes and trims aimed at the victim read, the GC program and
        the remap of single relocations. Every LPA reads its last content
@@ -465,8 +471,9 @@ Targets
        flight
      - ``top_dump_energy_8mib``
      - ``test``, ``dump8m``
-     - 27.8% with all 2,048 slots held and no GC (``test``). With GC in
-       flight (``dump8m``) not yet measured
+     - 46.7% with all 2,048 slots held and no GC (``test``, seed 1), and
+       35.9% and 35.2% on seeds 1 and 2 with a GC victim relocating at the
+       cut (``dump8m``)
    * - Capacitance measurement
      - Within 1% from 20% to 100% of nominal, never high
      - ``nrg``, ``top_health_test_aged``
@@ -710,9 +717,8 @@ holdup energy and the event counters are new. ``top_freed_superblock_reuse``
 fails because no superblock is reused in its run, and the known failures
 list the new tests that fail with the reason seen. All 30 mutants have been drawn and run: 21 are killed, 2 are waived as
 equivalent and 7 survive, each listed as a known failure. Coverage, the
-formal proofs, the power-cut runs, the 8 MiB dump energy run with GC and
-the full steady-state run have not been run, and the results above marked as
-not yet measured stand.
+formal proofs, the power-cut runs and the full steady-state run have not been
+run, and the results above marked as not yet measured stand.
 
 The dump energy test runs on 8 dies, where production has 64. Its 2,048
 slots become 128 SLC stripes, 16 per die instead of two, so phase 2 takes

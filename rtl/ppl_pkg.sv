@@ -75,22 +75,23 @@ package ppl_pkg;
     rewrite_limit: 3
   };
 
-  // 1,024 superblocks of 256 units at 7% overprovisioning, so the free-pool reserves are a small
-  // share of the spare space as in production
+  // 1,024 superblocks of 768 units at 7% overprovisioning, so the free-pool reserves are a small
+  // share of the spare space as in production; 64 slots fit the dump superblock of 2 SLC pages,
+  // and 16 log superblocks hold two checkpoint rounds of 89 segments
   localparam ppl_cfg_t PPL_CFG_STEADY = '{
     channels: 8,
     dies_per_channel: 1,
-    tlc_pages: 2,
-    slc_pages: 4,
+    tlc_pages: 6,
+    slc_pages: 2,
     superblocks: 1024,
-    lpas: 242602,
-    slots: 128,
+    lpas: 722063,
+    slots: 64,
     gc_slots: 32,
     segment_entries: 8192,
     host_streams: 4,
     map_inflight: 64,
     log_sb_first: 1,
-    log_sb_count: 8,
+    log_sb_count: 16,
     fop_queue_depth: 8,
     rewrite_limit: 3
   };

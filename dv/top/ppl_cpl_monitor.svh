@@ -13,6 +13,7 @@ class ppl_cpl_monitor;
   int flash_reads;
   int ok_of[int];
   int not_ok;
+  int media_errors;
 
   function new(virtual ppl_cpl_if vif, virtual ppl_sys_if sys, ppl_tb_config cfg,
                ppl_dram_model dram);
@@ -69,6 +70,9 @@ class ppl_cpl_monitor;
         ok_of[opcode] = ok_of.exists(opcode) ? ok_of[opcode] + 1 : 1;
       end else begin
         not_ok++;
+        if (opcode == HOP_READ && beat.status == ST_MEDIA_ERROR) begin
+          media_errors++;
+        end
       end
     end else begin
       release_beats++;

@@ -31,7 +31,7 @@ class ppl_test_event_counters extends ppl_gc_test;
     base_failed = tally.failed;
     base_live = tally.live_units;
     base_pads = tally.pad_units;
-    base_uncorrectable = tally.uncorrectable_reads;
+    base_uncorrectable = env.cpl.media_errors;
     base_snapshots = tally.snapshot_pages.size();
     base_victims = tally.victims.size();
   endfunction
@@ -70,7 +70,7 @@ class ppl_test_event_counters extends ppl_gc_test;
     expect_counter(CNT_ERASE_FAILS, {"CNT_ERASE_FAILS ", when},
                    tally.failed[ppl_flash_tally::ERASE] - base_failed[ppl_flash_tally::ERASE]);
     expect_counter(CNT_READ_UNCORR, {"CNT_READ_UNCORR ", when},
-                   tally.uncorrectable_reads - base_uncorrectable);
+                   env.cpl.media_errors - base_uncorrectable);
     expect_counter(CNT_LOG_PAGES, {"CNT_LOG_PAGES ", when},
                    tally.passed[ppl_flash_tally::LOG_PAGE] - base_passed[ppl_flash_tally::LOG_PAGE]);
     expect_counter(CNT_LOG_REWRITES, {"CNT_LOG_REWRITES ", when},

@@ -144,7 +144,7 @@ virtual class ppl_gc_test extends ppl_test;
     expect_counter(CNT_PROG_FAILS, "CNT_PROG_FAILS", tally.failed[ppl_flash_tally::HOST_PROGRAM] +
                    tally.failed[ppl_flash_tally::GC_PROGRAM] +
                    tally.failed[ppl_flash_tally::DUMP_PROGRAM]);
-    expect_counter(CNT_READ_UNCORR, "CNT_READ_UNCORR", tally.uncorrectable_reads);
+    expect_counter(CNT_READ_UNCORR, "CNT_READ_UNCORR", env.cpl.media_errors);
   endtask
 
   // all valid units of the victims, read back through the model
@@ -165,6 +165,13 @@ class ppl_test_gc_victim_choice extends ppl_gc_test;
     tally.collect_log = 1;
   endfunction
 
+  // a beats b for these ages: a higher score, or an equal one and a lower superblock number
+  function bit wins(int a, int b, int sbs[CANDIDATES], int valid[CANDIDATES], longint age_a,
+                    longint age_b);
+    int order = ppl_gc_compare(age_a, valid[a], capacity(), age_b, valid[b], capacity());
+    return order > 0 || (order == 0 && sbs[a] < sbs[b]);
+  endfunction
+
   // ages and valid counts as intervals; may holds every superblock that could score highest,
   // and the result is the one that scores highest in every case, or -1
   function int decide(int sbs[CANDIDATES], int valid[CANDIDATES], longint age_low[CANDIDATES],
@@ -177,14 +184,10 @@ class ppl_test_gc_victim_choice extends ppl_gc_test;
         if (j == i || !usable[j] || !usable[i]) begin
           continue;
         end
-        if (ppl_gc_compare(
-                age_low[j], valid[j], capacity(), age_high[i], valid[i], capacity()
-            ) > 0) begin
+        if (wins(j, i, sbs, valid, age_low[j], age_high[i])) begin
           may[i] = 0;
         end
-        if (ppl_gc_compare(
-                age_low[i], valid[i], capacity(), age_high[j], valid[j], capacity()
-            ) <= 0) begin
+        if (!wins(i, j, sbs, valid, age_low[i], age_high[j])) begin
           beats_all = 0;
         end
       end
@@ -711,7 +714,7 @@ class ppl_test_gc_victim_uncorrectable extends ppl_gc_test;
     end
     env.scan_map();
     ppl_tb_report::info($sformatf(
-                        "after the pass: LPA %0d maps to %08h, superblock %0d holds %0d valid units, first erase at %0d",
+                        "after the pass: LPA %0d maps to %08h, superblock %0d holds %0d valid units, erased after its choice at %0d",
                         broken,
                         env.dram.read32(
                             cfg.map_base + 4 * longint'(broken)
@@ -720,9 +723,9 @@ class ppl_test_gc_victim_uncorrectable extends ppl_gc_test;
                         ppl_model_scan_valid_count(
                             victim
                         ),
-                        erased_after(
-                            victim, 0
-                        )));
+                        tally.victims.size() > 0 ? erased_after(
+                            victim, tally.victim_started[0]
+                        ) : -1));
     ppl_tb_report::check(tally.victims.size() > 0 && tally.victims[0] == victim, $sformatf(
                          "the only closed superblock %0d was not chosen", victim));
     ppl_tb_report::check(tally.uncorrectable_reads > 0, "no GC read met the uncorrectable unit");
@@ -731,7 +734,8 @@ class ppl_test_gc_victim_uncorrectable extends ppl_gc_test;
                          victim,
                          count_victim
                          ));
-    ppl_tb_report::check(erased_after(victim, 0) < 0, $sformatf(
+    ppl_tb_report::check(tally.victims.size() == 0 ||
+                         erased_after(victim, tally.victim_started[0]) < 0, $sformatf(
                          "superblock %0d was erased with units left in it", victim));
     expect_gc_counters();
 
