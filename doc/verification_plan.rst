@@ -246,9 +246,12 @@ initial state and with assertions on. Random tests run on fixed seeds.
        the flash streams prove, and the ceiling equals the model's. With the
        estimate forced below the debt, ``ENERGY_LOW`` and its interrupt rise,
        and no write completes, no host or GC read and no erase is issued and
-       the debt does not rise until the estimate recovers. The grant cycle
-       itself is not visible at the ports, so the bound after each grant is
-       left to the design's assertion and to ``nrg``
+       the debt does not rise until the estimate recovers. Then
+       ``ERASE_MARGIN`` is raised so that no erase fits even at the fixed
+       debt while a write does: writes are admitted and no erase is issued.
+       The grant cycle itself is not visible at the ports, so the bound
+       after each grant is checked only at the samples, and exactly by the
+       design's assertion and ``nrg``
    * - ``top_admission_stripe_drain``
      - Debt held at the ceiling and a health test started, while every
        buffered stripe must still drain without admission
@@ -304,7 +307,7 @@ initial state and with assertions on. Random tests run on fixed seeds.
        count and state. ``HOLD_LOG`` must never be seen. Reports write
        amplification, host writes per cycle and log records per cycle.
        Staging occupancy is not visible at the ports or registers. ``make
-       test`` runs 24,000 commands over 16,384 LPAs with the watermark
+       test`` runs 16,000 commands over 16,384 LPAs with the watermark
        raised so that GC runs early, and ``make steady`` writes the whole
        logical space three times at the reset watermark
    * - ``top_reset_mid_traffic``
@@ -471,16 +474,16 @@ Targets
        flight
      - ``top_dump_energy_8mib``
      - ``test``, ``dump8m``
-     - 46.7% with all 2,048 slots held and no GC (``test``, seed 1), and
-       35.9% and 35.2% on seeds 1 and 2 with a GC victim relocating at the
+     - 47.1% and 47.3% on seeds 1 and 2 with all 2,048 slots held and no
+       GC (``test``), and 35.9% and 35.2% with a GC victim relocating at the
        cut (``dump8m``)
    * - Capacitance measurement
      - Within 1% from 20% to 100% of nominal, never high
      - ``nrg``, ``top_health_test_aged``
      - ``test``
-     - worst 0.29%, never high (``nrg``). Worst 0.30%, never high, over
-       the five capacitances of ``top_health_test_aged``, which still fails
-       on its debt check (see the known failures)
+     - worst 0.29%, never high (``nrg``). Worst 0.39%, never high, over
+       the five capacitances of ``top_health_test_aged`` on both seeds,
+       which still fails on its debt check (see the known failures)
    * - Power cuts
      - 2,000 seeded cuts, every acknowledged LPA reads back its last content
      - ``top_power_cut_random`` (100 seeds)

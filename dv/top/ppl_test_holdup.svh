@@ -415,6 +415,7 @@ class ppl_test_admission_saturate_gc extends ppl_holdup_test;
     stop_sampling();
     wait_gc_idle(1_000_000);
     env.drain(1_000_000);
+    erases_held_first(size);
     ppl_tb_report::info($sformatf(
                         "admission: %0d samples, highest DEBT %0d, %0d above the ceiling, %0d below the flash streams",
                         samples,
@@ -425,6 +426,57 @@ class ppl_test_admission_saturate_gc extends ppl_holdup_test;
     ppl_tb_report::check(tally.victims.size() > 0, "GC never ran under the saturating writes");
     env.read_back(0, 3 * size);
     env.scan_map();
+  endtask
+
+  // an erase margin that no erase can meet even at the fixed debt, while a write still fits:
+  // writes go on, no erase starts, and erases come back with the margin
+  task erases_held_first(int size);
+    longint unsigned ceiling;
+    longint fixed_units;
+    longint margin;
+    int erases_before;
+    int writes_before;
+    bit [31:0] counted;
+    longint start;
+    env.reg_read64(CEILING_LO, ceiling);
+    fixed_units = longint'(cfg.cost_units(cfg.cost_fixed)) + 2 * longint'(cfg.cost_units(cfg.cost_tlc_prog)) +
+        longint'(cfg.cost_units(cfg.cost_log_page));
+    margin = longint'(ceiling / 256) - fixed_units - longint'(cfg.cost_units(cfg.cost_erase)) + 16;
+    env.reg_write(ERASE_MARGIN, 32'(margin));
+    env.cycles(60_000);
+    erases_before = tally.requests[ppl_flash_tally::ERASE];
+    env.reg_read(CNT_WRITES, counted);
+    writes_before = int'(counted);
+    for (int k = 0; k < 3000; k++) begin
+      write(3 * size + (k % 2048), 2);
+    end
+    start = env.sys.cycle;
+    while (env.sys.cycle - start < 200_000 && int'(counted) - writes_before < 3000) begin
+      env.cycles(1000);
+      env.reg_read(CNT_WRITES, counted);
+    end
+    ppl_tb_report::info($sformatf(
+                        "erase margin %0d: %0d writes admitted, %0d erases issued",
+                        margin,
+                        int'(counted) - writes_before,
+                        tally.requests[ppl_flash_tally::ERASE] - erases_before
+                        ));
+    ppl_tb_report::check(int'(counted) - writes_before >= 1000 &&
+                         tally.requests[ppl_flash_tally::ERASE] == erases_before, $sformatf(
+                         "with no room for an erase: %0d writes admitted and %0d erases issued",
+                         int'(counted) - writes_before,
+                         tally.requests[ppl_flash_tally::ERASE] - erases_before
+                         ));
+    // erases must follow once they fit, or none was wanted and the check above proved nothing
+    env.reg_write(ERASE_MARGIN, cfg.cost_units(cfg.cost_erase_margin));
+    start = env.sys.cycle;
+    while (env.sys.cycle - start < 200_000 && tally.requests[ppl_flash_tally::ERASE] == erases_before) begin
+      env.cycles(1000);
+    end
+    ppl_tb_report::check(tally.requests[ppl_flash_tally::ERASE] > erases_before,
+                         "no erase was issued after the margin came back, so none was held");
+    host.wait_idle(1_000_000);
+    env.drain(1_000_000);
   endtask
 endclass
 

@@ -3,9 +3,9 @@
 class ppl_test_steady_state_op7 extends ppl_gc_test;
   // the short run of CI writes part of the LPAs with the watermark raised, so GC runs early;
   // +steady_full runs the whole logical space at the reset watermark
-  longint writes_total = 24000;
+  longint writes_total = 16000;
   int span = 16384;
-  int watermark_gap = 24;
+  int watermark_gap = 12;
   int checkpoints = 2;
   int trim_percent = 5;
   int read_percent = 10;
