@@ -46,6 +46,7 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_powercut powercut;
   ppl_test_gc_host_rewrite_cut gc_host_rewrite_cut;
   ppl_test_trim_buffered_cut trim_buffered_cut;
+  ppl_test_steady_state_op7 steady_state_op7;
 
   case (name)
     "top_smoke": begin
@@ -235,6 +236,10 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_trim_buffered_cut": begin
       trim_buffered_cut = new(env);
       return trim_buffered_cut;
+    end
+    "top_steady_state_op7": begin
+      steady_state_op7 = new(env);
+      return steady_state_op7;
     end
     default: return null;
   endcase
