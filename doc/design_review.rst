@@ -170,7 +170,9 @@ fixed plan.
        the recovered log and its summary was applied in the same recovery
        with the same mount number. Otherwise the map is scanned
      - ``rcv_mount`` (counts from a summary only when its commit record
-       is the last page). ``top_remount_unclean_reset`` not yet written
+       is the last page), ``top_summary_earlier_dump_reset`` (shutdown,
+       mount, durable writes, reset without a dump and mount in one
+       simulation). ``top_remount_unclean_reset`` not yet written
    * - 16
      - Issuing a buffered stripe as a TLC program raised the debt and needed
        admission, so with the debt at the ceiling, or during a health test,
@@ -196,8 +198,9 @@ fixed plan.
      - Each superblock counts its outstanding programs and commits. The
        empty test and the release sequence are taken only when that count is
        zero
-     - ``blk`` (last stripes pending when the count reaches zero).
-       ``top_close_pending_commit`` not yet written
+     - ``blk`` (last stripes pending when the count reaches zero),
+       ``top_last_stripe_empty_superblock`` (the last stripe held at the
+       top). ``top_close_pending_commit`` not yet written
    * - 19
      - One partial stripe sits idle. Its slots hold tags for LPAs of the GC
        victim, whose valid count cannot reach zero, so GC reclaims nothing

@@ -240,6 +240,13 @@ manager). Rule 1 removes it.
 7. The remap of L1 from A.0 to B.0 finds A.0 and applies. L1 now reads the
    data it held before the trim.
 
+``top_relocation_reused_ppa`` drives this sequence through the ports. The GC
+program that relocates units of A to the last die is held there, on a die that
+is bad in every log superblock so that the log keeps going. Trims then empty
+A and other trims move the durable sequence on. A must neither return to the
+free pool nor be erased while the program is held, and must be freed after
+it.
+
 Summary of an earlier dump after a reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -257,6 +264,12 @@ its own dump. The rule of :doc:`design` (section Recovery, step 5) removes it.
 5. Mount. The commit record is still the newest and names its own summary, so
    A's count is taken as zero and A is erased while L0 maps to A.0.
 
+``top_summary_earlier_dump_reset`` drives this sequence in one simulation,
+with ``CTRL.SHUTDOWN`` in place of the cut. The first mount must take its
+counts from the summary and the second from the scan, and the summary page
+that each mount writes must show every superblock that holds mapped units as
+open, closed or reserved.
+
 Last stripe of an empty superblock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -271,6 +284,10 @@ tested as rule 3 states, removes it.
    passed it, and A is freed and erased.
 4. S0's program completes for a superblock that is free, and the next stripe
    may be placed on the same page.
+
+``top_last_stripe_empty_superblock`` rewrites every earlier unit of A on
+another stream, then holds A's last stripe on the last die in the same way as
+``top_relocation_reused_ppa``, with the same checks.
 
 Discarded page replayed by a later mount
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -185,6 +185,18 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - Snapshots of segments under heavy traffic, tags in the segment. The
        durable log replays without inconsistency during the run, and its
        replay equals the map at the end
+   * - ``top_relocation_reused_ppa``
+     - The GC program relocating a victim's units held while trims empty
+       the victim and the durable sequence moves on. The victim is neither
+       freed nor erased until the relocation ends (protocol model rule 1)
+   * - ``top_last_stripe_empty_superblock``
+     - A superblock closing with a valid count of zero while its last
+       stripe is held. It is neither freed nor erased until that stripe
+       commits (rule 3)
+   * - ``top_summary_earlier_dump_reset``
+     - Shutdown with a summary, mount with summary counts, writes made
+       durable, reset without a dump, mount with scanned counts. The summary
+       each mount writes shows no superblock holding mapped units as free
    * - ``top_trim_range_dropped_early``
      - TRIM ranges each followed at once by a WRITE and a READ of an LPA
        inside them (protocol model rule 10)

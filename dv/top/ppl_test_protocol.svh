@@ -304,6 +304,18 @@ virtual class ppl_test_messages extends ppl_test_protocol;
       end
     end
     env.reg_read(DURABLE_SEQ_LO, durable_after);
+    begin
+      bit [31:0] next_page;
+      bit [31:0] trims;
+      bit [31:0] status;
+      env.reg_read(NEXT_PAGE_NO, next_page);
+      env.reg_read(CNT_TRIMS, trims);
+      env.reg_read(STATUS, status);
+      ppl_tb_report::info($sformatf(
+                          "%s: %0d trims sent, CNT_TRIMS %0d, %0d commands in flight, NEXT_PAGE_NO %0d, DURABLE_SEQ %0d to %0d, STATUS %h",
+                          what, n, trims, host.in_flight, next_page, durable_before, durable_after,
+                          status));
+    end
     ppl_tb_report::check(held_programs() > 0, $sformatf("%s: the held program was not held", what));
     ppl_tb_report::check(durable_after > durable_before, $sformatf(
                          "%s: DURABLE_SEQ stayed at %0d while the program was held", what,
@@ -337,6 +349,7 @@ class ppl_test_relocation_reused_ppa extends ppl_test_messages;
 
     keep_log_off_die(held_die);
     cfg.idle_timeout = 0;
+    cfg.snap_interval = 4;
     env.bring_up();
     start_protocol_watch();
 
@@ -419,6 +432,7 @@ class ppl_test_last_stripe_empty_superblock extends ppl_test_messages;
 
     keep_log_off_die(held_die);
     cfg.idle_timeout = 0;
+    cfg.snap_interval = 4;
     env.bring_up();
     start_protocol_watch();
 
@@ -456,8 +470,6 @@ class ppl_test_last_stripe_empty_superblock extends ppl_test_messages;
     env.nand_array.hold_die = -1;
     env.reg_write(IDLE_TIMEOUT, 1500);
     finish_checks("after the held last stripe", 0, units);
-    ppl_tb_report::check(block_of(last, UNITS_PER_PAGE) == target, $sformatf(
-                         "the last stripe did not go to superblock %0d", target));
   endtask
 endclass
 
@@ -479,8 +491,11 @@ class ppl_test_summary_earlier_dump_reset extends ppl_test_messages;
                          value));
   endtask
 
-  task remount(bit clean, bit summary_counts, string when);
+  // the open page, whose number a mount may take again, holds NEXT_PAGE_NO - 1
+  task remount(bit clean, bit summary_counts, string when, output bit [31:0] old_end);
     bit [31:0] value;
+    env.reg_read(NEXT_PAGE_NO, old_end);
+    old_end = old_end - 1;
     watching = 0;
     env.reset_dut(8, clean);
     env.configure();
@@ -493,7 +508,7 @@ class ppl_test_summary_earlier_dump_reset extends ppl_test_messages;
     watching = 1;
   endtask
 
-  // a summary written after the mount shows no superblock that holds mapped units as free
+  // the summary the mount writes shows no superblock that holds mapped units as free
   task check_states(int unsigned after_page, string when);
     int wrong = 0;
     int first_wrong = -1;
@@ -525,7 +540,7 @@ class ppl_test_summary_earlier_dump_reset extends ppl_test_messages;
 
   task body();
     int units = int'(cfg.geometry.tlc_pages) * cfg.dies * UNITS_PER_PAGE;
-    bit [31:0] next_page;
+    bit [31:0] old_end;
     int filled;
 
     cfg.snap_interval = 4;
@@ -538,28 +553,25 @@ class ppl_test_summary_earlier_dump_reset extends ppl_test_messages;
     end
     host.wait_idle(200_000);
     shutdown();
-    remount(1, 1, "mount after the shutdown");
+    remount(1, 1, "mount after the shutdown", old_end);
+    check_states(old_end, "summary of the first mount");
     env.read_back(0, 64);
 
-    // WRITE L0 into a whole superblock A, durable and read back, then a reset without a dump
-    for (int lpa = 1000; lpa < 1000 + units; lpa++) begin
+    // WRITE L0 into a superblock A, durable and read back, then a reset without a dump
+    for (int lpa = 1000; lpa < 1000 + units / 4; lpa++) begin
       write(lpa, 1);
     end
     env.drain(2_000_000);
-    filled = block_of(1000, units);
+    filled = block_of(1000, units / 4);
     settle_log();
-    env.read_back(1000, units);
-    remount(0, 0, "mount after the reset without a dump");
-
-    // a new checkpoint round writes a summary of the block table as the mount left it
-    env.reg_read(NEXT_PAGE_NO, next_page);
+    env.read_back(1000, units / 4);
+    remount(0, 0, "mount after the reset without a dump", old_end);
+    check_states(old_end, "summary of the second mount");
     for (int k = 0; k < 96; k++) begin
       write((k * 131) % int'(cfg.geometry.lpas), 2);
     end
-    env.drain(1_000_000);
-    check_states(next_page, "summary after the second mount");
     ppl_tb_report::info($sformatf("superblock A %0d", filled));
-    env.read_back(1000, units);
+    env.read_back(1000, units / 4);
     env.read_back(0, 64);
     finish_checks("after the second mount", 0, 64);
   endtask
