@@ -80,6 +80,9 @@ typedef struct {
   int history_errors;
   int rejected;
 
+  int *applied;
+  int applied_count;
+
   unsigned anchor_start_page_no;
   unsigned long long anchor_number;
   unsigned anchor_mount;
@@ -88,6 +91,17 @@ typedef struct {
   unsigned anchor_start_die;
   unsigned long long anchor_masks[ANCHOR_MASKS_MAX];
   int anchor_mask_count;
+
+  /* what the last replay applied */
+  int deltas;
+  int records;
+  int segment_pages;
+  unsigned max_mount;
+  unsigned last_type;
+  unsigned last_mount;
+  unsigned summary_mount;
+  int commit_summary_written;
+  unsigned commit_summary_page_no;
 
   char message[512];
 } log_t;
@@ -131,6 +145,7 @@ static void log_free(void)
   free(lg->sb);
   free(lg->summary);
   free(lg->valid);
+  free(lg->applied);
   free(lg);
   lg = NULL;
 }
@@ -342,6 +357,7 @@ static void apply_summary(const page_t *page)
   }
   lg->summary_seen = 1;
   lg->summary_page_no = page->page_no;
+  lg->summary_mount = page->mount;
 }
 
 static void apply_page(const page_t *page, int from_format)
@@ -367,6 +383,7 @@ static void apply_page(const page_t *page, int from_format)
     }
     lg->snapshot_seen[page->segment] = 1;
     lg->snapshot_seq[page->segment] = page->snapshot_seq;
+    lg->segment_pages++;
     offset = (unsigned)lg->segment_entries * 4;
   }
 
@@ -400,9 +417,11 @@ static void apply_page(const page_t *page, int from_format)
         }
       }
       lg->map[lpa] = new_entry;
+      lg->deltas++;
     } else if (type != REC_PAD) {
       apply_block_record(record);
     }
+    lg->records++;
     lg->last_seq = seq;
   }
 }
@@ -428,6 +447,15 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
   lg->summary_seen = 0;
   lg->last_seq = 0;
   lg->last_page_no = start_page_no - 1;
+  lg->applied_count = 0;
+  lg->deltas = 0;
+  lg->records = 0;
+  lg->segment_pages = 0;
+  lg->max_mount = 0;
+  lg->last_type = 0;
+  lg->last_mount = 0;
+  lg->commit_summary_written = 0;
+  lg->commit_summary_page_no = 0;
   for (;;) {
     int ties;
     const page_t *page = choose_page(expected, last_position, window, last_mount, &ties);
@@ -442,11 +470,22 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
       lg->history_errors++;
       note("page %u starts at sequence %llu, expected %llu", expected, page->first_seq, next_seq);
     }
+    lg->applied = (int *)realloc(lg->applied, (size_t)(applied + 1) * sizeof(int));
+    lg->applied[applied] = (int)(page - lg->pages);
+    lg->applied_count = applied + 1;
     if (page->type == PG_LOG) {
       apply_page(page, from_format);
     } else if (page->type == PG_SUMMARY) {
       apply_summary(page);
+    } else if (page->type == PG_COMMIT) {
+      lg->commit_summary_written = page->data[16];
+      lg->commit_summary_page_no = read32(page->data + 20);
     }
+    if (page->mount > lg->max_mount) {
+      lg->max_mount = page->mount;
+    }
+    lg->last_type = page->type;
+    lg->last_mount = page->mount;
     next_seq = page->first_seq + page->record_count;
     last_position = page->position;
     last_mount = page->mount;
@@ -469,6 +508,38 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
 }
 
 unsigned ppl_log_last_page_no(void) { return lg->last_page_no; }
+
+int ppl_log_deltas(void) { return lg->deltas; }
+
+int ppl_log_records(void) { return lg->records; }
+
+int ppl_log_segment_pages(void) { return lg->segment_pages; }
+
+unsigned ppl_log_max_mount(void) { return lg->max_mount; }
+
+/* highest mount number of any page that passed its CRC, applied or not */
+unsigned ppl_log_max_mount_read(void)
+{
+  unsigned highest = 0;
+  int i;
+  for (i = 0; i < lg->page_count; i++) {
+    if (lg->pages[i].mount > highest) {
+      highest = lg->pages[i].mount;
+    }
+  }
+  return highest;
+}
+
+/*
+ * counts come from a summary only when the last page replayed is a commit page
+ * naming a summary that this replay applied with the commit page's mount number
+ */
+int ppl_log_counts_from_summary(void)
+{
+  return lg->last_type == PG_COMMIT && lg->commit_summary_written && lg->summary_seen &&
+         lg->summary_page_no == lg->commit_summary_page_no &&
+         lg->summary_mount == lg->last_mount;
+}
 
 long long ppl_log_last_seq(void) { return (long long)lg->last_seq; }
 
@@ -521,6 +592,99 @@ unsigned long long ppl_log_sb_bad_dies(int sb)
   return sb >= 0 && sb < lg->superblocks ? lg->sb[sb].bad_dies : 0;
 }
 
+/* records of the pages applied by the last replay, in sequence order */
+
+typedef int (*record_test_t)(const unsigned char *record, unsigned long long seq, const void *arg);
+
+static long long find_record(record_test_t test, const void *arg, int last)
+{
+  long long found = -1;
+  int a;
+  for (a = 0; a < lg->applied_count; a++) {
+    const page_t *page = &lg->pages[lg->applied[a]];
+    unsigned offset = (page->flags & FLAG_SEGMENT) ? (unsigned)lg->segment_entries * 4 : 0;
+    unsigned i;
+    if (page->type != PG_LOG) {
+      continue;
+    }
+    for (i = 0; i < page->record_count; i++) {
+      unsigned long long seq = page->first_seq + i;
+      if (test(page->data + offset + i * RECORD_BYTES, seq, arg)) {
+        found = (long long)seq;
+        if (!last) {
+          return found;
+        }
+      }
+    }
+  }
+  return found;
+}
+
+typedef struct {
+  unsigned sb;
+  unsigned page;
+  unsigned die;
+} place_t;
+
+static int delta_into(const unsigned char *record, unsigned long long seq, const void *arg)
+{
+  const place_t *place = (const place_t *)arg;
+  unsigned entry = read32(record + 10);
+  (void)seq;
+  return record[0] == REC_MAP_DELTA && !(entry & ENTRY_TAG_BIT) &&
+         (entry >> PPA_SB_SHIFT) == place->sb && ((entry >> 10) & 0x7ffu) == place->page &&
+         ((entry >> 4) & 0x3fu) == place->die;
+}
+
+long long ppl_log_first_delta_into(int sb, int page, int die)
+{
+  place_t place;
+  place.sb = (unsigned)sb;
+  place.page = (unsigned)page;
+  place.die = (unsigned)die;
+  return find_record(delta_into, &place, 0);
+}
+
+typedef struct {
+  unsigned long long seq;
+  int deltas_only;
+} before_t;
+
+static int record_before(const unsigned char *record, unsigned long long seq, const void *arg)
+{
+  const before_t *before = (const before_t *)arg;
+  return seq < before->seq && record[0] != REC_PAD &&
+         (!before->deltas_only || record[0] == REC_MAP_DELTA);
+}
+
+long long ppl_log_last_record_before(long long seq, int deltas_only)
+{
+  before_t before;
+  before.seq = (unsigned long long)seq;
+  before.deltas_only = deltas_only;
+  return find_record(record_before, &before, 1);
+}
+
+static int remap_after(const unsigned char *record, unsigned long long seq, const void *arg)
+{
+  return record[0] == REC_MAP_DELTA && record[1] == 2 && seq > *(const unsigned long long *)arg;
+}
+
+long long ppl_log_first_remap_after(long long seq)
+{
+  unsigned long long after = (unsigned long long)seq;
+  return find_record(remap_after, &after, 0);
+}
+
+static int trim_delta(const unsigned char *record, unsigned long long seq, const void *arg)
+{
+  (void)seq;
+  (void)arg;
+  return record[0] == REC_MAP_DELTA && record[1] == 1;
+}
+
+long long ppl_log_last_trim_seq(void) { return find_record(trim_delta, NULL, 1); }
+
 /* anchor, the first 64 bytes of an anchor page */
 
 int ppl_log_anchor(const uint32_t *words)
@@ -547,6 +711,16 @@ int ppl_log_anchor(const uint32_t *words)
   lg->anchor_start_page = read16(bytes + 34);
   lg->anchor_start_die = read16(bytes + 36);
   return 1;
+}
+
+unsigned ppl_log_anchor_mount(void) { return lg->anchor_mount; }
+
+/* log position of the anchor's replay start, counting every die of each page row */
+int ppl_log_anchor_start_position(int log_sb_first, int slc_pages, int dies)
+{
+  return (((int)lg->anchor_start_sb - log_sb_first) * slc_pages + (int)lg->anchor_start_page) *
+             dies +
+         (int)lg->anchor_start_die;
 }
 
 unsigned ppl_log_anchor_start_page_no(void) { return lg->anchor_start_page_no; }
@@ -586,8 +760,6 @@ unsigned long long ppl_log_anchor_mask(int index)
 {
   return index >= 0 && index < lg->anchor_mask_count ? lg->anchor_masks[index] : 0;
 }
-
-unsigned ppl_log_anchor_mount(void) { return lg->anchor_mount; }
 
 /* log position of the replay start, as superblock, SLC page and die */
 unsigned ppl_log_anchor_start_sb(void) { return lg->anchor_start_sb; }

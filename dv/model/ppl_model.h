@@ -84,6 +84,8 @@ long long ppl_model_candidate(int lpa, int index);
 int ppl_model_content_ok(int lpa, long long token);
 int ppl_model_lpa_busy(int lpa);
 void ppl_model_observe(int lpa, long long token);
+void ppl_model_note_set(const char *key, long long value);
+long long ppl_model_note(const char *key);
 int ppl_model_save(const char *path);
 int ppl_model_load(const char *path);
 int ppl_model_errors(void);
@@ -105,6 +107,12 @@ int ppl_log_page_end(void);
 int ppl_log_page_count(void);
 int ppl_log_replay(unsigned start_page_no, int start_position, int window, int from_format);
 unsigned ppl_log_last_page_no(void);
+int ppl_log_deltas(void);
+int ppl_log_records(void);
+int ppl_log_segment_pages(void);
+unsigned ppl_log_max_mount(void);
+unsigned ppl_log_max_mount_read(void);
+int ppl_log_counts_from_summary(void);
 long long ppl_log_last_seq(void);
 unsigned ppl_log_entry(int lpa);
 unsigned ppl_log_valid_count(int sb);
@@ -126,7 +134,18 @@ unsigned ppl_log_anchor_mount(void);
 unsigned ppl_log_anchor_start_sb(void);
 unsigned ppl_log_anchor_start_page(void);
 unsigned ppl_log_anchor_start_die(void);
+int ppl_log_anchor_start_position(int log_sb_first, int slc_pages, int dies);
 const char *ppl_log_message(void);
+
+/* records of the replayed log, for the ages of superblocks */
+long long ppl_log_first_delta_into(int sb, int page, int die);
+long long ppl_log_last_record_before(long long seq, int deltas_only);
+long long ppl_log_first_remap_after(long long seq);
+long long ppl_log_last_trim_seq(void);
+
+/* GC: 1 when the score of a is above that of b, 0 when equal, -1 when below */
+int ppl_gc_compare(long long age_a, unsigned valid_a, unsigned capacity_a, long long age_b,
+                   unsigned valid_b, unsigned capacity_b);
 
 /* CRC-32C (Castagnoli, reflected, init and final xor all ones) */
 unsigned ppl_crc32c(const unsigned char *data, unsigned long length);

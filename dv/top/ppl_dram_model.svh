@@ -214,6 +214,15 @@ class ppl_dram_model;
     vif.rlast <= 0;
   endfunction
 
+  // requests taken and not yet answered
+  function int waiting();
+    int count = aw_wait.size() + w_data.size() + (b_now != null) + (r_now != null);
+    for (int id = 0; id < AXI_IDS; id++) begin
+      count += b_wait[id].size() + r_wait[id].size();
+    end
+    return count;
+  endfunction
+
   // the slave is reset with the block, so nothing issued before the reset is answered
   function void flush();
     aw_wait.delete();
@@ -300,11 +309,12 @@ class ppl_dram_model;
 
     if (r_now != null && vif.rvalid && vif.rready) begin
       r_shown = 0;
+      // the client sees the error with the first beat, so the model hears of it then
+      if (r_now.error && r_now.beat == 0) begin
+        error_cycles.push_back(sys.cycle);
+      end
       r_now.beat++;
       if (r_now.beat == r_now.beats) begin
-        if (r_now.error) begin
-          error_cycles.push_back(sys.cycle);
-        end
         void'(r_wait[r_now.id].pop_front());
         r_now = null;
       end else if (interleave) begin

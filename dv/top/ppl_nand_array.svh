@@ -41,6 +41,7 @@ class ppl_nand_array;
   int program_fail_next[int];
   int erase_fail_next[int];
   int log_fail_next[int];
+  int gc_program_fail_next;
   int log_fail_page[longint];
   int hold_die = -1;
   int hold_block = -1;
@@ -150,6 +151,9 @@ class ppl_nand_array;
     end else if (log_fail_next.exists(die) && log_fail_next[die] > 0 && log_class) begin
       log_fail_next[die]--;
       fail = 1;
+    end else if (gc_program_fail_next > 0 && !log_class && from_gc_slots(unit_list)) begin
+      gc_program_fail_next--;
+      fail = 1;
     end else if (log_class && log_fail_page.size() > 0 && fail_by_page_no(unit_list)) begin
       fail = 1;
     end else if (ppl_tb_random::below(1000) < cfg.program_fail_permille) begin
@@ -205,6 +209,16 @@ class ppl_nand_array;
     foreach (unit_list[u]) begin
       longint unsigned addr = longint'(unit_list[u].addr);
       if (unit_list[u].spare_valid && addr >= first && addr < first + count) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function bit from_gc_slots(fl_req_unit_t unit_list[$]);
+    foreach (unit_list[u]) begin
+      if (unit_list[u].addr >= (cfg.gc_base >> 12) &&
+          unit_list[u].addr < (cfg.gc_base >> 12) + cfg.geometry.gc_slots) begin
         return 1;
       end
     end
