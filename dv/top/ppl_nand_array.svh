@@ -43,7 +43,9 @@ class ppl_nand_array;
   int log_fail_next[int];
   int gc_program_fail_next;
   int log_fail_page[longint];
+  int fail_block_next[int];
   int hold_die = -1;
+  longint hold_log_page = -1;
   int hold_block = -1;
   bit hold_from_gc;
   int log_page_fails[longint];
@@ -156,6 +158,9 @@ class ppl_nand_array;
       fail = 1;
     end else if (log_class && log_fail_page.size() > 0 && fail_by_page_no(unit_list)) begin
       fail = 1;
+    end else if (!log_class && fail_block_next.exists(blk) && fail_block_next[blk] > 0) begin
+      fail_block_next[blk]--;
+      fail = 1;
     end else if (ppl_tb_random::below(1000) < cfg.program_fail_permille) begin
       fail = 1;
     end
@@ -198,11 +203,14 @@ class ppl_nand_array;
     return FRES_OK;
   endfunction
 
-  // a program on the held die (and block, unless -1) whose units come from the GC slots or the
-  // host slots stays busy until released, as a very slow program would
+  // a program of the held log page, or on the held die (and block, unless -1) with units from the
+  // GC slots or the host slots, stays busy until released, as a very slow program would
   function bit held_program(int die, int blk, fl_req_unit_t unit_list[$]);
     longint unsigned first = hold_from_gc ? cfg.gc_base >> 12 : cfg.slot_base >> 12;
     longint unsigned count = hold_from_gc ? cfg.geometry.gc_slots : cfg.geometry.slots;
+    if (hold_log_page >= 0 && log_page_no(unit_list) == hold_log_page) begin
+      return 1;
+    end
     if (die != hold_die || (hold_block >= 0 && blk != hold_block)) begin
       return 0;
     end

@@ -45,5 +45,6 @@ package ppl_tb_pkg;
   `include "ppl_test_log.svh"
   `include "ppl_test_protocol.svh"
   `include "ppl_test_powercut.svh"
+  `include "ppl_test_cuts.svh"
   `include "ppl_tests.svh"
 endpackage

@@ -115,7 +115,7 @@ virtual class ppl_test_log extends ppl_test;
   endfunction
 
   // an erase is checked when its die starts it, before any page is lost
-  function void erase_started(int die, int blk);
+  virtual function void erase_started(int die, int blk);
     ppl_anchor_copy copies[$];
     ppl_anchor_copy best;
     read_anchors(copies);

@@ -576,3 +576,117 @@ class ppl_test_summary_earlier_dump_reset extends ppl_test_messages;
     finish_checks("after the second mount", 0, 64);
   endtask
 endclass
+
+// pages beyond a torn page, discarded by one mount, must not be replayed by the next one
+class ppl_test_discarded_page_later_mount extends ppl_test_messages;
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  // a stop without a dump tears the held page, the way a program in flight can tear
+  function void tear_held();
+    for (int c = 0; c < CHANNELS; c++) begin
+      foreach (env.channels[c].held[i]) begin
+        ppl_flash_op op = env.channels[c].held[i];
+        int die = int'(op.hdr.die);
+        env.nand_array.cut(die, int'(op.hdr.block), int'(op.hdr.page), int'(op.hdr.op));
+        if (env.channels[c].busy.exists(die) && env.channels[c].busy[die] == op) begin
+          env.channels[c].busy.delete(die);
+        end
+        env.nand_array.op_ids.delete(int'(op.hdr.op_id));
+      end
+      env.channels[c].held.delete();
+    end
+  endfunction
+
+  // readable log pages of one mount number from a page number on
+  function int pages_of_mount(int unsigned mount, longint from_page);
+    int count = 0;
+    for (int sb = int'(cfg.geometry.log_sb_first); sb < int'(cfg.geometry.log_sb_first + cfg.geometry.log_sb_count); sb++) begin
+      for (int page = 0; page < int'(cfg.geometry.slc_pages); page++) begin
+        for (int die = 0; die < cfg.dies; die++) begin
+          ppl_nand_page held = env.nand_array.readable_page(die, sb, page);
+          if (held != null && held.unit_list[UNITS_PER_PAGE-1] != null) begin
+            bit [AXI_DATA_W-1:0] trailer = env.nand_array.unit_beat(
+                held.unit_list[UNITS_PER_PAGE-1], 126
+            );
+            if (trailer[31:0] == 32'h474c_5050 && trailer[95:64] == mount &&
+                longint'(trailer[127:96]) >= from_page) begin
+              count++;
+            end
+          end
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  task remount(string when);
+    watching = 0;
+    env.reset_dut(8, 0);
+    env.configure();
+    env.mount();
+    check_replay_equals_map(when);
+    watching = 1;
+  endtask
+
+  task body();
+    bit [31:0] next_page;
+    longint torn_page;
+    longint start;
+    int stale;
+    int beyond;
+
+    cfg.snap_interval = 2;
+    env.bring_up();
+    start_protocol_watch();
+    for (int lpa = 0; lpa < 256; lpa++) begin
+      write(lpa, 0);
+    end
+    env.drain(1_000_000);
+    settle_log();
+
+    // the next page is held while the writer goes on past it
+    env.reg_read(NEXT_PAGE_NO, next_page);
+    torn_page = longint'(next_page) - 1;
+    env.nand_array.hold_log_page = torn_page;
+    for (int lpa = 0; lpa < 256; lpa++) begin
+      write(lpa, 1);
+    end
+    host.wait_idle(400_000);
+    start = env.sys.cycle;
+    do begin
+      env.cycles(500);
+      stale = pages_of_mount(1, torn_page + 1);
+    end while ((held_programs() == 0 || stale < 6) && env.sys.cycle - start < 200_000);
+    ppl_tb_report::check(held_programs() > 0, $sformatf("log page %0d was never programmed",
+                                                        torn_page));
+    ppl_tb_report::info($sformatf("page %0d held, %0d later pages of mount 1 in flash", torn_page,
+                                  stale));
+
+    // a reset tears the held page; the mount ends the log before it
+    tear_held();
+    env.nand_array.hold_log_page = -1;
+    remount("mount after the torn page");
+    env.read_back(0, 256);
+
+    // a few writes made durable, so the new log ends before the discarded pages' numbers
+    for (int lpa = 0; lpa < 32; lpa++) begin
+      write(lpa, 2);
+    end
+    env.drain(1_000_000);
+    settle_log();
+    env.reg_read(NEXT_PAGE_NO, next_page);
+    stale = pages_of_mount(1, torn_page + 1);
+    beyond = pages_of_mount(1, longint'(next_page) - 1);
+    ppl_tb_report::info($sformatf(
+                        "%0d discarded pages of mount 1 left from page %0d on, %0d of them past the new log end %0d",
+                        stale, torn_page + 1, beyond, next_page - 2));
+    ppl_tb_report::check(stale > 0, "no discarded page is left beside the new pages, nothing tested");
+    env.read_back(0, 256);
+
+    // a second reset without a dump; every LPA must come back as read before it
+    remount("mount after the second reset");
+    finish_checks("after the second mount", 0, 256);
+  endtask
+endclass

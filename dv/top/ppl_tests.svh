@@ -42,8 +42,20 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_relocation_reused_ppa relocation_reused_ppa;
   ppl_test_last_stripe_empty_superblock last_stripe_empty_superblock;
   ppl_test_summary_earlier_dump_reset summary_earlier_dump_reset;
+  ppl_test_discarded_page_later_mount discarded_page_later_mount;
   ppl_test_snapshot_collisions snapshot_collisions;
   ppl_test_powercut powercut;
+  ppl_test_dump_program_fail dump_program_fail;
+  ppl_test_dump_program_fail_phase1 dump_program_fail_phase1;
+  ppl_test_dump_log_fail dump_log_fail;
+  ppl_test_cut_during_health_test cut_during_health_test;
+  ppl_test_trim_long_power_fail trim_long_power_fail;
+  ppl_test_log_rewrite_window log_rewrite_window;
+  ppl_test_dram_error_shutdown dram_error_shutdown;
+  ppl_test_close_pending_commit close_pending_commit;
+  ppl_test_anchor_rollover_cut anchor_rollover_cut;
+  ppl_test_two_cuts_summary_skipped two_cuts_summary_skipped;
+  ppl_test_remount_unclean_reset remount_unclean_reset;
 
   case (name)
     "top_smoke": begin
@@ -225,6 +237,54 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_powercut": begin
       powercut = new(env);
       return powercut;
+    end
+    "top_dump_program_fail": begin
+      dump_program_fail = new(env);
+      return dump_program_fail;
+    end
+    "top_dump_program_fail_phase1": begin
+      dump_program_fail_phase1 = new(env);
+      return dump_program_fail_phase1;
+    end
+    "top_dump_log_fail": begin
+      dump_log_fail = new(env);
+      return dump_log_fail;
+    end
+    "top_cut_during_health_test": begin
+      cut_during_health_test = new(env);
+      return cut_during_health_test;
+    end
+    "top_trim_long_power_fail": begin
+      trim_long_power_fail = new(env);
+      return trim_long_power_fail;
+    end
+    "top_log_rewrite_window": begin
+      log_rewrite_window = new(env);
+      return log_rewrite_window;
+    end
+    "top_dram_error_shutdown": begin
+      dram_error_shutdown = new(env);
+      return dram_error_shutdown;
+    end
+    "top_close_pending_commit": begin
+      close_pending_commit = new(env);
+      return close_pending_commit;
+    end
+    "top_anchor_rollover_cut": begin
+      anchor_rollover_cut = new(env);
+      return anchor_rollover_cut;
+    end
+    "top_two_cuts_summary_skipped": begin
+      two_cuts_summary_skipped = new(env);
+      return two_cuts_summary_skipped;
+    end
+    "top_remount_unclean_reset": begin
+      remount_unclean_reset = new(env);
+      return remount_unclean_reset;
+    end
+    "top_discarded_page_later_mount": begin
+      discarded_page_later_mount = new(env);
+      return discarded_page_later_mount;
     end
     default: return null;
   endcase

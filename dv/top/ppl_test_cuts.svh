@@ -1,0 +1,621 @@
+// directed cases of the power-cut chains; the run after each cut mounts and checks as top_powercut
+virtual class ppl_test_cut extends ppl_test_powercut;
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  // format, or mount and check what the run before left, with every LPA read back
+  task start_run();
+    runs = int'(ppl_model_note("runs"));
+    ppl_model_note_set("runs", runs + 1);
+    mounted_run = cfg.nand_load != "";
+    host.run_tag = 16'(runs + 1);
+    choose_energy();
+    cfg.gc_watermark = 0;
+    env.cycles(4);
+    env.check_identity();
+    env.configure();
+    if (mounted_run) begin
+      mount_and_check();
+      env.read_back(0, span);
+      env.scan_map();
+    end else begin
+      env.format();
+      ppl_model_note_set("runs", runs + 1);
+      check_free_pool(0);
+    end
+  endtask
+
+  task writes(int count, int first = 0, int streams = 4);
+    for (int k = 0; k < count; k++) begin
+      write(first + int'(ppl_tb_random::below(span - first)), int'(ppl_tb_random::below(streams)));
+    end
+  endtask
+
+  task cut();
+    ppl_model_note_set("last_end", END_CUT);
+    env.cut_power();
+    env.cycles(int'(cfg.watchdog_cycles));
+  endtask
+
+  task dump_phase(output int phase);
+    bit [31:0] value;
+    env.reg_read(DUMP_STATUS, value);
+    phase = int'(value[2:0]);
+  endtask
+
+  function int dump_superblock(bit [31:0] dump_status);
+    return int'(dump_status[25:16]);
+  endfunction
+endclass
+
+// a dump program that fails on a die in phase 2, where the slots go to the dump superblock
+class ppl_test_dump_program_fail extends ppl_test_cut;
+  int dump_sb;
+  int planned = 2;
+
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    bit [31:0] value;
+    cfg.idle_timeout = 0;
+    start_run();
+    writes(300);
+    host.wait_idle(400_000);
+    env.reg_read(DUMP_STATUS, value);
+    dump_sb = dump_superblock(value);
+    env.nand_array.fail_block_next[dump_sb] = planned;
+    ppl_tb_report::info($sformatf("the next %0d programs into dump superblock %0d fail", planned,
+                                  dump_sb));
+    cut();
+  endtask
+
+  task dump_ended();
+    bit [31:0] value;
+    ppl_tb_report::check(env.nand_array.fail_block_next[dump_sb] == 0, $sformatf(
+                         "%0d of %0d planned failures in the dump superblock were not reached",
+                         env.nand_array.fail_block_next[dump_sb], planned));
+    env.reg_read(CNT_PROG_FAILS, value);
+    ppl_tb_report::check(value == env.nand_array.program_fails, $sformatf(
+                         "CNT_PROG_FAILS %0d, the flash failed %0d programs", value,
+                         env.nand_array.program_fails));
+  endtask
+endclass
+
+// a host program in flight at the cut fails in phase 1, and its units must reach the dump
+class ppl_test_dump_program_fail_phase1 extends ppl_test_cut;
+  int host_sb;
+
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  function bit program_in_flight(int blk);
+    for (int c = 0; c < CHANNELS; c++) begin
+      foreach (env.channels[c].busy[die]) begin
+        if (env.channels[c].busy[die].hdr.op == FOP_PROGRAM &&
+            int'(env.channels[c].busy[die].hdr.block) == blk) begin
+          return 1;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  task body();
+    longint start;
+    cfg.idle_timeout = 0;
+    start_run();
+    for (int lpa = 0; lpa < 32; lpa++) begin
+      write(lpa, 0);
+    end
+    env.drain(400_000);
+    host_sb = env.nand_array.requested_block[0];
+    for (int lpa = 32; lpa < 96; lpa++) begin
+      write(lpa, 0);
+    end
+    writes(40, 100, 4);
+    start = env.sys.cycle;
+    while (!program_in_flight(host_sb) && env.sys.cycle - start < 100_000) begin
+      env.cycles(1);
+    end
+    ppl_tb_report::check(program_in_flight(host_sb), $sformatf(
+                         "no program of superblock %0d in flight", host_sb));
+    env.nand_array.fail_block_next[host_sb] = 1;
+    cut();
+  endtask
+
+  task dump_ended();
+    bit [31:0] value;
+    ppl_tb_report::check(env.nand_array.fail_block_next[host_sb] == 0,
+                         "the program in flight at the cut did not fail");
+    env.reg_read(CNT_PROG_FAILS, value);
+    ppl_tb_report::check(value == env.nand_array.program_fails, $sformatf(
+                         "CNT_PROG_FAILS %0d, the flash failed %0d programs", value,
+                         env.nand_array.program_fails));
+  endtask
+endclass
+
+// every log page of the dump fails once and is rewritten
+class ppl_test_dump_log_fail extends ppl_test_cut;
+  longint first_page;
+
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    bit [31:0] next_page;
+    start_run();
+    writes(300);
+    host.wait_idle(400_000);
+    env.reg_read(NEXT_PAGE_NO, next_page);
+    first_page = longint'(next_page) - 1;
+    for (longint page = first_page; page < first_page + 8; page++) begin
+      env.nand_array.log_fail_page[page] = 1;
+    end
+    cut();
+  endtask
+
+  task dump_ended();
+    bit [31:0] value;
+    int failed = 0;
+    for (longint page = first_page; page < first_page + 8; page++) begin
+      if (env.nand_array.log_page_fails.exists(page)) begin
+        failed++;
+      end
+    end
+    ppl_tb_report::check(failed >= 2, $sformatf("only %0d log pages of the dump failed", failed));
+    env.reg_read(CNT_LOG_REWRITES, value);
+    ppl_tb_report::check(value == env.nand_array.log_program_fails, $sformatf(
+                         "CNT_LOG_REWRITES %0d, the flash failed %0d log programs", value,
+                         env.nand_array.log_program_fails));
+    ppl_tb_report::info($sformatf("%0d log pages of the dump failed once", failed));
+  endtask
+endclass
+
+// a cut while the health test draws its load, with the capacitor partly drained
+class ppl_test_cut_during_health_test extends ppl_test_cut;
+  localparam real Q48 = 281474976710656.0;
+
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    bit [31:0] value;
+    longint start;
+    start_run();
+    writes(200);
+    host.wait_idle(400_000);
+    env.cap.test_amps = 2.0;
+    env.reg_write(HT_THRESH_HIGH, 3490);
+    env.reg_write(HT_THRESH_LOW, 3470);
+    env.reg_write(HT_LOAD_CURRENT, 32'(longint'($floor(2.0 * cfg.clock_period() * Q48))));
+    env.reg_write(HT_MARGIN, cfg.cost_units(0.2e-3));
+    env.reg_write(HT_TIMEOUT, 4_000_000);
+    env.reg_write(CTRL, CTRL_HT_START_MASK);
+    start = env.sys.cycle;
+    do begin
+      env.cycles(4);
+      env.reg_read(HT_STATUS, value);
+    end while (!(value[0] && value[6:4] >= 3'd2) && env.sys.cycle - start < 400_000);
+    ppl_tb_report::check(value[0] && value[6:4] >= 3'd2, $sformatf(
+                         "the health test never drew its load, HT_STATUS %h", value));
+    // the cut comes while the load has drained the capacitor part of the way to the lower threshold
+    start = env.sys.cycle;
+    while (env.cap.volts() > cfg.lsb_volts * (3480.0 + real'(ppl_tb_random::range(0, 8))) &&
+           env.sys.cycle - start < 100_000) begin
+      env.cycles(1);
+    end
+    env.reg_read(HT_STATUS, value);
+    ppl_tb_report::check(value[0], $sformatf("the health test ended before the cut, HT_STATUS %h",
+                                             value));
+    ppl_tb_report::info($sformatf("cut with the capacitor at %g V during the health test, HT_STATUS %h",
+                                  env.cap.volts(), value));
+    cut();
+  endtask
+
+  task dump_ended();
+    bit [31:0] value;
+    env.reg_read(HT_STATUS, value);
+    ppl_tb_report::check(!value[0] && value[2] && value[11:8] == 4'd1, $sformatf(
+                         "HT_STATUS %h after the dump, expected aborted by the dump", value));
+    ppl_tb_report::check(env.power.holdup_load_en === 1'b0, "holdup_load_en high after the dump");
+  endtask
+endclass
+
+// a long trim expanding at the cut finishes its admitted chunk, drops the rest and ends
+// ST_POWER_FAIL, and the dump's commits inside its range are never held
+class ppl_test_trim_long_power_fail extends ppl_test_cut;
+  localparam int FIRST = 1000;
+  localparam int COUNT = 1792;
+  localparam int CHUNK = 16;
+  int trim_id;
+
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  // after the mount the range holds an unmapped prefix of whole chunks and mapped LPAs after it
+  task check_prefix();
+    int unmapped = 0;
+    int wrong = 0;
+    for (int lpa = FIRST; lpa < FIRST + COUNT; lpa++) begin
+      int unsigned entry = env.dram.read32(cfg.map_base + 4 * longint'(lpa));
+      if (entry == ENTRY_UNMAPPED && unmapped == lpa - FIRST) begin
+        unmapped++;
+      end else if (entry == ENTRY_UNMAPPED) begin
+        wrong++;
+      end
+    end
+    ppl_tb_report::check(wrong == 0 && (unmapped % CHUNK == 0 || unmapped == COUNT), $sformatf(
+                         "trim cut short: %0d LPAs unmapped from %0d on, %0d more unmapped after them",
+                         unmapped, FIRST, wrong));
+    ppl_tb_report::check(unmapped < COUNT, "the whole trim range is unmapped after a cut");
+    ppl_tb_report::info($sformatf("the trim cut short unmapped %0d of %0d LPAs", unmapped, COUNT));
+  endtask
+
+  task body();
+    if (cfg.nand_load != "") begin
+      start_run();
+      check_prefix();
+      env.finish();
+    end
+    cfg.idle_timeout = 0;
+    cfg.trim_chunk = CHUNK;
+    start_run();
+    for (int lpa = FIRST; lpa < FIRST + COUNT; lpa++) begin
+      write(lpa, 0);
+    end
+    env.drain(2_000_000);
+
+    // buffered rewrites at the far end of the range, whose commits the dump must make
+    for (int lpa = FIRST + COUNT - 24; lpa < FIRST + COUNT; lpa++) begin
+      write(lpa, 1);
+    end
+    host.wait_idle(200_000);
+    host.keep_status = 1;
+    host.trim(FIRST, COUNT);
+    trim_id = host.last_id;
+    env.cycles(ppl_tb_random::range(200, 1500));
+    cut();
+  endtask
+
+  task dump_ended();
+    host.wait_idle(50_000);
+    ppl_tb_report::check(host.status_of.exists(trim_id) && host.status_of[trim_id] == ST_POWER_FAIL,
+                         $sformatf("the TRIM cut by the dump ended %0d, expected ST_POWER_FAIL",
+                                   host.status_of.exists(trim_id) ? host.status_of[trim_id] : -1));
+  endtask
+endclass
+
+// two log pages fail back to back up to the rewrite limit just before the cut
+class ppl_test_log_rewrite_window extends ppl_test_cut;
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    bit [31:0] next_page;
+    int limit = int'(cfg.geometry.rewrite_limit);
+    longint targets[2];
+    longint start;
+    cfg.snap_interval = 8;
+    start_run();
+    host.stop_traffic = 0;
+    fork
+      host.random_traffic(100_000, 0, span, 70, 20, 10);
+    join_none
+    env.cycles(ppl_tb_random::range(3000, 8000));
+    env.reg_read(NEXT_PAGE_NO, next_page);
+    targets[0] = longint'(next_page) + 2;
+    targets[1] = longint'(next_page) + 3;
+    foreach (targets[i]) begin
+      env.nand_array.log_fail_page[targets[i]] = limit;
+    end
+    start = env.sys.cycle;
+    while (!(env.nand_array.log_page_fails.exists(targets[1]) &&
+             env.nand_array.log_page_fails[targets[1]] == limit &&
+             env.nand_array.log_page_fails.exists(targets[0]) &&
+             env.nand_array.log_page_fails[targets[0]] == limit) &&
+           env.sys.cycle - start < 1_000_000) begin
+      env.cycles(16);
+    end
+    ppl_tb_report::check(env.sys.cycle - start < 1_000_000, $sformatf(
+                         "pages %0d and %0d did not fail %0d times each", targets[0], targets[1], limit));
+    env.cycles(ppl_tb_random::range(0, 2000));
+    cut();
+  endtask
+endclass
+
+// a DRAM error on a commit, then the shutdown, whose dump writes every slot not yet durable
+class ppl_test_dram_error_shutdown extends ppl_test_cut;
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    int errors_before;
+    longint start;
+    bit [31:0] value;
+    start_run();
+    host.stop_traffic = 0;
+    fork
+      host.random_traffic(2000, 0, span, 70, 20, 10);
+    join_none
+    env.cycles(3000);
+    errors_before = env.dram.error_cycles.size();
+    env.dram.inject_write_error(DRAM_MAP);
+    start = env.sys.cycle;
+    while (env.dram.error_cycles.size() == errors_before && env.sys.cycle - start < 200_000) begin
+      env.cycles(1);
+    end
+    ppl_tb_report::check(env.dram.error_cycles.size() > errors_before,
+                         "the injected write error was never given");
+    env.cycles(500);
+    host.stop_traffic = 1;
+    host.wait_idle(400_000);
+    env.reg_read(STATUS, value);
+    ppl_tb_report::check((value & STATUS_FATAL_MASK) != 0, $sformatf(
+                         "STATUS %h after a DRAM write error, FATAL not set", value));
+    ppl_model_note_set("last_end", END_SHUTDOWN);
+    env.shutdown();
+    env.cycles(int'(cfg.watchdog_cycles));
+  endtask
+endclass
+
+// a superblock closes empty while its last stripe still programs, and the cut comes before the
+// stripe commits; the last die is bad in every log superblock, so holding its program never
+// holds the log
+class ppl_test_close_pending_commit extends ppl_test_cut;
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  function int held_programs();
+    int count = 0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      count += env.channels[c].held.size();
+    end
+    return count;
+  endfunction
+
+  task body();
+    int units = int'(cfg.geometry.tlc_pages) * cfg.dies * UNITS_PER_PAGE;
+    int last = units - UNITS_PER_PAGE;
+    int held_die = cfg.dies - 1;
+    int target;
+    bit [31:0] free;
+    bit [31:0] value;
+    longint start;
+
+    for (int sb = int'(cfg.geometry.log_sb_first); sb < int'(cfg.geometry.log_sb_first + cfg.geometry.log_sb_count); sb++) begin
+      ppl_nand_block bad = env.nand_array.block(held_die, sb);
+      bad.factory_bad = 1;
+    end
+    cfg.idle_timeout = 0;
+    cfg.snap_interval = 4;
+    start_run();
+
+    // A takes every stripe but its last on stream 0, and every one of them is rewritten on stream 1
+    for (int lpa = 0; lpa < last; lpa++) begin
+      write(lpa, 0);
+    end
+    env.drain(2_000_000);
+    target = env.nand_array.requested_block[0];
+    for (int lpa = 0; lpa < last; lpa++) begin
+      write(lpa, 1);
+    end
+    for (int lpa = 2100; lpa < 2356; lpa++) begin
+      write(lpa, 2);
+    end
+    env.drain(2_000_000);
+    env.reg_read(FREE_SB, free);
+
+    // the last stripe of A is held, while trims move the durable sequence on
+    env.nand_array.hold_die = held_die;
+    env.nand_array.hold_block = target;
+    env.nand_array.hold_from_gc = 0;
+    for (int lpa = last; lpa < units; lpa++) begin
+      write(lpa, 0);
+    end
+    start = env.sys.cycle;
+    while (held_programs() == 0 && env.sys.cycle - start < 100_000) begin
+      env.cycles(100);
+    end
+    ppl_tb_report::check(held_programs() > 0, "the last stripe of A was never programmed");
+    for (int lpa = 2100; lpa < 2164; lpa++) begin
+      host.trim(lpa, 1);
+      env.cycles(500);
+    end
+    env.reg_read(FREE_SB, value);
+    ppl_tb_report::check(value <= free, $sformatf(
+                         "FREE_SB %0d, above %0d, while superblock %0d had its last stripe programming",
+                         value, free, target));
+
+    // the cut, after which the held program completes in the dump's first phase
+    ppl_model_note_set("last_end", END_CUT);
+    env.cut_power();
+    env.cycles(200);
+    for (int c = 0; c < CHANNELS; c++) begin
+      env.channels[c].release_held();
+    end
+    env.nand_array.hold_die = -1;
+    env.cycles(int'(cfg.watchdog_cycles));
+  endtask
+endclass
+
+// a cut while an anchor block is being erased for reuse, with a factory-bad block in superblock 0
+class ppl_test_anchor_rollover_cut extends ppl_test_log;
+  bit cut_done;
+
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  // the erase runs long enough to be torn when power goes
+  function void erase_started(int die, int blk);
+    int reuse_before = anchor_reuse_erases;
+    super.erase_started(die, blk);
+    if (anchor_reuse_erases > reuse_before && !cut_done) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        foreach (env.channels[c].busy[d]) begin
+          if (int'(env.channels[c].busy[d].hdr.die) == die && env.channels[c].busy[d].hdr.op == FOP_ERASE) begin
+            env.channels[c].busy[d].finish = env.sys.cycle + 400_000;
+          end
+        end
+      end
+      cut_done = 1;
+      ppl_model_note_set("last_end", 1);
+      ppl_tb_report::info($sformatf("cut during the erase of die %0d block 0", die));
+      env.cut_power();
+    end
+  endfunction
+
+  task body();
+    ppl_nand_block target;
+    longint start;
+    bad_anchor_die = int'(ppl_tb_random::below(cfg.dies));
+    target = env.nand_array.block(bad_anchor_die, 0);
+    target.factory_bad = 1;
+    cfg.snap_interval = 4;
+    env.dram.stall = 5;
+    env.bring_up();
+    ppl_model_note_set("runs", 1);
+    start_watch();
+    log_failures_wanted = cfg.dies - 2;
+    env.reg_write(LOG_RESERVE, 8);
+    host.stop_traffic = 0;
+    fork
+      host.random_traffic(100_000, 0, 3072, 70, 20, 10);
+    join_none
+    start = env.sys.cycle;
+    while (!cut_done && env.sys.cycle - start < 2_500_000) begin
+      env.cycles(1000);
+    end
+    ppl_tb_report::check(cut_done, $sformatf(
+                         "no anchor block was erased for reuse, %0d anchor programs", anchor_programs));
+    env.cycles(int'(cfg.watchdog_cycles));
+  endtask
+endclass
+
+// a first cut writes its summary; after the mount a free superblock of that summary fills, and a
+// second cut skips its summary, so the next mount must scan the map for its counts
+class ppl_test_two_cuts_summary_skipped extends ppl_test_cut;
+  localparam real ENERGY_UNIT = 1099511627776.0;
+
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  // once phase 3 runs, the capacitor keeps less than the debt above Vmin, so phase 4 skips the
+  // summary while phase 5 still has the energy for its page
+  task drain_before_summary();
+    bit [31:0] value;
+    longint unsigned debt;
+    real vmin = real'(cfg.vmin_code) * cfg.lsb_volts;
+    real keep;
+    do begin
+      env.cycles(2);
+      env.reg_read(DUMP_STATUS, value);
+    end while (value[2:0] < 3'd3 && env.flash_powered);
+    env.reg_read64(DEBT_LO, debt);
+    keep = 0.7 * real'(debt) / ENERGY_UNIT;
+    ppl_tb_report::info($sformatf("phase %0d: debt %g J, the capacitor keeps %g J above Vmin",
+                                  value[2:0], real'(debt) / ENERGY_UNIT, keep));
+    if (env.cap.energy > 0.5 * env.cap.capacitance * vmin * vmin + keep) begin
+      env.cap.consume(env.cap.energy - 0.5 * env.cap.capacitance * vmin * vmin - keep);
+    end
+  endtask
+
+  task body();
+    runs = int'(ppl_model_note("runs"));
+    if (runs >= 2) begin
+      super.body();
+      return;
+    end
+    start_run();
+    if (!mounted_run) begin
+      writes(400);
+      host.wait_idle(400_000);
+      cut();
+    end
+
+    // more than a superblock of writes, so superblocks free in the first summary fill
+    for (int k = 0; k < int'(cfg.geometry.tlc_pages) * cfg.dies * UNITS_PER_PAGE + 256; k++) begin
+      write(int'(ppl_tb_random::below(span)), int'(ppl_tb_random::below(2)));
+    end
+    host.wait_idle(2_000_000);
+    fork
+      drain_before_summary();
+    join_none
+    cut();
+  endtask
+
+  task dump_ended();
+    ppl_tb_report::check(env.dump_status[4] == (runs == 0) && env.dump_status[5] == (runs == 1),
+                         $sformatf("DUMP_STATUS %h after cut %0d: the summary must be %s", env.dump_status,
+                                   runs + 1, runs == 0 ? "written" : "skipped"));
+  endtask
+endclass
+
+// a shutdown with a summary, a mount with its counts and durable traffic, a reset without a dump
+// and a mount that must scan the map
+class ppl_test_remount_unclean_reset extends ppl_test_cut;
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  task settle();
+    longint unsigned durable;
+    longint unsigned last = 0;
+    int quiet = 0;
+    while (quiet < 8) begin
+      env.cycles(2000);
+      env.reg_read64(DURABLE_SEQ_LO, durable);
+      quiet = durable == last ? quiet + 1 : 0;
+      last = durable;
+    end
+  endtask
+
+  task body();
+    bit [31:0] value;
+    runs = int'(ppl_model_note("runs"));
+    if (runs >= 2) begin
+      super.body();
+      return;
+    end
+    cfg.snap_interval = 4;
+    start_run();
+    if (!mounted_run) begin
+      writes(400);
+      host.wait_idle(400_000);
+      ppl_model_note_set("last_end", END_SHUTDOWN);
+      env.shutdown();
+      env.cycles(int'(cfg.watchdog_cycles));
+    end
+
+    // counts came from the summary; now writes into new superblocks, durable and read back
+    writes(1500);
+    env.drain(2_000_000);
+    settle();
+    env.read_back(0, span);
+
+    // reset without a dump, and a mount whose counts must come from the scan
+    env.reset_dut(8, 0);
+    env.configure();
+    env.mount();
+    env.reg_read(RCV_STATUS, value);
+    ppl_tb_report::check(value[3:0] == 4'd7 && !value[12], $sformatf(
+                         "RCV_STATUS %h after a reset without a dump, counts must come from the scan",
+                         value));
+    env.read_back(0, span);
+    env.scan_map();
+    writes(200);
+    host.wait_idle(400_000);
+    cut();
+  endtask
+endclass
