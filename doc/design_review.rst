@@ -65,7 +65,8 @@ fixed plan.
        within the window, back to back and at the rewrite limit),
        ``top_log_rewrite_back_to_back`` (pages at the limit found by the
        testbench's replay), ``top_log_rewrite_limit`` (one failure more is
-       fatal, then a mount). ``top_log_rewrite_window`` not yet written
+       fatal, then a mount), ``top_log_rewrite_window`` (rewrites at the
+       limit, then a cut and a mount)
    * - 5
      - One anchor block is bad. The other fills and has to be erased, which
        destroys the only valid anchor, and a cut during that erase leaves
@@ -153,8 +154,9 @@ fixed plan.
      - A DRAM error is fatal. The operation that saw it neither commits nor
        releases its slot, and the dump after the shutdown writes every slot
        not yet durable
-     - ``top_dram_error`` (fatal state and completions; the shutdown and
-       readback step is not in it yet)
+     - ``top_dram_error`` (fatal state and completions),
+       ``top_dram_error_shutdown`` (the shutdown's dump and the readback
+       after the next mount)
    * - 14
      - A reset in mid-traffic without a dump loses writes that were
        acknowledged but not yet durable
@@ -193,8 +195,9 @@ fixed plan.
      - critical
      - The trim finishes its admitted chunk, drops the rest of the range and
        completes with ``ST_POWER_FAIL``
-     - ``map`` (a trim stopped at a dump after its admitted chunk).
-       ``top_trim_long_power_fail`` not yet written
+     - ``map`` (a trim stopped at a dump after its admitted chunk),
+       ``top_trim_long_power_fail`` (cut during the expansion, with buffered
+       writes at the far end of the range)
    * - 18
      - A closed superblock whose valid count reads zero is released and
        erased while its last stripes are still to commit, and the commits
@@ -224,5 +227,6 @@ fixed plan.
      - Every page trailer carries the mount number, which rises at every
        mount. The page with the highest mount number wins, and a page whose
        mount number is below its predecessor's is rejected
-     - ``rcv_mount`` (stale pages of an earlier mount rejected).
-       ``top_discarded_pages_remount`` not yet written
+     - ``rcv_mount`` (stale pages of an earlier mount rejected),
+       ``top_discarded_page_later_mount`` (a page torn by a reset, then two
+       mounts). ``top_discarded_pages_remount`` not yet written

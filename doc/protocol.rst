@@ -307,6 +307,15 @@ Found with a page search by page number alone. The mount number rule of
    numbers, page 2 is rejected because its mount number is below that of
    page 1.
 
+``top_discarded_page_later_mount`` holds a log page so that a reset tears it
+while later pages complete, then mounts, makes writes durable, resets again
+and mounts. The design's mount writes several pages of its own, so the
+discarded pages keep numbers that the new log also uses, and the test checks
+that the map after the second mount equals the testbench's replay, which
+takes the page of the higher mount number, and that every LPA reads what it
+read before the reset. A discarded page numbered past the new log end, as in
+the sequence above, did not arise in its runs.
+
 Log space
 ~~~~~~~~~
 

@@ -177,7 +177,8 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - A whole open superblock trimmed before it closes, then released
    * - ``top_trim_long_power_fail``
      - Cut during a long trim. The admitted chunk finishes, the TRIM
-       completes with ``ST_POWER_FAIL``, the dump completes
+       completes with ``ST_POWER_FAIL``, the dump completes. The next
+       mount shows an unmapped prefix of whole chunks
    * - ``top_program_fail``
      - Program failures on host and GC stripes, requeue, bad die skipped
    * - ``top_erase_fail``
@@ -260,6 +261,11 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_log_rewrite_window``
      - Back-to-back log program failures up to the rewrite limit, then cut
        and recovery
+   * - ``top_discarded_page_later_mount``
+     - A log page held and torn by a reset while later pages complete,
+       mount, durable writes, reset, mount. The map equals the testbench's
+       replay, which takes the page of the higher mount number, and every
+       LPA reads what it read before the reset
    * - ``top_log_rewrite_back_to_back``
      - Three log pages fail as often as the rewrite limit allows, two of
        them back to back. The testbench's replay from the newest anchor
@@ -294,6 +300,15 @@ initial state and with assertions on. Random tests run on fixed seeds.
        from the capacitor model against the estimate at the cut
    * - ``top_dump_program_fail``
      - Program failures on a die during dump phase 2
+   * - ``top_dump_program_fail_phase1``
+     - A host program in flight at the cut fails in dump phase 1, and its
+       units reach the dump superblock
+   * - ``top_dump_log_fail``
+     - Every log page of the dump fails once and is rewritten
+   * - ``top_dram_error_shutdown``
+     - A DRAM error on a map write, then ``CTRL.SHUTDOWN``. The dump writes
+       every slot not yet durable and the next mount reads every
+       acknowledged LPA back
    * - ``top_shutdown_remount``
      - Shutdown, reset, mount with valid counts from the summary
    * - ``top_powercut``
@@ -534,7 +549,9 @@ Targets
      - not yet measured
 
 ``make test`` runs the ``top_powercut`` chain for 2 cuts on each of 2 seeds
-to stay within the CI time, and the directed chains once. ``make powercut``
+to stay within the CI time, and the directed chains once. The directed cut
+tests of this plan run as chains of ``dv/top/chains.list``, in which the run
+after the cut mounts and checks as ``top_powercut`` does. ``make powercut``
 runs the full 2,000 cuts and is required for a release.
 
 Assertions
