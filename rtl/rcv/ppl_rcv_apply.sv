@@ -314,7 +314,7 @@ module ppl_rcv_apply
   assign is_summary = page_q.ptype == 2'(ppl_pkg::PG_SUMMARY);
   assign is_delta = is_log && (delta_record.rtype == ppl_pkg::REC_MAP_DELTA);
   assign is_event = is_log && (block_record.rtype >= ppl_pkg::REC_SB_OPEN) &&
-      (block_record.rtype <= ppl_pkg::REC_DUMP_RESERVED);
+      (block_record.rtype <= ppl_pkg::REC_SB_RETIRED);
   assign delta_in_range = 64'(delta_record.lpa) < LPAS;
   assign item_segment = delta_record.lpa >> SEG_SHIFT;
   assign to_side = (seg_owed_q || side_valid) && (item_segment == side_segment_q);

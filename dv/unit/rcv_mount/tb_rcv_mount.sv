@@ -466,7 +466,7 @@ module tb_rcv_mount;
   function automatic rec_t make_event(seq_t seq);
     rec_block_t r;
     r = '0;
-    r.rtype = 8'($urandom_range(2, 5));
+    r.rtype = 8'($urandom_range(REC_SB_OPEN, REC_SB_RETIRED));
     r.sb = 16'($urandom_range(0, SBS - 1));
     if (r.rtype == 8'(REC_DIE_BAD)) r.die = 8'($urandom_range(0, DIES - 1));
     if (r.rtype == 8'(REC_SB_OPEN)) begin
@@ -854,7 +854,7 @@ module tb_rcv_mount;
           if (d.rtype == 8'(REC_MAP_DELTA)) begin
             ref_map[d.lpa] = d.new_entry;
             ref_records++;
-          end else if (b.rtype >= 8'(REC_SB_OPEN) && b.rtype <= 8'(REC_DUMP_RESERVED)) begin
+          end else if (b.rtype >= 8'(REC_SB_OPEN) && b.rtype <= 8'(REC_SB_RETIRED)) begin
             blk_op_t op;
             op = '{default: 0};
             op.is_event = 1;
