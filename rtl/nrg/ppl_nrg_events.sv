@@ -104,6 +104,10 @@ module ppl_nrg_events
     end
   end
 
+  if (PAGE_QUOTIENT_W <= 3) begin : g_quotient_check
+    $error("ppl_nrg_events splits the page count after its third bit");
+  end
+
   // counts per cost class, and the records leaving
   logic [COST_CLASSES-1:0][LANE_COUNT_W-1:0] class_add;
   logic [COST_CLASSES-1:0][LANE_COUNT_W-1:0] class_remove;
@@ -203,7 +207,8 @@ module ppl_nrg_events
   // sum over the classes, remainder of the records, and the pages they free
   acc_t class_sum;
   acc_t class_sum4_q;
-  acc_t page_cost4_q;
+  acc_t page_cost_low4_q;
+  acc_t page_cost_high4_q;
   logic [ROOM_W-1:0] record_remainder4_q;
   logic [PAGE_QUOTIENT_W-1:0] record_pages4_q;
   logic [COST_CLASSES-1:0][LANE_COUNT_W-1:0] class_add4_q;
@@ -222,7 +227,8 @@ module ppl_nrg_events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       class_sum4_q <= '0;
-      page_cost4_q <= '0;
+      page_cost_low4_q <= '0;
+      page_cost_high4_q <= '0;
       record_remainder4_q <= '0;
       record_pages4_q <= '0;
       class_add4_q <= '0;
@@ -232,7 +238,9 @@ module ppl_nrg_events
       any4_q <= 1'b0;
     end else begin
       class_sum4_q <= class_sum;
-      page_cost4_q <= ACC_W'(record_pages3_q) * ACC_W'(cost_log_page);
+      // the page count is multiplied in two halves of three bits, which stage 5 adds
+      page_cost_low4_q <= ACC_W'(record_pages3_q[2:0]) * ACC_W'(cost_log_page);
+      page_cost_high4_q <= ACC_W'(record_pages3_q[PAGE_QUOTIENT_W-1:3]) * ACC_W'(cost_log_page);
       record_remainder4_q <= ROOM_W'(record_remove3_q - DEC_W'(record_pages3_q) * DEC_W'(RECORDS_PER_PAGE));
       record_pages4_q <= record_pages3_q;
       class_add4_q <= class_add3_q;
@@ -266,7 +274,7 @@ module ppl_nrg_events
       buffer_add5_q <= '0;
       any5_q <= 1'b0;
     end else begin
-      linear5_q <= class_sum4_q - page_cost4_q;
+      linear5_q <= class_sum4_q - page_cost_low4_q - (page_cost_high4_q <<< 3);
       record_remainder5_q <= record_remainder4_q;
       record_pages5_q <= record_pages4_q;
       class_add5_q <= class_add4_q;
