@@ -1013,6 +1013,7 @@ module ppl_top
       .resume_anchor_page(resume_anchor_page),
       .resume_anchor_bad(resume_anchor_bad),
       .resume_log_bad(resume_log_bad),
+      .resume_lap_bad(resume_log_bad),
       .running(jrnl_running),
       .anchor_durable(anchor_durable),
       .stage_en(stage_en),

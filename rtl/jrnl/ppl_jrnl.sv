@@ -37,6 +37,7 @@ module ppl_jrnl
     input logic [ppl_pkg::PAGE_W-1:0] resume_anchor_page,
     input die_mask_t resume_anchor_bad,
     input die_mask_t [LOG_SBS-1:0] resume_log_bad,
+    input die_mask_t [LOG_SBS-1:0] resume_lap_bad,
     output logic running,
     output logic anchor_durable,
 
@@ -202,6 +203,7 @@ module ppl_jrnl
   logic [ppl_pkg::PAGE_W-1:0] anchor_page_q;
   die_mask_t anchor_bad_q;
   die_mask_t [LOG_SBS-1:0] log_bad_q;
+  die_mask_t [LOG_SBS-1:0] lap_bad_q;
   logic running_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -222,6 +224,7 @@ module ppl_jrnl
       anchor_page_q <= '0;
       anchor_bad_q <= '0;
       log_bad_q <= '0;
+      lap_bad_q <= '0;
       running_q <= 1'b0;
     end else begin
       start_pipe_q <= {start_pipe_q[1:0], resume_valid && !running_q && (start_pipe_q == '0)};
@@ -239,6 +242,7 @@ module ppl_jrnl
         anchor_page_q <= resume_anchor_page;
         anchor_bad_q <= resume_anchor_bad;
         log_bad_q <= resume_log_bad;
+        lap_bad_q <= resume_lap_bad;
       end
       if (start_pipe_q[0]) begin
         last_seq_q[31:0] <= seq_q[31:0] - 1'b1;
@@ -651,6 +655,7 @@ module ppl_jrnl
       .start_pos(pos_q),
       .start_anchored(replay_pos_q.index[INDEX_W-1:0]),
       .start_bad(log_bad_q),
+      .start_lap_bad(lap_bad_q),
       .dump_active(dump_active),
       .pos(pos),
       .pos_valid(pos_valid),
@@ -661,8 +666,8 @@ module ppl_jrnl
       .evt_bad_valid(evt_bad_valid),
       .evt_bad_sb(evt_bad_sb),
       .evt_bad_die(evt_bad_die),
-      .bad_dies(log_bad),
-      .bad_changed(log_bad_changed),
+      .lap_dies(log_bad),
+      .lap_changed(log_bad_changed),
       .anchored_valid(anchored_valid),
       .anchored_index(anchored_index),
       .erase_valid(space_erase_valid),

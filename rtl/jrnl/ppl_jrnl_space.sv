@@ -14,6 +14,7 @@ module ppl_jrnl_space
     input log_pos_t start_pos,
     input logic [INDEX_W-1:0] start_anchored,
     input die_mask_t [LOG_SBS-1:0] start_bad,
+    input die_mask_t [LOG_SBS-1:0] start_lap_bad,
     input logic dump_active,
 
     output log_pos_t pos,
@@ -26,8 +27,8 @@ module ppl_jrnl_space
     input logic evt_bad_valid,
     input logic [ppl_pkg::SB_W-1:0] evt_bad_sb,
     input logic [ppl_pkg::DIE_W-1:0] evt_bad_die,
-    output die_mask_t [LOG_SBS-1:0] bad_dies,
-    output logic bad_changed,
+    output die_mask_t [LOG_SBS-1:0] lap_dies,
+    output logic lap_changed,
 
     input logic anchored_valid,
     input logic [INDEX_W-1:0] anchored_index,
@@ -113,22 +114,14 @@ module ppl_jrnl_space
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bad_q <= '0;
-      bad_changed <= 1'b0;
     end else if (start) begin
       bad_q <= start_bad;
-      bad_changed <= 1'b0;
     end else begin
-      bad_changed <= 1'b0;
       for (int i = 0; i < LOG_SBS; i++) begin
         bad_q[i] <= bad_q[i] | bad_set[i];
-        if ((bad_set[i] & ~bad_q[i]) != '0) begin
-          bad_changed <= 1'b1;
-        end
       end
     end
   end
-
-  assign bad_dies = bad_q;
 
   // superblock states: ready to write, and the ring from the anchored start to the writer
   logic [LOG_SBS-1:0] ready_q;
@@ -193,6 +186,32 @@ module ppl_jrnl_space
       end
     end
   end
+
+  // Dies bad when the writer entered each superblock, which anchors carry. Recovery walks the
+  // positions with these, so a die that goes bad later in a pass must not hide the pages written on
+  // it before; the positions skipped after it are left empty.
+  die_mask_t [LOG_SBS-1:0] lap_q;
+  die_mask_t entry_bad;
+
+  assign entry_bad = bad_q[pos_q.index[INDEX_W-1:0]] | bad_set[pos_q.index[INDEX_W-1:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lap_q <= '0;
+      lap_changed <= 1'b0;
+    end else if (start) begin
+      lap_q <= start_lap_bad;
+      lap_changed <= 1'b0;
+    end else begin
+      lap_changed <= 1'b0;
+      if (enter) begin
+        lap_q[pos_q.index[INDEX_W-1:0]] <= entry_bad;
+        lap_changed <= entry_bad != lap_q[pos_q.index[INDEX_W-1:0]];
+      end
+    end
+  end
+
+  assign lap_dies = lap_q;
 
   // reclaim: superblocks behind the durable anchor's start are erased for reuse
   logic erasing_q;
@@ -308,6 +327,9 @@ module ppl_jrnl_space
   assert property (@(posedge clk) disable iff (!rst_n) snap_hold |-> hold_relocation && hold_log);
   a_relocation_with_intake :
   assert property (@(posedge clk) disable iff (!rst_n) hold_relocation |-> hold_log);
+  a_lap_within_bad :
+  assert property (@(posedge clk) disable iff (!rst_n) running_q |-> (lap_q[pos_q.index[INDEX_W-1:0]] &
+      ~bad_q[pos_q.index[INDEX_W-1:0]]) == '0);
   a_take_valid :
   assert property (@(posedge clk) disable iff (!rst_n) pos_take |-> pos_valid);
   a_enter_ready :

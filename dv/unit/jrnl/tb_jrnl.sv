@@ -80,6 +80,7 @@ module tb_jrnl;
   logic [PAGE_W-1:0] resume_anchor_page = '0;
   mask_t resume_anchor_bad = '0;
   mask_t [LOG_SBS-1:0] resume_log_bad = '0;
+  mask_t [LOG_SBS-1:0] resume_lap_bad = '0;
   logic running;
   logic delta_valid = 1'b0;
   delta_t delta = '0;
@@ -175,6 +176,7 @@ module tb_jrnl;
     .resume_anchor_page(resume_anchor_page),
     .resume_anchor_bad(resume_anchor_bad),
     .resume_log_bad(resume_log_bad),
+    .resume_lap_bad(resume_lap_bad),
     .running(running),
     .stage_en(stage_en),
     .stage_write(stage_write),
@@ -1113,6 +1115,8 @@ module tb_jrnl;
 
   anchor_try_t anchor_try;
   bit anchor_try_valid = 0;
+  mask_t anchor_try_masks[LOG_SBS];
+  mask_t anchor_durable_masks[LOG_SBS];
 
   function automatic bit anchor_durable_pair_bad();
     return bad0[2*anchor_durable_pair] || bad0[2*anchor_durable_pair+1];
@@ -1160,6 +1164,23 @@ module tb_jrnl;
       for (int i = 0; i < 8; i++) masks[s][8*i+:8] = mem_byte(base + 40'(64 + 8 * s + i));
       if ((masks[s] & ~log_bad[s]) != 0) fail($sformatf("anchor marks a good die bad in log superblock %0d", s));
     end
+    // recovery walks positions with these masks, so a masked die must hold no page of the log after the start
+    for (int s = 0; s < LOG_SBS; s++) begin
+      for (int d = 0; d < DIES; d++) begin
+        if (masks[s][d]) begin
+          for (int p = 0; p < SLC_PAGES; p++) begin
+            int key;
+            key = flash_key(LOG_FIRST + s, p, d);
+            if (content_ok(key) && content[key].ptype != PG_ANCHOR && content[key].page_no >= body.start_page_no &&
+                content[key].page_no < tb_durable_page &&
+                !(content[key].mount < mount && content[key].page_no >= recovered_end)) begin
+              fail($sformatf("anchor masks die %0d of log superblock %0d, which holds durable page %0d", d, s,
+                             content[key].page_no));
+            end
+          end
+        end
+      end
+    end
     for (int i = 64 + 8 * LOG_SBS + 4; i < 4096; i++) begin
       if (mem_byte(base + 40'(i)) != 0) begin
         fail("anchor unit not zero after the masks");
@@ -1200,6 +1221,7 @@ module tb_jrnl;
       fail($sformatf("anchor number %0d repeated", body.anchor_no));
     end
     if (!(anchor_try_valid && anchor_try.number == body.anchor_no && !(anchor_try.done[0] && anchor_try.done[1]))) begin
+      for (int s = 0; s < LOG_SBS; s++) anchor_try_masks[s] = masks[s];
       anchor_try = '{
           first: body.anchor_no > anchor_durable_no,
           number: body.anchor_no,
@@ -1467,6 +1489,7 @@ module tb_jrnl;
               anchor_durable_pos = anchor_try.start_pos;
               anchor_durable_pair = pair;
               anchor_durable_page = anchor_try.page;
+              for (int s = 0; s < LOG_SBS; s++) anchor_durable_masks[s] = anchor_try_masks[s];
             end
           end else begin
             log_inflight[op.pos.die%CFG.channels]--;
@@ -1550,6 +1573,33 @@ module tb_jrnl;
     $fatal(1, "watchdog");
   end
 
+  // a format erases superblock 0 and the log superblocks, and the log and its anchors start anew
+  function automatic void format_flash();
+    for (int s = 0; s < LOG_FIRST + LOG_SBS; s++) begin
+      for (int p = 0; p < SLC_PAGES; p++) begin
+        for (int d = 0; d < DIES; d++) begin
+          programmed[flash_key(s, p, d)] = 0;
+          void'(content.delete(flash_key(s, p, d)));
+        end
+      end
+    end
+    page_seen.delete();
+    page_ok.delete();
+    page_last_seq.delete();
+    page_summary.delete();
+    page_segment.delete();
+    limit_fails.delete();
+    for (int s = 0; s < SEGMENTS; s++) latest_snap[s] = -1;
+    newest_summary = -1;
+    anchor_durable = 0;
+    anchor_durable_no = 0;
+    anchor_durable_start = 0;
+    anchor_durable_pair = -1;
+    anchor_durable_page = 0;
+    anchor_max_no = 0;
+    anchor_try_valid = 0;
+  endfunction
+
   // sequence
   task automatic wait_cycles(int unsigned n);
     repeat (n) @(posedge clk);
@@ -1579,7 +1629,11 @@ module tb_jrnl;
     resume_format <= format;
     resume_mount <= mount;
     resume_anchor_bad <= bad0;
-    for (int s = 0; s < LOG_SBS; s++) resume_log_bad[s] <= log_bad[s];
+    // recovery walks the log with the masks of the newest durable anchor, and a format with every bad die
+    for (int s = 0; s < LOG_SBS; s++) begin
+      resume_log_bad[s] <= log_bad[s];
+      resume_lap_bad[s] <= format ? log_bad[s] : anchor_durable_masks[s];
+    end
     if (format) begin
       pos_t first;
       int pair;
@@ -1753,11 +1807,12 @@ module tb_jrnl;
     if (check != 32'hE306_9283) fail($sformatf("reference crc of 123456789 is %h", check));
 
     snap_interval = 32'($urandom_range(260, 120));
-    log_reserve = 24'(40);
+    // the dump's pages (at most 22 here) plus 3, a page per channel that a stop can tear and a checkpoint round
+    log_reserve = 24'(48);
     fail_percent = $urandom_range(3, 1);
     phase1 = $urandom_range(260_000, 200_000);
     reset_at = $urandom_range(phase1 - 20_000, phase1 / 2);
-    phase2 = $urandom_range(180_000, 120_000);
+    phase2 = $urandom_range(300_000, 240_000);
     for (int l = 0; l < CFG.lpas; l++) begin
       int kind;
       kind = $urandom_range(9);
@@ -1805,7 +1860,8 @@ module tb_jrnl;
     traffic_on = 1'b1;
     wait_cycles(60_000);
     slow_all = 0;
-    snap_interval = 32'($urandom_range(260, 120));
+    // short rounds, so the replay start moves often and the anchor pairs fill and roll over
+    snap_interval = 32'($urandom_range(60, 20));
     $display("tb_jrnl: with every program slow, %0d log pages in flight at most, %0d channels with a good die",
              max_log_inflight, min_good_channels);
     if (max_log_inflight < min_good_channels) begin
@@ -1827,7 +1883,8 @@ module tb_jrnl;
     traffic_on = 1'b1;
     wait_cycles(phase2 / 3);
     force_burst = 1;
-    snap_interval = 32'($urandom_range(260, 120));
+    // short rounds, so the replay start moves often and the anchor pairs fill and roll over
+    snap_interval = 32'($urandom_range(60, 20));
     wait_cycles(phase2 / 3);
     force_limit = 1;
     wait_cycles(phase2 - 2 * (phase2 / 3));
@@ -1897,76 +1954,6 @@ module tb_jrnl;
       fail($sformatf("dump wrote %0d commit and %0d summary pages", commit_pages, dump_summaries));
     end
     dump_active <= 1'b0;
-
-    // rewrite limit: the next page fails every time and the writer stops
-    apply_reset(4);
-    first_cycle_after_reset(1'b0);
-    traffic_on = 1'b1;
-    wait_cycles(20_000);
-    limit_page = int'(expect_page_no);
-    limit_mode = 1'b1;
-    waited = 0;
-    while (!fatal && waited < 200_000) begin
-      @(posedge clk);
-      waited++;
-    end
-    if (!fatal) fail("the rewrite limit did not make the writer fatal");
-    // a request already being handed over when the limit is hit still completes
-    wait_cycles(40);
-    programs_after_fatal = 0;
-    wait_cycles(5_000);
-    if (programs_after_fatal != 0) fail("log programs after the rewrite limit");
-    if (page_seen.exists(limit_page) && page_seen[limit_page].fails != REWRITE_LIMIT + 1) begin
-      fail($sformatf("page %0d failed %0d times before the writer stopped", limit_page, page_seen[limit_page].fails));
-    end
-
-    // DRAM error on a snapshot read: the segment's page is never programmed and no later page follows it
-    apply_reset(4);
-    limit_mode = 1'b0;
-    first_cycle_after_reset(1'b0);
-    traffic_on = 1'b1;
-    wait_cycles($urandom_range(20_000, 5_000));
-    while (lock_state != LOCK_HELD) @(posedge clk);
-    read_error_armed = 1;
-    waited = 0;
-    while (!fatal && waited < 20_000) begin
-      @(posedge clk);
-      waited++;
-    end
-    if (!fatal) fail("a DRAM error on a snapshot read did not make the writer fatal");
-    if (read_error_armed) fail("no snapshot read after the error was armed");
-    waited = 0;
-    while (lock_state != LOCK_FREE && waited < 20_000) begin
-      @(posedge clk);
-      waited++;
-    end
-    if (lock_state != LOCK_FREE) fail("segment lock kept after a snapshot read error");
-    waited = lock_requests;
-    wait_cycles(40_000);
-    if (lock_requests != waited) fail("snapshot started after a snapshot read error");
-    if (snap_expect.size() == 0 || !snap_expect[snap_expect.size()-1].errored) begin
-      fail("the snapshot with the read error was not the last one");
-    end
-
-    // DRAM error on a page buffer write: nothing is programmed after it
-    apply_reset(4);
-    read_errors = 0;
-    first_cycle_after_reset(1'b0);
-    traffic_on = 1'b1;
-    wait_cycles($urandom_range(20_000, 5_000));
-    write_error_armed = 1;
-    waited = 0;
-    while (!fatal && waited < 20_000) begin
-      @(posedge clk);
-      waited++;
-    end
-    if (!fatal) fail("a DRAM error on a page buffer write did not make the writer fatal");
-    if (write_errors != 1) fail("no page buffer write after the error was armed");
-    // a request already being handed over when the error returns still completes
-    wait_cycles(40);
-    programs_after_fatal = 0;
-    wait_cycles(20_000);
-    if (programs_after_fatal != 0) fail("log or anchor programs after a page buffer write error");
 
     // a full log: erases never complete and intake has no reserve of its own, so only the writer's
     // own limits keep room for the dump, which must still write every page
@@ -2054,6 +2041,88 @@ module tb_jrnl;
     commit_req <= 1'b0;
     @(posedge clk);
     dump_active <= 1'b0;
+
+    // a format starts the later phases on an empty log, since the full one cannot move its replay start
+    apply_reset(4);
+    format_flash();
+    erase_blocked = 0;
+    no_failures = 0;
+    space_mode = 0;
+    log_reserve = 24'(48);
+    first_cycle_after_reset(1'b1);
+    traffic_on = 1'b1;
+    while (!anchor_durable) @(posedge clk);
+    wait_cycles(20_000);
+
+    // rewrite limit: the next page fails every time and the writer stops
+    apply_reset(4);
+    first_cycle_after_reset(1'b0);
+    traffic_on = 1'b1;
+    wait_cycles(20_000);
+    limit_page = int'(expect_page_no);
+    limit_mode = 1'b1;
+    waited = 0;
+    while (!fatal && waited < 200_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!fatal) fail("the rewrite limit did not make the writer fatal");
+    // a request already being handed over when the limit is hit still completes
+    wait_cycles(40);
+    programs_after_fatal = 0;
+    wait_cycles(5_000);
+    if (programs_after_fatal != 0) fail("log programs after the rewrite limit");
+    if (page_seen.exists(limit_page) && page_seen[limit_page].fails != REWRITE_LIMIT + 1) begin
+      fail($sformatf("page %0d failed %0d times before the writer stopped", limit_page, page_seen[limit_page].fails));
+    end
+
+    // DRAM error on a snapshot read: the segment's page is never programmed and no later page follows it
+    apply_reset(4);
+    limit_mode = 1'b0;
+    first_cycle_after_reset(1'b0);
+    traffic_on = 1'b1;
+    wait_cycles($urandom_range(20_000, 5_000));
+    while (lock_state != LOCK_HELD) @(posedge clk);
+    read_error_armed = 1;
+    waited = 0;
+    while (!fatal && waited < 20_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!fatal) fail("a DRAM error on a snapshot read did not make the writer fatal");
+    if (read_error_armed) fail("no snapshot read after the error was armed");
+    waited = 0;
+    while (lock_state != LOCK_FREE && waited < 20_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (lock_state != LOCK_FREE) fail("segment lock kept after a snapshot read error");
+    waited = lock_requests;
+    wait_cycles(40_000);
+    if (lock_requests != waited) fail("snapshot started after a snapshot read error");
+    if (snap_expect.size() == 0 || !snap_expect[snap_expect.size()-1].errored) begin
+      fail("the snapshot with the read error was not the last one");
+    end
+
+    // DRAM error on a page buffer write: nothing is programmed after it
+    apply_reset(4);
+    read_errors = 0;
+    first_cycle_after_reset(1'b0);
+    traffic_on = 1'b1;
+    wait_cycles($urandom_range(20_000, 5_000));
+    write_error_armed = 1;
+    waited = 0;
+    while (!fatal && waited < 20_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!fatal) fail("a DRAM error on a page buffer write did not make the writer fatal");
+    if (write_errors != 1) fail("no page buffer write after the error was armed");
+    // a request already being handed over when the error returns still completes
+    wait_cycles(40);
+    programs_after_fatal = 0;
+    wait_cycles(20_000);
+    if (programs_after_fatal != 0) fail("log or anchor programs after a page buffer write error");
 
     $display("tb_jrnl: %0d pages, %0d records, %0d segments, %0d summaries, %0d anchors (%0d pair changes, %0d full)",
              pages_checked, records_checked, segments_checked, summaries_checked, anchors_checked, rollovers,
