@@ -105,7 +105,7 @@ module ppl_cmd #(
   logic trim_idle;
   logic [CMD_ID_W-1:0] trim_cmd_id;
   lpa_t trim_lpa;
-  logic [TRIM_COUNT_W-1:0] trim_count;
+  logic [LPA_W:0] trim_end;
   logic trim_op_valid;
   logic trim_op_ready;
   map_req_t trim_op_req;
@@ -156,7 +156,7 @@ module ppl_cmd #(
       .trim_idle(trim_idle),
       .trim_cmd_id(trim_cmd_id),
       .trim_lpa(trim_lpa),
-      .trim_count(trim_count),
+      .trim_end(trim_end),
       .idle(host_idle)
   );
 
@@ -171,7 +171,7 @@ module ppl_cmd #(
       .idle(trim_idle),
       .start_cmd_id(trim_cmd_id),
       .start_lpa(trim_lpa),
-      .start_count(trim_count),
+      .start_end(trim_end),
       .chunk_limit(trim_chunk),
       .dump_active(dump_active),
       .fatal(fatal),

@@ -44,7 +44,7 @@ module ppl_cmd_intake #(
     input logic trim_idle,
     output logic [ppl_pkg::CMD_ID_W-1:0] trim_cmd_id,
     output ppl_pkg::lpa_t trim_lpa,
-    output logic [ppl_pkg::TRIM_COUNT_W-1:0] trim_count,
+    output logic [ppl_pkg::LPA_W:0] trim_end,
 
     output logic idle
 );
@@ -60,6 +60,7 @@ module ppl_cmd_intake #(
     logic [CMD_ID_W-1:0] cmd_id;
     lpa_t lpa;
     logic [31:0] operand;
+    logic [LPA_W:0] trim_end;
   } host_cmd_t;
 
   // slot ownership
@@ -190,6 +191,7 @@ module ppl_cmd_intake #(
       s1_cmd_q.cmd_id <= s0_desc_q.cmd_id;
       s1_cmd_q.lpa <= s0_desc_q.lpa;
       s1_cmd_q.operand <= s0_desc_q.operand;
+      s1_cmd_q.trim_end <= s0_trim_end[LPA_W:0];
     end
   end
 
@@ -259,7 +261,8 @@ module ppl_cmd_intake #(
   assign trim_start_valid = trim_go;
   assign trim_cmd_id = head.cmd_id;
   assign trim_lpa = head.lpa;
-  assign trim_count = head.operand;
+  // the end is summed at the check stage, so no adder follows the queue's read
+  assign trim_end = head.trim_end;
 
   // completions of failed checks and dropped descriptors
   assign cpl_in_valid = pf_drop || s1_fail_push;

@@ -10,7 +10,7 @@ module ppl_cmd_trim #(
     output logic idle,
     input logic [ppl_pkg::CMD_ID_W-1:0] start_cmd_id,
     input ppl_pkg::lpa_t start_lpa,
-    input logic [ppl_pkg::TRIM_COUNT_W-1:0] start_count,
+    input logic [ppl_pkg::LPA_W:0] start_end,
 
     input logic [15:0] chunk_limit,
     input logic dump_active,
@@ -103,7 +103,7 @@ module ppl_cmd_trim #(
             state_q <= TRIM_SIZE;
             cmd_id_q <= start_cmd_id;
             generate_q <= END_W'(start_lpa);
-            end_q <= END_W'(start_lpa) + start_count;
+            end_q <= start_end;
           end
         end
         TRIM_SIZE: begin
@@ -240,6 +240,8 @@ module ppl_cmd_trim #(
   assert property (@(posedge clk) disable iff (!rst_n) own_rsp |-> outstanding_q != '0);
   a_generate_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> generate_q < end_q);
+  a_start_range :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> start_end > END_W'(start_lpa));
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> idle);
 
