@@ -715,10 +715,17 @@ Metadata log
 
 The log writer stages records in SRAM and assembles 64 KiB pages in the log
 page buffers in DRAM, from which the sequencers program them. Deltas and block
-events are numbered with one 64-bit sequence in arrival order. A page is
-closed when it is full, when a snapshot attaches to the next page, or on a
-flush. Its CRC-32C is computed as the page streams into the buffer, and the
-trailer goes at offset 65,472.
+events are numbered with one 64-bit sequence in arrival order. The open page
+takes its page number when a snapshot attaches to it or when it closes. It is
+closed when it is full, when a snapshot is due and cannot attach to it, on a
+flush, or after ``IDLE_CLOSE`` cycles (4,096) in which no record has arrived,
+so that the records of a quiet spell become durable. The idle close waits
+while the log is short (section Log space). The page's CRC-32C is computed as
+it streams into its buffer, and the trailer goes at offset 65,472.
+
+Two staging banks hold the open page and the page being assembled. A third
+lane assembles summary and commit pages, which carry no records. Up to 16 pages
+may hold numbers beyond the durable page, one per page buffer.
 
 Up to one log page per channel is programmed at a time, each on a different
 die, and positions follow the order given in :doc:`interface` (section Log
@@ -733,7 +740,8 @@ Checkpoints
 ~~~~~~~~~~~
 
 Segments are snapshotted round robin, one each time ``SNAP_INTERVAL`` records
-have been staged since the last one started. A snapshot locks its segment in
+have been staged since the last one started, and back to back while
+``hold_log`` is high. A snapshot locks its segment in
 the hazard tracker, waits for the segment's operations in flight to retire,
 takes the next sequence as its snapshot sequence, streams the segment from the
 map through the ledger (a tag is written as its slot's durable value) into the
@@ -750,11 +758,17 @@ numbered before the summary's ``first_seq`` are in it, and events numbered
 during the export may or may not be, which is harmless because they are
 applied again.
 
-The replay start is the lower of the position of the oldest of the latest
-snapshots of all segments (the format point while a segment has none) and the
-position of the newest summary. It is recorded in an anchor whenever it moves
-past a log superblock. A log superblock is erased for reuse only after an
-anchor whose start lies beyond it is durable on both mirrors.
+Every start of the log (a format or a mount) begins a round. The round's
+summary page comes first, then one snapshot of each segment in order, and the
+next round starts with the next snapshot that falls due. The replay start
+moves by rounds: when the page holding the last segment of a round becomes
+durable, the start becomes that round's summary page, with its position and
+its ``first_seq``. Every segment then has a snapshot after that page, and the
+summary covers every block event before it. Until the first round after a
+format is complete, the start is the format's first summary page. The start
+is recorded in an anchor whenever it moves into another log superblock. A log
+superblock is erased for reuse only after an anchor whose start lies beyond it
+is durable on both mirrors.
 
 Log space
 ~~~~~~~~~
@@ -819,10 +833,14 @@ mirror pair of dies (dies 2k and 2k+1, which sit on different channels). When
 a pair's blocks are full, the next good pair is erased and used. A block that
 holds the newest durable anchor is never erased. A failure in superblock 0
 marks the die bad there and the next good die not in a pair takes its place.
-Each anchor also carries the bad-die masks of the log superblocks, and a new
-anchor is written whenever a log superblock gains a bad die. A die that goes
-bad after the newest durable anchor makes recovery count one position more
-than the writer used in each affected page row, which the window absorbs.
+Each anchor also carries a bad-die mask per log superblock, which recovery
+uses to walk the positions. The mask names the dies that were bad when the
+writer entered the superblock after its last erase (at a mount, the masks
+recovery walked with). A die that goes bad later in the pass is left out
+until the next erase, so recovery still reads the pages written on it before,
+and the positions the writer skips after it are empty ones that the window
+absorbs. A new anchor is written when the writer enters a superblock whose
+mask has changed.
 Every erase, including those of log superblocks and anchor blocks, goes
 through the block manager and its admission.
 
