@@ -405,6 +405,12 @@ module ppl_map #(
   assign frd_push = retire && head.flash_read && !retire_error;
   assign credit_give = retire && head.credit && !delta_out;
 
+  // A commit that ends in error leaves its slot live, and the dump's commit of the slot brings the
+  // record, so only its credit returns.
+  logic drop_out;
+
+  assign drop_out = credit_give && !(retire_error && head.op == MOP_COMMIT);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       map_rsp_valid <= 1'b0;
@@ -420,7 +426,7 @@ module ppl_map #(
       map_rsp_valid <= retire;
       sevt_valid <= retire && sevt_out;
       delta_valid <= retire && delta_out;
-      rec_drop_valid <= credit_give;
+      rec_drop_valid <= drop_out;
       read_skip_valid <= retire && head.src == MSRC_HOST && head.op == MOP_LOOKUP && !frd_push;
       if (retire) begin
         retire_order_q <= retire_order_q + 1'b1;

@@ -592,8 +592,10 @@ package tb_map_ref_pkg;
       flight.delete(o.req.hz);
       if (by_lpa.exists(o.req.lpa) && by_lpa[o.req.lpa] == o) by_lpa.delete(o.req.lpa);
 
-      // records that were expected and will not come, and host reads that read no flash
-      if ((o.req.op == MOP_COMMIT || o.req.op == MOP_REMAP || o.req.op == MOP_TRIM) && !o.emits_delta()) begin
+      // Records that were expected and will not come, and host reads that read no flash. A commit that
+      // ends in error leaves its slot live, and the dump's commit of the slot still brings its record.
+      if ((o.req.op == MOP_COMMIT || o.req.op == MOP_REMAP || o.req.op == MOP_TRIM) && !o.emits_delta() &&
+          !(o.req.op == MOP_COMMIT && r.error)) begin
         rec_drops++;
       end
       if (o.req.src == MSRC_HOST && o.req.op == MOP_LOOKUP && !o.emits_frd()) read_skips++;
