@@ -746,7 +746,10 @@ script, one row per mutant with its number, unit, file, line, class, old
 text, new text, the test expected to kill it and a waiver reason or ``-``.
 The table is committed before any mutant runs. A row leaves it only if its
 mutant does not build or its line is gone, which is noted in a ``#`` line of
-the table, and later draws only add rows. The rows of ``ppl_cmd`` name the
+the table, and later draws only add rows. A row whose line is gone is
+replaced by one row of the same unit and class, drawn from the current files
+with ``draw.py --again UNIT CLASS`` under a seed of its own, so the table
+keeps 30 live rows. The rows of ``ppl_cmd`` name the
 ``map`` test, which runs the hazard tracker with the map pipeline.
 
 ``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS``. Each

@@ -113,11 +113,32 @@ def candidates(path):
     return pools
 
 
+# one more row of a unit and class, for a row whose line is gone; ids are never reused
+def draw_again(rows, table, unit, kind, next_id):
+    name = unit.removeprefix("ppl_")
+    files = [f for f in open(f"rtl/{name}/{unit}.f").read().split() if "/" not in f and not f.endswith("_pkg.sv")]
+    taken = {f"{row[2]}:{row[3]}" for row in table}
+    pool = {}
+    for file in files:
+        for number, text, found in candidates(f"rtl/{name}/{file}")[kind]:
+            key = f"rtl/{name}/{file}:{number}"
+            if key not in taken:
+                pool[key] = (text, found)
+    key = shuf(sorted(pool), f"{unit}:{kind}:again:{next_id}", 1)[0]
+    text, found = pool[key]
+    file, line = key.split(":")
+    rows.append("\t".join([str(next_id), unit, file, line, kind, text, shuf(found, key, 1)[0], TESTS.get(unit, name), "-"]))
+
+
 def main():
     rows = open(TABLE).read().splitlines() if os.path.exists(TABLE) else [HEADER]
     table = [row.split("\t") for row in rows[1:] if row and not row.startswith("#")]
     drawn = {row[1] for row in table}
     next_id = 1 + max([int(row[0]) for row in table] + [0])
+    if sys.argv[1:2] == ["--again"]:
+        draw_again(rows, table, sys.argv[2], sys.argv[3], next_id)
+        open(TABLE, "w").write("\n".join(rows) + "\n")
+        return
     for unit in sys.argv[1:]:
         name = unit.removeprefix("ppl_")
         test = TESTS.get(unit, name)
