@@ -56,6 +56,46 @@ package ppl_pkg;
     rewrite_limit: 3
   };
 
+  // the test geometry with a full write buffer and a dump superblock of 4,096 SLC units
+  localparam ppl_cfg_t PPL_CFG_DUMP8M = '{
+    channels: 8,
+    dies_per_channel: 1,
+    tlc_pages: 192,
+    slc_pages: 64,
+    superblocks: 64,
+    lpas: 12288,
+    slots: 2048,
+    gc_slots: 32,
+    segment_entries: 1024,
+    host_streams: 4,
+    map_inflight: 64,
+    log_sb_first: 1,
+    log_sb_count: 4,
+    fop_queue_depth: 8,
+    rewrite_limit: 3
+  };
+
+  // 1,024 superblocks of 768 units at 7% overprovisioning, so the free-pool reserves are a small
+  // share of the spare space as in production; 64 slots fit the dump superblock of 2 SLC pages,
+  // and 16 log superblocks hold two checkpoint rounds of 89 segments
+  localparam ppl_cfg_t PPL_CFG_STEADY = '{
+    channels: 8,
+    dies_per_channel: 1,
+    tlc_pages: 6,
+    slc_pages: 2,
+    superblocks: 1024,
+    lpas: 722063,
+    slots: 64,
+    gc_slots: 32,
+    segment_entries: 8192,
+    host_streams: 4,
+    map_inflight: 64,
+    log_sb_first: 1,
+    log_sb_count: 16,
+    fop_queue_depth: 8,
+    rewrite_limit: 3
+  };
+
   // smallest geometry at which requests still collide, for proofs
   localparam ppl_cfg_t PPL_CFG_FORMAL = '{
     channels: 8,
@@ -73,6 +113,25 @@ package ppl_pkg;
     log_sb_count: 2,
     fop_queue_depth: 4,
     rewrite_limit: 2
+  };
+
+  // reduced geometry for layout of the largest units: one die per channel, a quarter of the slots and superblocks
+  localparam ppl_cfg_t PPL_CFG_LAYOUT = '{
+    channels: 8,
+    dies_per_channel: 1,
+    tlc_pages: 2048,
+    slc_pages: 682,
+    superblocks: 256,
+    lpas: 58593750,
+    slots: 512,
+    gc_slots: 256,
+    segment_entries: 8192,
+    host_streams: 4,
+    map_inflight: 64,
+    log_sb_first: 1,
+    log_sb_count: 8,
+    fop_queue_depth: 16,
+    rewrite_limit: 3
   };
 
   // fixed field widths, sized for the production geometry
@@ -428,7 +487,8 @@ package ppl_pkg;
     REC_SB_OPEN = 8'h02,
     REC_SB_ERASED = 8'h03,
     REC_DIE_BAD = 8'h04,
-    REC_DUMP_RESERVED = 8'h05
+    REC_DUMP_RESERVED = 8'h05,
+    REC_SB_RETIRED = 8'h06
   } record_type_e;
 
   typedef struct packed {
@@ -556,7 +616,6 @@ package ppl_pkg;
     logic slc;
     logic [MAX_DIES-1:0] bad_dies;
     logic [VCOUNT_W-1:0] valid_count;
-    logic [ECOUNT_W-1:0] erase_count;
     logic [31:0] close_seq;
   } sweep_entry_t;
 

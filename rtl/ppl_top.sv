@@ -187,6 +187,7 @@ module ppl_top
   logic read_skip_valid;
   logic map_fatal;
   logic [HZ_W:0] map_inflight;
+  logic replay_written;
 
   // write buffer
   logic ledger_ready;
@@ -220,6 +221,8 @@ module ppl_top
   logic nrg_stripe_valid;
   logic [STREAM_W-1:0] nrg_stripe_stream;
   logic [UNIT_W:0] nrg_stripe_live;
+  logic stripe_valid;
+  logic [UNIT_W:0] stripe_live;
   logic nrg_drop_valid;
   logic [STREAM_W-1:0] nrg_drop_stream;
   logic nrg_return_valid;
@@ -234,6 +237,7 @@ module ppl_top
   logic [Requesters-1:0][FL_DATA_W-1:0] fop_req_data;
   logic [Requesters-1:0] fop_req_last;
   logic [Requesters-1:0][ppl_fop_pkg::FOP_CLASS_W-1:0] fop_req_cls;
+  logic prg_retry;
   logic [Requesters-1:0] fop_sts_valid;
   logic [Requesters-1:0][FL_DATA_W-1:0] fop_sts_data;
   logic [Requesters-1:0] fop_sts_last;
@@ -290,6 +294,7 @@ module ppl_top
   logic [PAGE_W-1:0] resume_anchor_page;
   logic [MAX_DIES-1:0] resume_anchor_bad;
   logic [LogSbs-1:0][MAX_DIES-1:0] resume_log_bad;
+  logic [LogSbs-1:0][MAX_DIES-1:0] resume_lap_bad;
   logic jrnl_running;
   logic anchor_durable;
   logic stage_en;
@@ -366,6 +371,7 @@ module ppl_top
   logic [SB_W-1:0] victim_sb;
   logic victim_done;
   logic victim_retire;
+  logic [GC_SLOT_W+1:0] victim_relocs;
   logic gc_rec_drop_valid;
   logic [ppl_nrg_pkg::DROP_COUNT_W-1:0] gc_rec_drop_count;
   logic gc_flush_req;
@@ -627,8 +633,8 @@ module ppl_top
   // flash counters; program and erase statuses carry no unit beats
   assign prg_sts_hdr = fl_sts_hdr_t'(fop_sts_data[ppl_fop_pkg::FOP_REQ_PRG]);
   assign ers_sts_hdr = fl_sts_hdr_t'(fop_sts_data[ppl_fop_pkg::FOP_REQ_ERS]);
-  assign evt_stripe = nrg_stripe_valid;
-  assign evt_pad_units = nrg_stripe_valid ? ppl_csr_pkg::INCREMENT_W'(UNITS_PER_PAGE - int'(nrg_stripe_live)) : '0;
+  assign evt_stripe = stripe_valid;
+  assign evt_pad_units = stripe_valid ? ppl_csr_pkg::INCREMENT_W'(UNITS_PER_PAGE - int'(stripe_live)) : '0;
   assign evt_prog_fail = fop_sts_valid[ppl_fop_pkg::FOP_REQ_PRG] && (prg_sts_hdr.result == FRES_FAIL);
 
   // host read and recovery statuses carry unit beats after a read's header
@@ -766,7 +772,7 @@ module ppl_top
       .read_skip_valid(read_skip_valid),
       .fatal(map_fatal),
       .inflight_count(map_inflight),
-      .replay_written()
+      .replay_written(replay_written)
   );
 
   assign fop_req_cls[ppl_fop_pkg::FOP_REQ_HRD] = ppl_fop_pkg::FOP_CLASS_W'(FCLS_HOST_READ);
@@ -819,6 +825,9 @@ module ppl_top
       .gcd_valid(gcd_valid),
       .gcd_gc_slot(gcd_gc_slot),
       .gcd_ppa(gcd_ppa),
+      .gcx_valid(),
+      .gcx_gc_slot(),
+      .gcx_last(),
       .place_req_valid(place_req_valid),
       .place_req_ready(place_req_ready),
       .place_req(place_req),
@@ -829,6 +838,7 @@ module ppl_top
       .prg_req_data(fop_req_data[ppl_fop_pkg::FOP_REQ_PRG]),
       .prg_req_last(fop_req_last[ppl_fop_pkg::FOP_REQ_PRG]),
       .prg_req_cls(fop_req_cls[ppl_fop_pkg::FOP_REQ_PRG]),
+      .prg_req_retry(prg_retry),
       .prg_sts_valid(fop_sts_valid[ppl_fop_pkg::FOP_REQ_PRG]),
       .prg_sts_data(fop_sts_data[ppl_fop_pkg::FOP_REQ_PRG]),
       .prg_sts_last(fop_sts_last[ppl_fop_pkg::FOP_REQ_PRG]),
@@ -852,7 +862,9 @@ module ppl_top
       .nrg_drop_stream(nrg_drop_stream),
       .nrg_return_valid(nrg_return_valid),
       .nrg_return_stream(nrg_return_stream),
-      .nrg_return_count(nrg_return_count)
+      .nrg_return_count(nrg_return_count),
+      .stripe_valid(stripe_valid),
+      .stripe_live(stripe_live)
   );
 
   // block manager
@@ -930,6 +942,7 @@ module ppl_top
       .victim_sb(victim_sb),
       .victim_done(victim_done),
       .victim_retire(victim_retire),
+      .victim_relocs(victim_relocs),
       .close_start(blk_close_start),
       .close_done(blk_close_done),
       .sum_wr_valid(sum_wr_valid),
@@ -956,6 +969,7 @@ module ppl_top
       .req_data(fop_req_data),
       .req_last(fop_req_last),
       .req_cls(fop_req_cls),
+      .prg_retry(prg_retry),
       .sts_valid(fop_sts_valid),
       .sts_data(fop_sts_data),
       .sts_last(fop_sts_last),
@@ -1013,7 +1027,7 @@ module ppl_top
       .resume_anchor_page(resume_anchor_page),
       .resume_anchor_bad(resume_anchor_bad),
       .resume_log_bad(resume_log_bad),
-      .resume_lap_bad(resume_log_bad),
+      .resume_lap_bad(resume_lap_bad),
       .running(jrnl_running),
       .anchor_durable(anchor_durable),
       .stage_en(stage_en),
@@ -1247,6 +1261,7 @@ module ppl_top
       .rq_req(rq_req),
       .map_rsp_valid(map_rsp_valid),
       .map_rsp(map_rsp),
+      .replay_written(replay_written),
       .blk_init_start(blk_init_start),
       .blk_init_done(blk_init_done),
       .blk_dump_log(blk_dump_log),
@@ -1275,6 +1290,7 @@ module ppl_top
       .resume_anchor_page(resume_anchor_page),
       .resume_anchor_bad(resume_anchor_bad),
       .resume_log_bad(resume_log_bad),
+      .resume_lap_bad(resume_lap_bad),
       .jrnl_running(jrnl_running),
       .durable_seq(durable_seq),
       .durable_valid(durable_valid),
@@ -1305,8 +1321,7 @@ module ppl_top
       .victim_sb(victim_sb),
       .victim_done(victim_done),
       .victim_retire(victim_retire),
-      .least_worn_valid(),
-      .least_worn_sb(),
+      .victim_relocs(victim_relocs),
       .gq_valid(gq_valid),
       .gq_ready(gq_ready),
       .gq_req(gq_req),
