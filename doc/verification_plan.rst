@@ -762,6 +762,14 @@ simulator are errors of the run. The target fails on any error and on any
 survivor that is not waived, and at most two rows may be waived, each with a
 reason. A survivor gets a new test or is proved equivalent with eqy or mcy.
 
+A row whose test is ``eqy`` is not simulated. Its mutant is proved
+equivalent to the unchanged tree by eqy, with the configuration
+``dv/mutants/equiv/ID.eqy`` (the row's number), in which the runner puts the
+paths of the two trees. A proof that passes counts the row as proved
+equivalent, a partition found not equivalent counts it as a survivor, and an
+undecided proof or a time-out (ten times ``MUTANT_TIMEOUT``) is an error of
+the run.
+
 The rows of ``ppl_rcv`` name the test of the file that the line comes
 from, ``rcv`` for format and ``rcv_mount`` for mount. A survivor listed in the
 known failures as ``mutant/N`` is reported and does not fail the target,
@@ -787,9 +795,17 @@ the last run 21 were killed, 2 are waived and 7 survive:
        ones
      - Waived as equivalent. The count is read only with its valid, which
        is low from reset until the count is loaded
-   * - 15, 17, 18, 20, 24
-     - Reset or default values in ``ppl_jrnl``, ``ppl_nrg``, ``ppl_dump``
-       and ``ppl_blk`` set to all ones
+   * - 15
+     - Reset value of the anchored index of ``ppl_jrnl`` set to all ones
+     - Proved equivalent. The index is read only in the log writer's space
+       tracker and only with its valid, which is low from reset until the
+       index is loaded. The proof takes the anchor and the space tracker
+       together (harness ``dv/mutants/equiv/ppl_jrnl_anchor_space.sv``, reset
+       held in the first cycle, ``PPL_CFG_FORMAL``) with the CRC compared at
+       its pins, by induction of depth 4
+   * - 17, 18, 20, 24
+     - Reset or default values in ``ppl_nrg``, ``ppl_dump`` and ``ppl_blk``
+       set to all ones
      - Survive. Each value is reloaded or qualified before it is used, so
        each needs an equivalence proof or a test that reads it first
    * - 26

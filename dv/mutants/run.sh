@@ -16,12 +16,12 @@ first_seed() {
 
 # copy the tree to $1, apply row $2 unless it is empty, and run test $3 there
 run_copy() {
-  local dir=$1 row=$2 test=$3 file line old new seed result
+  local dir=$1 row=$2 test=$3 id file line old new seed result
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r rtl dv doc sw tools Makefile "$dir"
   if [ -n "$row" ]; then
-    IFS=$'\t' read -r _ _ file line _ old new _ _ <<< "$row"
+    IFS=$'\t' read -r id _ file line _ old new _ _ <<< "$row"
     if ! OLD=$old NEW=$new awk -v target="$line" '
         NR == target {
           text = $0
@@ -37,6 +37,22 @@ run_copy() {
       echo "error: old text not found at $file:$line" > "$dir/verdict"
       return
     fi
+  fi
+
+  # a row whose test is eqy is proved equivalent to the unchanged tree with its own configuration
+  if [ "$test" = eqy ]; then
+    mkdir -p "$dir/equiv"
+    sed -e "s|@GOLD@|$(pwd)|g" -e "s|@GATE@|$dir|g" "dv/mutants/equiv/$id.eqy" > "$dir/equiv/$id.eqy"
+    (cd "$dir/equiv" && timeout $((limit * 10)) eqy -f -j 1 "$id.eqy" > eqy.log 2>&1)
+    if grep -q "Successfully proved designs equivalent" "$dir/equiv/$id/logfile.txt" 2> /dev/null &&
+        grep -q "DONE (PASS" "$dir/equiv/$id/logfile.txt"; then
+      echo "equivalent"
+    elif grep -q "partitions not equivalent" "$dir/equiv/$id/logfile.txt" 2> /dev/null; then
+      echo "survived"
+    else
+      echo "error: equivalence not decided, see equiv/eqy.log"
+    fi > "$dir/verdict"
+    return
   fi
 
   seed=$(first_seed "$test")
@@ -67,7 +83,7 @@ for row in "${rows[@]}"; do
   IFS=$'\t' read -r _ unit _ <<< "$row"
   [[ $units == *" $unit "* ]] && joined+=("$row")
 done
-tests=$(printf '%s\n' "${joined[@]}" | cut -f 8 | sort -u)
+tests=$(printf '%s\n' "${joined[@]}" | cut -f 8 | grep -v -x eqy | sort -u)
 
 # the unchanged tree must pass every test first, or no kill means anything
 {
@@ -82,6 +98,7 @@ tests=$(printf '%s\n' "${joined[@]}" | cut -f 8 | sort -u)
 # survivors still waiting for a test or an equivalence proof are listed as known failures, mutant/ID
 known=$(sed -n 's|^mutant/\([0-9]*\).*|\1|p' dv/known_failures.txt 2> /dev/null)
 killed=0
+proved=0
 survived=0
 known_survived=0
 waived=0
@@ -101,6 +118,9 @@ for row in "${joined[@]}"; do
     killed)
       killed=$((killed + 1))
       echo "killed    $where" ;;
+    equivalent)
+      proved=$((proved + 1))
+      echo "proved    $where: equivalent" ;;
     survived)
       if [ "$waiver" != - ] && [ -n "$waiver" ]; then
         waived=$((waived + 1))
@@ -122,5 +142,5 @@ if [ "$(grep -v -e '^#' -e '^id' "$table" | cut -f 9 | grep -c -v -e '^-$' -e '^
   errors=$((errors + 1))
 fi
 
-echo "mutants: ${#joined[@]} run, $killed killed, $survived survived, $known_survived known survivors, $waived waived, $errors errors"
+echo "mutants: ${#joined[@]} run, $killed killed, $proved proved equivalent, $survived survived, $known_survived known survivors, $waived waived, $errors errors"
 [ ${#joined[@]} -gt 0 ] && [ $survived -eq 0 ] && [ $errors -eq 0 ]

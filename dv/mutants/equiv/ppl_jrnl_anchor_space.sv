@@ -1,0 +1,182 @@
+// Harness for the equivalence proof of a mutant of the anchored index. The log writer reads the
+// index only in its space tracker, so the two modules are taken together with the index and its
+// valid inside. Reset is held in the first cycle, since the mutant differs only in a reset value.
+module ppl_jrnl_anchor_space
+  import ppl_jrnl_pkg::*;
+#(
+    parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_FORMAL,
+    localparam int unsigned LOG_SBS = Cfg.log_sb_count,
+    localparam int unsigned INDEX_W = clog2_min1(LOG_SBS),
+    localparam int unsigned FREE_W = 24
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic start_format,
+    input ppl_pkg::seq_t anchor_start_anchor_no,
+    input logic [PAIR_W-1:0] anchor_start_pair,
+    input logic [ppl_pkg::PAGE_W-1:0] anchor_start_page,
+    input die_mask_t anchor_start_bad,
+    input page_no_t anchor_start_replay_page_no,
+    input ppl_pkg::seq_t anchor_start_replay_seq,
+    input log_pos_t anchor_start_replay_pos,
+    input ppl_pkg::unit_addr_t anchor_log_base,
+    input logic [31:0] anchor_mount,
+    input logic [ppl_pkg::SB_W-1:0] anchor_dump_sb,
+    input logic dump_active,
+    input logic evt_bad_valid,
+    input logic [ppl_pkg::SB_W-1:0] evt_bad_sb,
+    input logic [ppl_pkg::DIE_W-1:0] evt_bad_die,
+    input logic anchor_replay_valid,
+    input page_no_t anchor_replay_page_no,
+    input ppl_pkg::seq_t anchor_replay_seq,
+    input log_pos_t anchor_replay_pos,
+    output logic anchor_req_valid,
+    input logic anchor_req_ready,
+    output logic [ppl_pkg::DIE_W-1:0] anchor_req_die,
+    output logic [ppl_pkg::PAGE_W-1:0] anchor_req_page,
+    output logic anchor_req_mirror,
+    input logic anchor_sts_valid,
+    input logic anchor_sts_mirror,
+    input logic anchor_sts_ok,
+    output logic anchor_erase_valid,
+    input logic anchor_erase_ready,
+    output die_mask_t anchor_erase_dies,
+    input logic anchor_erase_done,
+    input die_mask_t erase_failed,
+    output logic anchor_burst_req,
+    output logic [ppl_pkg::AXI_ADDR_W-1:0] anchor_burst_addr,
+    input logic anchor_burst_gnt,
+    output logic anchor_w_valid,
+    input logic anchor_w_ready,
+    output beat_t anchor_w_data,
+    input logic anchor_b_done,
+    output logic anchor_durable,
+    output logic anchor_stuck,
+    input log_pos_t space_start_pos,
+    input logic [INDEX_W-1:0] space_start_anchored,
+    input die_mask_t [LOG_SBS-1:0] space_start_bad,
+    input die_mask_t [LOG_SBS-1:0] space_start_lap_bad,
+    output log_pos_t space_pos,
+    output logic space_pos_valid,
+    input logic space_pos_take,
+    input logic space_fail_valid,
+    input logic [ppl_pkg::SB_W-1:0] space_fail_index,
+    input logic [ppl_pkg::DIE_W-1:0] space_fail_die,
+    output die_mask_t [LOG_SBS-1:0] lap_dies,
+    output logic lap_changed,
+    output logic space_erase_valid,
+    input logic space_erase_ready,
+    output logic [ppl_pkg::SB_W-1:0] space_erase_sb,
+    input logic space_erase_done,
+    input logic [FREE_W-1:0] space_log_reserve,
+    input logic [FREE_W-1:0] space_dump_pages,
+    output logic [FREE_W-1:0] space_log_free,
+    output logic space_hold_log,
+    output logic space_hold_relocation,
+    output logic space_snap_hold
+);
+
+  logic started_q = 1'b0;
+  logic reset_n;
+  logic anchored_valid;
+  logic [INDEX_W-1:0] anchored_index;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  assign reset_n = rst_n && started_q;
+
+  ppl_jrnl_anchor #(
+      .Cfg(Cfg)
+  ) u_anchor (
+      .clk(clk),
+      .rst_n(reset_n),
+      .start(start),
+      .start_format(start_format),
+      .start_anchor_no(anchor_start_anchor_no),
+      .start_pair(anchor_start_pair),
+      .start_page(anchor_start_page),
+      .start_bad(anchor_start_bad),
+      .start_replay_page_no(anchor_start_replay_page_no),
+      .start_replay_seq(anchor_start_replay_seq),
+      .start_replay_pos(anchor_start_replay_pos),
+      .log_base(anchor_log_base),
+      .mount(anchor_mount),
+      .dump_sb(anchor_dump_sb),
+      .dump_active(dump_active),
+      .log_bad(lap_dies),
+      .log_bad_changed(lap_changed),
+      .evt_bad_valid(evt_bad_valid),
+      .evt_bad_sb(evt_bad_sb),
+      .evt_bad_die(evt_bad_die),
+      .replay_valid(anchor_replay_valid),
+      .replay_page_no(anchor_replay_page_no),
+      .replay_seq(anchor_replay_seq),
+      .replay_pos(anchor_replay_pos),
+      .req_valid(anchor_req_valid),
+      .req_ready(anchor_req_ready),
+      .req_die(anchor_req_die),
+      .req_page(anchor_req_page),
+      .req_mirror(anchor_req_mirror),
+      .sts_valid(anchor_sts_valid),
+      .sts_mirror(anchor_sts_mirror),
+      .sts_ok(anchor_sts_ok),
+      .erase_valid(anchor_erase_valid),
+      .erase_ready(anchor_erase_ready),
+      .erase_dies(anchor_erase_dies),
+      .erase_done(anchor_erase_done),
+      .erase_failed(erase_failed),
+      .burst_req(anchor_burst_req),
+      .burst_addr(anchor_burst_addr),
+      .burst_gnt(anchor_burst_gnt),
+      .w_valid(anchor_w_valid),
+      .w_ready(anchor_w_ready),
+      .w_data(anchor_w_data),
+      .b_done(anchor_b_done),
+      .anchored_valid(anchored_valid),
+      .anchored_index(anchored_index),
+      .durable(anchor_durable),
+      .stuck(anchor_stuck)
+  );
+
+  ppl_jrnl_space #(
+      .Cfg(Cfg)
+  ) u_space (
+      .clk(clk),
+      .rst_n(reset_n),
+      .start(start),
+      .start_format(start_format),
+      .start_pos(space_start_pos),
+      .start_anchored(space_start_anchored),
+      .start_bad(space_start_bad),
+      .start_lap_bad(space_start_lap_bad),
+      .dump_active(dump_active),
+      .pos(space_pos),
+      .pos_valid(space_pos_valid),
+      .pos_take(space_pos_take),
+      .fail_valid(space_fail_valid),
+      .fail_index(space_fail_index),
+      .fail_die(space_fail_die),
+      .evt_bad_valid(evt_bad_valid),
+      .evt_bad_sb(evt_bad_sb),
+      .evt_bad_die(evt_bad_die),
+      .lap_dies(lap_dies),
+      .lap_changed(lap_changed),
+      .anchored_valid(anchored_valid),
+      .anchored_index(anchored_index),
+      .erase_valid(space_erase_valid),
+      .erase_ready(space_erase_ready),
+      .erase_sb(space_erase_sb),
+      .erase_done(space_erase_done),
+      .erase_failed(erase_failed),
+      .log_reserve(space_log_reserve),
+      .dump_pages(space_dump_pages),
+      .log_free(space_log_free),
+      .hold_log(space_hold_log),
+      .hold_relocation(space_hold_relocation),
+      .snap_hold(space_snap_hold)
+  );
+
+endmodule
