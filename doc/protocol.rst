@@ -336,6 +336,14 @@ so no further page could be written.
   again. The torn pages and the pages after them fill the log before any
   snapshot becomes durable.
 
+``top_log_space_gc_relocations`` drives the first case: a GC pass relocates
+while ``LOG_RESERVE`` sits two pages below ``LOG_FREE``. The log may fall at
+most one page per channel below the reserve, and the hold and the GC pass must
+both end. The other two cases need a log filled by pages of single records, or
+by many stops with torn pages, which the test configuration's 256 log
+positions and the design's page packing do not reach in a test of CI length.
+They are not written yet.
+
 Pipeline counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

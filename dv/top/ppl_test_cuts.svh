@@ -456,18 +456,11 @@ class ppl_test_anchor_rollover_cut extends ppl_test_log;
     super.new(env);
   endfunction
 
-  // the erase runs long enough to be torn when power goes
-  function void erase_started(int die, int blk);
+  // the cut comes as a die starts to erase an anchor block that holds anchors
+  virtual function void erase_started(int die, int blk);
     int reuse_before = anchor_reuse_erases;
     super.erase_started(die, blk);
     if (anchor_reuse_erases > reuse_before && !cut_done) begin
-      for (int c = 0; c < CHANNELS; c++) begin
-        foreach (env.channels[c].busy[d]) begin
-          if (int'(env.channels[c].busy[d].hdr.die) == die && env.channels[c].busy[d].hdr.op == FOP_ERASE) begin
-            env.channels[c].busy[d].finish = env.sys.cycle + 400_000;
-          end
-        end
-      end
       cut_done = 1;
       ppl_model_note_set("last_end", 1);
       ppl_tb_report::info($sformatf("cut during the erase of die %0d block 0", die));

@@ -43,6 +43,7 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_last_stripe_empty_superblock last_stripe_empty_superblock;
   ppl_test_summary_earlier_dump_reset summary_earlier_dump_reset;
   ppl_test_discarded_page_later_mount discarded_page_later_mount;
+  ppl_test_log_space_gc_relocations log_space_gc_relocations;
   ppl_test_snapshot_collisions snapshot_collisions;
   ppl_test_powercut powercut;
   ppl_test_dump_program_fail dump_program_fail;
@@ -285,6 +286,10 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_discarded_page_later_mount": begin
       discarded_page_later_mount = new(env);
       return discarded_page_later_mount;
+    end
+    "top_log_space_gc_relocations": begin
+      log_space_gc_relocations = new(env);
+      return log_space_gc_relocations;
     end
     default: return null;
   endcase
