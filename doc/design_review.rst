@@ -42,8 +42,9 @@ fixed plan.
        the same dump, tightened further by row 15. Otherwise the map is
        scanned
      - ``rcv_mount`` (summary skipped, commit record not last, commit
-       naming another mount's summary). ``top_two_cuts_summary_skipped``
-       not yet written
+       naming another mount's summary), ``top_two_cuts_summary_skipped``
+       (the second cut's capacitor too low for the summary, then a mount
+       that scans)
    * - 3
      - At full admission the test load brings the estimate close to the
        debt, the health test aborts every time, and the capacitance is never
@@ -208,7 +209,8 @@ fixed plan.
        zero
      - ``blk`` (last stripes pending when the count reaches zero),
        ``top_last_stripe_empty_superblock`` (the last stripe held at the
-       top). ``top_close_pending_commit`` not yet written
+       top), ``top_close_pending_commit`` (the same, then a cut and a
+       mount)
    * - 19
      - One partial stripe sits idle. Its slots hold tags for LPAs of the GC
        victim, whose valid count cannot reach zero, so GC reclaims nothing
