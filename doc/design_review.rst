@@ -180,7 +180,9 @@ fixed plan.
        mount, durable writes, reset without a dump and mount in one
        simulation), ``top_powercut`` (shutdown, mount with the counts
        from the summary, and after a cut the counts as the last page
-       decides). ``top_remount_unclean_reset`` not yet written
+       decides), ``top_remount_unclean_reset`` (the same across a power-cut
+       chain, with the traffic made durable and read back before the
+       reset)
    * - 16
      - Issuing a buffered stripe as a TLC program raised the debt and needed
        admission, so with the debt at the ceiling, or during a health test,
