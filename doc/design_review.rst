@@ -78,8 +78,9 @@ fixed plan.
        never erased, and a bad die is replaced by the next good one
      - ``jrnl`` (rollover with a factory-bad die in superblock 0),
        ``top_anchor_rollover`` (the same at the top, every erase of an
-       anchor or log block checked against the anchors in flash).
-       ``top_anchor_rollover_cut`` not yet written
+       anchor or log block checked against the anchors in flash),
+       ``top_anchor_rollover_cut`` (a cut as a die starts to erase an
+       anchor block for reuse, then a mount)
    * - 6
      - A freed superblock is reopened while its erase is still queued. Host
        programs rank above erases, so the program runs first and the erase

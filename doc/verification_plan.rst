@@ -348,8 +348,8 @@ initial state and with assertions on. Random tests run on fixed seeds.
        No erase touches a block holding the newest anchor, and a valid
        anchor is always in flash
    * - ``top_anchor_rollover_cut``
-     - Cuts during anchor pair rollover with a factory-bad block in
-       superblock 0
+     - A cut as a die starts to erase an anchor block for reuse, with a
+       factory-bad block in superblock 0, then a mount
    * - ``top_health_test_under_load``
      - Health test under saturating writes completes within 1%
    * - ``top_health_test_aged``

@@ -20,7 +20,7 @@
 
 enum { PG_LOG = 1, PG_SUMMARY = 2, PG_COMMIT = 3, PG_ANCHOR = 4 };
 enum { REC_PAD = 0, REC_MAP_DELTA = 1, REC_SB_OPEN = 2, REC_SB_ERASED = 3, REC_DIE_BAD = 4,
-       REC_DUMP_RESERVED = 5 };
+       REC_DUMP_RESERVED = 5, REC_SB_RETIRED = 6 };
 enum { FLAG_SEGMENT = 1 };
 
 typedef struct {
@@ -38,6 +38,7 @@ typedef struct {
 
 typedef struct {
   int open;
+  int retired;
   unsigned stream;
   unsigned mode;
   unsigned erase_count;
@@ -338,6 +339,12 @@ static void apply_block_record(const unsigned char *record)
     }
   } else if (type == REC_DUMP_RESERVED) {
     lg->dump_sb = (int)sb;
+  } else if (type == REC_SB_RETIRED) {
+    lg->sb[sb].open = 0;
+    lg->sb[sb].retired = 1;
+  } else {
+    lg->history_errors++;
+    note("record of unknown type %u for superblock %u", type, sb);
   }
 }
 
