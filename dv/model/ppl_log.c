@@ -91,14 +91,15 @@ typedef struct {
   unsigned anchor_start_sb;
   unsigned anchor_start_page;
   unsigned anchor_start_die;
+  int anchor_found;
   unsigned long long anchor_masks[ANCHOR_MASKS_MAX];
   int anchor_mask_count;
-  int anchor_found;
 
   /* what the last replay applied */
   int deltas;
   int records;
   int segment_pages;
+  int log_pages;
   unsigned max_mount;
   unsigned last_type;
   unsigned last_mount;
@@ -363,6 +364,7 @@ static void apply_summary(const page_t *page)
     out->bad_dies = read64(entry + 8);
     lg->sb[i].erase_count = out->erase_count;
     lg->sb[i].bad_dies = out->bad_dies;
+    lg->sb[i].open = out->state == 3 || out->state == 4 || out->state == 5;
   }
   lg->summary_seen = 1;
   lg->summary_page_no = page->page_no;
@@ -460,6 +462,7 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
   lg->deltas = 0;
   lg->records = 0;
   lg->segment_pages = 0;
+  lg->log_pages = 0;
   lg->max_mount = 0;
   lg->last_type = 0;
   lg->last_mount = 0;
@@ -484,6 +487,7 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
     lg->applied_count = applied + 1;
     if (page->type == PG_LOG) {
       apply_page(page, from_format);
+      lg->log_pages++;
     } else if (page->type == PG_SUMMARY) {
       apply_summary(page);
     } else if (page->type == PG_COMMIT) {
@@ -523,6 +527,8 @@ int ppl_log_deltas(void) { return lg->deltas; }
 int ppl_log_records(void) { return lg->records; }
 
 int ppl_log_segment_pages(void) { return lg->segment_pages; }
+
+int ppl_log_log_pages(void) { return lg->log_pages; }
 
 unsigned ppl_log_max_mount(void) { return lg->max_mount; }
 
@@ -596,103 +602,15 @@ int ppl_log_sb_erase_count(int sb)
   return sb >= 0 && sb < lg->superblocks ? (int)lg->sb[sb].erase_count : -1;
 }
 
+int ppl_log_sb_open(int sb) { return sb >= 0 && sb < lg->superblocks ? lg->sb[sb].open : -1; }
+
+int ppl_log_dump_sb(void) { return lg->dump_sb; }
+
 unsigned long long ppl_log_sb_bad_dies(int sb)
 {
   return sb >= 0 && sb < lg->superblocks ? lg->sb[sb].bad_dies : 0;
 }
 
-/* records of the pages applied by the last replay, in sequence order */
-
-typedef int (*record_test_t)(const unsigned char *record, unsigned long long seq, const void *arg);
-
-static long long find_record(record_test_t test, const void *arg, int last)
-{
-  long long found = -1;
-  int a;
-  for (a = 0; a < lg->applied_count; a++) {
-    const page_t *page = &lg->pages[lg->applied[a]];
-    unsigned offset = (page->flags & FLAG_SEGMENT) ? (unsigned)lg->segment_entries * 4 : 0;
-    unsigned i;
-    if (page->type != PG_LOG) {
-      continue;
-    }
-    for (i = 0; i < page->record_count; i++) {
-      unsigned long long seq = page->first_seq + i;
-      if (test(page->data + offset + i * RECORD_BYTES, seq, arg)) {
-        found = (long long)seq;
-        if (!last) {
-          return found;
-        }
-      }
-    }
-  }
-  return found;
-}
-
-typedef struct {
-  unsigned sb;
-  unsigned page;
-  unsigned die;
-} place_t;
-
-static int delta_into(const unsigned char *record, unsigned long long seq, const void *arg)
-{
-  const place_t *place = (const place_t *)arg;
-  unsigned entry = read32(record + 10);
-  (void)seq;
-  return record[0] == REC_MAP_DELTA && !(entry & ENTRY_TAG_BIT) &&
-         (entry >> PPA_SB_SHIFT) == place->sb && ((entry >> 10) & 0x7ffu) == place->page &&
-         ((entry >> 4) & 0x3fu) == place->die;
-}
-
-long long ppl_log_first_delta_into(int sb, int page, int die)
-{
-  place_t place;
-  place.sb = (unsigned)sb;
-  place.page = (unsigned)page;
-  place.die = (unsigned)die;
-  return find_record(delta_into, &place, 0);
-}
-
-typedef struct {
-  unsigned long long seq;
-  int deltas_only;
-} before_t;
-
-static int record_before(const unsigned char *record, unsigned long long seq, const void *arg)
-{
-  const before_t *before = (const before_t *)arg;
-  return seq < before->seq && record[0] != REC_PAD &&
-         (!before->deltas_only || record[0] == REC_MAP_DELTA);
-}
-
-long long ppl_log_last_record_before(long long seq, int deltas_only)
-{
-  before_t before;
-  before.seq = (unsigned long long)seq;
-  before.deltas_only = deltas_only;
-  return find_record(record_before, &before, 1);
-}
-
-static int remap_after(const unsigned char *record, unsigned long long seq, const void *arg)
-{
-  return record[0] == REC_MAP_DELTA && record[1] == 2 && seq > *(const unsigned long long *)arg;
-}
-
-long long ppl_log_first_remap_after(long long seq)
-{
-  unsigned long long after = (unsigned long long)seq;
-  return find_record(remap_after, &after, 0);
-}
-
-static int trim_delta(const unsigned char *record, unsigned long long seq, const void *arg)
-{
-  (void)seq;
-  (void)arg;
-  return record[0] == REC_MAP_DELTA && record[1] == 1;
-}
-
-long long ppl_log_last_trim_seq(void) { return find_record(trim_delta, NULL, 1); }
 /* flash state as the testbench saves it */
 
 /* the DRAM model's background, which a unit holds where its source beat was never written */
@@ -898,6 +816,98 @@ int ppl_log_load_file(const char *path, int log_sb_first, int log_sb_count, int 
 }
 
 int ppl_log_anchor_found(void) { return lg->anchor_found; }
+/* records of the pages applied by the last replay, in sequence order */
+
+typedef int (*record_test_t)(const unsigned char *record, unsigned long long seq, const void *arg);
+
+static long long find_record(record_test_t test, const void *arg, int last)
+{
+  long long found = -1;
+  int a;
+  for (a = 0; a < lg->applied_count; a++) {
+    const page_t *page = &lg->pages[lg->applied[a]];
+    unsigned offset = (page->flags & FLAG_SEGMENT) ? (unsigned)lg->segment_entries * 4 : 0;
+    unsigned i;
+    if (page->type != PG_LOG) {
+      continue;
+    }
+    for (i = 0; i < page->record_count; i++) {
+      unsigned long long seq = page->first_seq + i;
+      if (test(page->data + offset + i * RECORD_BYTES, seq, arg)) {
+        found = (long long)seq;
+        if (!last) {
+          return found;
+        }
+      }
+    }
+  }
+  return found;
+}
+
+typedef struct {
+  unsigned sb;
+  unsigned page;
+  unsigned die;
+} place_t;
+
+static int delta_into(const unsigned char *record, unsigned long long seq, const void *arg)
+{
+  const place_t *place = (const place_t *)arg;
+  unsigned entry = read32(record + 10);
+  (void)seq;
+  return record[0] == REC_MAP_DELTA && !(entry & ENTRY_TAG_BIT) &&
+         (entry >> PPA_SB_SHIFT) == place->sb && ((entry >> 10) & 0x7ffu) == place->page &&
+         ((entry >> 4) & 0x3fu) == place->die;
+}
+
+long long ppl_log_first_delta_into(int sb, int page, int die)
+{
+  place_t place;
+  place.sb = (unsigned)sb;
+  place.page = (unsigned)page;
+  place.die = (unsigned)die;
+  return find_record(delta_into, &place, 0);
+}
+
+typedef struct {
+  unsigned long long seq;
+  int deltas_only;
+} before_t;
+
+static int record_before(const unsigned char *record, unsigned long long seq, const void *arg)
+{
+  const before_t *before = (const before_t *)arg;
+  return seq < before->seq && record[0] != REC_PAD &&
+         (!before->deltas_only || record[0] == REC_MAP_DELTA);
+}
+
+long long ppl_log_last_record_before(long long seq, int deltas_only)
+{
+  before_t before;
+  before.seq = (unsigned long long)seq;
+  before.deltas_only = deltas_only;
+  return find_record(record_before, &before, 1);
+}
+
+static int remap_after(const unsigned char *record, unsigned long long seq, const void *arg)
+{
+  return record[0] == REC_MAP_DELTA && record[1] == 2 && seq > *(const unsigned long long *)arg;
+}
+
+long long ppl_log_first_remap_after(long long seq)
+{
+  unsigned long long after = (unsigned long long)seq;
+  return find_record(remap_after, &after, 0);
+}
+
+static int trim_delta(const unsigned char *record, unsigned long long seq, const void *arg)
+{
+  (void)seq;
+  (void)arg;
+  return record[0] == REC_MAP_DELTA && record[1] == 1;
+}
+
+long long ppl_log_last_trim_seq(void) { return find_record(trim_delta, NULL, 1); }
 
 /* anchor, the first 64 bytes of an anchor page */
 

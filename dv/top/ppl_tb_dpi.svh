@@ -100,6 +100,7 @@ import "DPI-C" function longint ppl_log_last_seq();
 import "DPI-C" function int ppl_log_deltas();
 import "DPI-C" function int ppl_log_records();
 import "DPI-C" function int ppl_log_segment_pages();
+import "DPI-C" function int ppl_log_log_pages();
 import "DPI-C" function int unsigned ppl_log_max_mount();
 import "DPI-C" function int unsigned ppl_log_max_mount_read();
 import "DPI-C" function int ppl_log_counts_from_summary();
@@ -109,6 +110,9 @@ import "DPI-C" function int ppl_log_history_errors();
 import "DPI-C" function int ppl_log_rejected();
 import "DPI-C" function int ppl_log_position_of(input int unsigned page_no);
 import "DPI-C" function int ppl_log_summary_seen();
+import "DPI-C" function int unsigned ppl_log_summary_page_no();
+import "DPI-C" function int ppl_log_summary_state(input int sb);
+import "DPI-C" function int unsigned ppl_log_summary_valid(input int sb);
 import "DPI-C" function int ppl_log_load_file(
   input string path,
   input int log_sb_first,
@@ -175,9 +179,6 @@ import "DPI-C" function longint ppl_log_last_record_before(
 );
 import "DPI-C" function longint ppl_log_first_remap_after(input longint seq);
 import "DPI-C" function longint ppl_log_last_trim_seq();
-import "DPI-C" function int unsigned ppl_log_summary_page_no();
-import "DPI-C" function int unsigned ppl_log_summary_valid(input int sb);
-import "DPI-C" function int ppl_log_summary_state(input int sb);
 import "DPI-C" function int ppl_log_sb_erase_count(input int sb);
 import "DPI-C" function longint unsigned ppl_log_sb_bad_dies(input int sb);
 import "DPI-C" function int ppl_gc_compare(
@@ -200,3 +201,5 @@ import "DPI-C" function real ppl_cap_measured(
   input real volts_high,
   input real volts_low
 );
+import "DPI-C" function int ppl_log_sb_open(input int sb);
+import "DPI-C" function int ppl_log_dump_sb();

@@ -46,6 +46,9 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_log_space_gc_relocations log_space_gc_relocations;
   ppl_test_snapshot_collisions snapshot_collisions;
   ppl_test_powercut powercut;
+  ppl_test_gc_host_rewrite_cut gc_host_rewrite_cut;
+  ppl_test_trim_buffered_cut trim_buffered_cut;
+  ppl_test_steady_state_op7 steady_state_op7;
   ppl_test_dump_program_fail dump_program_fail;
   ppl_test_dump_program_fail_phase1 dump_program_fail_phase1;
   ppl_test_dump_log_fail dump_log_fail;
@@ -207,6 +210,10 @@ function automatic ppl_test create_test(string name, ppl_env env);
       log_rewrite_limit_shutdown = new(env);
       return log_rewrite_limit_shutdown;
     end
+    "top_powercut": begin
+      powercut = new(env);
+      return powercut;
+    end
     "top_trim_range_dropped_early": begin
       trim_range_dropped_early = new(env);
       return trim_range_dropped_early;
@@ -235,9 +242,17 @@ function automatic ppl_test create_test(string name, ppl_env env);
       summary_earlier_dump_reset = new(env);
       return summary_earlier_dump_reset;
     end
-    "top_powercut": begin
-      powercut = new(env);
-      return powercut;
+    "top_gc_host_rewrite_cut": begin
+      gc_host_rewrite_cut = new(env);
+      return gc_host_rewrite_cut;
+    end
+    "top_trim_buffered_cut": begin
+      trim_buffered_cut = new(env);
+      return trim_buffered_cut;
+    end
+    "top_steady_state_op7": begin
+      steady_state_op7 = new(env);
+      return steady_state_op7;
     end
     "top_dump_program_fail": begin
       dump_program_fail = new(env);

@@ -53,6 +53,10 @@ module ppl_wbuf
     output logic gcd_valid,
     output logic [GC_SLOT_W-1:0] gcd_gc_slot,
     output ppa_t gcd_ppa,
+    // gc units let go in a dump, never programmed, the last one of each stripe marked
+    output logic gcx_valid,
+    output logic [GC_SLOT_W-1:0] gcx_gc_slot,
+    output logic gcx_last,
 
     output logic place_req_valid,
     input logic place_req_ready,
@@ -65,6 +69,8 @@ module ppl_wbuf
     output logic [FL_DATA_W-1:0] prg_req_data,
     output logic prg_req_last,
     output logic [2:0] prg_req_cls,
+    // a gc program placed again after a failure, which passed no admission of its own
+    output logic prg_req_retry,
     input logic prg_sts_valid,
     input logic [FL_DATA_W-1:0] prg_sts_data,
     input logic prg_sts_last,
@@ -92,7 +98,11 @@ module ppl_wbuf
     output stream_t nrg_drop_stream,
     output logic nrg_return_valid,
     output stream_t nrg_return_stream,
-    output logic [UNIT_W:0] nrg_return_count
+    output logic [UNIT_W:0] nrg_return_count,
+
+    // every data program handed to the flash scheduler, with its live units
+    output logic stripe_valid,
+    output logic [UNIT_W:0] stripe_live
 );
 
   localparam queue_t DUMP_QUEUE = queue_t'(Cfg.host_streams);
@@ -140,6 +150,10 @@ module ppl_wbuf
   logic emit_valid;
   logic emit_ready;
   stripe_job_t emit_job;
+  logic drop_valid;
+  logic drop_ready;
+  stripe_job_t drop_job;
+  logic drop_placed;
   logic [2:0] fetch_req_valid;
   logic [2:0] fetch_req_ready;
   logic [2:0][STRIPE_UNIT_W-1:0] fetch_req_addr;
@@ -158,7 +172,6 @@ module ppl_wbuf
 
   assign commit_sent = cq_valid && cq_ready;
   assign dropped = pop_done_valid && !pop_done_live;
-  assign fetch_req_gc[OWNER_RETURN] = 1'b0;
 
   ppl_wbuf_ledger #(
       .Cfg(Cfg),
@@ -261,6 +274,10 @@ module ppl_wbuf
       .emit_valid(emit_valid),
       .emit_ready(emit_ready),
       .emit_job(emit_job),
+      .drop_valid(drop_valid),
+      .drop_ready(drop_ready),
+      .drop_job(drop_job),
+      .drop_placed(drop_placed),
       .pend_add_valid(pend_add_valid),
       .pend_add_sb(pend_add_sb),
       .pend_add_count(pend_add_count)
@@ -313,6 +330,7 @@ module ppl_wbuf
       .prg_req_data(prg_req_data),
       .prg_req_last(prg_req_last),
       .prg_req_cls(prg_req_cls),
+      .prg_req_retry(prg_req_retry),
       .prg_sts_valid(prg_sts_valid),
       .prg_sts_data(prg_sts_data),
       .prg_sts_last(prg_sts_last),
@@ -322,7 +340,9 @@ module ppl_wbuf
       .done_job(done_job),
       .nrg_stripe_valid(nrg_stripe_valid),
       .nrg_stripe_stream(nrg_stripe_stream),
-      .nrg_stripe_live(nrg_stripe_live)
+      .nrg_stripe_live(nrg_stripe_live),
+      .stripe_valid(stripe_valid),
+      .stripe_live(stripe_live)
   );
 
   ppl_wbuf_retire #(
@@ -345,6 +365,7 @@ module ppl_wbuf
       .return_fetch_valid(fetch_req_valid[OWNER_RETURN]),
       .return_fetch_ready(fetch_req_ready[OWNER_RETURN]),
       .return_fetch_addr(fetch_req_addr[OWNER_RETURN]),
+      .return_fetch_gc(fetch_req_gc[OWNER_RETURN]),
       .return_res_valid(fetch_res_valid[OWNER_RETURN]),
       .return_res_ready(fetch_res_ready[OWNER_RETURN]),
       .return_res(fetch_res[OWNER_RETURN]),
@@ -369,6 +390,13 @@ module ppl_wbuf
       .replace_valid(replace_valid),
       .replace_ready(replace_ready),
       .replace_job(replace_job),
+      .drop_valid(drop_valid),
+      .drop_ready(drop_ready),
+      .drop_job(drop_job),
+      .drop_placed(drop_placed),
+      .gcx_valid(gcx_valid),
+      .gcx_gc_slot(gcx_gc_slot),
+      .gcx_last(gcx_last),
       .pend_sub_valid(pend_sub_valid),
       .pend_sub_sb(pend_sub_sb),
       .pend_sub_count(pend_sub_count),
@@ -437,6 +465,8 @@ module ppl_wbuf
       prg_req_last
   ) && $stable(
       prg_req_cls
+  ) && $stable(
+      prg_req_retry
   ));
   a_place_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -460,7 +490,9 @@ module ppl_wbuf
         ledger_ready,
         nrg_stripe_valid,
         nrg_drop_valid,
-        nrg_return_valid
+        nrg_return_valid,
+        stripe_valid,
+        gcx_valid
       }
   ));
 
