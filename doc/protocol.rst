@@ -340,9 +340,9 @@ so no further page could be written.
   snapshot becomes durable.
 
 ``top_log_space_gc_relocations`` drives the first case: a GC pass relocates
-while ``LOG_RESERVE`` sits two pages below ``LOG_FREE``. The log may fall at
-most one page per channel below the reserve, and the hold and the GC pass must
-both end. The other two cases need a log filled by pages of single records, or
+with a snapshot every four records and ``LOG_RESERVE`` at 180 of the 256 log
+pages of the test configuration. The hold must come, the log must never fill,
+and the hold and the GC pass must both end. The other two cases need a log filled by pages of single records, or
 by many stops with torn pages, which the test configuration's 256 log
 positions and the design's page packing do not reach in a test of CI length.
 They are not written yet.

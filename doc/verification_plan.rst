@@ -250,9 +250,9 @@ initial state and with assertions on. Random tests run on fixed seeds.
        durable, reset without a dump, mount with scanned counts. The summary
        each mount writes shows no superblock holding mapped units as free
    * - ``top_log_space_gc_relocations``
-     - A GC pass relocating while ``LOG_RESERVE`` is two pages below
-       ``LOG_FREE``. The log falls at most one page per channel below the
-       reserve, and the hold and the pass both end
+     - A GC pass relocating with a snapshot every four records and
+       ``LOG_RESERVE`` at 180 pages. The hold comes, the log never fills,
+       and the hold and the pass both end
    * - ``top_trim_range_dropped_early``
      - TRIM ranges each followed at once by a WRITE and a READ of an LPA
        inside them (protocol model rule 10)

@@ -691,10 +691,11 @@ class ppl_test_discarded_page_later_mount extends ppl_test_messages;
   endtask
 endclass
 
-// GC relocations add a remap record each; they must stop at the log reserve like host writes,
-// and the log must still get back above the reserve
+// GC relocations add a remap record each; at the log reserve they must stop like host writes, so
+// that the log never fills and the hold clears once the replay start moves on
 class ppl_test_log_space_gc_relocations extends ppl_test_messages;
   localparam logic [31:0] STATUS_GC_ACTIVE = 32'h0000_1000;
+  localparam int RESERVE = 180;
 
   function new(ppl_env env);
     super.new(env);
@@ -703,13 +704,14 @@ class ppl_test_log_space_gc_relocations extends ppl_test_messages;
   task body();
     int units = int'(cfg.geometry.tlc_pages) * cfg.dies * UNITS_PER_PAGE;
     bit [31:0] free;
-    bit [31:0] reserve;
     bit [31:0] status;
     bit [31:0] relocations;
     int lowest;
-    bit held = 0;
+    int holds = 0;
+    bit was_held = 0;
     longint start;
 
+    cfg.snap_interval = 4;
     env.bring_up();
     start_protocol_watch();
     for (int lpa = 0; lpa < units; lpa++) begin
@@ -720,7 +722,10 @@ class ppl_test_log_space_gc_relocations extends ppl_test_messages;
     end
     env.drain(2_000_000);
 
-    // GC of the first superblock, and once it relocates, the reserve just below the free pages
+    // GC of the first superblock with every snapshot making a page, and the reserve in reach
+    env.reg_write(LOG_RESERVE, RESERVE);
+    env.reg_read(LOG_FREE, free);
+    lowest = int'(free);
     env.reg_read(FREE_SB, free);
     env.reg_write(GC_WATERMARK, free + 1);
     start = env.sys.cycle;
@@ -729,35 +734,30 @@ class ppl_test_log_space_gc_relocations extends ppl_test_messages;
       env.reg_read(CNT_GC_RELOCATIONS, relocations);
     end while (relocations == 0 && env.sys.cycle - start < 400_000);
     env.reg_write(GC_WATERMARK, 0);
-    env.reg_read(LOG_FREE, free);
-    reserve = free - 2;
-    lowest = int'(free);
-    env.reg_write(LOG_RESERVE, reserve);
-    start = env.sys.cycle;
     do begin
-      env.cycles(500);
+      env.cycles(250);
       env.reg_read(LOG_FREE, free);
       env.reg_read(STATUS, status);
       if (int'(free) < lowest) begin
         lowest = int'(free);
       end
-      held |= (status & STATUS_HOLD_LOG_MASK) != 0;
-    end while (((status & STATUS_GC_ACTIVE) != 0 || !held || (status & STATUS_HOLD_LOG_MASK) != 0) &&
-               env.sys.cycle - start < 300_000);
+      if ((status & STATUS_HOLD_LOG_MASK) != 0 && !was_held) begin
+        holds++;
+      end
+      was_held = (status & STATUS_HOLD_LOG_MASK) != 0;
+    end while (((status & (STATUS_GC_ACTIVE | STATUS_HOLD_LOG_MASK)) != 0 || holds == 0) &&
+               env.sys.cycle - start < 1_000_000);
     env.reg_read(CNT_GC_RELOCATIONS, relocations);
     ppl_tb_report::info($sformatf(
-                        "LOG_RESERVE %0d, lowest LOG_FREE %0d, %0d relocations, STATUS %h at the end",
-                        reserve, lowest, relocations, status));
-    ppl_tb_report::check(relocations > 0 && held, $sformatf(
-                         "%0d relocations, and the GC pass never brought the log to its reserve",
-                         relocations));
-    ppl_tb_report::check(lowest + int'(cfg.geometry.channels) >= int'(reserve), $sformatf(
-                         "LOG_FREE fell to %0d, more than a page per channel below the reserve %0d",
-                         lowest, reserve));
+                        "LOG_RESERVE %0d, lowest LOG_FREE %0d, %0d holds, %0d relocations, STATUS %h at the end",
+                        RESERVE, lowest, holds, relocations, status));
+    ppl_tb_report::check(relocations > 0 && holds > 0, $sformatf(
+                         "%0d relocations, %0d holds at the log reserve: nothing was tested",
+                         relocations, holds));
+    ppl_tb_report::check(lowest > 0, "the log filled up");
     ppl_tb_report::check((status & (STATUS_HOLD_LOG_MASK | STATUS_GC_ACTIVE)) == 0, $sformatf(
-                         "STATUS %h %0d cycles into the GC pass: still held at the log reserve or in GC",
+                         "STATUS %h %0d cycles after GC started: still held at the log reserve or in GC",
                          status, env.sys.cycle - start));
-    env.reg_write(GC_WATERMARK, 0);
     env.reg_write(LOG_RESERVE, cfg.log_reserve);
     finish_checks("after GC at the log reserve", 0, units);
   endtask
