@@ -45,8 +45,9 @@ fixed plan.
        the same dump, tightened further by row 15. Otherwise the map is
        scanned
      - ``rcv_mount`` (summary skipped, commit record not last, commit
-       naming another mount's summary). ``top_two_cuts_summary_skipped``
-       not yet written
+       naming another mount's summary), ``top_two_cuts_summary_skipped``
+       (the second cut's capacitor too low for the summary, then a mount
+       that scans)
    * - 3
      - At full admission the test load brings the estimate close to the
        debt, the health test aborts every time, and the capacitance is never
@@ -81,8 +82,9 @@ fixed plan.
        never erased, and a bad die is replaced by the next good one
      - ``jrnl`` (rollover with a factory-bad die in superblock 0),
        ``top_anchor_rollover`` (the same at the top, every erase of an
-       anchor or log block checked against the anchors in flash).
-       ``top_anchor_rollover_cut`` not yet written
+       anchor or log block checked against the anchors in flash),
+       ``top_anchor_rollover_cut`` (a cut as a die starts to erase an
+       anchor block for reuse, then a mount)
    * - 6
      - A freed superblock is reopened while its erase is still queued. Host
        programs rank above erases, so the program runs first and the erase
@@ -183,7 +185,9 @@ fixed plan.
        mount, durable writes, reset without a dump and mount in one
        simulation), ``top_powercut`` (shutdown, mount with the counts
        from the summary, and after a cut the counts as the last page
-       decides). ``top_remount_unclean_reset`` not yet written
+       decides), ``top_remount_unclean_reset`` (the same across a power-cut
+       chain, with the traffic made durable and read back before the
+       reset)
    * - 16
      - Issuing a buffered stripe as a TLC program raised the debt and needed
        admission, so with the debt at the ceiling, or during a health test,
@@ -212,7 +216,8 @@ fixed plan.
        zero
      - ``blk`` (last stripes pending when the count reaches zero),
        ``top_last_stripe_empty_superblock`` (the last stripe held at the
-       top). ``top_close_pending_commit`` not yet written
+       top), ``top_close_pending_commit`` (the same, then a cut and a
+       mount)
    * - 19
      - One partial stripe sits idle. Its slots hold tags for LPAs of the GC
        victim, whose valid count cannot reach zero, so GC reclaims nothing

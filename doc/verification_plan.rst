@@ -249,6 +249,10 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - Shutdown with a summary, mount with summary counts, writes made
        durable, reset without a dump, mount with scanned counts. The summary
        each mount writes shows no superblock holding mapped units as free
+   * - ``top_log_space_gc_relocations``
+     - A GC pass relocating with a snapshot every four records and
+       ``LOG_RESERVE`` at 180 pages. The hold comes, the log never fills,
+       and the hold and the pass both end
    * - ``top_trim_range_dropped_early``
      - TRIM ranges each followed at once by a WRITE and a READ of an LPA
        inside them (protocol model rule 10)
@@ -369,8 +373,8 @@ initial state and with assertions on. Random tests run on fixed seeds.
        No erase touches a block holding the newest anchor, and a valid
        anchor is always in flash
    * - ``top_anchor_rollover_cut``
-     - Cuts during anchor pair rollover with a factory-bad block in
-       superblock 0
+     - A cut as a die starts to erase an anchor block for reuse, with a
+       factory-bad block in superblock 0, then a mount
    * - ``top_health_test_under_load``
      - Health test under saturating writes completes within 1%
    * - ``top_health_test_aged``
