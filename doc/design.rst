@@ -1174,6 +1174,13 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
    the first position after the last programmed position of the final window,
    searched down from ``W + 1`` positions after the page accepted last, and
    skipping dies that the anchor or a replayed record or summary marks bad.
+   Only superblocks in which a page numbered from the replay start on was
+   found count, because a superblock ahead of the writer can still hold pages
+   of the pass before the replay start until it is erased, and the writer
+   enters it only after that erase. Positions in the superblock of the replay
+   start that the walk reaches again after a full turn of the log are taken
+   as empty without a read, since that superblock is erased only after the
+   replay start has left it.
    The log writer takes that position, the next page number and sequence, the
    anchor's replay start, the pair and page for its next anchor, and the bad
    dies. The block manager then takes the next superblock of its free pool as

@@ -186,6 +186,22 @@ module ppl_rcv_reader
       (next_seq_q <= prev_seq_q + SEQ_WINDOW + POS_SEQ_W'(2 + PROBE_LEAD));
   assign probe_take = (state_q == RD_RUN) && !stop && walk_good && !probe_pending_q && probe_room;
 
+  // The writer cannot come back into the superblock of the replay start before that one has been
+  // erased, so a position there after a full turn of the log is taken as empty without a read.
+  // Its old pages would otherwise end the log in the wrong place.
+  logic [LOG_INDEX_W-1:0] start_index_q;
+  logic left_start_q;
+  logic wrapped;
+
+  // A log superblock ahead of the writer can still hold pages of the pass before the replay start
+  // until it is erased, and the writer enters it only after its erase. The end of the log is
+  // therefore searched only in superblocks where a page numbered from the replay start on was
+  // found.
+  logic [LOG_INDEX_W-1:0] probe_sb_q[TABLE];
+  logic [LOG_SBS-1:0] entered_q;
+
+  assign wrapped = left_start_q && (walk_q.index == start_index_q);
+
   // page fetch issue: all units into a staging slot
   logic fetch_pending_q;
   logic [FETCH_SLOT_W-1:0] fetch_slot_q;
@@ -567,6 +583,7 @@ module ppl_rcv_reader
   // end of the log: the last programmed position of the final window, then the position after it
   pos_seq_t last_low;
   logic last_found;
+  index_t last_index;
   flash_pos_t end_pos_q;
   logic [LOG_INDEX_W-1:0] end_index;
   logic end_pos_good;
@@ -576,10 +593,19 @@ module ppl_rcv_reader
   ) > floor_seq) ? floor_at(
       accepted_seq_q, SEQ_WINDOW
   ) : floor_seq;
-  assign last_found = done_q[table_index(last_seq_q)] && programmed_q[table_index(last_seq_q)];
+  assign last_index = table_index(last_seq_q);
+  assign last_found = done_q[last_index] && programmed_q[last_index] &&
+      entered_q[probe_sb_q[last_index]];
   assign last_stop = last_found || (last_seq_q == last_low);
   assign end_index = LOG_INDEX_W'(end_pos_q.sb - LOG_FIRST);
   assign end_pos_good = !resume_bad[end_index][end_pos_q.die];
+
+  // superblock of each probed position, read only for positions whose probe is done
+  always_ff @(posedge clk) begin
+    if (probe_take) begin
+      probe_sb_q[table_index(next_seq_q)] <= walk_q.index;
+    end
+  end
 
   // walker, probe bookkeeping and the chain of chosen pages
   logic chain_end_seen;
@@ -619,6 +645,9 @@ module ppl_rcv_reader
       owner_q <= OWN_NONE;
       beat_q <= '0;
       last_seq_q <= '0;
+      entered_q <= '0;
+      start_index_q <= '0;
+      left_start_q <= 1'b0;
       end_pos_q <= '0;
       start_missing <= 1'b0;
       end_valid <= 1'b0;
@@ -656,6 +685,9 @@ module ppl_rcv_reader
         if (trailer_good && trailer.mount > max_mount) begin
           max_mount <= trailer.mount;
         end
+        if (trailer_good && (trailer.page_no >= start_page_no)) begin
+          entered_q[probe_sb_q[flight_head]] <= 1'b1;
+        end
         if (r_error) begin
           dram_error <= 1'b1;
         end
@@ -666,14 +698,17 @@ module ppl_rcv_reader
 
       // probe issue
       if (probe_take) begin
-        probe_pending_q <= 1'b1;
+        probe_pending_q <= !wrapped;
         probe_seq_q <= next_seq_q;
         probe_pos_q <= walk_q;
         next_seq_q <= next_seq_q + 1'b1;
-        done_q[table_index(next_seq_q)] <= 1'b0;
+        done_q[table_index(next_seq_q)] <= wrapped;
         programmed_q[table_index(next_seq_q)] <= 1'b0;
         valid_q[table_index(next_seq_q)] <= 1'b0;
         rejected_q[table_index(next_seq_q)] <= 1'b0;
+        if ((next_seq_q >= SEQ_WINDOW) && (walk_q.index != start_index_q)) begin
+          left_start_q <= 1'b1;
+        end
       end
       if ((state_q == RD_RUN) && (!walk_good || probe_take)) begin
         walk_q <= step_forward(walk_q);
@@ -735,6 +770,9 @@ module ppl_rcv_reader
         valid_q <= '0;
         rejected_q <= '0;
         choose_page_q <= start_page_no;
+        start_index_q <= LOG_INDEX_W'(start_position.sb - LOG_FIRST);
+        left_start_q <= 1'b0;
+        entered_q <= '0;
         prev_seq_q <= SEQ_WINDOW;
         prev_mount_q <= '0;
         prev_any_q <= 1'b0;

@@ -753,6 +753,9 @@ module tb_rcv_mount;
     bit first;
     bit rejected[int];
     int last_top;
+    int wrap_at;
+    bit left_start;
+    bit entered[LOG_SBS];
     wpos_t p;
     // walk from a window before the start
     rwalk.delete();
@@ -761,6 +764,16 @@ module tb_rcv_mount;
     for (int i = 0; i < 2000; i++) begin
       rwalk.push_back(p);
       p = wnext(p);
+    end
+    // after a full turn of the log, the superblock of the start holds no page of this log
+    wrap_at = rwalk.size();
+    left_start = 0;
+    for (int s = WINDOW; s < rwalk.size(); s++) begin
+      if (rwalk[s].index != start_pos.index) left_start = 1;
+      else if (left_start) begin
+        wrap_at = s;
+        break;
+      end
     end
     ref_accepted.delete();
     expected = start_page_no;
@@ -773,7 +786,8 @@ module tb_rcv_mount;
       best = -1;
       for (int s = (prev > WINDOW ? prev - WINDOW : 0); s <= prev + WINDOW + 1; s++) begin
         trailer_t t;
-        if (trailer_of(wkey(rwalk[s]), t) && t.page_no == expected && !rejected.exists(s)) begin
+        if (s < wrap_at && trailer_of(wkey(rwalk[s]), t) && t.page_no == expected &&
+            !rejected.exists(s)) begin
           if (best < 0 || t.mount >= bt.mount) begin
             best = s;
             bt   = t;
@@ -793,10 +807,16 @@ module tb_rcv_mount;
       first = 0;
     end
     ref_end_page = expected;
+    // superblocks the writer entered: those holding a page numbered from the replay start on
+    for (int i = 0; i < LOG_SBS; i++) entered[i] = 0;
+    for (int s = 0; s <= prev + WINDOW + 1 && s < wrap_at; s++) begin
+      trailer_t t;
+      if (trailer_of(wkey(rwalk[s]), t) && t.page_no >= start_page_no) entered[rwalk[s].index] = 1;
+    end
     // the log continues after the last programmed position of the final window
     last_top = prev;
     for (int s = prev + WINDOW + 1; s >= prev - WINDOW && s >= 0; s--) begin
-      if (programmed(wkey(rwalk[s]))) begin
+      if (s < wrap_at && entered[rwalk[s].index] && programmed(wkey(rwalk[s]))) begin
         last_top = s;
         break;
       end
@@ -806,7 +826,7 @@ module tb_rcv_mount;
     ref_mount = anchor_expect.mount;
     for (int s = 0; s <= prev + WINDOW + 2; s++) begin
       trailer_t t;
-      if (trailer_of(wkey(rwalk[s]), t) && t.mount > ref_mount) ref_mount = t.mount;
+      if (s < wrap_at && trailer_of(wkey(rwalk[s]), t) && t.mount > ref_mount) ref_mount = t.mount;
     end
     ref_mount++;
   endfunction
@@ -1536,6 +1556,8 @@ module tb_rcv_mount;
     bit bad_log_dies;
     int anchor_mode;
     int bad_seq_at;
+    bit start_first;
+    bit stale_ahead;
   } knobs_t;
 
   function automatic void clear_flash();
@@ -1563,6 +1585,8 @@ module tb_rcv_mount;
     k.anchor_mode = 0;
     k.recent_window = 0;
     k.bad_seq_at = -1;
+    k.start_first = 0;
+    k.stale_ahead = 0;
     k.pages = 12;
     k.records_min = 20;
     k.records_max = 200;
@@ -1598,6 +1622,7 @@ module tb_rcv_mount;
         page: $urandom_range(0, SLC - 1),
         die: $urandom_range(0, DIES - 1)
     };
+    if (k.start_first) start_pos = '{index: start_pos.index, page: 0, die: 0};
     if (!wgood(start_pos)) start_pos = wnext(start_pos);
     wpos = start_pos;
     start_page_no = page_no_next;
@@ -1648,6 +1673,30 @@ module tb_rcv_mount;
       page_desc_t c;
       commit_desc(c, 0, 0);
       emit(c, 0, 0);
+    end
+    // pages of the pass before the replay start, still in the superblocks ahead of the writer
+    if (k.stale_ahead) begin
+      wpos_t q;
+      int n;
+      q = wpos;
+      while (q.index == wpos.index) q = wnext(q);
+      n = 0;
+      while (q.index != start_pos.index) begin
+        page_desc_t d;
+        beat_t img[];
+        d.commit = '0;
+        d.ptype = 1;
+        d.page_no = start_page_no - 1000 + n;
+        d.mount = anchor_mount;
+        d.first_seq = 64'(n + 1);
+        d.segment = -1;
+        d.last_of_dump = 1'b0;
+        d.recs.delete();
+        build_page(d, img);
+        place(wkey(q), img, 1'b0, 1'b0);
+        q = wnext(q);
+        n++;
+      end
     end
     // a later mount: the log went on after a recovery that ended at the torn page, or after a dump
     if (k.second_era) begin
@@ -1866,6 +1915,24 @@ module tb_rcv_mount;
     k.records_max = 20;
     k.seg_every = 7;
     run_mount("long log", k, 0);
+    // a log that nearly fills the ring from the first position of its superblock, so the final
+    // window reaches round into the log's own first pages, which must not end it
+    default_knobs(k);
+    k.pages = LOG_SBS * SLC * DIES - WINDOW / 2;
+    k.records_min = 1;
+    k.records_max = 4;
+    k.seg_every = 0;
+    k.start_first = 1;
+    run_mount("log round the ring", k, 0);
+    // the superblocks ahead of the writer still hold pages of the pass before the replay start
+    default_knobs(k);
+    k.pages = SLC * DIES - 12;
+    k.records_min = 1;
+    k.records_max = 8;
+    k.seg_every = 0;
+    k.start_first = 1;
+    k.stale_ahead = 1;
+    run_mount("pages of the last pass ahead", k, 0);
   endtask
 
   task automatic test_torn();
