@@ -46,8 +46,9 @@ testbench, except where the known issues say otherwise.
 - Write-buffer ledger with stripe assembly per stream into 16-unit programs,
   idle padding, program-failure return and a single slot release gate.
 - Block manager with valid counts at one delta per cycle, per-superblock
-  pending commits, release on the durable sequence, a read drain before
-  erase, erase before open, and the GC sweep port.
+  pending commits and GC relocations, release on the durable sequence, a
+  read drain before erase, erase before open, a free pool handed out in
+  freeing order, and the GC sweep port.
 - Flash scheduler with a queue per die, two data places and one log place per
   die, per-die priority, erase ordering on each (die, block), and failure
   handling.
@@ -58,9 +59,15 @@ testbench, except where the known issues say otherwise.
   debt, and the capacitor health measurement.
 - GC with a cost-benefit sweep compared by cross-multiplication, victim
   reads, relocation through the GC stream and conditional remap.
-- Dump sequencer with the power-fail synchronizer, filter and latch.
+- Dump sequencer with the power-fail synchronizer, filter and latch, and the
+  five phases in order.
 - Format, and mount with anchor search, the mount-number page rule, checked
-  staging and replay (tested in the unit testbench only).
+  staging and replay. Each mount closes or frees the dump superblock of the
+  mount before it.
+- Power cuts at the top level: a chain of simulator runs, one per cut, each
+  restarting the block from random state on the flash the previous run left,
+  mounting and reading back every acknowledged LPA against the reference
+  model (`make test` runs short chains, `make powercut` the long campaign).
 - APB4 registers, interrupts and event counters, with a C register header in
   `sw/include/ppl_regs.h`.
 
