@@ -132,6 +132,7 @@ module ppl_wbuf_assembler
   logic [QUEUES-1:0] inflight_q;
   logic [QUEUES-1:0][31:0] idle_q;
   logic [QUEUES-1:0] flush_pending_q;
+  logic [QUEUES-1:0] timed_out_q;
   logic [QUEUES-1:0] eligible;
   logic [CLOSERS-1:0] closable;
   logic [QUEUES-1:0] pop_grant;
@@ -154,7 +155,18 @@ module ppl_wbuf_assembler
 
     // the dump queue is served only in dump mode, where slots of failed commits wait
     assign serve = (queue_t'(q) != DUMP_QUEUE) || dump_mode;
-    assign timed_out = (idle_timeout != '0) && (idle_q[q] >= idle_timeout);
+
+    // the timeout compare is registered, so no register port reaches the close arbiter, and a
+    // stripe that has just taken a slot restarts its count before the stale compare can act
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        timed_out_q[q] <= 1'b0;
+      end else begin
+        timed_out_q[q] <= (idle_timeout != '0) && (idle_q[q] >= idle_timeout);
+      end
+    end
+
+    assign timed_out = timed_out_q[q] && (idle_q[q] != '0);
 
     // A flush is kept until the queue holds no slot, because it can come as a one-cycle pulse and
     // a close serves one queue per cycle.
@@ -289,10 +301,11 @@ module ppl_wbuf_assembler
   assign gc_in.last = gcu_last;
   assign gcu_ready = ready && gc_room;
 
+  // two groups of gc units wait here, and ppl_gc holds the rest behind its ready
   ppl_fifo #(
-      .DEPTH  (Cfg.gc_slots),
+      .DEPTH  (2 * UNITS_PER_PAGE),
       .data_t (gc_unit_t),
-      .USE_RAM(1'b1)
+      .USE_RAM(1'b0)
   ) u_gc_units (
       .clk(clk),
       .rst_n(rst_n),
