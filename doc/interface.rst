@@ -287,8 +287,13 @@ slots of its stream and released. The release beat for the slot never
 transfers before the WRITE's own completion.
 
 WRITE and TRIM wait at the head of intake while the free superblocks
-(``FREE_SB``) are at or below ``HOST_RESERVE`` or the free log pages
-(``LOG_FREE``) are at or below ``LOG_RESERVE``. READ is not held, but a
+(``FREE_SB``) are at or below ``HOST_RESERVE``, while the free log pages
+(``LOG_FREE``) are at or below ``LOG_RESERVE``, or while they are fewer than
+the pages a dump could still need plus three (``STATUS.HOLD_LOG`` shows both
+log conditions). The second limit depends on the pages in flight in the log
+writer. It lies between 8 and 25 free pages in the test configuration and
+between 10 and 27 in production, so intake is always held below 8 (or 10)
+free pages and never held by it at 25 (or 27) or more. READ is not held, but a
 WRITE or TRIM waiting there holds every later descriptor behind it.
 
 READ
@@ -970,6 +975,10 @@ value the slot replaced.
    * - 5
      - ``REC_DUMP_RESERVED``
      - Superblock reserved, erased, as the dump superblock
+   * - 6
+     - ``REC_SB_RETIRED``
+     - Superblock retired for good after an uncorrectable GC read, with its
+       remaining units in place
 
 Log pages
 ~~~~~~~~~
@@ -1145,6 +1154,14 @@ dies in rising order, skipping dies marked bad in that superblock. After the
 last log superblock the order wraps. Consecutive positions are on different
 channels.
 
+Recovery counts positions with the bad-die masks of the anchor it starts
+from. A die that is marked bad in a log superblock after the writer entered it
+(a failed log page, for example) is not in those masks, so recovery still
+reads it in every row of that superblock. Pages written on that die in earlier
+rows are found, and in the later rows, which the writer skipped, recovery sees
+one empty position per row. The page window steps over it, and the gaps never
+add up, because the window is placed again at every page it accepts.
+
 Anchors
 ~~~~~~~
 
@@ -1153,8 +1170,11 @@ onward hold one 64-bit bad-die mask per log superblock, in log superblock
 order, followed by the CRC-32C of those mask bytes. The rest of the page is
 zero. The page is written in SLC mode to superblock 0, at the same page of two
 dies (a mirror pair), and recovery reads only its first unit. Recovery takes
-the log position order from these masks, so an anchor is also written
-whenever a die is marked bad in a log superblock.
+the log position order from these masks (section Log positions). The mask of a
+log superblock names the dies that were bad when the writer last entered it
+after its erase. A die marked bad while the writer is inside that superblock
+enters its mask only when the superblock is erased again, since the pages
+already written on that die in earlier rows still belong to the log.
 
 .. list-table:: Anchor
    :header-rows: 1
@@ -1256,8 +1276,11 @@ every LPA holds an acknowledged version no older than its last durable one.
 The new mount number is one more than the highest mount
 number recovery saw. The rules that choose the recovered log are given in
 :doc:`design`, section Recovery. A mount that fails sets
-``STATUS.MOUNT_FAILED`` with the reason in ``RCV_STATUS`` and changes nothing
-in flash.
+``STATUS.MOUNT_FAILED`` with the reason in ``RCV_STATUS``. Until replay has
+ended it changes nothing in flash. A power-fail in the last step, after the
+log has started again, can leave the new dump superblock erased and its
+reservation record written, which the next mount replays like any other
+record.
 
 Dump
 ~~~~
@@ -1306,9 +1329,20 @@ flash read was already issued complete normally. The block then waits for
 firmware to request a shutdown. The dump that follows runs all five phases
 and writes every acknowledged slot that is not durable to the dump superblock,
 including slots whose commit was dropped. A second DRAM error during that dump
-ends it without a commit page (``DUMP_STATUS.PHASE`` = 7). A log page that
-fails more than the rewrite limit (3 in production) times in a row is also
-fatal, and no later log page is written.
+ends it without a commit page (``DUMP_STATUS.PHASE`` = 7).
+
+A DRAM error on an access of the log writer itself (a snapshot read of the
+map or a write to a log page buffer) stops the log instead. No log page or
+anchor is handed to the flash scheduler after it, the page that a failed
+snapshot attaches to is never completed, and no page after it becomes
+durable. A dump then ends at once without a commit page
+(``DUMP_STATUS.PHASE`` = 7), and the next mount recovers the log as it was
+durable before the error. A log page that fails more than the rewrite limit
+(3 in production) times in a row is also fatal, and no later log page is
+written. ``CTRL.SHUTDOWN`` and a power-fail are still accepted after either
+fault. The dump then runs no phase, ``DUMP_STATUS.PHASE`` goes to 7 in its
+first cycle and no commit page is written, so acknowledged writes that were
+not durable at the fault are lost.
 
 Reset
 -----
@@ -1413,6 +1447,10 @@ arrival order for host descriptors.
    * - Release sequence, durable sequence
      - An empty superblock is released when ``DURABLE_SEQ`` reaches its release
        sequence, never earlier
+   * - GC relocation from a superblock, the superblock emptied
+     - The relocation counts in the superblock's pending count from its GC
+       check until its remap retires, hit or miss. The superblock takes its
+       release sequence only after that
    * - Host read that looked up a PPA, erase of that superblock
      - The erase is queued only after every such read has been queued to its
        die, so the read runs first and returns the content it looked up

@@ -187,6 +187,7 @@ module ppl_top
   logic read_skip_valid;
   logic map_fatal;
   logic [HZ_W:0] map_inflight;
+  logic replay_written;
 
   // write buffer
   logic ledger_ready;
@@ -369,6 +370,7 @@ module ppl_top
   logic [SB_W-1:0] victim_sb;
   logic victim_done;
   logic victim_retire;
+  logic [GC_SLOT_W+1:0] victim_relocs;
   logic gc_rec_drop_valid;
   logic [ppl_nrg_pkg::DROP_COUNT_W-1:0] gc_rec_drop_count;
   logic gc_flush_req;
@@ -768,7 +770,8 @@ module ppl_top
       .rec_drop_count(map_rec_drop_count),
       .read_skip_valid(read_skip_valid),
       .fatal(map_fatal),
-      .inflight_count(map_inflight)
+      .inflight_count(map_inflight),
+      .replay_written(replay_written)
   );
 
   assign fop_req_cls[ppl_fop_pkg::FOP_REQ_HRD] = ppl_fop_pkg::FOP_CLASS_W'(FCLS_HOST_READ);
@@ -938,6 +941,7 @@ module ppl_top
       .victim_sb(victim_sb),
       .victim_done(victim_done),
       .victim_retire(victim_retire),
+      .victim_relocs(victim_relocs),
       .close_start(blk_close_start),
       .close_done(blk_close_done),
       .sum_wr_valid(sum_wr_valid),
@@ -1074,6 +1078,7 @@ module ppl_top
       .next_page_no(next_page_no),
       .mount_no(mount_no),
       .hold_log(hold_log),
+      .hold_relocation(),
       .log_free(log_free),
       .fatal(jrnl_fatal),
       .dump_active(dump_active),
@@ -1254,6 +1259,7 @@ module ppl_top
       .rq_req(rq_req),
       .map_rsp_valid(map_rsp_valid),
       .map_rsp(map_rsp),
+      .replay_written(replay_written),
       .blk_init_start(blk_init_start),
       .blk_init_done(blk_init_done),
       .blk_dump_log(blk_dump_log),
@@ -1282,6 +1288,7 @@ module ppl_top
       .resume_anchor_page(resume_anchor_page),
       .resume_anchor_bad(resume_anchor_bad),
       .resume_log_bad(resume_log_bad),
+      .resume_lap_bad(),
       .jrnl_running(jrnl_running),
       .durable_seq(durable_seq),
       .durable_valid(durable_valid),
@@ -1312,8 +1319,7 @@ module ppl_top
       .victim_sb(victim_sb),
       .victim_done(victim_done),
       .victim_retire(victim_retire),
-      .least_worn_valid(),
-      .least_worn_sb(),
+      .victim_relocs(victim_relocs),
       .gq_valid(gq_valid),
       .gq_ready(gq_ready),
       .gq_req(gq_req),

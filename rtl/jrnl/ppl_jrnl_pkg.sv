@@ -52,22 +52,22 @@ package ppl_jrnl_pkg;
 
   // a log position; index counts log superblocks from the first one
   typedef struct packed {
-    logic [ppl_pkg::SB_W-1:0] index;
+    logic [ppl_pkg::SB_W-1:0]   index;
     logic [ppl_pkg::PAGE_W-1:0] page;
-    logic [ppl_pkg::DIE_W-1:0] die;
+    logic [ppl_pkg::DIE_W-1:0]  die;
   } log_pos_t;
 
   // a flash position as other units name it
   typedef struct packed {
-    logic [ppl_pkg::SB_W-1:0] sb;
+    logic [ppl_pkg::SB_W-1:0]   sb;
     logic [ppl_pkg::PAGE_W-1:0] page;
-    logic [ppl_pkg::DIE_W-1:0] die;
+    logic [ppl_pkg::DIE_W-1:0]  die;
   } flash_pos_t;
 
   typedef enum logic [1:0] {
-    BODY_STAGE = 2'd0,
+    BODY_STAGE   = 2'd0,
     BODY_SUMMARY = 2'd1,
-    BODY_COMMIT = 2'd2
+    BODY_COMMIT  = 2'd2
   } body_e;
 
   // everything the trailer and the program scheduler need to know of a page
@@ -130,6 +130,15 @@ package ppl_jrnl_pkg;
 
   function automatic int unsigned summary_beats(ppl_pkg::ppl_cfg_t cfg);
     return (cfg.superblocks + RECORDS_PER_BEAT - 1) / RECORDS_PER_BEAT;
+  endfunction
+
+  // pages that records still to come can fill, packed at segment-page capacity: one per admitted
+  // write, map operation in flight, GC unit and trim chunk record, two block events per die, and
+  // the page they may start part full
+  function automatic int unsigned dump_record_pages(ppl_pkg::ppl_cfg_t cfg);
+    int unsigned records;
+    records = cfg.slots + cfg.map_inflight + cfg.gc_slots + FULL_RECORDS + 2 * die_count(cfg);
+    return (records + segment_records(cfg) - 1) / segment_records(cfg) + 1;
   endfunction
 
   function automatic int unsigned clog2_min1(int unsigned value);

@@ -6,7 +6,9 @@ module tb_dump;
   localparam realtime HALF = 1.563;
   localparam realtime PERIOD = 2 * HALF;
   localparam realtime NEVER = 1.0e15;
-  localparam int KINDS = 10;
+  localparam int KINDS = 11;
+  // design.rst, Dump: the end condition of phase 1 or 2 holds for 8 cycles in a row
+  localparam int QUIET = 8;
   localparam int ROUNDS = 6;
   localparam int TRIALS = KINDS * ROUNDS;
   localparam longint WATCHDOG = 3_000_000;
@@ -29,7 +31,8 @@ module tb_dump;
     K_SECOND_ERROR,
     K_FIRST_ERROR,
     K_LOG_STOP,
-    K_PROGRAM_FAIL
+    K_PROGRAM_FAIL,
+    K_LOG_STOPPED_BEFORE
   } kind_e;
 
   typedef enum int {
@@ -545,9 +548,12 @@ module tb_dump;
   logic expected_cause;
   int units_expected;
   int drain_run;
+  int drain_inputs_run;
+  int slots_inputs_run;
   int slots_run;
   int phase_cycles;
   bit commit_requested;
+  bit work_requested;
 
   // coverage of the checks
   int cov_start_power_fail;
@@ -556,6 +562,7 @@ module tb_dump;
   int cov_skipped;
   int cov_equal;
   int cov_failed;
+  int cov_stopped_before;
   int cov_done;
   int cov_latches;
   int cov_units;
@@ -612,8 +619,11 @@ module tb_dump;
     units_expected = 0;
     drain_run = 0;
     slots_run = 0;
+    drain_inputs_run = 0;
+    slots_inputs_run = 0;
     phase_cycles = 0;
     commit_requested = 1'b0;
+    work_requested = 1'b0;
   endfunction
 
   function automatic void check_reset_values(string where);
@@ -671,8 +681,11 @@ module tb_dump;
     bit fail_event;
     bit expect_start;
 
-    fail_event = (p.phase inside {[PHASE_DRAIN : PHASE_COMMIT]}) &&
-        (p.log_stopped || (p.dram_error && errors_before));
+    // a dump that starts with the log already stopped ends at once
+    fail_event = ((p.phase inside {[PHASE_DRAIN : PHASE_COMMIT]}) &&
+                  (p.log_stopped || (p.dram_error && errors_before))) ||
+        ((p.phase == PHASE_IDLE) && !p.active && p.mounted && (p.shutdown || c.latched) &&
+         p.log_stopped);
 
     // latch and start
     if (p.latched && !c.latched) begin
@@ -758,6 +771,9 @@ module tb_dump;
     if (c.log_commit && c.phase != PHASE_COMMIT) begin
       error("commit request outside phase 5");
     end
+    if (c.flush || c.log_flush || c.log_summary || c.log_commit) begin
+      work_requested = 1'b1;
+    end
     if ($countones({c.flush, c.log_flush, c.log_summary, c.log_commit}) > 1) begin
       error("more than one request at a time");
     end
@@ -827,6 +843,26 @@ module tb_dump;
         error($sformatf("commit reason %0d for cause %b", c.commit_reason, expected_cause));
       end
     end
+
+    // phases 1 and 2 end exactly when their condition has held for QUIET cycles in a row
+    if (!fail_event && p.phase == PHASE_DRAIN) begin
+      if (drain_inputs_run >= QUIET && c.phase == PHASE_DRAIN) begin
+        error($sformatf("phase 1 went on after its condition held for %0d cycles", QUIET));
+      end
+      if (drain_inputs_run < QUIET && c.phase == PHASE_SLOTS) begin
+        error($sformatf("phase 1 ended after its condition held for %0d cycles", drain_inputs_run));
+      end
+    end
+    if (!fail_event && p.phase == PHASE_SLOTS) begin
+      if (slots_inputs_run >= QUIET && c.phase == PHASE_SLOTS) begin
+        error($sformatf("phase 2 went on after its condition held for %0d cycles", QUIET));
+      end
+      if (slots_inputs_run < QUIET && c.phase == PHASE_LOG) begin
+        error($sformatf("phase 2 ended after its condition held for %0d cycles", slots_inputs_run));
+      end
+    end
+    drain_inputs_run = (c.phase == PHASE_DRAIN && c.drain_inputs_clear) ? drain_inputs_run + 1 : 0;
+    slots_inputs_run = (c.phase == PHASE_SLOTS && c.slots_inputs_clear) ? slots_inputs_run + 1 : 0;
 
     // phases 1 and 2 end once their work is gone
     if (c.phase == PHASE_DRAIN && c.drain_truth && c.drain_inputs_clear) begin
@@ -1318,6 +1354,20 @@ module tb_dump;
         end
       end
 
+      K_LOG_STOPPED_BEFORE: begin
+        start_trial(1'b1);
+        run_traffic();
+        log_stopped = 1'b1;
+        cycles($urandom_range(1, 20));
+        begin_dump(by_power_fail);
+        finish_dump(final_phase);
+        expect_final(final_phase, PHASE_FAILED);
+        if (work_requested) begin
+          error("a dump that started with the log stopped asked for work");
+        end
+        cov_stopped_before++;
+      end
+
       default: begin
       end
     endcase
@@ -1350,6 +1400,7 @@ module tb_dump;
     require(cov_skipped, "summary skipped");
     require(cov_equal, "summary decision at equal estimate and debt");
     require(cov_failed, "failed dump");
+    require(cov_stopped_before, "dump started with the log already stopped");
     require(cov_done, "finished dump");
     require(cov_level_checks, "power-fail level held past the filter");
     require(cov_short_pulses, "power-fail pulse shorter than the filter");

@@ -120,6 +120,7 @@ module tb_jrnl;
   logic [31:0] next_page_no;
   logic [31:0] mount_no;
   logic hold_log;
+  logic hold_relocation;
   logic [23:0] log_free;
   logic fatal;
   logic dump_active = 1'b0;
@@ -225,6 +226,7 @@ module tb_jrnl;
     .next_page_no(next_page_no),
     .mount_no(mount_no),
     .hold_log(hold_log),
+    .hold_relocation(hold_relocation),
     .log_free(log_free),
     .fatal(fatal),
     .dump_active(dump_active),
@@ -254,6 +256,15 @@ module tb_jrnl;
   int unsigned fail_percent = 2;
   int unsigned anchor_fail_percent = 5;
   int unsigned erase_fail_percent = 10;
+  bit erase_blocked = 0;
+  bit space_mode = 0;
+  bit no_failures = 0;
+  bit slow_all = 0;
+  int max_log_inflight = 0;
+  int min_good_channels = CFG.channels;
+  int unsigned held_budget = 0;
+  int unsigned held_first = 0;
+  int unsigned relocation_free_cycles = 0;
   int unsigned delta_percent = 60;
   int unsigned bevt_percent = 4;
   int unsigned ready_percent = 85;
@@ -328,13 +339,22 @@ module tb_jrnl;
     int unsigned due;
     logic [255:0] data;
     logic last;
+    bit error;
   } rbeat_t;
 
   burst_t aw_q[$];
   logic [255:0] w_data_q[$];
   logic w_last_q[$];
   int unsigned b_due_q[$];
+  bit b_error_q[$];
+  bit write_error_armed = 0;
+  int unsigned write_errors = 0;
   rbeat_t r_q[$];
+  bit read_error_armed = 0;
+  int read_error_beat = 0;
+  int unsigned read_errors = 0;
+  bit read_error_pending = 0;
+  int unsigned lock_requests = 0;
   int unsigned w_beat = 0;
   bit inflight_buffer[int];
   int unsigned anchor_inflight = 0;
@@ -356,6 +376,7 @@ module tb_jrnl;
       w_data_q.delete();
       w_last_q.delete();
       b_due_q.delete();
+      b_error_q.delete();
       r_q.delete();
       w_beat = 0;
     end else begin
@@ -387,26 +408,38 @@ module tb_jrnl;
           void'(aw_q.pop_front());
           w_beat = 0;
           b_due_q.push_back(cycle + LATENCY);
+          b_error_q.push_back(write_error_armed);
+          if (write_error_armed) write_errors++;
+          write_error_armed = 0;
         end
       end
       // write responses, in order
       if (dram_rsp.b_valid && dram_req.b_ready) begin
         void'(b_due_q.pop_front());
+        void'(b_error_q.pop_front());
       end
       if (!(dram_rsp.b_valid && !dram_req.b_ready)) begin
         dram_rsp.b_valid <= b_due_q.size() != 0 && b_due_q[0] <= cycle && $urandom_range(99) < 80;
         dram_rsp.b <= '0;
+        if (b_error_q.size() != 0 && b_error_q[0]) dram_rsp.b.resp <= 2'b10;
       end
       // reads, sampled when the address is taken
       if (dram_req.ar_valid && dram_rsp.ar_ready) begin
         check_burst("read", dram_req.ar, MAP_BASE, MAP_END);
+        if (read_error_armed) read_error_beat = $urandom_range(int'(dram_req.ar.len));
         for (int b = 0; b <= int'(dram_req.ar.len); b++) begin
           rbeat_t beat;
           beat.due = cycle + LATENCY;
           beat.data = mem_beat(dram_req.ar.addr + 40'(b * 32));
           beat.last = b == int'(dram_req.ar.len);
+          beat.error = read_error_armed && b == read_error_beat;
           r_q.push_back(beat);
         end
+      end
+      if (dram_req.ar_valid && dram_rsp.ar_ready && read_error_armed) begin
+        read_error_armed = 0;
+        read_errors++;
+        read_error_pending = 1;
       end
       if (dram_rsp.r_valid && dram_req.r_ready) begin
         void'(r_q.pop_front());
@@ -417,7 +450,7 @@ module tb_jrnl;
           dram_rsp.r_valid <= 1'b1;
           dram_rsp.r.data <= r_q[0].data;
           dram_rsp.r.last <= r_q[0].last;
-          dram_rsp.r.resp <= AXI_RESP_OKAY;
+          dram_rsp.r.resp <= r_q[0].error ? 2'b10 : AXI_RESP_OKAY;
           dram_rsp.r.id <= '0;
         end
       end
@@ -445,6 +478,7 @@ module tb_jrnl;
     longint unsigned taken_before;
     longint unsigned at_release;
     bit released;
+    bit errored;
   } snap_expect_t;
 
   lock_e lock_state = LOCK_FREE;
@@ -554,7 +588,10 @@ module tb_jrnl;
       // credits and deltas
       if (delta_credit) credits++;
       delta_valid <= 1'b0;
-      if (traffic_on && running && credits != 0 && $urandom_range(99) < delta_percent) begin
+      // with the log short, only the records of work admitted before the hold still come
+      // with the log short the records still to come trickle in, slower than the page timer
+      if (traffic_on && running && credits != 0 && $urandom_range(99) < delta_percent &&
+          !(space_mode && hold_log && (held_budget == 0 || $urandom_range(IDLE_CLOSE * 3 / 2) != 0))) begin
         int lpa;
         entry_t current;
         delta_t value;
@@ -577,6 +614,7 @@ module tb_jrnl;
           credits--;
           delta_expect.push_back('{bits: delta_bits(value), cycle: cycle + 1});
           delivered++;
+          if (space_mode && hold_log) held_budget--;
         end
       end
       // a write installs a tag now and then, outside the locked segment
@@ -604,7 +642,7 @@ module tb_jrnl;
         if (running && inject_q.size() != 0) begin
           bevt_valid <= 1'b1;
           bevt <= inject_q.pop_front();
-        end else if (traffic_on && running && $urandom_range(25_000) == 0) begin
+        end else if (traffic_on && running && !space_mode && $urandom_range(25_000) == 0) begin
           // a die of a log superblock goes bad through an erase elsewhere, as the block manager logs it
           blk_evt_t value;
           int sb;
@@ -617,7 +655,7 @@ module tb_jrnl;
             bevt_valid <= 1'b1;
             bevt <= value;
           end
-        end else if (traffic_on && running && $urandom_range(99) < bevt_percent) begin
+        end else if (traffic_on && running && $urandom_range(99) < bevt_percent && !(space_mode && hold_log)) begin
           bevt_valid <= 1'b1;
           bevt <= random_bevt();
         end
@@ -634,6 +672,8 @@ module tb_jrnl;
             snap_current.seg = lock_seg;
             snap_current.taken_before = delivered;
             snap_current.released = 0;
+            snap_current.errored = 0;
+            lock_requests++;
           end
         end
         LOCK_WAIT: begin
@@ -660,6 +700,8 @@ module tb_jrnl;
             lock_granted <= 1'b0;
             snap_current.at_release = delivered;
             snap_current.released = 1;
+            snap_current.errored = read_error_pending;
+            read_error_pending = 0;
             snap_expect.push_back(snap_current);
             lock_seg = -1;
           end
@@ -793,7 +835,7 @@ module tb_jrnl;
         end
         erase_q.push_back(op);
       end
-      log_erase_ready <= erase_q.size() == 0 && $urandom_range(99) < 60;
+      log_erase_ready <= erase_q.size() == 0 && $urandom_range(99) < 60 && !erase_blocked;
       if (erase_q.size() != 0 && erase_q[0].due <= cycle) begin
         erase_t op;
         op = erase_q.pop_front();
@@ -942,6 +984,7 @@ module tb_jrnl;
             logic [63:0] snap_low;
             logic [63:0] snap_high;
             wanted = snap_expect.pop_front();
+            if (wanted.errored) fail($sformatf("page %0d holds a segment read with a DRAM error", page_no));
             if (trailer.segment != wanted.seg)
               fail($sformatf("page %0d segment %0d, expected %0d", page_no, trailer.segment, wanted.seg));
             snap_low = seq_base + wanted.taken_before;
@@ -1210,6 +1253,7 @@ module tb_jrnl;
     int fails;
     fails = page_seen.exists(page_no) ? page_seen[page_no].fails : 0;
     if (limit_mode && int'(page_no) == limit_page) return 1;
+    if (no_failures) return 0;
     if (fails >= REWRITE_LIMIT) return 0;
     if (limit_fails.exists(page_no)) return 1;
     // new failures stop once a superblock has lost half its dies, to keep the log usable
@@ -1264,6 +1308,7 @@ module tb_jrnl;
     // now and then a slow program, so every channel can be busy at once
     slow = $urandom_range(99) < 5;
     op.due = cycle + (slow ? $urandom_range(24_000, 12_000) : $urandom_range(600, 60));
+    if (slow_all) op.due = cycle + $urandom_range(30_000, 20_000);
     if (die_ops[die].size() != 0 && die_ops[die][$].due >= op.due) op.due = die_ops[die][$].due + 1;
     op.op_id = hdr.op_id;
     op.pos.sb = hdr.block;
@@ -1313,6 +1358,18 @@ module tb_jrnl;
       if (int'(hdr.block) < LOG_FIRST || int'(hdr.block) >= LOG_FIRST + LOG_SBS) fail("log page outside the log");
       if (log_inflight[channel] != 0) fail($sformatf("second log page in flight on channel %0d", channel));
       log_inflight[channel]++;
+      begin
+        int total;
+        total = 0;
+        for (int c = 0; c < CFG.channels; c++) total += log_inflight[c];
+        if (slow_all && total > max_log_inflight) max_log_inflight = total;
+        if (slow_all) begin
+          bit [CFG.channels-1:0] usable;
+          usable = '0;
+          for (int d = 0; d < DIES; d++) if (!log_bad[int'(op.pos.sb)-LOG_FIRST][d]) usable[d%CFG.channels] = 1'b1;
+          if ($countones(usable) < min_good_channels) min_good_channels = $countones(usable);
+        end
+      end
       // a page that waited for its channel comes right after that channel's status, long after the last one
       if (cycle - last_status[channel] < 60 && cycle - last_log_request > 1000) channel_waits++;
       last_log_request = cycle;
@@ -1481,7 +1538,9 @@ module tb_jrnl;
         fail($sformatf(
              "free log space %0d above the %0d positions before the replay start", log_free, free_positions_upper()));
       end
-      if (fatal && !limit_mode) fail("fatal without cause");
+      if (fatal && !limit_mode && read_errors == 0 && write_errors == 0) fail("fatal without cause");
+      if (!hold_relocation) relocation_free_cycles++;
+      if (hold_relocation && !hold_log) fail("GC relocations held while intake is not");
     end
   end
 
@@ -1739,9 +1798,21 @@ module tb_jrnl;
     check_stage_ports(STAGE_CYCLES);
     apply_reset($urandom_range(6, 3));
 
-    // format, then traffic with a reset in the middle of it
+    // format, then every program slow while snapshots close pages fast: a page on every usable channel at once
     first_cycle_after_reset(1'b1);
+    slow_all = 1;
+    snap_interval = 32'($urandom_range(30, 10));
     traffic_on = 1'b1;
+    wait_cycles(60_000);
+    slow_all = 0;
+    snap_interval = 32'($urandom_range(260, 120));
+    $display("tb_jrnl: with every program slow, %0d log pages in flight at most, %0d channels with a good die",
+             max_log_inflight, min_good_channels);
+    if (max_log_inflight < min_good_channels) begin
+      fail($sformatf("at most %0d log pages in flight with %0d channels usable", max_log_inflight, min_good_channels));
+    end
+
+    // traffic with a reset in the middle of it
     wait_cycles(reset_at / 2);
     force_limit = 1;
     wait_cycles(reset_at / 4);
@@ -1849,6 +1920,141 @@ module tb_jrnl;
       fail($sformatf("page %0d failed %0d times before the writer stopped", limit_page, page_seen[limit_page].fails));
     end
 
+    // DRAM error on a snapshot read: the segment's page is never programmed and no later page follows it
+    apply_reset(4);
+    limit_mode = 1'b0;
+    first_cycle_after_reset(1'b0);
+    traffic_on = 1'b1;
+    wait_cycles($urandom_range(20_000, 5_000));
+    while (lock_state != LOCK_HELD) @(posedge clk);
+    read_error_armed = 1;
+    waited = 0;
+    while (!fatal && waited < 20_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!fatal) fail("a DRAM error on a snapshot read did not make the writer fatal");
+    if (read_error_armed) fail("no snapshot read after the error was armed");
+    waited = 0;
+    while (lock_state != LOCK_FREE && waited < 20_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (lock_state != LOCK_FREE) fail("segment lock kept after a snapshot read error");
+    waited = lock_requests;
+    wait_cycles(40_000);
+    if (lock_requests != waited) fail("snapshot started after a snapshot read error");
+    if (snap_expect.size() == 0 || !snap_expect[snap_expect.size()-1].errored) begin
+      fail("the snapshot with the read error was not the last one");
+    end
+
+    // DRAM error on a page buffer write: nothing is programmed after it
+    apply_reset(4);
+    read_errors = 0;
+    first_cycle_after_reset(1'b0);
+    traffic_on = 1'b1;
+    wait_cycles($urandom_range(20_000, 5_000));
+    write_error_armed = 1;
+    waited = 0;
+    while (!fatal && waited < 20_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!fatal) fail("a DRAM error on a page buffer write did not make the writer fatal");
+    if (write_errors != 1) fail("no page buffer write after the error was armed");
+    // a request already being handed over when the error returns still completes
+    wait_cycles(40);
+    programs_after_fatal = 0;
+    wait_cycles(20_000);
+    if (programs_after_fatal != 0) fail("log or anchor programs after a page buffer write error");
+
+    // a full log: erases never complete and intake has no reserve of its own, so only the writer's
+    // own limits keep room for the dump, which must still write every page
+    apply_reset(4);
+    write_errors = 0;
+    read_errors = 0;
+    first_cycle_after_reset(1'b0);
+    no_failures = 1;
+    snap_interval = 32'($urandom_range(60, 20));
+    traffic_on = 1'b1;
+    // the superblocks behind the replay start are erased again after the mount before the block
+    waited = 0;
+    while (log_free <= 48 && waited < 400_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (log_free <= 48) fail("the log was not reclaimed after the mount");
+    log_reserve = 24'(0);
+    erase_blocked = 1;
+    // the reserve reaches the hold through two registers
+    wait_cycles(4);
+    space_mode = 1;
+    held_budget = $urandom_range(20, 5);
+    held_first = held_budget;
+    waited = 0;
+    while (!hold_log && waited < 1_000_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!hold_log) fail("the log never filled with its erases blocked");
+    if (!hold_relocation) fail("GC relocations not held with the log full and no reserve");
+    // snapshots go on without records until only the dump's pages are left
+    begin
+      int unsigned quiet_cycles;
+      int unsigned locks_at_hold;
+      locks_at_hold = lock_requests;
+      quiet_cycles = 0;
+      waited = 0;
+      while (quiet_cycles < 30_000 && waited < 1_000_000) begin
+        @(posedge clk);
+        waited++;
+        quiet_cycles = (lock_req_valid || fop_req_valid || delta_valid || held_budget != 0) ? 0 : quiet_cycles + 1;
+      end
+      if (quiet_cycles < 30_000) fail("the writer did not come to rest with the log full");
+      $display("tb_jrnl: log full, %0d free pages, %0d snapshots and %0d records after the hold", log_free,
+               lock_requests - locks_at_hold, held_first);
+    end
+    traffic_on = 1'b0;
+    wait_cycles(200);
+    while (bevt_valid || inject_q.size() != 0) @(posedge clk);
+    dump_active <= 1'b1;
+    @(posedge clk);
+    flush_req <= 1'b1;
+    waited = 0;
+    while (!flush_done && waited < 200_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!flush_done) fail("no flush_done with the log full");
+    flush_req <= 1'b0;
+    @(posedge clk);
+    if (tb_durable_seq != delivered + seq_base - 1) fail("records left behind by the flush of a full log");
+    dump_summary_asked = 1;
+    dump_summary_from = next_page_no;
+    summary_req <= 1'b1;
+    waited = 0;
+    while (!summary_done && waited < 100_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!summary_done) fail("no summary_done with the log full");
+    summary_req <= 1'b0;
+    @(posedge clk);
+    commit_summary_sent = 1;
+    commit_reason_sent = 8'd1;
+    commit_summary <= 1'b1;
+    commit_reason <= 8'd1;
+    commit_req <= 1'b1;
+    waited = 0;
+    while (!commit_done && waited < 100_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!commit_done) fail("no commit_done with the log full");
+    commit_req <= 1'b0;
+    @(posedge clk);
+    dump_active <= 1'b0;
+
     $display("tb_jrnl: %0d pages, %0d records, %0d segments, %0d summaries, %0d anchors (%0d pair changes, %0d full)",
              pages_checked, records_checked, segments_checked, summaries_checked, anchors_checked, rollovers,
              full_rollovers);
@@ -1857,6 +2063,7 @@ module tb_jrnl;
     $display("tb_jrnl: %0d log programs, %0d failed, %0d anchor programs, %0d cycles", log_programs, log_failures,
              anchor_programs, cycle);
     if (full_rollovers == 0) fail("no rollover of a full anchor pair");
+    if (relocation_free_cycles == 0) fail("GC relocations never free to start");
     if (full_pages == 0 || channel_waits == 0) fail("no full page or no page waited for its channel");
     if (limit_pages == 0 || bursts == 0) fail("no page failed at the rewrite limit or no back-to-back failures");
     if (segments_checked < 10 || records_checked < 1000) fail("too little traffic checked");
