@@ -1044,6 +1044,11 @@ Flow control and deadlock rules
 
 * Intake holds WRITE and TRIM at the host reserve and the log reserve. GC,
   checkpoints, commits and log pages keep running, so both conditions clear.
+  The host reserve clears only if the data superblocks above
+  ``HOST_RESERVE`` can hold the live data in whole superblocks, an open
+  superblock for each stream in use and for GC, and at least one more
+  superblock for GC to gain space in. With less room GC moves data without
+  freeing superblocks, and intake stays held.
 * A stripe, a log page, a commit and a remap never wait for admission, so the
   debt can always fall. Only new host work, GC work and erases wait.
 * Each stream owns its queue and its room for results. A blocked source of

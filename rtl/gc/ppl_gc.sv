@@ -17,6 +17,8 @@ module ppl_gc
     // block state and registers
     input logic mounted,
     input logic dump_active,
+    // free log space is short of what the remaps of a new relocation could need
+    input logic hold_relocation,
     input logic [SB_W:0] free_count,
     input logic [15:0] gc_watermark,
     // the age of a superblock is taken modulo 2^32 records
@@ -74,6 +76,8 @@ module ppl_gc
     input logic gcd_valid,
     input logic [GC_SLOT_W-1:0] gcd_gc_slot,
     input ppa_t gcd_ppa,
+    input logic gcx_valid,
+    input logic [GC_SLOT_W-1:0] gcx_gc_slot,
     output logic flush_req,
     output logic [STREAMS-1:0] flush_stream,
 
@@ -170,7 +174,7 @@ module ppl_gc
   end
 
   // passes
-  assign trigger = (pass_q == PASS_IDLE) && run && result_valid && hold_ready && entry_free &&
+  assign trigger = (pass_q == PASS_IDLE) && run && !hold_relocation && result_valid && hold_ready && entry_free &&
       (16'(free_count) < gc_watermark);
   assign verify_req = trigger;
 
@@ -273,7 +277,7 @@ module ppl_gc
   end
 
   assign program_pick = (adm_q == ADM_IDLE) && want_program;
-  assign read_pick = (adm_q == ADM_IDLE) && !want_program && want_read;
+  assign read_pick = (adm_q == ADM_IDLE) && !want_program && want_read && !hold_relocation;
   assign program_pending = adm_q == ADM_PROGRAM;
   assign program_gnt = program_pending && adm_gnt;
   assign read_gnt = (adm_q == ADM_READ) && adm_gnt;
@@ -382,6 +386,8 @@ module ppl_gc
       .check_drop_slot(free_slot[FREE_CHECK_DROP]),
       .live_drop_free(free_valid[FREE_LIVE_DROP]),
       .live_drop_slot(free_slot[FREE_LIVE_DROP]),
+      .wbuf_drop_free(free_valid[FREE_WBUF_DROP]),
+      .wbuf_drop_slot(free_slot[FREE_WBUF_DROP]),
       .want_program(want_program),
       .program_pending(program_pending),
       .program_gnt(program_gnt),
@@ -399,6 +405,8 @@ module ppl_gc
       .gcd_valid(gcd_valid),
       .gcd_gc_slot(gcd_gc_slot),
       .gcd_ppa(gcd_ppa),
+      .gcx_valid(gcx_valid),
+      .gcx_gc_slot(gcx_gc_slot),
       .rec_drop_valid(rec_drop_valid),
       .rec_drop_count(rec_drop_count),
       .evt_relocation(evt_gc_relocation),
@@ -448,6 +456,8 @@ module ppl_gc
   assert property (@(posedge clk) disable iff (!rst_n) victim_retire |-> victim_done);
   a_relocs_in_pass :
   assert property (@(posedge clk) disable iff (!rst_n) victim_relocs != '0 |-> pass_active);
+  a_no_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n) read_pick |-> !hold_relocation);
   a_no_start_in_dump :
   assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> !dump_active);
   a_no_program_request_in_dump :

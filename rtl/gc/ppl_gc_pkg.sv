@@ -77,12 +77,13 @@ package ppl_gc_pkg;
   } adm_state_e;
 
   // frees of GC slots, one port per source
-  localparam int unsigned FREE_PORTS = 5;
+  localparam int unsigned FREE_PORTS = 6;
   localparam int unsigned FREE_STATUS = 0;
   localparam int unsigned FREE_CHECK_MISS = 1;
   localparam int unsigned FREE_REMAP = 2;
   localparam int unsigned FREE_CHECK_DROP = 3;
   localparam int unsigned FREE_LIVE_DROP = 4;
+  localparam int unsigned FREE_WBUF_DROP = 5;
 
   // a larger superblock score wins, and the lower superblock breaks a tie
   function automatic logic score_wins(

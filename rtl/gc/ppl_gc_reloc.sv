@@ -24,6 +24,8 @@ module ppl_gc_reloc
     output gc_slot_t check_drop_slot,
     output logic live_drop_free,
     output gc_slot_t live_drop_slot,
+    output logic wbuf_drop_free,
+    output gc_slot_t wbuf_drop_slot,
 
     output logic want_program,
     input  logic program_pending,
@@ -48,6 +50,9 @@ module ppl_gc_reloc
     input logic gcd_valid,
     input gc_slot_t gcd_gc_slot,
     input ppa_t gcd_ppa,
+    // a unit the write buffer dropped at a dump, never to be programmed
+    input logic gcx_valid,
+    input gc_slot_t gcx_gc_slot,
 
     output logic rec_drop_valid,
     output logic [DROP_COUNT_W-1:0] rec_drop_count,
@@ -132,6 +137,8 @@ module ppl_gc_reloc
   logic last_now;
   logic [COUNT_W-1:0] checks_q;
   logic [COUNT_W-1:0] relocs_q;
+  logic [COUNT_W-1:0] remaps_q;
+  logic [DROP_COUNT_W-1:0] drop_now;
   logic rec_drop_valid_q;
   logic [DROP_COUNT_W-1:0] rec_drop_count_q;
   logic evt_relocation_q;
@@ -347,6 +354,17 @@ module ppl_gc_reloc
   // program groups, each admitted for a full page of records
   assign want_program = !group_open_q && !program_pending && (live_count != '0) && !dump_active;
 
+  // records that will never come: an abandoned program, the rest of a short group, and each
+  // unit the write buffer dropped
+  always_comb begin
+    drop_now = DROP_COUNT_W'(gcx_valid);
+    if (abandon) begin
+      drop_now = drop_now + DROP_COUNT_W'(GROUP_UNITS);
+    end else if (sel_unit && last_now) begin
+      drop_now = drop_now + DROP_COUNT_W'(GROUP_LAST - group_sent_q);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_open_q <= 1'b0;
@@ -354,10 +372,10 @@ module ppl_gc_reloc
       rec_drop_valid_q <= 1'b0;
       rec_drop_count_q <= '0;
     end else begin
-      rec_drop_valid_q <= 1'b0;
+      rec_drop_valid_q <= drop_now != '0;
+      rec_drop_count_q <= drop_now;
       if (abandon) begin
-        rec_drop_valid_q <= 1'b1;
-        rec_drop_count_q <= DROP_COUNT_W'(GROUP_UNITS);
+        group_open_q <= 1'b0;
       end else if (program_gnt) begin
         group_open_q <= 1'b1;
         group_sent_q <= '0;
@@ -365,8 +383,6 @@ module ppl_gc_reloc
         group_sent_q <= group_sent_q + 1'b1;
         if (last_now) begin
           group_open_q <= 1'b0;
-          rec_drop_valid_q <= group_sent_q != GROUP_LAST;
-          rec_drop_count_q <= DROP_COUNT_W'(GROUP_LAST - group_sent_q);
         end
       end
     end
@@ -380,10 +396,12 @@ module ppl_gc_reloc
     if (!rst_n) begin
       checks_q <= '0;
       relocs_q <= '0;
+      remaps_q <= '0;
       evt_relocation_q <= 1'b0;
     end else begin
       checks_q <= checks_q + COUNT_W'(cand_valid) - COUNT_W'(check_rsp) - COUNT_W'(check_drop_free);
-      relocs_q <= relocs_q + COUNT_W'(sel_unit) - COUNT_W'(remap_rsp);
+      relocs_q <= relocs_q + COUNT_W'(sel_unit) - COUNT_W'(remap_rsp) - COUNT_W'(gcx_valid);
+      remaps_q <= remaps_q + COUNT_W'(gcd_valid) - COUNT_W'(remap_rsp);
       evt_relocation_q <= remap_rsp && map_rsp.applied && !map_rsp.error;
     end
   end
@@ -392,10 +410,14 @@ module ppl_gc_reloc
   assign busy = (checks_q != '0) || (relocs_q != '0) || (live_count != '0) || group_open_q ||
       (program_pending && !dump_q) || cand_valid;
 
-  // A dump waits only for checks in the map and for the units still to be handed over. Units in the
-  // write buffer are programmed only if their program is already at a sequencer, so they are not waited for.
-  assign drain_busy = (checks_q != '0) || ((relocs_q != '0) && !dump_q) || (live_count != '0) || group_open_q ||
-      (program_pending && !dump_q) || cand_valid;
+  // A dump waits for checks in the map, for the units still to be handed over and for the remaps
+  // of programs that finished. The write buffer drops the units whose program is not yet at a
+  // sequencer, so those are not waited for.
+  assign drain_busy = (checks_q != '0) || (dump_q ? (remaps_q != '0) : (relocs_q != '0)) || (live_count != '0) ||
+      group_open_q || (program_pending && !dump_q) || cand_valid;
+
+  assign wbuf_drop_free = gcx_valid;
+  assign wbuf_drop_slot = gcx_gc_slot;
 
   // units of the victim from the candidate to the result of the check or of the remap
   assign pending = RELOC_COUNT_W'(checks_q) + RELOC_COUNT_W'(live_count) + RELOC_COUNT_W'(relocs_q);
@@ -437,6 +459,10 @@ module ppl_gc_reloc
   assert property (@(posedge clk) disable iff (!rst_n) remap_rsp |-> relocs_q != '0);
   a_gcd_expected :
   assert property (@(posedge clk) disable iff (!rst_n) gcd_valid |-> relocs_q != '0);
+  a_drop_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) gcx_valid |-> relocs_q != '0);
+  a_remaps_within_relocs :
+  assert property (@(posedge clk) disable iff (!rst_n) remaps_q <= relocs_q);
   a_gc_ops_only :
   assert property (@(posedge clk) disable iff (!rst_n)
       gc_rsp |-> (map_rsp.op == MOP_GC_CHECK) || (map_rsp.op == MOP_REMAP));

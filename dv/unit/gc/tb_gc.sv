@@ -119,6 +119,7 @@ module tb_gc;
 
   logic mounted;
   logic dump_active;
+  logic hold_relocation;
   logic [SB_W:0] free_count;
   logic [15:0] gc_watermark;
   seq_t cur_seq;
@@ -161,6 +162,8 @@ module tb_gc;
   logic gcd_valid;
   logic [GC_SLOT_W-1:0] gcd_gc_slot;
   ppa_t gcd_ppa;
+  logic gcx_valid;
+  logic [GC_SLOT_W-1:0] gcx_gc_slot;
   logic flush_req;
   logic [7:0] flush_stream;
   logic gc_active;
@@ -176,6 +179,7 @@ module tb_gc;
       .rst_n(rst_n),
       .mounted(mounted),
       .dump_active(dump_active),
+      .hold_relocation(hold_relocation),
       .free_count(free_count),
       .gc_watermark(gc_watermark),
       .cur_seq(cur_seq),
@@ -218,6 +222,8 @@ module tb_gc;
       .gcd_valid(gcd_valid),
       .gcd_gc_slot(gcd_gc_slot),
       .gcd_ppa(gcd_ppa),
+      .gcx_valid(gcx_valid),
+      .gcx_gc_slot(gcx_gc_slot),
       .flush_req(flush_req),
       .flush_stream(flush_stream),
       .gc_active(gc_active),
@@ -294,8 +300,12 @@ module tb_gc;
   int groups_started;
   int new_requests_in_dump;
   bit hold_in_dump;
+  bit hold_reloc_on;
+  bit hold_reloc_d1;
+  longint n_reloc_held;
   bit drop_in_dump;
-  longint n_dump_drops;
+  int drop_index;
+  longint n_units_dropped;
 
   // write buffer model
   bit tb_group_open;
@@ -778,6 +788,8 @@ module tb_gc;
       gc_sts_valid <= 1'b0;
       gc_sts_last <= 1'b0;
       gcd_valid <= 1'b0;
+      gcx_valid <= 1'b0;
+      drop_index = 0;
       dump_d1 = 1'b0;
     end else begin
       // gc_active follows the pass
@@ -835,6 +847,7 @@ module tb_gc;
           fail($sformatf("admission kind %0d amount %0d", adm_req_kind, adm_req_amount));
         end
         if (adm_age == 0) begin
+          if (adm_req_kind == 3'(ADM_GC_READ) && hold_reloc_d1) fail("GC read requested while relocation was held");
           if (dump_d1) begin
             new_requests_in_dump++;
             fail("admission request raised in a dump");
@@ -1220,7 +1233,26 @@ module tb_gc;
       gcu_ready <= chance(ready_gcu_pct);
       if (rec_drop_valid) got_drops += int'(rec_drop_count);
 
-      // program of a closed group, from the GC slots; a dump may drop the groups not yet programmed
+      // a dump may drop the groups not yet programmed, one unit per cycle back to GC
+      gcx_valid <= 1'b0;
+      if (programs_q.size() > 0 && dump_active && drop_in_dump) begin
+        int s;
+        s = programs_q[0].slot[drop_index];
+        gcx_valid <= 1'b1;
+        gcx_gc_slot <= GC_SLOT_W'(s);
+        at_wbuf[s].valid = 1'b0;
+        slot_needed[s] = 1'b0;
+        relocs_out--;
+        exp_drops++;
+        n_units_dropped++;
+        drop_index++;
+        if (drop_index == programs_q[0].n) begin
+          void'(programs_q.pop_front());
+          drop_index = 0;
+        end
+      end
+
+      // program of a closed group, from the GC slots
       if (programs_q.size() > 0 && programs_q[0].ready <= cycle && !(dump_active && drop_in_dump)) begin
         group_t g;
         g = programs_q.pop_front();
@@ -1389,6 +1421,8 @@ module tb_gc;
     setup_world();
     mounted <= 1'b1;
     dump_active <= 1'b0;
+    hold_relocation <= 1'b0;
+    hold_reloc_on = chance(40);
     free_count <= (SB_W + 1)'(trigger_at_release ? WATERMARK - 1 : WATERMARK + 2);
     exp_victim_checked = 1'b0;
     if (trigger_at_release) check_selection();
@@ -1497,7 +1531,7 @@ module tb_gc;
   task automatic check_dump();
     int guard;
     guard = 0;
-    while (gc_busy || (drop_in_dump ? checks_out > 0 : gc_ops_out > 0 || relocs_out > 0)) begin
+    while (gc_busy || gc_ops_out > 0 || relocs_out > 0) begin
       @(posedge clk);
       guard++;
       if (guard > 5000) begin
@@ -1508,10 +1542,8 @@ module tb_gc;
     if (checks_after_dump > OUT_DEPTH + 1) begin
       fail($sformatf("%0d checks issued in the dump", checks_after_dump));
     end
-    // With every admission held the pass may wait for its read grant, and with units dropped by
-    // the write buffer it never ends, but GC is idle either way.
-    if (!hold_in_dump && !drop_in_dump) wait_done(20000);
-    if (drop_in_dump && relocs_out > 0) n_dump_drops++;
+    // with every admission held the pass may wait for its read grant, but GC is idle
+    if (!hold_in_dump) wait_done(20000);
     // a request raised just before the dump still takes its grant, at most grant_max cycles on
     if (!hold_in_dump) begin
       for (int i = 0; i <= grant_max + 2 && adm_req_valid; i++) @(posedge clk);
@@ -1557,6 +1589,7 @@ module tb_gc;
     errors = 0;
     mounted = 1'b0;
     dump_active = 1'b0;
+    hold_relocation = 1'b0;
     free_count = '1;
     gc_watermark = 16'(WATERMARK);
     cur_seq = '0;
@@ -1571,6 +1604,7 @@ module tb_gc;
     adm_gnt = 1'b0;
     gcu_ready = 1'b0;
     gcd_valid = 1'b0;
+    gcx_valid = 1'b0;
     mul_a = '0;
     mul_b = '0;
     host_on = 1'b0;
@@ -1594,7 +1628,8 @@ module tb_gc;
     $display("tb_gc: %0d cycles with relocations counted on the victim, at most %0d at once",
              n_reloc_checks, max_relocs);
     $display("tb_gc: %0d worlds whose closed superblocks were all full", n_full_worlds);
-    $display("tb_gc: %0d dumps that dropped GC units at the write buffer", n_dump_drops);
+    $display("tb_gc: %0d GC units dropped by the write buffer in a dump", n_units_dropped);
+    $display("tb_gc: %0d cycles with relocation held by the log writer", n_reloc_held);
     if (n_victim_checks == 0 || n_relocated == 0 || n_host_wins == 0 || n_flushes == 0 || n_reloc_checks == 0) begin
       fail("the run did not reach victim choice, relocation, host wins and flushes");
     end
@@ -1610,6 +1645,14 @@ module tb_gc;
   // the sequence advances while a pass runs
   always @(posedge clk) begin
     if (rst_n && host_on && chance(30)) cur_seq <= cur_seq + 64'(rnd(1, 3));
+  end
+
+  // the log writer holds new relocations now and then, in runs of up to a few hundred cycles
+  always @(posedge clk) begin
+    hold_reloc_d1 <= hold_relocation;
+    if (hold_relocation) n_reloc_held++;
+    if (rst_n && hold_reloc_on && chance(1)) hold_relocation <= !hold_relocation;
+    else if (!hold_reloc_on) hold_relocation <= 1'b0;
   end
 
 endmodule
