@@ -238,6 +238,8 @@ module ppl_top
   logic [Requesters-1:0] fop_req_last;
   logic [Requesters-1:0][ppl_fop_pkg::FOP_CLASS_W-1:0] fop_req_cls;
   logic prg_retry;
+  logic gcx_valid;
+  logic [GC_SLOT_W-1:0] gcx_gc_slot;
   logic [Requesters-1:0] fop_sts_valid;
   logic [Requesters-1:0][FL_DATA_W-1:0] fop_sts_data;
   logic [Requesters-1:0] fop_sts_last;
@@ -824,8 +826,8 @@ module ppl_top
       .gcd_valid(gcd_valid),
       .gcd_gc_slot(gcd_gc_slot),
       .gcd_ppa(gcd_ppa),
-      .gcx_valid(),
-      .gcx_gc_slot(),
+      .gcx_valid(gcx_valid),
+      .gcx_gc_slot(gcx_gc_slot),
       .gcx_last(),
       .place_req_valid(place_req_valid),
       .place_req_ready(place_req_ready),
@@ -1349,8 +1351,8 @@ module ppl_top
       .gcd_valid(gcd_valid),
       .gcd_gc_slot(gcd_gc_slot),
       .gcd_ppa(gcd_ppa),
-      .gcx_valid(1'b0),
-      .gcx_gc_slot('0),
+      .gcx_valid(gcx_valid),
+      .gcx_gc_slot(gcx_gc_slot),
       .flush_req(gc_flush_req),
       .flush_stream(gc_flush_stream),
       .gc_active(gc_active),
