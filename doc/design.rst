@@ -1039,6 +1039,16 @@ victim from emptying. An uncorrectable GC read retires the victim with its
 remaining units in place, and the block manager logs ``REC_SB_RETIRED`` so
 that a mount finds it retired.
 
+While the log writer raises ``hold_relocation``, GC starts no pass and asks
+for no victim read, because each read leads to remap records. Candidates
+already read go on through their checks, programs and remaps.
+
+In a dump GC starts nothing. Checks not yet issued and live units not yet in
+a group are dropped with their GC slots, and the write buffer reports each GC
+unit it drops (``gcx_valid``), which frees its slot. ``gc_busy``, which dump
+phase 1 waits for, then counts only checks in the map, units still to be
+handed to the write buffer and the remaps of GC programs that finished.
+
 Flow control and deadlock rules
 -------------------------------
 

@@ -1076,6 +1076,10 @@ module tb_blk;
       if (tbl_rd_rsp.bad_dies != mbad[sb]) begin
         fail($sformatf("%s: superblock %0d bad dies %h, model %h", label, sb, tbl_rd_rsp.bad_dies, mbad[sb]));
       end
+      // reserved fields of a summary entry are written as zero
+      if (tbl_rd_rsp.reserved != '0 || tbl_rd_rsp.reserved1 != '0) begin
+        fail($sformatf("%s: superblock %0d summary entry with reserved bits set", label, sb));
+      end
       if (mpend[sb] != 0) fail($sformatf("%s: model pending %0d on superblock %0d", label, mpend[sb], sb));
       if (mretired_gc[sb] && !mretire_logged[sb]) fail($sformatf("%s: retire of superblock %0d never logged", label, sb));
       if ((mbad[sb] & ~mreport[sb]) != '0) begin

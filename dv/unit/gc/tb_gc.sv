@@ -905,7 +905,8 @@ module tb_gc;
           int slot;
           u = fl_req_unit_t'(gc_req_data);
           slot = int'(u.addr - GC_BASE);
-          if (int'(u.unit) != req_beat - 1 || u.spare_valid) fail("bad read unit beat");
+          // the spare fields of a read are zero
+          if (int'(u.unit) != req_beat - 1 || u.spare_valid || u.spare_lpa != '0) fail("bad read unit beat");
           if (slot < 0 || slot >= GSLOTS) fail($sformatf("read into GC slot %0d", slot));
           else begin
             if ((slot_needed[slot] || slot_reading[slot]) && !dump_active) begin
