@@ -28,8 +28,13 @@ fixed plan.
        in the grant cycle. Steps that lower or keep the debt never wait.
        Erases need an extra margin, so they are held first
      - ``nrg`` (every grant against a reference, debt within the ceiling
-       after each grant). ``top_admission_saturate_gc`` and
-       ``top_dump_energy_8mib`` not yet written
+       after each grant). ``top_powercut`` (every cut with GC active on a
+       capacitor of 10 to 40 uF, the dump must end before the capacitor
+       model reaches Vmin). ``top_admission_saturate_gc`` (debt sampled
+       against the ceiling and against the operations in flight on the flash
+       streams under saturating writes, reads and GC, and an estimate below
+       the debt holding every step that raises it). ``top_dump_energy_8mib``
+       (energy of the dump after a cut at full admission)
    * - 2
      - A first cut writes a summary and a commit record. A superblock free in
        that summary fills, and a second cut skips its summary. Recovery takes
@@ -50,7 +55,8 @@ fixed plan.
      - The test first lowers the admission ceiling to the energy at its lower
        threshold less a margin and waits for the debt to fall below it
      - ``nrg`` (health test under saturating write load).
-       ``top_health_test_aged`` not yet written
+       ``top_health_test_aged`` (a test started under saturating writes at
+       each of five capacitances from 20% to 100% of nominal)
    * - 4
      - Two log page programs fail in a row. The rewritten page lands two
        positions later, recovery looks only one position ahead, ends the log
@@ -60,8 +66,11 @@ fixed plan.
        page number from a window of channels × (limit + 2) positions on
        either side of the page accepted last
      - ``jrnl`` (writer side), ``rcv_mount`` (rewritten pages found
-       within the window, back to back and at the rewrite limit).
-       ``top_log_rewrite_window`` not yet written
+       within the window, back to back and at the rewrite limit),
+       ``top_log_rewrite_back_to_back`` (pages at the limit found by the
+       testbench's replay), ``top_log_rewrite_limit`` (one failure more is
+       fatal, then a mount), ``top_log_rewrite_window`` (rewrites at the
+       limit, then a cut and a mount)
    * - 5
      - One anchor block is bad. The other fills and has to be erased, which
        destroys the only valid anchor, and a cut during that erase leaves
@@ -70,7 +79,9 @@ fixed plan.
      - Anchors go to mirror pairs of dies in superblock 0. The next good pair
        is used when one fills, a block holding the newest durable anchor is
        never erased, and a bad die is replaced by the next good one
-     - ``jrnl`` (rollover with a factory-bad die in superblock 0).
+     - ``jrnl`` (rollover with a factory-bad die in superblock 0),
+       ``top_anchor_rollover`` (the same at the top, every erase of an
+       anchor or log block checked against the anchors in flash).
        ``top_anchor_rollover_cut`` not yet written
    * - 6
      - A freed superblock is reopened while its erase is still queued. Host
@@ -117,8 +128,7 @@ fixed plan.
      - No derate. Costs are upper bounds, admission keeps the debt within the
        estimate times a headroom fraction, and the granted energy is the
        estimate at the cut
-     - ``nrg``, ``top_energy_estimate``. ``top_dump_energy_8mib`` not
-       yet written
+     - ``nrg``, ``top_energy_estimate``, ``top_dump_energy_8mib``
    * - 11
      - Replay reads every page twice from DRAM, once for its CRC and once to
        apply it, which limits pages with a segment to about 0.4996 deltas
@@ -128,7 +138,8 @@ fixed plan.
        and applied from there, double-buffered, with at least eight page
        reads in flight. Replay writes free their hazard entries at issue
      - ``rcv_mount`` (replay rate with a segment in every page, 0.52
-       deltas per cycle). ``top_replay_rate_segments`` not yet written
+       deltas per cycle). ``top_replay_rate_segments`` (the same at the
+       top level, ``make replay_rate``)
    * - 12
      - With one log page programmed at a time behind busy dies, the log
        drains fewer records than steady GC produces, staging backs up and
@@ -137,7 +148,8 @@ fixed plan.
      - One log page per channel is in flight on different dies, every die
        keeps a sequencer place for log and dump pages, and the durable
        sequence advances over the longest completed run
-     - ``top_steady_state_op7`` not yet written
+     - ``top_steady_state_op7`` (``HOLD_LOG`` sampled through the run,
+       log records per cycle reported)
    * - 13
      - A DRAM read error on a commit makes it compare against garbage,
        retire and release its slot. The tag stays in the map, a later dump
@@ -146,8 +158,9 @@ fixed plan.
      - A DRAM error is fatal. The operation that saw it neither commits nor
        releases its slot, and the dump after the shutdown writes every slot
        not yet durable
-     - ``top_dram_error`` (fatal state and completions; the shutdown and
-       readback step is not in it yet)
+     - ``top_dram_error`` (fatal state and completions),
+       ``top_dram_error_shutdown`` (the shutdown's dump and the readback
+       after the next mount)
    * - 14
      - A reset in mid-traffic without a dump loses writes that were
        acknowledged but not yet durable
@@ -166,7 +179,11 @@ fixed plan.
        the recovered log and its summary was applied in the same recovery
        with the same mount number. Otherwise the map is scanned
      - ``rcv_mount`` (counts from a summary only when its commit record
-       is the last page). ``top_remount_unclean_reset`` not yet written
+       is the last page), ``top_summary_earlier_dump_reset`` (shutdown,
+       mount, durable writes, reset without a dump and mount in one
+       simulation), ``top_powercut`` (shutdown, mount with the counts
+       from the summary, and after a cut the counts as the last page
+       decides). ``top_remount_unclean_reset`` not yet written
    * - 16
      - Issuing a buffered stripe as a TLC program raised the debt and needed
        admission, so with the debt at the ceiling, or during a health test,
@@ -182,8 +199,9 @@ fixed plan.
      - critical
      - The trim finishes its admitted chunk, drops the rest of the range and
        completes with ``ST_POWER_FAIL``
-     - ``map`` (a trim stopped at a dump after its admitted chunk).
-       ``top_trim_long_power_fail`` not yet written
+     - ``map`` (a trim stopped at a dump after its admitted chunk),
+       ``top_trim_long_power_fail`` (cut during the expansion, with buffered
+       writes at the far end of the range)
    * - 18
      - A closed superblock whose valid count reads zero is released and
        erased while its last stripes are still to commit, and the commits
@@ -192,8 +210,9 @@ fixed plan.
      - Each superblock counts its outstanding programs and commits. The
        empty test and the release sequence are taken only when that count is
        zero
-     - ``blk`` (last stripes pending when the count reaches zero).
-       ``top_close_pending_commit`` not yet written
+     - ``blk`` (last stripes pending when the count reaches zero),
+       ``top_last_stripe_empty_superblock`` (the last stripe held at the
+       top). ``top_close_pending_commit`` not yet written
    * - 19
      - One partial stripe sits idle. Its slots hold tags for LPAs of the GC
        victim, whose valid count cannot reach zero, so GC reclaims nothing
@@ -203,7 +222,8 @@ fixed plan.
        partial stripes holding its victim's remaining slots and excludes that
        victim until their commits have retired
      - ``wbuf`` (idle padding), ``gc`` (flush and exclusion of a victim
-       held by tags)
+       held by tags), ``top_idle_partial_stripe_gc`` (fails with the idle
+       timeout off, see the known failures)
    * - 20
      - A recovery discards log pages after a torn page, and the pages written after
        that mount reuse their page numbers. The next recovery finds the discarded pages
@@ -212,5 +232,6 @@ fixed plan.
      - Every page trailer carries the mount number, which rises at every
        mount. The page with the highest mount number wins, and a page whose
        mount number is below its predecessor's is rejected
-     - ``rcv_mount`` (stale pages of an earlier mount rejected).
-       ``top_discarded_pages_remount`` not yet written
+     - ``rcv_mount`` (stale pages of an earlier mount rejected),
+       ``top_discarded_page_later_mount`` (a page torn by a reset, then two
+       mounts). ``top_discarded_pages_remount`` not yet written

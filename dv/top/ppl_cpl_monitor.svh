@@ -13,6 +13,8 @@ class ppl_cpl_monitor;
   int flash_reads;
   int ok_of[int];
   int not_ok;
+  longint last_beat_cycle;
+  int media_errors;
 
   function new(virtual ppl_cpl_if vif, virtual ppl_sys_if sys, ppl_tb_config cfg,
                ppl_dram_model dram);
@@ -43,6 +45,7 @@ class ppl_cpl_monitor;
     longint token = 0;
     int opcode = -1;
     int cmd_id = int'(beat.cmd_id);
+    last_beat_cycle = sys.cycle;
 
     if (beat.kind == CPL_HOST) begin
       opcode = ppl_model_cmd_opcode(cmd_id);
@@ -69,6 +72,9 @@ class ppl_cpl_monitor;
         ok_of[opcode] = ok_of.exists(opcode) ? ok_of[opcode] + 1 : 1;
       end else begin
         not_ok++;
+        if (opcode == HOP_READ && beat.status == ST_MEDIA_ERROR) begin
+          media_errors++;
+        end
       end
     end else begin
       release_beats++;

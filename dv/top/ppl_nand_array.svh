@@ -42,6 +42,13 @@ class ppl_nand_array;
   int erase_fail_next[int];
   int log_fail_next[int];
   int gc_program_fail_next;
+  int log_fail_page[longint];
+  int fail_block_next[int];
+  int hold_die = -1;
+  longint hold_log_page = -1;
+  int hold_block = -1;
+  bit hold_from_gc;
+  int log_page_fails[longint];
 
   // operations between request and status, for the interface rules
   bit op_ids[int];
@@ -149,6 +156,11 @@ class ppl_nand_array;
     end else if (gc_program_fail_next > 0 && !log_class && from_gc_slots(unit_list)) begin
       gc_program_fail_next--;
       fail = 1;
+    end else if (log_class && log_fail_page.size() > 0 && fail_by_page_no(unit_list)) begin
+      fail = 1;
+    end else if (!log_class && fail_block_next.exists(blk) && fail_block_next[blk] > 0) begin
+      fail_block_next[blk]--;
+      fail = 1;
     end else if (ppl_tb_random::below(1000) < cfg.program_fail_permille) begin
       fail = 1;
     end
@@ -162,7 +174,9 @@ class ppl_nand_array;
       written.torn  = 1;
       target.failed = 1;
       if (log_class) begin
+        longint page_no = log_page_no(unit_list);
         log_program_fails++;
+        log_page_fails[page_no] = log_page_fails.exists(page_no) ? log_page_fails[page_no] + 1 : 1;
       end else begin
         program_fails++;
       end
@@ -189,6 +203,26 @@ class ppl_nand_array;
     return FRES_OK;
   endfunction
 
+  // a program of the held log page, or on the held die (and block, unless -1) with units from the
+  // GC slots or the host slots, stays busy until released, as a very slow program would
+  function bit held_program(int die, int blk, fl_req_unit_t unit_list[$]);
+    longint unsigned first = hold_from_gc ? cfg.gc_base >> 12 : cfg.slot_base >> 12;
+    longint unsigned count = hold_from_gc ? cfg.geometry.gc_slots : cfg.geometry.slots;
+    if (hold_log_page >= 0 && log_page_no(unit_list) == hold_log_page) begin
+      return 1;
+    end
+    if (die != hold_die || (hold_block >= 0 && blk != hold_block)) begin
+      return 0;
+    end
+    foreach (unit_list[u]) begin
+      longint unsigned addr = longint'(unit_list[u].addr);
+      if (unit_list[u].spare_valid && addr >= first && addr < first + count) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   function bit from_gc_slots(fl_req_unit_t unit_list[$]);
     foreach (unit_list[u]) begin
       if (unit_list[u].addr >= (cfg.gc_base >> 12) &&
@@ -197,6 +231,29 @@ class ppl_nand_array;
       end
     end
     return 0;
+  endfunction
+
+  // page number from the trailer of a log page still in its DRAM buffer, or -1
+  function longint log_page_no(fl_req_unit_t unit_list[$]);
+    bit [AXI_DATA_W-1:0] trailer;
+    if (unit_list.size() != UNITS_PER_PAGE) begin
+      return -1;
+    end
+    trailer = dram.read_beat((longint'(unit_list[UNITS_PER_PAGE-1].addr) << 12) + 126 * 32);
+    if (trailer[31:0] != 32'h474c_5050) begin
+      return -1;
+    end
+    return longint'(trailer[127:96]);
+  endfunction
+
+  // failures requested for one page number hit its first program and its rewrites
+  function bit fail_by_page_no(fl_req_unit_t unit_list[$]);
+    longint page_no = log_page_no(unit_list);
+    if (page_no < 0 || !log_fail_page.exists(page_no) || log_fail_page[page_no] == 0) begin
+      return 0;
+    end
+    log_fail_page[page_no]--;
+    return 1;
   endfunction
 
   function int erase_block(int die, int blk, longint received);

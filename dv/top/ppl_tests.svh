@@ -29,6 +29,36 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_health_test_aged health_test_aged;
   ppl_test_admission_saturate_gc admission_saturate_gc;
   ppl_test_dump_energy_8mib dump_energy_8mib;
+  ppl_test_log_rewrite_back_to_back log_rewrite_back_to_back;
+  ppl_test_log_rewrite_limit log_rewrite_limit;
+  ppl_test_anchor_rollover anchor_rollover;
+  ppl_test_log_reclaim log_reclaim;
+  ppl_test_log_hold log_hold;
+  ppl_test_log_rewrite_limit_shutdown log_rewrite_limit_shutdown;
+  ppl_test_trim_range_dropped_early trim_range_dropped_early;
+  ppl_test_writes_from_different_ids writes_from_different_ids;
+  ppl_test_full_beat_writes full_beat_writes;
+  ppl_test_retirement_before_write_response retirement_before_write_response;
+  ppl_test_relocation_reused_ppa relocation_reused_ppa;
+  ppl_test_last_stripe_empty_superblock last_stripe_empty_superblock;
+  ppl_test_summary_earlier_dump_reset summary_earlier_dump_reset;
+  ppl_test_discarded_page_later_mount discarded_page_later_mount;
+  ppl_test_snapshot_collisions snapshot_collisions;
+  ppl_test_powercut powercut;
+  ppl_test_gc_host_rewrite_cut gc_host_rewrite_cut;
+  ppl_test_trim_buffered_cut trim_buffered_cut;
+  ppl_test_steady_state_op7 steady_state_op7;
+  ppl_test_dump_program_fail dump_program_fail;
+  ppl_test_dump_program_fail_phase1 dump_program_fail_phase1;
+  ppl_test_dump_log_fail dump_log_fail;
+  ppl_test_cut_during_health_test cut_during_health_test;
+  ppl_test_trim_long_power_fail trim_long_power_fail;
+  ppl_test_log_rewrite_window log_rewrite_window;
+  ppl_test_dram_error_shutdown dram_error_shutdown;
+  ppl_test_close_pending_commit close_pending_commit;
+  ppl_test_anchor_rollover_cut anchor_rollover_cut;
+  ppl_test_two_cuts_summary_skipped two_cuts_summary_skipped;
+  ppl_test_remount_unclean_reset remount_unclean_reset;
 
   case (name)
     "top_smoke": begin
@@ -150,6 +180,126 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_dump_energy_8mib": begin
       dump_energy_8mib = new(env);
       return dump_energy_8mib;
+    end
+    "top_log_rewrite_back_to_back": begin
+      log_rewrite_back_to_back = new(env);
+      return log_rewrite_back_to_back;
+    end
+    "top_log_rewrite_limit": begin
+      log_rewrite_limit = new(env);
+      return log_rewrite_limit;
+    end
+    "top_anchor_rollover": begin
+      anchor_rollover = new(env);
+      return anchor_rollover;
+    end
+    "top_log_reclaim": begin
+      log_reclaim = new(env);
+      return log_reclaim;
+    end
+    "top_log_hold": begin
+      log_hold = new(env);
+      return log_hold;
+    end
+    "top_snapshot_collisions": begin
+      snapshot_collisions = new(env);
+      return snapshot_collisions;
+    end
+    "top_log_rewrite_limit_shutdown": begin
+      log_rewrite_limit_shutdown = new(env);
+      return log_rewrite_limit_shutdown;
+    end
+    "top_powercut": begin
+      powercut = new(env);
+      return powercut;
+    end
+    "top_trim_range_dropped_early": begin
+      trim_range_dropped_early = new(env);
+      return trim_range_dropped_early;
+    end
+    "top_writes_from_different_ids": begin
+      writes_from_different_ids = new(env);
+      return writes_from_different_ids;
+    end
+    "top_full_beat_writes": begin
+      full_beat_writes = new(env);
+      return full_beat_writes;
+    end
+    "top_retirement_before_write_response": begin
+      retirement_before_write_response = new(env);
+      return retirement_before_write_response;
+    end
+    "top_relocation_reused_ppa": begin
+      relocation_reused_ppa = new(env);
+      return relocation_reused_ppa;
+    end
+    "top_last_stripe_empty_superblock": begin
+      last_stripe_empty_superblock = new(env);
+      return last_stripe_empty_superblock;
+    end
+    "top_summary_earlier_dump_reset": begin
+      summary_earlier_dump_reset = new(env);
+      return summary_earlier_dump_reset;
+    end
+    "top_gc_host_rewrite_cut": begin
+      gc_host_rewrite_cut = new(env);
+      return gc_host_rewrite_cut;
+    end
+    "top_trim_buffered_cut": begin
+      trim_buffered_cut = new(env);
+      return trim_buffered_cut;
+    end
+    "top_steady_state_op7": begin
+      steady_state_op7 = new(env);
+      return steady_state_op7;
+    end
+    "top_dump_program_fail": begin
+      dump_program_fail = new(env);
+      return dump_program_fail;
+    end
+    "top_dump_program_fail_phase1": begin
+      dump_program_fail_phase1 = new(env);
+      return dump_program_fail_phase1;
+    end
+    "top_dump_log_fail": begin
+      dump_log_fail = new(env);
+      return dump_log_fail;
+    end
+    "top_cut_during_health_test": begin
+      cut_during_health_test = new(env);
+      return cut_during_health_test;
+    end
+    "top_trim_long_power_fail": begin
+      trim_long_power_fail = new(env);
+      return trim_long_power_fail;
+    end
+    "top_log_rewrite_window": begin
+      log_rewrite_window = new(env);
+      return log_rewrite_window;
+    end
+    "top_dram_error_shutdown": begin
+      dram_error_shutdown = new(env);
+      return dram_error_shutdown;
+    end
+    "top_close_pending_commit": begin
+      close_pending_commit = new(env);
+      return close_pending_commit;
+    end
+    "top_anchor_rollover_cut": begin
+      anchor_rollover_cut = new(env);
+      return anchor_rollover_cut;
+    end
+    "top_two_cuts_summary_skipped": begin
+      two_cuts_summary_skipped = new(env);
+      return two_cuts_summary_skipped;
+    end
+    "top_remount_unclean_reset": begin
+      remount_unclean_reset = new(env);
+      return remount_unclean_reset;
+    end
+    "top_discarded_page_later_mount": begin
+      discarded_page_later_mount = new(env);
+      return discarded_page_later_mount;
     end
     default: return null;
   endcase

@@ -25,6 +25,8 @@ module ppl_fop #(
     input logic [Requesters-1:0][DataW-1:0] req_data,
     input logic [Requesters-1:0] req_last,
     input logic [Requesters-1:0][ClassW-1:0] req_cls,
+    // a write-buffer GC program placed again after a failure, held with its header
+    input logic prg_retry,
     output logic [Requesters-1:0] sts_valid,
     output logic [Requesters-1:0][DataW-1:0] sts_data,
     output logic [Requesters-1:0] sts_last,
@@ -100,6 +102,7 @@ module ppl_fop #(
   logic [Channels-1:0][DiesPerChannel-1:0] log_intake_room;
   logic [Channels-1:0][DiesPerChannel-1:0] data_intake_room;
   logic [Channels-1:0] beat_valid;
+  logic [Channels-1:0] beat_start;
   logic [Channels-1:0] beat_header;
   logic [Channels-1:0][ReqW-1:0] beat_requester;
   logic [Channels-1:0][ClassW-1:0] beat_cls;
@@ -117,9 +120,11 @@ module ppl_fop #(
       .req_data(req_data),
       .req_last(req_last),
       .req_cls(req_cls),
+      .prg_retry(prg_retry),
       .log_intake_room(log_intake_room),
       .data_intake_room(data_intake_room),
       .beat_valid(beat_valid),
+      .beat_start(beat_start),
       .beat_header(beat_header),
       .beat_requester(beat_requester),
       .beat_cls(beat_cls),
@@ -153,6 +158,7 @@ module ppl_fop #(
         .rst_n(rst_n),
         .epoch(epoch_q),
         .in_valid(beat_valid[c]),
+        .in_start(beat_start[c]),
         .in_header(beat_header[c]),
         .in_requester(beat_requester[c]),
         .in_cls(beat_cls[c]),

@@ -17,11 +17,13 @@ module ppl_fop_intake #(
     input logic [Requesters-1:0][DataW-1:0] req_data,
     input logic [Requesters-1:0] req_last,
     input logic [Requesters-1:0][ClassW-1:0] req_cls,
+    input logic prg_retry,
 
     input logic [Channels-1:0][DiesPerChannel-1:0] log_intake_room,
     input logic [Channels-1:0][DiesPerChannel-1:0] data_intake_room,
 
     output logic [Channels-1:0] beat_valid,
+    output logic [Channels-1:0] beat_start,
     output logic [Channels-1:0] beat_header,
     output logic [Channels-1:0][ReqW-1:0] beat_requester,
     output logic [Channels-1:0][ClassW-1:0] beat_cls,
@@ -47,6 +49,7 @@ module ppl_fop_intake #(
   end
 
   // header decode per requester
+  logic [Requesters-1:0] req_retry;
   logic [Requesters-1:0] body_q;
   logic [Requesters-1:0][ChanW-1:0] body_channel_q;
   logic [Requesters-1:0][ChanW-1:0] header_channel;
@@ -67,7 +70,8 @@ module ppl_fop_intake #(
     assign header_room[r] = (req_cls[r] == ClassW'(ppl_pkg::FCLS_LOG)) ?
         log_intake_room[header_channel[r]][header_local] :
         data_intake_room[header_channel[r]][header_local];
-    assign admitted[r] = ppl_fop_pkg::fop_admitted(ReqW'(r), req_cls[r]);
+    assign req_retry[r] = (r == int'(ppl_fop_pkg::FOP_REQ_PRG)) && prg_retry;
+    assign admitted[r] = ppl_fop_pkg::fop_admitted(ReqW'(r), req_cls[r], req_retry[r]);
     assign cost[r] = ppl_fop_pkg::fop_cost(ReqW'(r), header.op);
   end
 
@@ -75,8 +79,13 @@ module ppl_fop_intake #(
   // one cycle ahead on the requests of the cycle before, which hold still until they are taken. No
   // grant follows a cycle in which the channel took a header, so the room seen by the arbitration
   // can only have grown by the time the header is taken, and ready comes from registers alone.
+  // A granted header is therefore always taken in the next cycle, so its take and its energy event
+  // are registered with the grant and no port reaches them.
   logic [Channels-1:0][Requesters-1:0] grant_q;
+  logic [Channels-1:0] issue_valid_q;
+  ppl_fop_pkg::fop_cost_e [Channels-1:0] issue_class_q;
   logic [Channels-1:0][Requesters-1:0] take;
+  logic [Channels-1:0][Requesters-1:0] header_take;
   logic [Channels-1:0] locked;
   logic [Channels-1:0][Requesters-1:0] select;
   logic [Requesters-1:0] header_ready;
@@ -99,7 +108,6 @@ module ppl_fop_intake #(
     logic [Requesters-1:0] request;
     logic [Requesters-1:0] grant;
     logic lock_next;
-    logic header_take;
     logic hold_grant;
 
     for (genvar r = 0; r < Requesters; r++) begin : g_request
@@ -115,8 +123,8 @@ module ppl_fop_intake #(
     assign lock_next = ((owner & req_valid & ~req_last) != '0) ||
         ((take[c] & ~owner & ~req_last) != '0) || (locked[c] && ((owner & req_valid) == '0));
 
-    assign header_take = (take[c] & ~owner) != '0;
-    assign hold_grant = lock_next || header_take;
+    assign header_take[c] = take[c] & ~owner;
+    assign hold_grant = lock_next || (grant_q[c] != '0);
 
     ppl_rr_arb #(
         .N(Requesters)
@@ -129,11 +137,32 @@ module ppl_fop_intake #(
         .grant_index()
     );
 
+    // energy event of the granted header
+    logic grant_unadmitted;
+    ppl_fop_pkg::fop_cost_e grant_cost;
+
+    always_comb begin
+      grant_unadmitted = 1'b0;
+      grant_cost = ppl_fop_pkg::FOP_COST_TLC_PROG;
+      for (int r = 0; r < Requesters; r++) begin
+        if (grant[r]) begin
+          grant_unadmitted = !admitted[r];
+          grant_cost = cost[r];
+        end
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         grant_q[c] <= '0;
+        issue_valid_q[c] <= 1'b0;
+        issue_class_q[c] <= ppl_fop_pkg::FOP_COST_TLC_PROG;
       end else begin
         grant_q[c] <= hold_grant ? '0 : grant;
+        issue_valid_q[c] <= !hold_grant && grant_unadmitted;
+        if (!hold_grant) begin
+          issue_class_q[c] <= grant_cost;
+        end
       end
     end
 
@@ -145,21 +174,21 @@ module ppl_fop_intake #(
       beat_cls[c] = '0;
       beat_data[c] = '0;
       beat_last[c] = 1'b0;
-      nrg_issue_class[c] = ppl_fop_pkg::FOP_COST_TLC_PROG;
       for (int r = 0; r < Requesters; r++) begin
         if (select[c][r]) begin
           beat_requester[c] = ReqW'(r);
           beat_cls[c] = req_cls[r];
           beat_data[c] = req_data[r];
           beat_last[c] = req_last[r];
-          nrg_issue_class[c] = cost[r];
         end
       end
     end
 
     assign beat_valid[c] = take[c] != '0;
+    assign beat_start[c] = grant_q[c] != '0;
     assign beat_header[c] = !locked[c];
-    assign nrg_issue_valid[c] = ((take[c] & ~owner & ~admitted) != '0);
+    assign nrg_issue_valid[c] = issue_valid_q[c];
+    assign nrg_issue_class[c] = issue_class_q[c];
   end
 
   for (genvar r = 0; r < Requesters; r++) begin : g_body
@@ -200,13 +229,13 @@ module ppl_fop_intake #(
     end
 
     ppl_handshake_check #(
-        .payload_t(logic [DataW+ClassW:0])
+        .payload_t(logic [DataW+ClassW+1:0])
     ) u_req_check (
         .clk(clk),
         .rst_n(rst_n),
         .valid(req_valid[r]),
         .ready(req_ready[r]),
-        .payload({req_data[r], req_cls[r], req_last[r]})
+        .payload({req_data[r], req_cls[r], req_last[r], req_retry[r]})
     );
 
     a_header_class :
@@ -228,6 +257,17 @@ module ppl_fop_intake #(
   end
 
   for (genvar c = 0; c < Channels; c++) begin : g_channel_checks
+    ppl_fop_pkg::fop_cost_e header_cost;
+
+    always_comb begin
+      header_cost = ppl_fop_pkg::FOP_COST_TLC_PROG;
+      for (int r = 0; r < Requesters; r++) begin
+        if (grant_q[c][r]) begin
+          header_cost = cost[r];
+        end
+      end
+    end
+
     a_one_take :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take[c]));
     a_grant_one :
@@ -237,6 +277,17 @@ module ppl_fop_intake #(
         grant_q[c] != '0 |-> !locked[c] && ((grant_q[c] & ~header_room) == '0));
     a_take_selected :
     assert property (@(posedge clk) disable iff (!rst_n) (take[c] & ~select[c]) == '0);
+    a_grant_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) header_take[c] == grant_q[c]);
+    a_start_header :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        beat_start[c] == (beat_valid[c] && beat_header[c]));
+    a_issue_event :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        nrg_issue_valid[c] == ((header_take[c] & ~admitted) != '0));
+    a_issue_class :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        nrg_issue_valid[c] |-> nrg_issue_class[c] == header_cost);
   end
 
   a_no_ready_in_reset :

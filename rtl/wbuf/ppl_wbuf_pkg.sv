@@ -32,6 +32,7 @@ package ppl_wbuf_pkg;
     logic [PAGE_W-1:0] page;
     logic [DIE_W-1:0] die;
     logic slc;
+    logic retry;
   } stripe_job_t;
 
   // unit of a stripe, with a gc unit's gc slot in the slot field
@@ -44,6 +45,19 @@ package ppl_wbuf_pkg;
   function automatic int unsigned stripe_count(int unsigned slots, int unsigned gc_slots,
                                                int unsigned host_streams);
     return (slots + gc_slots) / UNITS_PER_PAGE + host_streams + 2;
+  endfunction
+
+  // words per RAM row: as many as fit in the 64 bits of a macro, while two rows at least remain
+  function automatic int unsigned ram_lanes(int unsigned words, int unsigned width);
+    int unsigned lanes;
+    lanes = 1;
+    for (int step = 0; step < 6; step++) begin
+      if ((2 * lanes * width <= 64) && (words % (2 * lanes) == 0) && (words / (2 * lanes) >= 2))
+      begin
+        lanes = 2 * lanes;
+      end
+    end
+    return lanes;
   endfunction
 
   // queue numbers: host streams, then the dump queue, then gc stripes
