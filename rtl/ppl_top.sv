@@ -371,6 +371,9 @@ module ppl_top
   logic victim_done;
   logic victim_retire;
   logic [GC_SLOT_W+1:0] victim_relocs;
+  logic gcx_valid;
+  logic [GC_SLOT_W-1:0] gcx_gc_slot;
+  logic hold_relocation;
   logic gc_rec_drop_valid;
   logic [ppl_nrg_pkg::DROP_COUNT_W-1:0] gc_rec_drop_count;
   logic gc_flush_req;
@@ -824,8 +827,8 @@ module ppl_top
       .gcd_valid(gcd_valid),
       .gcd_gc_slot(gcd_gc_slot),
       .gcd_ppa(gcd_ppa),
-      .gcx_valid(),
-      .gcx_gc_slot(),
+      .gcx_valid(gcx_valid),
+      .gcx_gc_slot(gcx_gc_slot),
       .gcx_last(),
       .place_req_valid(place_req_valid),
       .place_req_ready(place_req_ready),
@@ -1078,7 +1081,7 @@ module ppl_top
       .next_page_no(next_page_no),
       .mount_no(mount_no),
       .hold_log(hold_log),
-      .hold_relocation(),
+      .hold_relocation(hold_relocation),
       .log_free(log_free),
       .fatal(jrnl_fatal),
       .dump_active(dump_active),
@@ -1306,7 +1309,7 @@ module ppl_top
       .rst_n(rst_n),
       .mounted(mounted),
       .dump_active(dump_active),
-      .hold_relocation(1'b0),
+      .hold_relocation(hold_relocation),
       .free_count(free_count),
       .gc_watermark(gc_watermark),
       .cur_seq(cur_seq),
@@ -1349,8 +1352,8 @@ module ppl_top
       .gcd_valid(gcd_valid),
       .gcd_gc_slot(gcd_gc_slot),
       .gcd_ppa(gcd_ppa),
-      .gcx_valid(1'b0),
-      .gcx_gc_slot('0),
+      .gcx_valid(gcx_valid),
+      .gcx_gc_slot(gcx_gc_slot),
       .flush_req(gc_flush_req),
       .flush_stream(gc_flush_stream),
       .gc_active(gc_active),
