@@ -8,4 +8,8 @@ ppl_blk_release.sv
 ppl_blk_events.sv
 ppl_blk_sweep.sv
 ppl_blk_mount.sv
+ppl_blk_init.sv
+ppl_blk_updates.sv
+ppl_blk_pools.sv
+ppl_blk_check.sv
 ppl_blk.sv

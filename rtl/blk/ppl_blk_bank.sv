@@ -1,51 +1,51 @@
 module ppl_blk_bank
   import ppl_blk_pkg::*;
 #(
-  parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD
+    parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic open_start,
-  input sb_t open_sb,
-  input logic open_slc,
-  input logic open_load,
-  input die_mask_t open_bad,
-  input vcount_t open_base,
-  input logic open_done,
-  input logic place,
-  input logic close_start,
-  input logic close_done,
-  input logic old_valid,
-  input sb_t old_sb,
-  input logic new_valid,
-  input sb_t new_sb,
-  input logic add_valid,
-  input sb_t add_sb,
-  input pend_count_t add_count,
-  input logic sub_valid,
-  input sb_t sub_sb,
-  input pend_count_t sub_count,
-  input logic done_valid,
-  input sb_t done_sb,
-  input logic bad_valid,
-  input sb_t bad_sb,
-  input die_mask_t bad_dies,
-  input sb_t query_sb,
-  output logic old_hit,
-  output logic new_hit,
-  output logic add_hit,
-  output logic sub_hit,
-  output logic done_hit,
-  output logic query_hit,
-  output bank_state_e state,
-  output sb_t sb,
-  output logic slc,
-  output logic drained,
-  output vcount_t valid_count,
-  output vcount_t base,
-  output logic position_valid,
-  output page_t position_page,
-  output die_t position_die
+    input logic clk,
+    input logic rst_n,
+    input logic open_start,
+    input sb_t open_sb,
+    input logic open_slc,
+    input logic open_load,
+    input die_mask_t open_bad,
+    input vcount_t open_base,
+    input logic open_done,
+    input logic place,
+    input logic close_start,
+    input logic close_done,
+    input logic old_valid,
+    input sb_t old_sb,
+    input logic new_valid,
+    input sb_t new_sb,
+    input logic add_valid,
+    input sb_t add_sb,
+    input pend_count_t add_count,
+    input logic sub_valid,
+    input sb_t sub_sb,
+    input pend_count_t sub_count,
+    input logic done_valid,
+    input sb_t done_sb,
+    input logic bad_valid,
+    input sb_t bad_sb,
+    input die_mask_t bad_dies,
+    input sb_t query_sb,
+    output logic old_hit,
+    output logic new_hit,
+    output logic add_hit,
+    output logic sub_hit,
+    output logic done_hit,
+    output logic query_hit,
+    output bank_state_e state,
+    output sb_t sb,
+    output logic slc,
+    output logic drained,
+    output vcount_t valid_count,
+    output vcount_t base,
+    output logic position_valid,
+    output page_t position_page,
+    output die_t position_die
 );
 
   localparam die_mask_t PRESENT = present_dies(Cfg);
@@ -93,14 +93,14 @@ module ppl_blk_bank
 
   always_comb begin
     position_valid = 1'b0;
-    position_page = page_q;
-    position_die = first_die(ahead);
+    position_page  = page_q;
+    position_die   = first_die(ahead);
     if (ahead != '0) begin
       position_valid = 1'b1;
     end else if (!last_page && good != '0) begin
       position_valid = 1'b1;
-      position_page = page_q + 1'b1;
-      position_die = first_die(good);
+      position_page  = page_q + 1'b1;
+      position_die   = first_die(good);
     end
   end
 
@@ -145,15 +145,15 @@ module ppl_blk_bank
   // superblock, mode and bad dies
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sb_q <= '0;
-      slc_q <= 1'b0;
-      bad_q <= '0;
+      sb_q   <= '0;
+      slc_q  <= 1'b0;
+      bad_q  <= '0;
       base_q <= '0;
     end else begin
       if (open_start) begin
-        sb_q <= open_sb;
-        slc_q <= open_slc;
-        bad_q <= '0;
+        sb_q   <= open_sb;
+        slc_q  <= open_slc;
+        bad_q  <= '0;
         base_q <= '0;
       end else begin
         bad_q <= (open_load ? open_bad : bad_q) | (bad_hit ? bad_dies : '0);
@@ -168,13 +168,13 @@ module ppl_blk_bank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       page_q <= '0;
-      die_q <= '0;
+      die_q  <= '0;
     end else if (open_start) begin
       page_q <= '0;
-      die_q <= '0;
+      die_q  <= '0;
     end else if (place) begin
       page_q <= position_page;
-      die_q <= {1'b0, position_die} + 1'b1;
+      die_q  <= {1'b0, position_die} + 1'b1;
     end
   end
 
@@ -188,16 +188,16 @@ module ppl_blk_bank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
-      pend_q <= '0;
-      adds_q <= '0;
+      pend_q  <= '0;
+      adds_q  <= '0;
     end else if (open_start) begin
       valid_q <= '0;
-      pend_q <= '0;
-      adds_q <= '0;
+      pend_q  <= '0;
+      adds_q  <= '0;
     end else begin
       valid_q <= valid_q + vcount_t'(new_hit) - vcount_t'(old_hit);
-      pend_q <= pend_q + add_amount - sub_amount - vcount_t'(done_hit);
-      adds_q <= adds_q + adds_t'(place) - adds_t'(add_hit);
+      pend_q  <= pend_q + add_amount - sub_amount - vcount_t'(done_hit);
+      adds_q  <= adds_q + adds_t'(place) - adds_t'(add_hit);
     end
   end
 

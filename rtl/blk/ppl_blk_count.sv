@@ -1,28 +1,28 @@
 module ppl_blk_count
   import ppl_blk_pkg::*;
 #(
-  parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD
+    parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic dec_valid,
-  input sb_t dec_sb,
-  input ppl_pkg::seq_t cur_seq,
-  input logic set_valid,
-  input sb_t set_sb,
-  input vcount_t set_added,
-  input logic clear_valid,
-  input sb_t clear_sb,
-  input logic query_valid,
-  input sb_t query_sb,
-  input logic query_bank_hit,
-  input logic query_bank_closing,
-  input vcount_t query_bank_count,
-  input vcount_t query_bank_base,
-  output logic query_rsp_valid,
-  output vcount_t query_count,
-  output logic empty_valid,
-  output release_t empty
+    input logic clk,
+    input logic rst_n,
+    input logic dec_valid,
+    input sb_t dec_sb,
+    input ppl_pkg::seq_t cur_seq,
+    input logic set_valid,
+    input sb_t set_sb,
+    input vcount_t set_added,
+    input logic clear_valid,
+    input sb_t clear_sb,
+    input logic query_valid,
+    input sb_t query_sb,
+    input logic query_bank_hit,
+    input logic query_bank_closing,
+    input vcount_t query_bank_count,
+    input vcount_t query_bank_base,
+    output logic query_rsp_valid,
+    output vcount_t query_count,
+    output logic empty_valid,
+    output release_t empty
 );
 
   localparam int unsigned WORDS = Cfg.superblocks;
@@ -49,74 +49,74 @@ module ppl_blk_count
   assign read_sb = dec_sb;
 
   ppl_ram_1r1w #(
-    .WORDS(WORDS),
-    .data_t(vcount_t),
-    .MASK_W(1)
+      .WORDS (WORDS),
+      .data_t(vcount_t),
+      .MASK_W(1)
   ) u_added (
-    .clk(clk),
-    .rst_n(rst_n),
-    .rd_en(read),
-    .rd_addr(read_sb[ADDR_W-1:0]),
-    .rd_data(added_rd_data),
-    .wr_en(added_wr),
-    .wr_addr(added_wr_sb[ADDR_W-1:0]),
-    .wr_data(added_wr_data),
-    .wr_mask(1'b1)
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(read),
+      .rd_addr(read_sb[ADDR_W-1:0]),
+      .rd_data(added_rd_data),
+      .wr_en(added_wr),
+      .wr_addr(added_wr_sb[ADDR_W-1:0]),
+      .wr_data(added_wr_data),
+      .wr_mask(1'b1)
   );
 
   ppl_ram_1r1w #(
-    .WORDS(WORDS),
-    .data_t(vcount_t),
-    .MASK_W(1)
+      .WORDS (WORDS),
+      .data_t(vcount_t),
+      .MASK_W(1)
   ) u_removed (
-    .clk(clk),
-    .rst_n(rst_n),
-    .rd_en(read),
-    .rd_addr(read_sb[ADDR_W-1:0]),
-    .rd_data(removed_rd_data),
-    .wr_en(removed_wr),
-    .wr_addr(removed_wr_sb[ADDR_W-1:0]),
-    .wr_data(removed_wr_data),
-    .wr_mask(1'b1)
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(read),
+      .rd_addr(read_sb[ADDR_W-1:0]),
+      .rd_data(removed_rd_data),
+      .wr_en(removed_wr),
+      .wr_addr(removed_wr_sb[ADDR_W-1:0]),
+      .wr_data(removed_wr_data),
+      .wr_mask(1'b1)
   );
 
   ppl_ram_1r1w #(
-    .WORDS(WORDS),
-    .data_t(vcount_t),
-    .MASK_W(1)
+      .WORDS (WORDS),
+      .data_t(vcount_t),
+      .MASK_W(1)
   ) u_query_added (
-    .clk(clk),
-    .rst_n(rst_n),
-    .rd_en(query_valid),
-    .rd_addr(query_sb[ADDR_W-1:0]),
-    .rd_data(query_added_rd_data),
-    .wr_en(added_wr),
-    .wr_addr(added_wr_sb[ADDR_W-1:0]),
-    .wr_data(added_wr_data),
-    .wr_mask(1'b1)
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(query_valid),
+      .rd_addr(query_sb[ADDR_W-1:0]),
+      .rd_data(query_added_rd_data),
+      .wr_en(added_wr),
+      .wr_addr(added_wr_sb[ADDR_W-1:0]),
+      .wr_data(added_wr_data),
+      .wr_mask(1'b1)
   );
 
   ppl_ram_1r1w #(
-    .WORDS(WORDS),
-    .data_t(vcount_t),
-    .MASK_W(1)
+      .WORDS (WORDS),
+      .data_t(vcount_t),
+      .MASK_W(1)
   ) u_query_removed (
-    .clk(clk),
-    .rst_n(rst_n),
-    .rd_en(query_valid),
-    .rd_addr(query_sb[ADDR_W-1:0]),
-    .rd_data(query_removed_rd_data),
-    .wr_en(removed_wr),
-    .wr_addr(removed_wr_sb[ADDR_W-1:0]),
-    .wr_data(removed_wr_data),
-    .wr_mask(1'b1)
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(query_valid),
+      .rd_addr(query_sb[ADDR_W-1:0]),
+      .rd_data(query_removed_rd_data),
+      .wr_en(removed_wr),
+      .wr_addr(removed_wr_sb[ADDR_W-1:0]),
+      .wr_data(removed_wr_data),
+      .wr_mask(1'b1)
   );
 
   // read stage
   logic stage_dec_q;
   logic stage_query_q;
-  sb_t stage_sb_q;
-  sb_t stage_query_sb_q;
+  sb_t  stage_sb_q;
+  sb_t  stage_query_sb_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -125,7 +125,7 @@ module ppl_blk_count
       stage_sb_q <= '0;
       stage_query_sb_q <= '0;
     end else begin
-      stage_dec_q <= dec_valid;
+      stage_dec_q   <= dec_valid;
       stage_query_q <= query_valid;
       if (read) begin
         stage_sb_q <= read_sb;
@@ -188,7 +188,7 @@ module ppl_blk_count
       last_removed_sb_q <= '0;
       last_removed_q <= '0;
     end else begin
-      last_added_valid_q <= added_wr;
+      last_added_valid_q   <= added_wr;
       last_removed_valid_q <= removed_wr;
       if (added_wr) begin
         last_added_sb_q <= added_wr_sb;
@@ -212,8 +212,8 @@ module ppl_blk_count
       empty_valid <= stage_dec_q && (added_now == removed_next);
       // the newest sequence is taken two cycles after the delta, when the log writer has numbered it
       if (stage_dec_q) begin
-        empty.sb <= stage_sb_q;
-        empty.seq <= cur_seq;
+        empty.sb   <= stage_sb_q;
+        empty.seq  <= cur_seq;
         empty.base <= removed_next;
       end
       query_rsp_valid <= stage_query_q;
@@ -235,6 +235,8 @@ module ppl_blk_count
   a_closing_is_banked :
   assert property (@(posedge clk) disable iff (!rst_n) query_bank_closing |-> query_bank_hit);
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({dec_valid, set_valid, clear_valid, query_valid}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {dec_valid, set_valid, clear_valid, query_valid}
+  ));
 
 endmodule

@@ -1,59 +1,58 @@
 module ppl_blk_erase
   import ppl_blk_pkg::*;
 #(
-  parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
-  parameter type blk_evt_t = ppl_pkg::blk_evt_t,
-  localparam int unsigned POOL_COUNT_W = $clog2(erased_depth(Cfg) + 1)
+    parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
+    parameter type blk_evt_t = ppl_pkg::blk_evt_t,
+    localparam int unsigned POOL_COUNT_W = $clog2(erased_depth(Cfg) + 1)
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic ahead_enable,
-  input logic dump_request,
-  input logic dump_quiet,
-  input logic [POOL_COUNT_W-1:0] erased_count,
-  input logic free_valid,
-  output logic free_ready,
-  input sb_t free_sb,
-  input logic reserved_valid,
-  output logic reserved_ready,
-  input sb_t reserved_sb,
-  input die_mask_t reserved_dies,
-  input logic reserved_quiet,
-  output logic reserved_done,
-  output die_mask_t reserved_failed,
-  output logic erased_valid,
-  input logic erased_ready,
-  output sb_t erased_sb,
-  output logic dump_valid,
-  input logic dump_ready,
-  output sb_t dump_sb,
-  output logic start_op_valid,
-  input logic start_op_ready,
-  output table_op_t start_op,
-  output logic done_op_valid,
-  input logic done_op_ready,
-  output table_op_t done_op,
-  input logic table_rsp_valid,
-  // the response is shared by every requester, and each reads only its own fields
-  /* verilator lint_off UNUSEDSIGNAL */
-  input table_rsp_t table_rsp,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic adm_req_valid,
-  output logic [ADM_KIND_W-1:0] adm_req_kind,
-  output logic [ADM_AMOUNT_W-1:0] adm_req_amount,
-  input logic adm_gnt,
-  output logic ers_req_valid,
-  input logic ers_req_ready,
-  output logic [FOP_DATA_W-1:0] ers_req_data,
-  output logic ers_req_last,
-  input logic ers_sts_valid,
-  input logic [FOP_DATA_W-1:0] ers_sts_data,
-  input logic ers_sts_last,
-  output logic evt_valid,
-  input logic evt_ready,
-  output blk_evt_t evt,
-  output logic retired,
-  output sb_t retired_sb
+    input logic clk,
+    input logic rst_n,
+    input logic ahead_enable,
+    input logic dump_request,
+    input logic dump_quiet,
+    input logic [POOL_COUNT_W-1:0] erased_count,
+    input logic free_valid,
+    output logic free_ready,
+    input sb_t free_sb,
+    input logic reserved_valid,
+    output logic reserved_ready,
+    input sb_t reserved_sb,
+    input die_mask_t reserved_dies,
+    output logic reserved_done,
+    output die_mask_t reserved_failed,
+    output logic erased_valid,
+    input logic erased_ready,
+    output sb_t erased_sb,
+    output logic dump_valid,
+    input logic dump_ready,
+    output sb_t dump_sb,
+    output logic start_op_valid,
+    input logic start_op_ready,
+    output table_op_t start_op,
+    output logic done_op_valid,
+    input logic done_op_ready,
+    output table_op_t done_op,
+    input logic table_rsp_valid,
+    // the response is shared by every requester, and each reads only its own fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input table_rsp_t table_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic adm_req_valid,
+    output logic [ADM_KIND_W-1:0] adm_req_kind,
+    output logic [ADM_AMOUNT_W-1:0] adm_req_amount,
+    input logic adm_gnt,
+    output logic ers_req_valid,
+    input logic ers_req_ready,
+    output logic [FOP_DATA_W-1:0] ers_req_data,
+    output logic ers_req_last,
+    input logic ers_sts_valid,
+    input logic [FOP_DATA_W-1:0] ers_sts_data,
+    input logic ers_sts_last,
+    output logic evt_valid,
+    input logic evt_ready,
+    output blk_evt_t evt,
+    output logic retired,
+    output sb_t retired_sb
 );
 
   localparam die_mask_t PRESENT = present_dies(Cfg);
@@ -113,7 +112,7 @@ module ppl_blk_erase
   ppl_pkg::fl_req_hdr_t header;
 
   always_comb begin
-    free_slot = '0;
+    free_slot  = '0;
     ahead_busy = '0;
     for (int e = ERASE_SLOTS - 1; e >= 0; e--) begin
       if (!busy_q[e]) begin
@@ -193,8 +192,8 @@ module ppl_blk_erase
 
   assign start_op_valid = front_q == FRONT_START;
 
-  assign adm_req_valid = front_q == FRONT_ADMIT;
-  assign adm_req_kind = ADM_KIND_W'(ppl_pkg::ADM_ERASE);
+  assign adm_req_valid  = front_q == FRONT_ADMIT;
+  assign adm_req_kind   = ADM_KIND_W'(ppl_pkg::ADM_ERASE);
   assign adm_req_amount = ADM_AMOUNT_W'(1);
 
   always_comb begin
@@ -206,8 +205,8 @@ module ppl_blk_erase
   end
 
   assign ers_req_valid = front_q == FRONT_ISSUE;
-  assign ers_req_data = FOP_DATA_W'(header);
-  assign ers_req_last = 1'b1;
+  assign ers_req_data  = FOP_DATA_W'(header);
+  assign ers_req_last  = 1'b1;
 
   // statuses
   // an erase status carries no unit beats and no erased-page flag
@@ -246,7 +245,7 @@ module ppl_blk_erase
   logic [ERASE_SLOTS-1:0] dump_busy;
 
   for (genvar e = 0; e < ERASE_SLOTS; e++) begin : g_finished
-    assign finished[e] = busy_q[e] && issued_q[e] && outstanding_q[e] == '0;
+    assign finished[e]  = busy_q[e] && issued_q[e] && outstanding_q[e] == '0;
     assign dump_busy[e] = busy_q[e] && kind_q[e] == KIND_DUMP;
   end
 
@@ -267,7 +266,7 @@ module ppl_blk_erase
     case (back_kind)
       KIND_DATA: handoff_fire = back_retire || erased_ready;
       KIND_DUMP: handoff_fire = back_retire || !dump_held_q;
-      default: handoff_fire = 1'b1;
+      default:   handoff_fire = 1'b1;
     endcase
     handoff_fire = handoff_fire && back_q == BACK_HANDOFF;
   end
@@ -292,7 +291,7 @@ module ppl_blk_erase
         end
         BACK_RESPONSE: begin
           if (table_rsp_valid && table_rsp.src == TSRC_ERASE_DONE) begin
-            back_q <= BACK_BAD;
+            back_q  <= BACK_BAD;
             newly_q <= back_quiet ? '0 : failed_q[back_slot_q] & ~table_rsp.entry.bad_dies;
           end
         end
@@ -340,7 +339,7 @@ module ppl_blk_erase
     evt.sb = sb_q[back_slot_q];
     if (back_q == BACK_BAD) begin
       evt.rtype = ppl_pkg::REC_DIE_BAD;
-      evt.die = first_die(newly_q);
+      evt.die   = first_die(newly_q);
     end else begin
       evt.rtype = ppl_pkg::REC_SB_ERASED;
       evt.count = count_q[back_slot_q] + 1'b1;
@@ -356,10 +355,10 @@ module ppl_blk_erase
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dump_held_q <= 1'b0;
-      dump_sb_q <= '0;
+      dump_sb_q   <= '0;
     end else if (handoff_fire && back_kind == KIND_DUMP && !back_retire) begin
       dump_held_q <= 1'b1;
-      dump_sb_q <= sb_q[back_slot_q];
+      dump_sb_q   <= sb_q[back_slot_q];
     end else if (dump_ready) begin
       dump_held_q <= 1'b0;
     end
@@ -414,7 +413,7 @@ module ppl_blk_erase
           busy_q[e] <= 1'b1;
           issued_q[e] <= 1'b0;
           kind_q[e] <= take_kind;
-          quiet_q[e] <= take_reserved ? reserved_quiet : (take_dump && dump_quiet);
+          quiet_q[e] <= take_dump && dump_quiet;
           sb_q[e] <= take_sb;
           target_q[e] <= take_reserved ? reserved_dies : PRESENT;
           remaining_q[e] <= '0;
@@ -467,20 +466,32 @@ module ppl_blk_erase
   a_issue_after_grant :
   assert property (@(posedge clk) disable iff (!rst_n) adm_gnt |=> ers_req_valid);
   a_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n) request_waiting |=> ers_req_valid && $stable(ers_req_data));
+  assert property (@(posedge clk) disable iff (!rst_n) request_waiting |=> ers_req_valid && $stable(
+      ers_req_data
+  ));
   a_adm_held :
-  assert property (@(posedge clk) disable iff (!rst_n) admission_waiting |=> adm_req_valid && $stable(adm_req_amount));
+  assert property (@(posedge clk) disable iff (!rst_n) admission_waiting |=> adm_req_valid && $stable(
+      adm_req_amount
+  ));
   a_gnt_requested :
   assert property (@(posedge clk) disable iff (!rst_n) adm_gnt |-> adm_req_valid);
   a_evt_held :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_valid && !evt_ready |=> evt_valid && $stable(evt));
+  assert property (@(posedge clk) disable iff (!rst_n) evt_valid && !evt_ready |=> evt_valid && $stable(
+      evt
+  ));
   a_erased_held :
-  assert property (@(posedge clk) disable iff (!rst_n) erased_waiting |=> erased_valid && $stable(erased_sb));
+  assert property (@(posedge clk) disable iff (!rst_n) erased_waiting |=> erased_valid && $stable(
+      erased_sb
+  ));
   a_dump_held :
-  assert property (@(posedge clk) disable iff (!rst_n) dump_valid && !dump_ready |=> dump_valid && $stable(dump_sb));
+  assert property (@(posedge clk) disable iff (!rst_n) dump_valid && !dump_ready |=> dump_valid && $stable(
+      dump_sb
+  ));
   a_one_dump :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dump_busy));
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({ers_sts_valid, adm_gnt, ers_req_ready}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {ers_sts_valid, adm_gnt, ers_req_ready}
+  ));
 
 endmodule

@@ -1,37 +1,37 @@
 module ppl_blk_events
   import ppl_blk_pkg::*;
 #(
-  parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
-  parameter type blk_evt_t = ppl_pkg::blk_evt_t
+    parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
+    parameter type blk_evt_t = ppl_pkg::blk_evt_t
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic bad_valid,
-  input sb_t bad_sb,
-  input die_t bad_die,
-  output logic mark_op_valid,
-  input logic mark_op_ready,
-  output table_op_t mark_op,
-  input logic table_rsp_valid,
-  // the response is shared by every requester, and each reads only its own fields
-  /* verilator lint_off UNUSEDSIGNAL */
-  input table_rsp_t table_rsp,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic bad_applied,
-  input logic erase_evt_valid,
-  output logic erase_evt_ready,
-  input blk_evt_t erase_evt,
-  input logic open_evt_valid,
-  output logic open_evt_ready,
-  input blk_evt_t open_evt,
-  input logic retire_evt_valid,
-  output logic retire_evt_ready,
-  input blk_evt_t retire_evt,
-  output logic bevt_valid,
-  input logic bevt_ready,
-  output blk_evt_t bevt,
-  output ticket_t evt_pushed,
-  output ticket_t evt_sent
+    input logic clk,
+    input logic rst_n,
+    input logic bad_valid,
+    input sb_t bad_sb,
+    input die_t bad_die,
+    output logic mark_op_valid,
+    input logic mark_op_ready,
+    output table_op_t mark_op,
+    input logic table_rsp_valid,
+    // the response is shared by every requester, and each reads only its own fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input table_rsp_t table_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic bad_applied,
+    input logic erase_evt_valid,
+    output logic erase_evt_ready,
+    input blk_evt_t erase_evt,
+    input logic open_evt_valid,
+    output logic open_evt_ready,
+    input blk_evt_t open_evt,
+    input logic retire_evt_valid,
+    output logic retire_evt_ready,
+    input blk_evt_t retire_evt,
+    output logic bevt_valid,
+    input logic bevt_ready,
+    output blk_evt_t bevt,
+    output ticket_t evt_pushed,
+    output ticket_t evt_sent
 );
 
   // the bad-die queue covers every operation that can be at the sequencers at once
@@ -59,23 +59,23 @@ module ppl_blk_events
   logic [NOTE_COUNT_W-1:0] note_count;
   die_mask_t newly;
 
-  assign bad_in.sb = bad_sb;
+  assign bad_in.sb  = bad_sb;
   assign bad_in.die = bad_die;
 
   ppl_fifo #(
-    .DEPTH(BAD_DEPTH),
-    .data_t(die_event_t),
-    .USE_RAM(BAD_IN_RAM)
+      .DEPTH  (BAD_DEPTH),
+      .data_t (die_event_t),
+      .USE_RAM(BAD_IN_RAM)
   ) u_bad (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(bad_valid),
-    .in_ready(bad_in_ready),
-    .in_data(bad_in),
-    .out_valid(bad_head_valid),
-    .out_ready(mark_issue),
-    .out_data(bad_head),
-    .count()
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(bad_valid),
+      .in_ready(bad_in_ready),
+      .in_data(bad_in),
+      .out_valid(bad_head_valid),
+      .out_ready(mark_issue),
+      .out_data(bad_head),
+      .count()
   );
 
   // a mark goes to the table only when its event, if it makes one, has a place waiting
@@ -103,19 +103,19 @@ module ppl_blk_events
   end
 
   ppl_fifo #(
-    .DEPTH(NOTE_DEPTH),
-    .data_t(die_event_t),
-    .USE_RAM(1'b0)
+      .DEPTH  (NOTE_DEPTH),
+      .data_t (die_event_t),
+      .USE_RAM(1'b0)
   ) u_note (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(note_in_valid),
-    .in_ready(note_in_ready),
-    .in_data(note_in),
-    .out_valid(note_out_valid),
-    .out_ready(note_out_ready),
-    .out_data(note_out),
-    .count(note_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(note_in_valid),
+      .in_ready(note_in_ready),
+      .in_data(note_in),
+      .out_valid(note_out_valid),
+      .out_ready(note_out_ready),
+      .out_data(note_out),
+      .count(note_count)
   );
 
   // events to the log writer
@@ -147,14 +147,14 @@ module ppl_blk_events
   assign retire_evt_ready = grant[3] && evt_in_ready;
 
   ppl_rr_arb #(
-    .N(SOURCES)
+      .N(SOURCES)
   ) u_arb (
-    .clk(clk),
-    .rst_n(rst_n),
-    .request(request),
-    .accept(push),
-    .grant(grant),
-    .grant_index()
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(request),
+      .accept(push),
+      .grant(grant),
+      .grant_index()
   );
 
   always_comb begin
@@ -165,34 +165,34 @@ module ppl_blk_events
   end
 
   ppl_fifo #(
-    .DEPTH(EVT_DEPTH),
-    .data_t(blk_evt_t),
-    .USE_RAM(1'b0)
+      .DEPTH  (EVT_DEPTH),
+      .data_t (blk_evt_t),
+      .USE_RAM(1'b0)
   ) u_evt (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(push),
-    .in_ready(evt_in_ready),
-    .in_data(chosen),
-    .out_valid(bevt_valid),
-    .out_ready(bevt_ready),
-    .out_data(bevt),
-    .count(evt_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(push),
+      .in_ready(evt_in_ready),
+      .in_data(chosen),
+      .out_valid(bevt_valid),
+      .out_ready(bevt_ready),
+      .out_data(bevt),
+      .count(evt_count)
   );
 
   // tickets let a requester tell when its own event has left
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pushed_q <= '0;
-      sent_q <= '0;
+      sent_q   <= '0;
     end else begin
       pushed_q <= pushed_q + ticket_t'(push);
-      sent_q <= sent_q + ticket_t'(bevt_valid && bevt_ready);
+      sent_q   <= sent_q + ticket_t'(bevt_valid && bevt_ready);
     end
   end
 
   assign evt_pushed = pushed_q;
-  assign evt_sent = sent_q;
+  assign evt_sent   = sent_q;
 
   // the difference wraps with the tickets
   ticket_t evt_held;
@@ -206,7 +206,9 @@ module ppl_blk_events
   a_marks_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(note_count) + 32'(marks_inflight_q) <= NOTE_DEPTH);
   a_bevt_held :
-  assert property (@(posedge clk) disable iff (!rst_n) bevt_valid && !bevt_ready |=> bevt_valid && $stable(bevt));
+  assert property (@(posedge clk) disable iff (!rst_n) bevt_valid && !bevt_ready |=> bevt_valid && $stable(
+      bevt
+  ));
   a_tickets :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(evt_held) == 32'(evt_count));
   a_known :

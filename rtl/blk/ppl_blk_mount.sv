@@ -1,44 +1,44 @@
 module ppl_blk_mount
   import ppl_blk_pkg::*;
 #(
-  parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
-  parameter type blk_evt_t = ppl_pkg::blk_evt_t,
-  parameter type summary_t = ppl_pkg::summary_entry_t
+    parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
+    parameter type blk_evt_t = ppl_pkg::blk_evt_t,
+    parameter type summary_t = ppl_pkg::summary_entry_t
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic import_enable,
-  input logic close_enable,
-  input ppl_pkg::seq_t cur_seq,
-  input logic sum_wr_valid,
-  output logic sum_wr_ready,
-  input sb_t sum_wr_sb,
-  // the reserved fields of a summary entry are not kept
-  /* verilator lint_off UNUSEDSIGNAL */
-  input summary_t sum_wr_entry,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input logic sum_wr_count_only,
-  input logic bevt_apply_valid,
-  output logic bevt_apply_ready,
-  input blk_evt_t bevt_apply,
-  output logic import_op_valid,
-  input logic import_op_ready,
-  output table_op_t import_op,
-  output logic apply_op_valid,
-  input logic apply_op_ready,
-  output table_op_t apply_op,
-  output logic close_op_valid,
-  input logic close_op_ready,
-  output table_op_t close_op,
-  input logic close_written,
-  output logic close_walked,
-  output logic set_valid,
-  output sb_t set_sb,
-  output vcount_t set_added,
-  output logic query_valid,
-  output sb_t query_sb,
-  input logic query_rsp_valid,
-  input vcount_t query_count
+    input logic clk,
+    input logic rst_n,
+    input logic import_enable,
+    input logic close_enable,
+    input ppl_pkg::seq_t cur_seq,
+    input logic sum_wr_valid,
+    output logic sum_wr_ready,
+    input sb_t sum_wr_sb,
+    // the reserved fields of a summary entry are not kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    input summary_t sum_wr_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic sum_wr_count_only,
+    input logic bevt_apply_valid,
+    output logic bevt_apply_ready,
+    input blk_evt_t bevt_apply,
+    output logic import_op_valid,
+    input logic import_op_ready,
+    output table_op_t import_op,
+    output logic apply_op_valid,
+    input logic apply_op_ready,
+    output table_op_t apply_op,
+    output logic close_op_valid,
+    input logic close_op_ready,
+    output table_op_t close_op,
+    input logic close_written,
+    output logic close_walked,
+    output logic set_valid,
+    output sb_t set_sb,
+    output vcount_t set_added,
+    output logic query_valid,
+    output sb_t query_sb,
+    input logic query_rsp_valid,
+    input vcount_t query_count
 );
 
   localparam int unsigned WORDS = Cfg.superblocks;
@@ -48,7 +48,7 @@ module ppl_blk_mount
   localparam sb_t LAST = sb_t'(WORDS - 1);
 
   typedef struct packed {
-    sb_t sb;
+    sb_t  sb;
     logic empty;
   } walk_entry_t;
 
@@ -100,7 +100,7 @@ module ppl_blk_mount
         apply_op.dies = die_bit(bevt_apply.die);
       end
       ppl_pkg::REC_SB_RETIRED: begin
-        apply_op.kind = TOP_STATE;
+        apply_op.kind  = TOP_STATE;
         apply_op.state = ppl_pkg::SBS_RETIRED;
       end
       // the record carries no stream or mode, so the dump superblock's own are set
@@ -116,7 +116,7 @@ module ppl_blk_mount
     endcase
   end
 
-  assign apply_op_valid = import_enable && bevt_apply_valid && apply_known;
+  assign apply_op_valid   = import_enable && bevt_apply_valid && apply_known;
   assign bevt_apply_ready = import_enable && (!apply_known || apply_op_ready);
 
   // close walk: count query, then a table op that carries whether the count is zero
@@ -140,19 +140,19 @@ module ppl_blk_mount
   assign line_pop = close_op_valid && close_op_ready;
 
   ppl_fifo #(
-    .DEPTH(LINE_DEPTH),
-    .data_t(walk_entry_t),
-    .USE_RAM(1'b0)
+      .DEPTH  (LINE_DEPTH),
+      .data_t (walk_entry_t),
+      .USE_RAM(1'b0)
   ) u_line (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(query_rsp_valid),
-    .in_ready(line_in_ready),
-    .in_data(line_in),
-    .out_valid(line_out_valid),
-    .out_ready(close_op_ready),
-    .out_data(line_out),
-    .count(line_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(query_rsp_valid),
+      .in_ready(line_in_ready),
+      .in_data(line_in),
+      .out_valid(line_out_valid),
+      .out_ready(close_op_ready),
+      .out_data(line_out),
+      .count(line_count)
   );
 
   assign close_op_valid = line_out_valid;
@@ -196,23 +196,23 @@ module ppl_blk_mount
   assign close_walked = written_q == COUNT_W'(WORDS);
 
   ppl_handshake_check #(
-    .payload_t(summary_t)
+      .payload_t(summary_t)
   ) u_sum_wr_check (
-    .clk(clk),
-    .rst_n(rst_n),
-    .valid(sum_wr_valid),
-    .ready(sum_wr_ready),
-    .payload(sum_wr_entry)
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(sum_wr_valid),
+      .ready(sum_wr_ready),
+      .payload(sum_wr_entry)
   );
 
   ppl_handshake_check #(
-    .payload_t(blk_evt_t)
+      .payload_t(blk_evt_t)
   ) u_apply_check (
-    .clk(clk),
-    .rst_n(rst_n),
-    .valid(bevt_apply_valid),
-    .ready(bevt_apply_ready),
-    .payload(bevt_apply)
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(bevt_apply_valid),
+      .ready(bevt_apply_ready),
+      .payload(bevt_apply)
   );
 
   a_line_taken :
@@ -220,12 +220,16 @@ module ppl_blk_mount
   a_line_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(line_count) <= 32'(in_line_q));
   a_sum_wr_sb_held :
-  assert property (@(posedge clk) disable iff (!rst_n) sum_wr_valid && !sum_wr_ready |=> $stable(sum_wr_sb));
+  assert property (@(posedge clk) disable iff (!rst_n) sum_wr_valid && !sum_wr_ready |=> $stable(
+      sum_wr_sb
+  ));
   a_sum_wr_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) sum_wr_valid |-> 32'(sum_wr_sb) < WORDS);
   a_apply_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) bevt_apply_valid |-> 32'(bevt_apply.sb) < WORDS);
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({sum_wr_valid, bevt_apply_valid, close_enable}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {sum_wr_valid, bevt_apply_valid, close_enable}
+  ));
 
 endmodule

@@ -1,79 +1,79 @@
 module ppl_blk_open
   import ppl_blk_pkg::*;
 #(
-  parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
-  parameter type place_req_t = ppl_pkg::place_req_t,
-  parameter type place_rsp_t = ppl_pkg::place_rsp_t,
-  parameter type blk_evt_t = ppl_pkg::blk_evt_t,
-  localparam int unsigned BANKS = 2 * (Cfg.host_streams + 2)
+    parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
+    parameter type place_req_t = ppl_pkg::place_req_t,
+    parameter type place_rsp_t = ppl_pkg::place_rsp_t,
+    parameter type blk_evt_t = ppl_pkg::blk_evt_t,
+    localparam int unsigned BANKS = 2 * (Cfg.host_streams + 2)
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic mounted,
-  input logic place_req_valid,
-  output logic place_req_ready,
-  input place_req_t place_req,
-  output logic place_rsp_valid,
-  output place_rsp_t place_rsp,
-  input logic old_valid,
-  input sb_t old_sb,
-  input logic new_valid,
-  input sb_t new_sb,
-  input logic add_valid,
-  input sb_t add_sb,
-  input pend_count_t add_count,
-  input logic sub_valid,
-  input sb_t sub_sb,
-  input pend_count_t sub_count,
-  input logic done_valid,
-  input sb_t done_sb,
-  input logic bad_valid,
-  input sb_t bad_sb,
-  input die_mask_t bad_dies,
-  output logic dec_valid,
-  output sb_t dec_sb,
-  output logic set_valid,
-  output sb_t set_sb,
-  output vcount_t set_added,
-  input logic erased_valid,
-  output logic erased_ready,
-  input sb_t erased_sb,
-  input logic dump_enable,
-  input logic dump_valid,
-  output logic dump_ready,
-  input sb_t dump_candidate,
-  output logic open_op_valid,
-  input logic open_op_ready,
-  output table_op_t open_op,
-  output logic close_op_valid,
-  input logic close_op_ready,
-  output table_op_t close_op,
-  input logic table_rsp_valid,
-  // the response is shared by every requester, and each reads only its own fields
-  /* verilator lint_off UNUSEDSIGNAL */
-  input table_rsp_t table_rsp,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic evt_valid,
-  input logic evt_ready,
-  output blk_evt_t evt,
-  input ticket_t evt_pushed,
-  input ticket_t evt_sent,
-  output logic release_valid,
-  input logic release_ready,
-  output release_t release_rec,
-  input ppl_pkg::seq_t cur_seq,
-  input sb_t query_sb,
-  output logic query_hit,
-  output logic query_closing,
-  output vcount_t query_count,
-  output vcount_t query_base,
-  output logic opened,
-  output sb_t opened_sb,
-  output logic dump_open,
-  output sb_t dump_sb,
-  output logic [BANKS-1:0] bank_held,
-  output logic [BANKS-1:0] bank_member,
-  output sb_t bank_sb[BANKS]
+    input logic clk,
+    input logic rst_n,
+    input logic mounted,
+    input logic place_req_valid,
+    output logic place_req_ready,
+    input place_req_t place_req,
+    output logic place_rsp_valid,
+    output place_rsp_t place_rsp,
+    input logic old_valid,
+    input sb_t old_sb,
+    input logic new_valid,
+    input sb_t new_sb,
+    input logic add_valid,
+    input sb_t add_sb,
+    input pend_count_t add_count,
+    input logic sub_valid,
+    input sb_t sub_sb,
+    input pend_count_t sub_count,
+    input logic done_valid,
+    input sb_t done_sb,
+    input logic bad_valid,
+    input sb_t bad_sb,
+    input die_mask_t bad_dies,
+    output logic dec_valid,
+    output sb_t dec_sb,
+    output logic set_valid,
+    output sb_t set_sb,
+    output vcount_t set_added,
+    input logic erased_valid,
+    output logic erased_ready,
+    input sb_t erased_sb,
+    input logic dump_enable,
+    input logic dump_valid,
+    output logic dump_ready,
+    input sb_t dump_candidate,
+    output logic open_op_valid,
+    input logic open_op_ready,
+    output table_op_t open_op,
+    output logic close_op_valid,
+    input logic close_op_ready,
+    output table_op_t close_op,
+    input logic table_rsp_valid,
+    // the response is shared by every requester, and each reads only its own fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input table_rsp_t table_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic evt_valid,
+    input logic evt_ready,
+    output blk_evt_t evt,
+    input ticket_t evt_pushed,
+    input ticket_t evt_sent,
+    output logic release_valid,
+    input logic release_ready,
+    output release_t release_rec,
+    input ppl_pkg::seq_t cur_seq,
+    input sb_t query_sb,
+    output logic query_hit,
+    output logic query_closing,
+    output vcount_t query_count,
+    output vcount_t query_base,
+    output logic opened,
+    output sb_t opened_sb,
+    output logic dump_open,
+    output sb_t dump_sb,
+    output logic [BANKS-1:0] bank_held,
+    output logic [BANKS-1:0] bank_member,
+    output sb_t bank_sb[BANKS]
 );
 
   localparam int unsigned HOSTS = Cfg.host_streams;
@@ -152,51 +152,51 @@ module ppl_blk_open
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     ppl_blk_bank #(
-      .Cfg(Cfg)
+        .Cfg(Cfg)
     ) u_bank (
-      .clk(clk),
-      .rst_n(rst_n),
-      .open_start(open_start[b]),
-      .open_sb(open_sb_q),
-      .open_slc(open_dump_q),
-      .open_load(open_load[b]),
-      .open_bad(table_bad),
-      .open_base(table_rsp.entry.base),
-      .open_done(open_done[b]),
-      .place(place[b]),
-      .close_start(close_start[b]),
-      .close_done(close_done[b]),
-      .old_valid(old_valid),
-      .old_sb(old_sb),
-      .new_valid(new_valid),
-      .new_sb(new_sb),
-      .add_valid(add_valid),
-      .add_sb(add_sb),
-      .add_count(add_count),
-      .sub_valid(sub_valid),
-      .sub_sb(sub_sb),
-      .sub_count(sub_count),
-      .done_valid(done_valid),
-      .done_sb(done_sb),
-      .bad_valid(table_bad_valid),
-      .bad_sb(bad_sb),
-      .bad_dies(bad_dies),
-      .query_sb(query_sb),
-      .old_hit(old_hits[b]),
-      .new_hit(new_hits[b]),
-      .add_hit(add_hits[b]),
-      .sub_hit(sub_hits[b]),
-      .done_hit(done_hits[b]),
-      .query_hit(query_hits[b]),
-      .state(states[b]),
-      .sb(sbs[b]),
-      .slc(slcs[b]),
-      .drained(drained[b]),
-      .valid_count(valid_counts[b]),
-      .base(bases[b]),
-      .position_valid(position_valid[b]),
-      .position_page(position_pages[b]),
-      .position_die(position_dies[b])
+        .clk(clk),
+        .rst_n(rst_n),
+        .open_start(open_start[b]),
+        .open_sb(open_sb_q),
+        .open_slc(open_dump_q),
+        .open_load(open_load[b]),
+        .open_bad(table_bad),
+        .open_base(table_rsp.entry.base),
+        .open_done(open_done[b]),
+        .place(place[b]),
+        .close_start(close_start[b]),
+        .close_done(close_done[b]),
+        .old_valid(old_valid),
+        .old_sb(old_sb),
+        .new_valid(new_valid),
+        .new_sb(new_sb),
+        .add_valid(add_valid),
+        .add_sb(add_sb),
+        .add_count(add_count),
+        .sub_valid(sub_valid),
+        .sub_sb(sub_sb),
+        .sub_count(sub_count),
+        .done_valid(done_valid),
+        .done_sb(done_sb),
+        .bad_valid(table_bad_valid),
+        .bad_sb(bad_sb),
+        .bad_dies(bad_dies),
+        .query_sb(query_sb),
+        .old_hit(old_hits[b]),
+        .new_hit(new_hits[b]),
+        .add_hit(add_hits[b]),
+        .sub_hit(sub_hits[b]),
+        .done_hit(done_hits[b]),
+        .query_hit(query_hits[b]),
+        .state(states[b]),
+        .sb(sbs[b]),
+        .slc(slcs[b]),
+        .drained(drained[b]),
+        .valid_count(valid_counts[b]),
+        .base(bases[b]),
+        .position_valid(position_valid[b]),
+        .position_page(position_pages[b]),
+        .position_die(position_dies[b])
     );
 
     assign bank_held[b] = states[b] != BANK_IDLE;
@@ -230,7 +230,7 @@ module ppl_blk_open
   logic request_slc;
   logic place_fire;
 
-  assign request_slot = stream_slot(place_req.stream);
+  assign request_slot  = stream_slot(place_req.stream);
   assign request_known = stream_known(place_req.stream);
 
   always_comb begin
@@ -276,10 +276,10 @@ module ppl_blk_open
     end else begin
       place_rsp_valid <= place_fire;
       if (place_fire) begin
-        place_rsp.sb <= request_sb;
+        place_rsp.sb   <= request_sb;
         place_rsp.page <= request_page;
-        place_rsp.die <= request_die;
-        place_rsp.slc <= request_slc;
+        place_rsp.die  <= request_die;
+        place_rsp.slc  <= request_slc;
       end
     end
   end
@@ -298,7 +298,7 @@ module ppl_blk_open
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         current_q[s] <= 1'b0;
-        active_q[s] <= 1'b0;
+        active_q[s]  <= 1'b0;
       end else begin
         if (flip[s]) begin
           current_q[s] <= !current_q[s];
@@ -338,7 +338,9 @@ module ppl_blk_open
       logic requested;
 
       assign requested = place_req_valid && request_known && request_slot == slot_t'(s);
-      assign need[s] = mounted && states[bank_of(slot_t'(s), current_q[s])] == BANK_IDLE && (active_q[s] || requested);
+      assign need[s] = mounted && states[bank_of(
+          slot_t'(s), current_q[s]
+      )] == BANK_IDLE && (active_q[s] || requested);
     end
   end
 
@@ -485,7 +487,7 @@ module ppl_blk_open
   logic merge_take;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_close
-    assign need_log[b] = states[b] == BANK_DRAINING && !logged_q[b];
+    assign need_log[b]   = states[b] == BANK_DRAINING && !logged_q[b];
     assign need_merge[b] = drained[b] && logged_q[b];
   end
 
@@ -510,7 +512,7 @@ module ppl_blk_open
   end
 
   always_comb begin
-    log_first = '0;
+    log_first   = '0;
     merge_first = '0;
     for (int b = BANKS - 1; b >= 0; b--) begin
       if (need_log[b]) begin
@@ -527,18 +529,18 @@ module ppl_blk_open
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       close_phase_q <= CLOSE_IDLE;
-      close_bank_q <= '0;
-      close_seq_q <= '0;
+      close_bank_q  <= '0;
+      close_seq_q   <= '0;
     end else begin
       case (close_phase_q)
         CLOSE_IDLE: begin
           if (need_log != '0) begin
             close_phase_q <= CLOSE_LOG;
-            close_bank_q <= log_first;
-            close_seq_q <= cur_seq;
+            close_bank_q  <= log_first;
+            close_seq_q   <= cur_seq;
           end else if (merge_take) begin
             close_phase_q <= CLOSE_WRITE;
-            close_bank_q <= merge_first;
+            close_bank_q  <= merge_first;
           end
         end
         CLOSE_LOG: begin
@@ -548,7 +550,7 @@ module ppl_blk_open
         end
         CLOSE_WRITE: begin
           close_phase_q <= (close_count == '0) ? CLOSE_RELEASE : CLOSE_IDLE;
-          close_seq_q <= cur_seq;
+          close_seq_q   <= cur_seq;
         end
         CLOSE_RELEASE: begin
           if (release_ready) begin
@@ -621,7 +623,7 @@ module ppl_blk_open
   localparam int unsigned DUMP_BANK = 2 * DUMP_SLOT;
 
   assign dump_open = states[DUMP_BANK+int'(current_q[DUMP_SLOT])] == BANK_OPEN;
-  assign dump_sb = sbs[DUMP_BANK+int'(current_q[DUMP_SLOT])];
+  assign dump_sb   = sbs[DUMP_BANK+int'(current_q[DUMP_SLOT])];
 
   logic place_waiting;
   logic open_waiting;
@@ -644,17 +646,29 @@ module ppl_blk_open
   a_done_in_one_bank :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> $onehot(done_hits));
   a_place_stream_known :
-  assert property (@(posedge clk) disable iff (!rst_n) place_req_valid |-> stream_known(place_req.stream));
+  assert property (@(posedge clk) disable iff (!rst_n) place_req_valid |-> stream_known(
+      place_req.stream
+  ));
   a_place_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n) place_waiting |=> place_req_valid && $stable(place_req));
+  assert property (@(posedge clk) disable iff (!rst_n) place_waiting |=> place_req_valid && $stable(
+      place_req
+  ));
   a_open_op_held :
-  assert property (@(posedge clk) disable iff (!rst_n) open_waiting |=> open_op_valid && $stable(open_op));
+  assert property (@(posedge clk) disable iff (!rst_n) open_waiting |=> open_op_valid && $stable(
+      open_op
+  ));
   a_close_op_held :
-  assert property (@(posedge clk) disable iff (!rst_n) close_waiting |=> close_op_valid && $stable(close_op));
+  assert property (@(posedge clk) disable iff (!rst_n) close_waiting |=> close_op_valid && $stable(
+      close_op
+  ));
   a_evt_held :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_valid && !evt_ready |=> evt_valid && $stable(evt));
+  assert property (@(posedge clk) disable iff (!rst_n) evt_valid && !evt_ready |=> evt_valid && $stable(
+      evt
+  ));
   a_release_held :
-  assert property (@(posedge clk) disable iff (!rst_n) release_waiting |=> release_valid && $stable(release_rec));
+  assert property (@(posedge clk) disable iff (!rst_n) release_waiting |=> release_valid && $stable(
+      release_rec
+  ));
   a_set_after_member :
   assert property (@(posedge clk) disable iff (!rst_n) set_valid |-> close_state == BANK_CLOSING);
 

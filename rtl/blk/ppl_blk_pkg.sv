@@ -99,7 +99,7 @@ package ppl_blk_pkg;
   } release_t;
 
   typedef struct packed {
-    sb_t sb;
+    sb_t  sb;
     die_t die;
   } die_event_t;
 
@@ -145,7 +145,8 @@ package ppl_blk_pkg;
 
   // State after the mount walk, given whether the valid count is zero. A reserved data superblock
   // is the dump superblock of an earlier mount, and it is kept only if it still holds data.
-  function automatic ppl_pkg::sb_state_e mount_state(ppl_pkg::sb_state_e state, logic empty, logic metadata);
+  function automatic ppl_pkg::sb_state_e mount_state(ppl_pkg::sb_state_e state, logic empty,
+                                                     logic metadata);
     case (state)
       ppl_pkg::SBS_OPEN, ppl_pkg::SBS_CLOSED, ppl_pkg::SBS_RELEASING: begin
         return empty ? ppl_pkg::SBS_FREE : ppl_pkg::SBS_CLOSED;

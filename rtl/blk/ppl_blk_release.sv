@@ -1,37 +1,36 @@
 module ppl_blk_release
   import ppl_blk_pkg::*;
 #(
-  parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD
+    parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic empty_valid,
-  input release_t empty,
-  input logic close_valid,
-  output logic close_ready,
-  input release_t close_rec,
-  input ppl_pkg::seq_t durable_seq,
-  input logic durable_valid,
-  input ppl_pkg::seq_t cur_seq,
-  input rd_count_t rd_lookup_count,
-  input rd_count_t rd_queued_count,
-  input logic hold_valid,
-  input sb_t hold_sb,
-  input logic relocating,
-  output logic release_op_valid,
-  input logic release_op_ready,
-  output table_op_t release_op,
-  input logic table_rsp_valid,
-  // the response is shared by every requester, and the releaser reads only its own fields
-  /* verilator lint_off UNUSEDSIGNAL */
-  input table_rsp_t table_rsp,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic free_op_valid,
-  input logic free_op_ready,
-  output table_op_t free_op,
-  output logic free_valid,
-  input logic free_ready,
-  output sb_t free_sb
+    input logic clk,
+    input logic rst_n,
+    input logic empty_valid,
+    input release_t empty,
+    input logic close_valid,
+    output logic close_ready,
+    input release_t close_rec,
+    input ppl_pkg::seq_t durable_seq,
+    input logic durable_valid,
+    input ppl_pkg::seq_t cur_seq,
+    input rd_count_t rd_lookup_count,
+    input rd_count_t rd_queued_count,
+    input logic hold_valid,
+    input sb_t hold_sb,
+    input logic relocating,
+    output logic release_op_valid,
+    input logic release_op_ready,
+    output table_op_t release_op,
+    input logic table_rsp_valid,
+    // the response is shared by every requester, and the releaser reads only its own fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input table_rsp_t table_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic free_op_valid,
+    input logic free_op_ready,
+    output table_op_t free_op,
+    output logic free_valid,
+    output sb_t free_sb
 );
 
   localparam int unsigned QUEUE_DEPTH = Cfg.superblocks;
@@ -76,8 +75,8 @@ module ppl_blk_release
     end
   end
 
-  assign deferred_rec.sb = deferred_sb_q;
-  assign deferred_rec.seq = cur_seq;
+  assign deferred_rec.sb   = deferred_sb_q;
+  assign deferred_rec.seq  = cur_seq;
   assign deferred_rec.base = deferred_base_q;
 
   // release queue, in the order the superblocks emptied
@@ -103,19 +102,19 @@ module ppl_blk_release
   end
 
   ppl_fifo #(
-    .DEPTH(QUEUE_DEPTH),
-    .data_t(release_t),
-    .USE_RAM(QUEUE_IN_RAM)
+      .DEPTH  (QUEUE_DEPTH),
+      .data_t (release_t),
+      .USE_RAM(QUEUE_IN_RAM)
   ) u_queue (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(queue_in_valid),
-    .in_ready(queue_in_ready),
-    .in_data(queue_in),
-    .out_valid(queue_out_valid),
-    .out_ready(queue_pop),
-    .out_data(queue_head),
-    .count(queue_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(queue_in_valid),
+      .in_ready(queue_in_ready),
+      .in_data(queue_in),
+      .out_valid(queue_out_valid),
+      .out_ready(queue_pop),
+      .out_data(queue_head),
+      .count(queue_count)
   );
 
   // the sequence compare is registered and is void for one cycle after a pop
@@ -176,24 +175,25 @@ module ppl_blk_release
   end
 
   ppl_fifo #(
-    .DEPTH(DRAIN_DEPTH),
-    .data_t(drain_t),
-    .USE_RAM(1'b0)
+      .DEPTH  (DRAIN_DEPTH),
+      .data_t (drain_t),
+      .USE_RAM(1'b0)
   ) u_drain (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(drain_in_valid),
-    .in_ready(drain_in_ready),
-    .in_data(drain_in),
-    .out_valid(drain_out_valid),
-    .out_ready(drain_pop),
-    .out_data(drain_head),
-    .count(drain_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(drain_in_valid),
+      .in_ready(drain_in_ready),
+      .in_data(drain_in),
+      .out_valid(drain_out_valid),
+      .out_ready(drain_pop),
+      .out_data(drain_head),
+      .count(drain_count)
   );
 
   // every read that looked up a ppa before the release has been queued to its die
   assign drain_gap = rd_queued_count - drain_head.lookups;
-  assign free_op_valid = drain_out_valid && !drain_gap[RD_COUNT_W-1] && free_ready;
+  // the free pool holds every superblock at once, so it always takes the push
+  assign free_op_valid = drain_out_valid && !drain_gap[RD_COUNT_W-1];
   assign drain_pop = free_op_valid && free_op_ready;
   assign free_valid = drain_pop;
   assign free_sb = drain_head.sb;
@@ -224,9 +224,13 @@ module ppl_blk_release
   a_release_durable :
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> durable_valid && durable_seq >= queue_head.seq);
   a_release_op_held :
-  assert property (@(posedge clk) disable iff (!rst_n) release_waiting |=> release_op_valid && $stable(release_op));
+  assert property (@(posedge clk) disable iff (!rst_n) release_waiting |=> release_op_valid && $stable(
+      release_op
+  ));
   a_free_op_held :
-  assert property (@(posedge clk) disable iff (!rst_n) free_waiting |=> free_op_valid && $stable(free_op));
+  assert property (@(posedge clk) disable iff (!rst_n) free_waiting |=> free_op_valid && $stable(
+      free_op
+  ));
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= QUEUE_COUNT_W'(QUEUE_DEPTH));
   a_drain_taken :

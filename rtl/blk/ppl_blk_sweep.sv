@@ -1,44 +1,44 @@
 module ppl_blk_sweep
   import ppl_blk_pkg::*;
 #(
-  parameter type sweep_entry_t = ppl_pkg::sweep_entry_t,
-  parameter type blk_evt_t = ppl_pkg::blk_evt_t
+    parameter type sweep_entry_t = ppl_pkg::sweep_entry_t,
+    parameter type blk_evt_t = ppl_pkg::blk_evt_t
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic mounted,
-  input logic sweep_req_valid,
-  output logic sweep_req_ready,
-  input sb_t sweep_req_sb,
-  output logic sweep_rsp_valid,
-  output sweep_entry_t sweep_rsp,
-  input logic victim_valid,
-  input sb_t victim_sb,
-  input logic victim_done,
-  input logic victim_retire,
-  output logic read_op_valid,
-  input logic read_op_ready,
-  output table_op_t read_op,
-  output logic retire_op_valid,
-  input logic retire_op_ready,
-  output table_op_t retire_op,
-  input logic table_rsp_valid,
-  // the response is shared by every requester, and the sweep reads only its own fields
-  /* verilator lint_off UNUSEDSIGNAL */
-  input table_rsp_t table_rsp,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input vcount_t read_count,
-  output logic hold_valid,
-  output sb_t hold_sb,
-  output logic evt_valid,
-  input logic evt_ready,
-  output blk_evt_t evt
+    input logic clk,
+    input logic rst_n,
+    input logic mounted,
+    input logic sweep_req_valid,
+    output logic sweep_req_ready,
+    input sb_t sweep_req_sb,
+    output logic sweep_rsp_valid,
+    output sweep_entry_t sweep_rsp,
+    input logic victim_valid,
+    input sb_t victim_sb,
+    input logic victim_done,
+    input logic victim_retire,
+    output logic read_op_valid,
+    input logic read_op_ready,
+    output table_op_t read_op,
+    output logic retire_op_valid,
+    input logic retire_op_ready,
+    output table_op_t retire_op,
+    input logic table_rsp_valid,
+    // the response is shared by every requester, and the sweep reads only its own fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input table_rsp_t table_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input vcount_t read_count,
+    output logic hold_valid,
+    output sb_t hold_sb,
+    output logic evt_valid,
+    input logic evt_ready,
+    output blk_evt_t evt
 );
 
   // victim of the current pass
   logic hold_q;
   logic retire_q;
-  sb_t victim_q;
+  sb_t  victim_q;
   logic victim_take;
   logic retire_take;
 
@@ -47,7 +47,7 @@ module ppl_blk_sweep
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_q <= 1'b0;
+      hold_q   <= 1'b0;
       retire_q <= 1'b0;
       victim_q <= '0;
     end else begin
@@ -77,7 +77,7 @@ module ppl_blk_sweep
 
   // the retire is logged once the table holds it, so that a mount after a cut finds it retired
   logic evt_q;
-  sb_t evt_sb_q;
+  sb_t  evt_sb_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,7 +129,9 @@ module ppl_blk_sweep
   assign retire_rsp = table_rsp_valid && table_rsp.src == TSRC_RETIRE;
 
   a_sweep_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n) sweep_waiting |=> sweep_req_valid && $stable(sweep_req_sb));
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_waiting |=> sweep_req_valid && $stable(
+      sweep_req_sb
+  ));
   a_ready_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n) sweep_req_ready |-> sweep_req_valid);
   a_victim_pulse :
@@ -145,7 +147,8 @@ module ppl_blk_sweep
   a_retire_closed :
   assert property (@(posedge clk) disable iff (!rst_n) retire_rsp |-> table_rsp.entry.state == ppl_pkg::SBS_CLOSED);
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({sweep_req_valid, victim_valid, victim_done, victim_retire}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {sweep_req_valid, victim_valid, victim_done, victim_retire}
+  ));
 
 endmodule

@@ -1,19 +1,19 @@
 module ppl_blk_table
   import ppl_blk_pkg::*;
 #(
-  parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD
+    parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic [TABLE_SOURCES-1:0] op_valid,
-  output logic [TABLE_SOURCES-1:0] op_ready,
-  input table_op_t op[TABLE_SOURCES],
-  output logic rsp_valid,
-  output table_rsp_t rsp,
-  output logic wr_valid,
-  output sb_t wr_sb,
-  output table_op_e wr_kind,
-  output ppl_pkg::sb_state_e wr_state
+    input logic clk,
+    input logic rst_n,
+    input logic [TABLE_SOURCES-1:0] op_valid,
+    output logic [TABLE_SOURCES-1:0] op_ready,
+    input table_op_t op[TABLE_SOURCES],
+    output logic rsp_valid,
+    output table_rsp_t rsp,
+    output logic wr_valid,
+    output sb_t wr_sb,
+    output table_op_e wr_kind,
+    output ppl_pkg::sb_state_e wr_state
 );
 
   localparam int unsigned WORDS = Cfg.superblocks;
@@ -28,14 +28,14 @@ module ppl_blk_table
   table_op_t chosen;
 
   ppl_rr_arb #(
-    .N(TABLE_SOURCES)
+      .N(TABLE_SOURCES)
   ) u_arb (
-    .clk(clk),
-    .rst_n(rst_n),
-    .request(op_valid),
-    .accept(take),
-    .grant(grant),
-    .grant_index(grant_index)
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(op_valid),
+      .accept(take),
+      .grant(grant),
+      .grant_index(grant_index)
   );
 
   assign take = op_valid != '0;
@@ -62,7 +62,7 @@ module ppl_blk_table
       stage_valid_q <= take;
       if (take) begin
         stage_src_q <= table_src_e'(grant_index);
-        stage_op_q <= chosen;
+        stage_op_q  <= chosen;
       end
     end
   end
@@ -77,19 +77,19 @@ module ppl_blk_table
   table_entry_t last_entry_q;
 
   ppl_ram_1r1w #(
-    .WORDS(WORDS),
-    .data_t(table_entry_t),
-    .MASK_W(1)
+      .WORDS (WORDS),
+      .data_t(table_entry_t),
+      .MASK_W(1)
   ) u_ram (
-    .clk(clk),
-    .rst_n(rst_n),
-    .rd_en(take),
-    .rd_addr(chosen.sb[ADDR_W-1:0]),
-    .rd_data(ram_rd_data),
-    .wr_en(write),
-    .wr_addr(stage_op_q.sb[ADDR_W-1:0]),
-    .wr_data(updated),
-    .wr_mask(1'b1)
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(take),
+      .rd_addr(chosen.sb[ADDR_W-1:0]),
+      .rd_data(ram_rd_data),
+      .wr_en(write),
+      .wr_addr(stage_op_q.sb[ADDR_W-1:0]),
+      .wr_data(updated),
+      .wr_mask(1'b1)
   );
 
   // the memory reads first, so the word written in the cycle of the read comes from the last write
@@ -102,7 +102,7 @@ module ppl_blk_table
 
   always_comb begin
     updated = current;
-    write = stage_valid_q;
+    write   = stage_valid_q;
     case (stage_op_q.kind)
       TOP_INIT: begin
         updated = '0;
@@ -198,11 +198,17 @@ module ppl_blk_table
   a_op_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> 32'(chosen.sb) < WORDS);
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(op_ready) && (take -> $onehot(op_ready)));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      op_ready
+  ) && (take -> $onehot(
+      op_ready
+  )));
   a_erase_count_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)
       write && stage_op_q.kind == TOP_ERASED |-> current.erase_count != '1);
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({op_valid, stage_valid_q, rsp_valid}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {op_valid, stage_valid_q, rsp_valid}
+  ));
 
 endmodule
