@@ -314,6 +314,25 @@ top-level ports are in :doc:`interface`.
      - Dir
      - Peer
      - Meaning
+   * - ``place_req_valid``, ``place_req_ready``, ``place_req``,
+       ``place_rsp_valid``, ``place_rsp``
+     - in, out
+     - ``ppl_wbuf``
+     - Next (page, die) of a stream's open superblock, and its mode. The
+       response comes in the cycle after the request transfers
+   * - ``delta_valid``, ``delta``
+     - in, push
+     - ``ppl_map``
+     - Map deltas in pipeline order, for the valid counts
+   * - ``pend_add_*``, ``pend_sub_*``, ``pend_dec_*``
+     - in, push
+     - ``ppl_wbuf``
+     - Pending count of a superblock: live units of a stripe placed in it,
+       units of a failed stripe taken back, one commit or remap retired
+   * - ``rd_lookup_count``, ``rd_queued_count``
+     - in
+     - ``ppl_map``
+     - Host reads that found a PPA, and those of them queued to their die
    * - ``ers_req_*``, ``ers_sts_*``
      - out, in
      - ``ppl_fop``
@@ -330,27 +349,65 @@ top-level ports are in :doc:`interface`.
      - out
      - ``ppl_jrnl``
      - Block events to log
-   * - ``durable_seq``, ``cur_seq``
+   * - ``durable_seq``, ``durable_valid``, ``cur_seq``
      - in
      - ``ppl_jrnl``
      - Durable sequence, sequence of the newest record numbered
    * - ``log_erase_valid``, ``log_erase_ready``, ``log_erase_sb``,
-       ``log_erase_done``
-     - in, out, in, out
+       ``log_erase_dies``, ``log_erase_done``, ``log_erase_failed``
+     - in, out, in, in, out, out
      - ``ppl_jrnl``
-     - Erase of a reclaimed log superblock or an anchor block pair
+     - Erase of a reclaimed log superblock or an anchor block pair, and the
+       dies that failed it
+   * - ``tbl_rd_valid``, ``tbl_rd_ready``, ``tbl_rd_sb``,
+       ``tbl_rd_rsp_valid``, ``tbl_rd_rsp``
+     - in, out
+     - ``ppl_jrnl``
+     - Table read for the summary export, one summary entry per request
+   * - ``dump_sb_valid``, ``dump_sb``
+     - out
+     - ``ppl_rcv``, ``ppl_jrnl``, ``ppl_csr``
+     - The reserved dump superblock
    * - ``hold_blk``, ``free_count``
      - out
      - ``ppl_cmd``, ``ppl_gc``, ``ppl_csr``
      - Free superblocks at or below ``HOST_RESERVE``, free count
-   * - ``sum_*``
-     - out, in
-     - ``ppl_jrnl``, ``ppl_rcv``
-     - Summary export to a log page buffer and import from staging
-   * - ``sweep_*``
-     - out
+   * - ``init_start``, ``init_done``
+     - in, out
+     - ``ppl_rcv``
+     - Table walk at format and mount. Every superblock becomes free except
+       superblock 0 and the log superblocks, which become reserved
+   * - ``sum_wr_valid``, ``sum_wr_ready``, ``sum_wr_sb``, ``sum_wr_entry``,
+       ``sum_wr_count_only``
+     - in, out
+     - ``ppl_rcv``
+     - Summary import at mount, and the valid counts of the map scan
+       (``sum_wr_count_only``)
+   * - ``bevt_apply_valid``, ``bevt_apply_ready``, ``bevt_apply``
+     - in, out
+     - ``ppl_rcv``
+     - Block events of the replayed log, applied without logging
+   * - ``close_start``, ``close_done``
+     - in, out
+     - ``ppl_rcv``
+     - Close walk at the end of replay. ``close_start`` is held until
+       ``close_done``
+   * - ``dump_log``
+     - in
+     - ``ppl_rcv``
+     - Reserve, erase and log the dump superblock, the last step of format
+       and mount
+   * - ``sweep_req_valid``, ``sweep_req_ready``, ``sweep_req_sb``,
+       ``sweep_rsp_valid``, ``sweep_rsp``
+     - in, out
      - ``ppl_gc``
-     - Table entries streamed for the victim sweep
+     - Table entry and valid count for the sweep, answered in request order
+   * - ``victim_valid``, ``victim_sb``, ``victim_done``, ``victim_retire``,
+       ``victim_relocs``
+     - in
+     - ``ppl_gc``
+     - Victim of a pass, its end, its retirement, and its relocations
+       outstanding
 
 .. list-table:: ``ppl_fop``
    :header-rows: 1
@@ -480,6 +537,10 @@ top-level ports are in :doc:`interface`.
      - in, push
      - ``ppl_wbuf``
      - GC unit programmed at a new PPA, to be remapped
+   * - ``gcx_valid``, ``gcx_gc_slot``
+     - in, push
+     - ``ppl_wbuf``
+     - GC unit dropped in a dump, never to be programmed
    * - ``flush_req``, ``flush_stream``
      - out
      - ``ppl_wbuf``
@@ -492,6 +553,22 @@ top-level ports are in :doc:`interface`.
      - out
      - ``ppl_blk``, ``ppl_csr``
      - Victim chosen, victim pass ended
+   * - ``victim_retire``
+     - out
+     - ``ppl_blk``
+     - With ``victim_done``, an uncorrectable read retires the victim
+   * - ``victim_relocs``
+     - out
+     - ``ppl_blk``
+     - Units of the victim from their GC check to the result of their remap
+   * - ``hold_relocation``
+     - in
+     - ``ppl_jrnl``
+     - No new pass or victim read while free log space is short
+   * - ``gc_busy``
+     - out
+     - ``ppl_dump``
+     - GC work that dump phase 1 waits for
 
 .. list-table:: ``ppl_dump``
    :header-rows: 1
@@ -732,18 +809,62 @@ the same cycle.
 Block manager
 -------------
 
-The table holds per superblock the state, mode, stream, valid count, erase
-count, close sequence, release sequence, bad-die mask and pending count. The
-superblock states are those of the summary entry. Reserved superblocks are
-superblock 0 (anchors), the log superblocks and one erased dump superblock.
+The table holds per superblock the state, mode, stream, erase count, close
+sequence, release sequence and bad-die mask in one RAM, read and written by
+one pipeline that takes one operation per cycle from its requesters in round
+robin. The superblock states are those of the summary entry. Reserved
+superblocks are superblock 0 (anchors), the log superblocks and one erased
+dump superblock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Function
+   * - ``ppl_blk_table``
+     - Table RAM, requester arbiter, read-modify-write with the last write
+       forwarded
+   * - ``ppl_blk_count``
+     - Valid counts of closed superblocks as added minus removed, in two
+       memories and a copy of each for table reads, and the empty test
+   * - ``ppl_blk_bank``
+     - Counts, pending count and write pointer of one open superblock
+   * - ``ppl_blk_open``
+     - Two banks per stream, placement, open and close
+   * - ``ppl_blk_release``
+     - Release queue, release at the durable sequence, read drain
+   * - ``ppl_blk_pools``
+     - Free pool, erased pool, free count and ``hold_blk``
+   * - ``ppl_blk_erase``
+     - Erases, two superblocks at a time, with admission and statuses
+   * - ``ppl_blk_events``
+     - Bad-die reports and the block events to the log writer
+   * - ``ppl_blk_sweep``
+     - Sweep reads, the victim of a pass and its retirement
+   * - ``ppl_blk_init``, ``ppl_blk_mount``
+     - Format and mount sequence, summary import, replayed events, close
+       walk
+   * - ``ppl_blk_updates``
+     - Input registers of deltas and pending-count reports
+   * - ``ppl_blk_check``
+     - Reference counts for the assertions, in simulation only
 
 Placement serves one stream at a time and returns the next (page, die) of the
 stream's open superblock, skipping bad dies, die-major within a page row (dies
 0 to D−1 for page p, then page p+1), so consecutive stripes go to different
-channels. When a superblock is full it closes and records the current
+channels. Each stream has two banks, so the next superblock of a stream opens
+as soon as the last one fills, while the full one still waits for its commits.
+When a superblock is full it is logged closed and records the current
 sequence as its close sequence. The next superblock is the oldest erased one,
 and opening it logs ``REC_SB_OPEN``. Host streams and the GC stream use TLC
 mode, and the dump stream uses SLC mode in the dump superblock.
+
+A bank counts the valid units and the pending count of its open superblock in
+flops. Every new PPA of a delta points into an open superblock, so the count
+memories see only the old side of a delta. When a full superblock's pending
+count reaches zero, its bank writes the superblock's count into the count
+memories and is free again.
 
 Free superblocks wait in a FIFO, the free pool, in the order they were freed.
 Format and mount fill it by a walk in superblock order, and releases append to
@@ -763,16 +884,65 @@ relocations, from each GC check until its remap retires, hit or miss
 are outstanding takes ``cur_seq`` as its release sequence when they end, so a
 late remap can never find one of its PPAs reused. The superblock becomes
 free when ``durable_seq`` reaches its release sequence, and it is erased only
-after its read drain. The block manager captures ``rd_lookup_count`` at release and starts the
-erase only after ``rd_queued_count`` has passed that value, so every host read
-that found a PPA in it is already queued to its die. Each die erase is
-admitted on its own. When every good die's erase has succeeded, the block
-manager logs ``REC_SB_ERASED``, and only then may the superblock open. An
-erase failure marks the die bad and logs ``REC_DIE_BAD``. A superblock with
-no good die left is retired.
+after its read drain. The block manager captures ``rd_lookup_count`` at
+release and starts the erase only after ``rd_queued_count`` has passed that
+value, so every host read that found a PPA in it is already queued to its
+die. Each die erase is admitted on its own. When every good die's erase has
+succeeded, the block manager logs ``REC_SB_ERASED``, and only then may the
+superblock open. An erase failure marks the die bad and logs
+``REC_DIE_BAD``. A superblock with no good die left is retired.
 
 ``hold_blk`` is high while the free and erased data superblocks are at or
 below ``HOST_RESERVE``. GC and the dump may allocate below it.
+
+Sweep and victims
+~~~~~~~~~~~~~~~~~
+
+A sweep read returns the table entry of one superblock with its valid count,
+which counts every delta numbered before the read was taken. Reads are
+answered in order and share the table pipeline with the other requesters.
+While a pass runs, the victim keeps its place at the head of the release
+queue, so a victim that empties in its pass is released only after the pass
+has ended and a retire has reached the table. A retired victim is never
+released, and its retire is logged as ``REC_SB_RETIRED``.
+
+Format and mount
+~~~~~~~~~~~~~~~~
+
+``init_start`` starts a walk of the table that makes superblock 0 and the log
+superblocks reserved and every other superblock free, clears the count
+memories and fills the free pool. At format, recovery then erases superblock
+0 and the log superblocks itself and sends ``dump_log``.
+
+At mount, recovery then imports the newest summary (state, mode, stream, bad
+dies and erase count of every superblock) and applies the block events of the
+replayed log after it, with ``REC_DUMP_RESERVED`` setting the dump stream and
+SLC mode. The valid counts come last, from the summary or from the map scan
+(``sum_wr_count_only``). ``close_start`` empties the free pool and starts the
+close walk, which reads each superblock's count and sets its state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - State after replay
+     - State after the close walk
+   * - Open, closed, releasing
+     - Closed, or free if its valid count is zero
+   * - Reserved, other than superblock 0 and the log superblocks
+     - Closed, or free if its valid count is zero. It is the dump superblock
+       of an earlier mount
+   * - Erasing, erased, free
+     - Free
+   * - Reserved superblock 0 or log superblock, retired
+     - Unchanged
+
+Every free superblock enters the free pool in superblock order. A superblock
+that was open at the cut, or an earlier dump superblock that stays closed,
+takes the walk's sequence as its close sequence.
+``dump_log`` then reserves the superblock at the head of the free pool,
+erases it and logs ``REC_DUMP_RESERVED``. Nothing is erased or logged before
+``dump_log``.
 
 Metadata log
 ------------
@@ -1202,6 +1372,34 @@ scores the lower superblock number wins. A superblock with a valid count of
 zero is never a victim, because the release rule frees it, and neither is a
 full superblock (valid count equal to its capacity), because relocating it
 frees nothing, or a superblock that is open, reserved, retired or excluded.
+
+The sweep keeps up to four table reads outstanding on the block manager's
+sweep port and scores each entry in a pipeline: age and capacity from the
+good dies and the mode, then free units, then the benefit ``age × free``
+through a pipelined multiplier, then the cross multiplication against the
+best entry of one of eight lanes. When the walk ends, the lanes are reduced
+to one result. Before a pass starts, the chosen superblock is read again and
+must still be closed, not empty and not excluded, since the sweep result can
+be one walk old.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Function
+   * - ``ppl_gc_sweep``
+     - Table walk, scores, lanes and the verify read
+   * - ``ppl_gc_mul``
+     - Pipelined multiplier of the scores
+   * - ``ppl_gc_reads``
+     - Victim page reads, GC slot map and candidates from the statuses
+   * - ``ppl_gc_slots``
+     - GC slot free map and reservation for whole page reads
+   * - ``ppl_gc_reloc``
+     - Checks, live units, program groups, remaps and the relocation count
+   * - ``ppl_gc_hold``
+     - Victims excluded until the commits of their tag-held slots retire
 
 The victim's pages are read into GC slots, several dies at a time, each read
 admitted. Each unit with ``spare_valid`` becomes ``MOP_GC_CHECK`` with its PPA.
