@@ -1405,6 +1405,9 @@ The victim's pages are read into GC slots, several dies at a time, each read
 admitted. Each unit with ``spare_valid`` becomes ``MOP_GC_CHECK`` with its PPA.
 A unit whose entry still holds that PPA goes to the GC stream. Each group of
 up to 16 such units is admitted as a GC program before it enters the stream.
+Live units that wait together leave in full groups. A group closes short
+only when its last unit is the only live unit and no read or check of the
+pass is in flight, or in a dump.
 When the program succeeds, each unit becomes ``MOP_REMAP`` from the old PPA to
 the new one, so a host write or trim in between wins.
 

@@ -301,6 +301,11 @@ module tb_gc;
   int new_requests_in_dump;
   bit hold_in_dump;
   bit hold_reloc_on;
+  int batch_left;
+  int batch_skip;
+  int batch_units;
+  int batch_groups;
+  longint n_batches;
   bit hold_reloc_d1;
   longint n_reloc_held;
   bit drop_in_dump;
@@ -622,6 +627,8 @@ module tb_gc;
       gc_mem_valid[i] = 1'b0;
     end
     gc_ops_out = 0;
+    batch_left = 0;
+    batch_skip = 0;
     relocs_out = 0;
     checks_out = 0;
     reads_q.delete();
@@ -1224,6 +1231,13 @@ module tb_gc;
           group_cur.n++;
         end
         relocs_out++;
+        if (batch_skip > 0) begin
+          batch_skip--;
+        end else if (batch_left > 0) begin
+          batch_units++;
+          batch_left--;
+          if (gcu_last) batch_groups++;
+        end
         if (gcu_last) begin
           group_cur.ready = cycle + rnd(20, 300);
           exp_drops += UNITS - group_cur.n;
@@ -1457,6 +1471,8 @@ module tb_gc;
   // one victim pass: the trigger, the choice, traffic during the pass and its end
   task automatic run_pass(input bit settled, input int pass_no, output bit more);
     bit seen;
+    bit batch;
+    int saved_gcu;
     more = 1'b1;
     if (settled) begin
       freeze();
@@ -1470,8 +1486,16 @@ module tb_gc;
       do die = rnd(0, DIES - 1); while (tbl[exp_victim].bad[die]);
       fl_uncorr[flash_index(exp_victim, page, die, rnd(0, UNITS-1))] = 1'b1;
     end
+    // In some passes the write buffer takes no GC unit until every candidate read so far is
+    // checked, so the live units wait together and must leave in full groups.
+    batch = (mode == MODE_NORMAL || (mode == MODE_RESET && pass_no == 0)) && chance(60);
+    if (batch) begin
+      saved_gcu = ready_gcu_pct;
+      ready_gcu_pct = 0;
+    end
     wait_victim(seen, 6000);
     if (!seen) begin
+      if (batch) ready_gcu_pct = saved_gcu;
       if (exp_victim >= 0) fail($sformatf("no victim, reference %0d", exp_victim));
       more = 1'b0;
       foreach (hs[i]) begin
@@ -1487,6 +1511,34 @@ module tb_gc;
     exp_victim_checked = 1'b0;
     free_count <= (SB_W + 1)'(WATERMARK + rnd(0, 3));
     host_on = 1'b1;
+    if (batch) begin
+      int quiet = 0;
+      int live_now = 0;
+      for (int i = 0; i < 40000 && quiet < 200; i++) begin
+        bit pending = gc_ops_out > 0 || reads_q.size() > 0 || sending;
+        foreach (exp_check[s]) pending |= exp_check[s].valid;
+        quiet = pending ? 0 : quiet + 1;
+        @(posedge clk);
+      end
+      foreach (live[s]) live_now += live[s].valid ? 1 : 0;
+      // The first units taken may have been sent, and their groups closed, before the release: as
+      // many as the output queue and the read stage hold. They are not counted.
+      batch_skip = OUT_DEPTH + 1;
+      batch_units = 0;
+      batch_groups = 0;
+      batch_left = live_now - batch_skip;
+      ready_gcu_pct = saved_gcu;
+      if (live_now >= 12) begin
+        n_batches++;
+        for (int i = 0; i < 40000 && batch_left > 0; i++) @(posedge clk);
+        // the group open at the first counted unit and the last one may be short, every other one is full
+        if (batch_left == 0 && batch_groups > (batch_units + UNITS - 1) / UNITS + 2) begin
+          fail($sformatf("%0d live units waiting together left in %0d groups", batch_units, batch_groups));
+        end
+      end
+      batch_left = 0;
+      batch_skip = 0;
+    end
     if (mode == MODE_DUMP && pass_no == 1) begin
       int saved;
       wait_cycles(rnd(20, 1500));
@@ -1631,6 +1683,7 @@ module tb_gc;
     $display("tb_gc: %0d worlds whose closed superblocks were all full", n_full_worlds);
     $display("tb_gc: %0d GC units dropped by the write buffer in a dump", n_units_dropped);
     $display("tb_gc: %0d cycles with relocation held by the log writer", n_reloc_held);
+    $display("tb_gc: %0d passes whose live units waited together", n_batches);
     if (n_victim_checks == 0 || n_relocated == 0 || n_host_wins == 0 || n_flushes == 0 || n_reloc_checks == 0) begin
       fail("the run did not reach victim choice, relocation, host wins and flushes");
     end
