@@ -238,8 +238,6 @@ module ppl_top
   logic [Requesters-1:0] fop_req_last;
   logic [Requesters-1:0][ppl_fop_pkg::FOP_CLASS_W-1:0] fop_req_cls;
   logic prg_retry;
-  logic gcx_valid;
-  logic [GC_SLOT_W-1:0] gcx_gc_slot;
   logic [Requesters-1:0] fop_sts_valid;
   logic [Requesters-1:0][FL_DATA_W-1:0] fop_sts_data;
   logic [Requesters-1:0] fop_sts_last;
@@ -373,6 +371,9 @@ module ppl_top
   logic victim_done;
   logic victim_retire;
   logic [GC_SLOT_W+1:0] victim_relocs;
+  logic gcx_valid;
+  logic [GC_SLOT_W-1:0] gcx_gc_slot;
+  logic hold_relocation;
   logic gc_rec_drop_valid;
   logic [ppl_nrg_pkg::DROP_COUNT_W-1:0] gc_rec_drop_count;
   logic gc_flush_req;
@@ -1080,7 +1081,7 @@ module ppl_top
       .next_page_no(next_page_no),
       .mount_no(mount_no),
       .hold_log(hold_log),
-      .hold_relocation(),
+      .hold_relocation(hold_relocation),
       .log_free(log_free),
       .fatal(jrnl_fatal),
       .dump_active(dump_active),
@@ -1308,7 +1309,7 @@ module ppl_top
       .rst_n(rst_n),
       .mounted(mounted),
       .dump_active(dump_active),
-      .hold_relocation(1'b0),
+      .hold_relocation(hold_relocation),
       .free_count(free_count),
       .gc_watermark(gc_watermark),
       .cur_seq(cur_seq),
