@@ -300,6 +300,10 @@ top-level ports are in :doc:`interface`.
      - ``ppl_gc``
      - GC unit let go in a dump and never programmed, ``gcx_last`` on the
        last unit of its stripe
+   * - ``nrg_gc_drop_valid``
+     - out, push
+     - ``ppl_nrg``
+     - GC program let go in a dump whose admitted cost is still in the debt
    * - ``stripe_valid``, ``stripe_live``
      - out, push
      - ``ppl_csr``
@@ -1153,6 +1157,9 @@ locked while mounted, so every cost leaves the debt exactly as it entered.
    * - GC stripe placed again after its program failed
      - ``ppl_fop``, when it takes the header
      - Program cost added again, since the failure removed it
+   * - GC stripe let go in a dump
+     - ``ppl_wbuf``
+     - Its program cost removed, unless its program failed before
    * - Superseded slot dropped from a queue
      - ``ppl_wbuf``
      - ``B_s`` and ``R`` fall by one

@@ -830,6 +830,7 @@ module ppl_top
       .gcx_valid(gcx_valid),
       .gcx_gc_slot(gcx_gc_slot),
       .gcx_last(),
+      .nrg_gc_drop_valid(),
       .place_req_valid(place_req_valid),
       .place_req_ready(place_req_ready),
       .place_req(place_req),

@@ -57,6 +57,8 @@ module ppl_wbuf
     output logic gcx_valid,
     output logic [GC_SLOT_W-1:0] gcx_gc_slot,
     output logic gcx_last,
+    // a gc program let go in a dump whose admitted cost is still in the debt
+    output logic nrg_gc_drop_valid,
 
     output logic place_req_valid,
     input logic place_req_ready,
@@ -397,6 +399,7 @@ module ppl_wbuf
       .gcx_valid(gcx_valid),
       .gcx_gc_slot(gcx_gc_slot),
       .gcx_last(gcx_last),
+      .nrg_gc_drop_valid(nrg_gc_drop_valid),
       .pend_sub_valid(pend_sub_valid),
       .pend_sub_sb(pend_sub_sb),
       .pend_sub_count(pend_sub_count),
@@ -492,7 +495,8 @@ module ppl_wbuf
         nrg_drop_valid,
         nrg_return_valid,
         stripe_valid,
-        gcx_valid
+        gcx_valid,
+        nrg_gc_drop_valid
       }
   ));
 

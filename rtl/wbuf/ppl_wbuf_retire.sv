@@ -68,6 +68,7 @@ module ppl_wbuf_retire
     output logic gcx_valid,
     output logic [GC_SLOT_W-1:0] gcx_gc_slot,
     output logic gcx_last,
+    output logic nrg_gc_drop_valid,
 
     output logic pend_sub_valid,
     output logic [SB_W-1:0] pend_sub_sb,
@@ -323,6 +324,7 @@ module ppl_wbuf_retire
   logic nrg_return_valid_q;
   stream_t nrg_return_stream_q;
   unit_count_t nrg_return_count_q;
+  logic nrg_gc_drop_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -332,6 +334,7 @@ module ppl_wbuf_retire
       nrg_return_valid_q <= 1'b0;
       nrg_return_stream_q <= '0;
       nrg_return_count_q <= '0;
+      nrg_gc_drop_valid_q <= 1'b0;
     end else begin
       pend_sub_valid_q <= return_start || replace_take || (drop_start && drop_placed);
       if (return_start || replace_take) begin
@@ -341,7 +344,11 @@ module ppl_wbuf_retire
         pend_sub_sb_q <= drop_job.sb;
         pend_sub_count_q <= drop_job.count;
       end
-      nrg_return_valid_q <= return_start || error_take;
+      nrg_return_valid_q  <= return_start || error_take;
+
+      // A gc stripe let go still holds its admitted program cost, unless it failed before, when
+      // its failure took the cost out.
+      nrg_gc_drop_valid_q <= drop_start && !drop_job.retry;
       if (return_start) begin
         nrg_return_stream_q <= done_job.stream;
         nrg_return_count_q  <= done_job.count;
@@ -358,6 +365,7 @@ module ppl_wbuf_retire
   assign nrg_return_valid = nrg_return_valid_q;
   assign nrg_return_stream = nrg_return_stream_q;
   assign nrg_return_count = nrg_return_count_q;
+  assign nrg_gc_drop_valid = nrg_gc_drop_valid_q;
 
   // stripe number release
   assign free_valid = commit_free_q || return_free_q;

@@ -125,6 +125,7 @@ module tb_wbuf;
   logic gcx_valid;
   logic [GC_SLOT_W-1:0] gcx_gc_slot;
   logic gcx_last;
+  logic nrg_gc_drop_valid;
   logic [GC_SLOT_W-1:0] gcd_gc_slot;
   ppa_t gcd_ppa;
   logic place_req_valid;
@@ -207,6 +208,7 @@ module tb_wbuf;
       .gcx_valid(gcx_valid),
       .gcx_gc_slot(gcx_gc_slot),
       .gcx_last(gcx_last),
+      .nrg_gc_drop_valid(nrg_gc_drop_valid),
       .place_req_valid(place_req_valid),
       .place_req_ready(place_req_ready),
       .place_req(place_req),
@@ -345,6 +347,8 @@ module tb_wbuf;
   int n_gc_stripes;
   int n_gc_retries;
   int n_gc_dropped;
+  int gc_drop_pulses;
+  int gc_drop_expected;
   int gc_dropped_of[GC_SLOTS];
   int gc_drop_claims[int];
   longint dump_ended = -1;
@@ -849,6 +853,8 @@ module tb_wbuf;
         check_programmed_gc(int'(gcd_gc_slot), gcd_ppa);
       end
 
+      gc_drop_pulses += int'(nrg_gc_drop_valid);
+
       // a dump lets go of every gc stripe not yet handed to the scheduler, unit by unit
       if (gcx_valid) begin
         int g;
@@ -873,6 +879,8 @@ module tb_wbuf;
         end
         if (gcx_last) begin
           gc_dropped_of[first] = 0;
+          // its program cost leaves the debt here, unless a failure already took it out
+          gc_drop_expected += int'(!gc_failed[first]);
         end
         gc_phase[g] = G_FREE;
         gc_pool.push_back(g);
@@ -1342,6 +1350,14 @@ module tb_wbuf;
         fail($sformatf("%s: superblock %0d missed %0d pending decrements", name, sb, expect_dec[sb]
              ));
       end
+    end
+    if (gc_drop_pulses != gc_drop_expected) begin
+      fail($sformatf(
+           "%s: %0d gc programs let go with their cost, %0d reported to the energy unit",
+           name,
+           gc_drop_expected,
+           gc_drop_pulses
+           ));
     end
     if (expect_sub.size() != 0 || expect_return.size() != 0) begin
       fail($sformatf(
