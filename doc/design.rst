@@ -789,7 +789,9 @@ when its last unit arrives, and every GC stripe that has not reached the
 scheduler (closed, placed, or failed and waiting to be placed again) is let go
 instead. Each of its units goes back to ``ppl_gc`` on ``gcx_valid``, one per
 cycle, the last one with ``gcx_last``, and a placed stripe gives back its
-pending count as a failed program does. The data stays at the victim's PPA,
+pending count as a failed program does. Unless the stripe's program failed
+before, its admitted cost is still in the debt, and ``nrg_gc_drop_valid``
+takes it out. The data stays at the victim's PPA,
 which the map still holds. A GC program that was already handed over finishes
 and is remapped as usual.
 
