@@ -185,6 +185,7 @@ module ppl_top
   logic map_rec_drop_valid;
   logic [15:0] map_rec_drop_count;
   logic read_skip_valid;
+  logic gc_drop_valid;
   logic map_fatal;
   logic [HZ_W:0] map_inflight;
   logic replay_written;
@@ -831,7 +832,7 @@ module ppl_top
       .gcx_valid(gcx_valid),
       .gcx_gc_slot(gcx_gc_slot),
       .gcx_last(),
-      .nrg_gc_drop_valid(),
+      .nrg_gc_drop_valid(gc_drop_valid),
       .place_req_valid(place_req_valid),
       .place_req_ready(place_req_ready),
       .place_req(place_req),
@@ -1150,6 +1151,7 @@ module ppl_top
       .rec_drop_valid(rec_drop_valid),
       .rec_drop_count(rec_drop_count),
       .read_skip_valid(read_skip_valid),
+      .gc_drop_valid(gc_drop_valid),
       .ht_start(ht_start),
       .dump_active(dump_active),
       .pf_latched(pf_latched),

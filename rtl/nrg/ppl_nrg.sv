@@ -52,6 +52,7 @@ module ppl_nrg
     input logic [DROP_SOURCES-1:0] rec_drop_valid,
     input logic [DROP_SOURCES-1:0][DROP_COUNT_W-1:0] rec_drop_count,
     input logic read_skip_valid,
+    input logic gc_drop_valid,
 
     // health test control
     input logic ht_start,
@@ -174,6 +175,7 @@ module ppl_nrg
       .rec_drop_valid(rec_drop_valid),
       .rec_drop_count(rec_drop_count),
       .read_skip_valid(read_skip_valid),
+      .gc_drop_valid(gc_drop_valid),
       .applied_valid(applied_valid),
       .applied_linear(applied_linear),
       .applied_class_add(applied_class_add),

@@ -28,6 +28,7 @@ module ppl_nrg_events
     input logic [DROP_SOURCES-1:0] rec_drop_valid,
     input logic [DROP_SOURCES-1:0][DROP_COUNT_W-1:0] rec_drop_count,
     input logic read_skip_valid,
+    input logic gc_drop_valid,
 
     output logic applied_valid,
     output acc_t applied_linear,
@@ -65,6 +66,7 @@ module ppl_nrg_events
   logic [PAGE_RECORDS_W-1:0] page_records1_q;
   logic [DROP_SOURCES-1:0][DROP_COUNT_W-1:0] rec_drop1_q;
   logic read_skip1_q;
+  logic gc_drop1_q;
   logic any1_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -78,6 +80,7 @@ module ppl_nrg_events
       page_records1_q <= '0;
       rec_drop1_q <= '0;
       read_skip1_q <= 1'b0;
+      gc_drop1_q <= 1'b0;
       any1_q <= 1'b0;
     end else begin
       buffer1_q.stripe_valid <= stripe_valid;
@@ -98,9 +101,10 @@ module ppl_nrg_events
         rec_drop1_q[s] <= rec_drop_valid[s] ? rec_drop_count[s] : '0;
       end
       read_skip1_q <= read_skip_valid;
+      gc_drop1_q <= gc_drop_valid;
       any1_q <= stripe_valid || drop_valid || return_valid || (issue_valid != '0)
           || (done_valid != '0) || rec_valid || page_valid || (rec_drop_valid != '0)
-          || read_skip_valid;
+          || read_skip_valid || gc_drop_valid;
     end
   end
 
@@ -131,6 +135,8 @@ module ppl_nrg_events
       end
     end
     class_remove[NCOST_READ] = class_remove[NCOST_READ] + LANE_COUNT_W'(read_skip1_q);
+    // an admitted GC program let go in a dump never reaches the scheduler
+    class_remove[NCOST_TLC_PROG] = class_remove[NCOST_TLC_PROG] + LANE_COUNT_W'(gc_drop1_q);
   end
 
   always_comb begin
@@ -326,7 +332,8 @@ module ppl_nrg_events
         rec_valid,
         page_valid,
         rec_drop_valid,
-        read_skip_valid
+        read_skip_valid,
+        gc_drop_valid
       }
   ));
 

@@ -84,6 +84,7 @@ module tb_nrg;
   logic [DROP_SOURCES-1:0] rec_drop_valid;
   logic [DROP_SOURCES-1:0][DROP_COUNT_W-1:0] rec_drop_count;
   logic read_skip_valid;
+  logic gc_drop_valid;
   logic ht_start;
   logic dump_active;
   logic pf_latched;
@@ -141,6 +142,7 @@ module tb_nrg;
       .rec_drop_valid(rec_drop_valid),
       .rec_drop_count(rec_drop_count),
       .read_skip_valid(read_skip_valid),
+      .gc_drop_valid(gc_drop_valid),
       .ht_start(ht_start),
       .dump_active(dump_active),
       .pf_latched(pf_latched),
@@ -409,6 +411,7 @@ module tb_nrg;
     rec_drop_valid = '0;
     rec_drop_count = '0;
     read_skip_valid = 1'b0;
+    gc_drop_valid = 1'b0;
     ht_start = 1'b0;
   endfunction
 
@@ -641,6 +644,12 @@ module tb_nrg;
       read_skip_valid = 1'b1;
       d.ops_remove[NCOST_READ]++;
       promised.ops[NCOST_READ]--;
+    end
+    // a GC program let go in a dump
+    if (chance(falling_percent / 4) && promised.ops[NCOST_TLC_PROG] > 0) begin
+      gc_drop_valid = 1'b1;
+      d.ops_remove[NCOST_TLC_PROG]++;
+      promised.ops[NCOST_TLC_PROG]--;
     end
 
     // buffered units
