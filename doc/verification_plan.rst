@@ -554,8 +554,10 @@ Targets
        a segment
      - ``rcv_mount``, ``top_replay_rate_segments``
      - ``test``, ``replay_rate``
-     - 0.52 with no LPA repeated within 256 deltas, 0.47 with random LPAs
-       over the test configuration's 12,288 LPAs (``rcv_mount``). At the top
+     - 0.96 with random LPAs over the test configuration's 12,288 LPAs
+       and with no LPA repeated within 256 deltas (88,228 deltas in about
+       91,750 cycles, ``rcv_mount``, whose map model retires a replay when
+       its write is taken, as ``ppl_map`` does). At the top
        level 0.378 in the replay step with 20% DRAM backpressure and 0.451
        without, and 0.278 from the ``CTRL.MOUNT`` write to ``MOUNTED``,
        over 15,390 deltas of 512 LPAs in 8 log pages of about 1,900 records,
