@@ -1065,6 +1065,52 @@ beyond the log end, and one round (a summary page and a page per segment).
 A log with room for less than two rounds can never move its replay start,
 because the start moves only at the end of a round, to that round's summary.
 
+Unclean stops that follow each other with no completed round between them
+all replay from the same start, and each one costs log space. Because a mount
+sets ``MOUNTED`` only once ``hold_log`` is low, the first mount that finds the
+free pages at or below ``LOG_RESERVE`` completes a round before the host gets
+in, and the run of stops ends there. The limits below use ``R`` for the pages
+of a round (the segments plus one), ``D`` for the dump's pages with nothing
+pending (the constant above plus the open page, summary and commit) and
+``T`` for the channels:
+
+* A round can complete from ``R + D + 1`` free pages, since its last page
+  must start above the snapshot hold.
+* A stop costs at most ``D + T + 1`` pages: the page of the mount's block
+  events, the dump's pages and one position per channel left torn or beyond
+  the log end.
+* Every mount that follows a stop after ``MOUNTED`` therefore finds room for
+  its round when ``LOG_RESERVE`` is at least ``R + 2D + T + 1``, and then no
+  number of such stops in a row exhausts the log.
+* A stop before ``MOUNTED``, while the mount is completing its round, costs
+  up to ``R - 1`` pages more. ``LOG_RESERVE`` covers ``k`` of them in a row
+  when it is at least ``R + 2D + T + 1 + k (R + D + T)``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Value
+     - Test configuration
+     - Production
+   * - ``R``, ``D``, ``T``
+     - 13, 6, 8
+     - 228,883, 8, 8
+   * - ``LOG_RESERVE`` for stops after ``MOUNTED``
+     - 34
+     - 228,908
+   * - Each stop before ``MOUNTED`` adds
+     - 27
+     - 228,899
+
+At its reset value of 32, ``LOG_RESERVE`` is 2 pages short of the first bound
+in the test configuration, so a run of stops is safe there only while each
+stop costs at most 13 pages, and no stop before ``MOUNTED`` is covered.
+In production the bound is close to one round. The log holds two rounds, the
+dump's margin and little more, so ``LOG_RESERVE`` cannot be set that high, and
+a run of stops that keeps the replay start from moving can end in a mount that
+cannot complete its round at any setting.
+
 Anchors
 ~~~~~~~
 
@@ -1364,7 +1410,11 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
    anchor's replay start, the pair and page for its next anchor, and the bad
    dies. The block manager then takes the next superblock of its free pool as
    the dump superblock, erases it and logs ``REC_DUMP_RESERVED``. Recovery
-   waits until every record numbered so far is durable and sets ``MOUNTED``.
+   waits until every record numbered so far is durable and the log writer's
+   ``hold_log`` is low, and then sets ``MOUNTED``. While ``hold_log`` is high
+   the writer takes snapshots back to back, so a mount that finds the log
+   short completes a checkpoint round, moves the replay start and frees log
+   superblocks before the host gets in (section Log space).
 
 A power-fail or a DRAM error in steps 1 to 5 stops the mount. Recovery stops
 every step, waits until nothing is owed by DRAM, the flash or the map

@@ -1301,6 +1301,7 @@ module ppl_top
       .durable_seq(durable_seq),
       .durable_valid(durable_valid),
       .cur_seq(cur_seq),
+      .hold_log(hold_log),
       .anchor_durable(anchor_durable)
   );
 

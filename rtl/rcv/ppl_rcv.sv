@@ -101,6 +101,7 @@ module ppl_rcv
     input ppl_pkg::seq_t durable_seq,
     input logic durable_valid,
     input ppl_pkg::seq_t cur_seq,
+    input logic hold_log,
     input logic anchor_durable
 );
 
@@ -373,7 +374,8 @@ module ppl_rcv
       .resume_seq(resume_seq),
       .durable_seq(durable_seq),
       .durable_valid(durable_valid),
-      .cur_seq(cur_seq)
+      .cur_seq(cur_seq),
+      .hold_log(hold_log)
   );
 
   // anchor search

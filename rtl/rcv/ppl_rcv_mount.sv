@@ -68,7 +68,8 @@ module ppl_rcv_mount
     input ppl_pkg::seq_t resume_seq,
     input ppl_pkg::seq_t durable_seq,
     input logic durable_valid,
-    input ppl_pkg::seq_t cur_seq
+    input ppl_pkg::seq_t cur_seq,
+    input logic hold_log
 );
 
   typedef enum logic [3:0] {
@@ -101,6 +102,7 @@ module ppl_rcv_mount
   ppl_pkg::seq_t durable_seq_q;
   ppl_pkg::seq_t cur_seq_q;
   logic durable_q;
+  logic hold_log_q;
 
   // each step's error flags are kept until that step starts again, so only the running ones count
   always_comb begin
@@ -125,11 +127,13 @@ module ppl_rcv_mount
       durable_seq_q <= '0;
       cur_seq_q <= '0;
       durable_q <= 1'b0;
+      hold_log_q <= 1'b1;
     end else begin
       durable_valid_q <= durable_valid;
       durable_seq_q <= durable_seq;
       cur_seq_q <= cur_seq;
       durable_q <= durable_valid_q && (durable_seq_q == cur_seq_q) && (cur_seq_q >= resume_seq);
+      hold_log_q <= hold_log;
     end
   end
 
@@ -234,7 +238,7 @@ module ppl_rcv_mount
             state_q <= MT_RESERVE;
           end else if (state_q == MT_RESERVE && blk_dump_sb_valid) begin
             state_q <= MT_DURABLE;
-          end else if (state_q == MT_DURABLE && durable_q) begin
+          end else if (state_q == MT_DURABLE && durable_q && !hold_log_q) begin
             state_q <= MT_IDLE;
             done <= 1'b1;
           end
@@ -306,6 +310,8 @@ module ppl_rcv_mount
   assert property (@(posedge clk) disable iff (!rst_n) blk_dump_log |-> jrnl_running);
   a_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) !(done && failed));
+  a_mounted_with_log_room :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> !hold_log_q);
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> state_q == MT_IDLE);
   // verilog_format: on

@@ -192,6 +192,7 @@ module tb_rcv;
       .durable_seq(durable_seq),
       .durable_valid(durable_valid),
       .cur_seq(cur_seq),
+      .hold_log(1'b0),
       .anchor_durable(anchor_durable)
   );
 

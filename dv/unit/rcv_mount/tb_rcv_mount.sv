@@ -137,6 +137,7 @@ module tb_rcv_mount;
   seq_t durable_seq;
   logic durable_valid;
   seq_t cur_seq;
+  logic hold_log;
 
   ppl_rcv #(
       .Cfg(Cfg)
@@ -217,6 +218,7 @@ module tb_rcv_mount;
       .durable_seq(durable_seq),
       .durable_valid(durable_valid),
       .cur_seq(cur_seq),
+      .hold_log(hold_log),
       .anchor_durable(1'b0)
   );
 
@@ -1458,6 +1460,8 @@ module tb_rcv_mount;
   int resumes;
   int resume_cycle;
   bit resume_checked;
+  int hold_cycles;
+  int hold_low_cycle;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1465,7 +1469,10 @@ module tb_rcv_mount;
       durable_seq <= '0;
       durable_valid <= 1'b0;
       cur_seq <= '0;
+      hold_log <= 1'b1;
       resume_cycle = -1;
+      hold_low_cycle = -1;
+      hold_cycles = ($urandom_range(0, 3) == 0) ? $urandom_range(500, 3000) : $urandom_range(0, 40);
     end else begin
       if (resume_valid && resume_cycle < 0) begin
         resume_cycle = cycle;
@@ -1480,6 +1487,21 @@ module tb_rcv_mount;
       end
       if (blk_dump_sb_valid && cur_seq == resume_seq - 1) cur_seq <= resume_seq;
       if (cur_seq == resume_seq && $urandom_range(0, 40) == 0) durable_seq <= resume_seq;
+
+      // log space held for a while after the log starts
+      if (jrnl_running && hold_log && int'(cycle) >= resume_cycle + 3 + hold_cycles) begin
+        hold_log <= 1'b0;
+        hold_low_cycle = cycle + 1;
+      end
+    end
+  end
+
+  // the testbench resets within a cycle of MOUNTED, so the check takes the edge itself
+  always @(posedge mounted) begin
+    if (rst_n) begin
+      expect_true(!hold_log && hold_low_cycle >= 0, $sformatf(
+                  "MOUNTED at cycle %0d while the log is held (held %0d cycles after it started)",
+                  cycle, hold_cycles));
     end
   end
 
