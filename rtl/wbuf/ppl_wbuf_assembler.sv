@@ -19,6 +19,12 @@ module ppl_wbuf_assembler
 
     input logic [QUEUES-1:0][LENGTH_W-1:0] length,
     input logic [QUEUES-1:0] head_pending,
+
+    // admitted writes announced with their stream, and their installs into the queues
+    input logic wq_valid,
+    input stream_t wq_stream,
+    input logic push_valid,
+    input queue_t push_queue,
     input logic requeue_valid,
     input queue_t requeue_queue,
 
@@ -133,6 +139,7 @@ module ppl_wbuf_assembler
   logic [QUEUES-1:0][31:0] idle_q;
   logic [QUEUES-1:0] flush_pending_q;
   logic [QUEUES-1:0] timed_out_q;
+  logic [QUEUES-1:0][LENGTH_W-1:0] arriving_q;
   logic [QUEUES-1:0] eligible;
   logic [CLOSERS-1:0] closable;
   logic [QUEUES-1:0] pop_grant;
@@ -166,7 +173,28 @@ module ppl_wbuf_assembler
       end
     end
 
-    assign timed_out = timed_out_q[q] && (idle_q[q] != '0);
+    // The idle timeout pads only a stream with no admitted write still on its way to the queue.
+    // Such a write stays in the stream's buffered count, so a stripe padded before it arrives would
+    // leave that count's stripe in the debt and add the program cost on top.
+    logic announced;
+    logic arrived;
+
+    assign announced = wq_valid && (queue_of_stream(wq_stream, DUMP_QUEUE) == queue_t'(q));
+    assign arrived   = push_valid && (push_queue == queue_t'(q));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        arriving_q[q] <= '0;
+      end else begin
+        arriving_q[q] <= arriving_q[q] + LENGTH_W'(announced) - LENGTH_W'(arrived && (arriving_q[q] != '0));
+      end
+    end
+
+    assign timed_out = timed_out_q[q] && (idle_q[q] != '0) && (arriving_q[q] == '0);
+
+    a_arrival_announced :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        arrived && (queue_t'(q) != DUMP_QUEUE) |-> (arriving_q[q] != '0) || announced);
 
     // A flush is kept until the queue holds no slot, because it can come as a one-cycle pulse and
     // a close serves one queue per cycle.

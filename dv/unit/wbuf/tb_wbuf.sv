@@ -347,6 +347,7 @@ module tb_wbuf;
   int n_gc_stripes;
   int n_gc_retries;
   int n_gc_dropped;
+  int install_hold = 0;
   int gc_drop_pulses;
   int gc_drop_expected;
   int gc_dropped_of[GC_SLOTS];
@@ -1174,7 +1175,8 @@ module tb_wbuf;
             wq_valid  <= 1'b1;
             wq_slot   <= slot_t'(n);
             wq_stream <= STREAM_W'(stream);
-            installs.push_back('{slot: n, lpa: lpa, due: cycle + longint'(rand_range(1, 6))});
+            installs.push_back('{slot: n, lpa: lpa,
+                               due: cycle + longint'(rand_range(1, 6) + install_hold)});
           end
         end
       end
@@ -1537,6 +1539,35 @@ module tb_wbuf;
     end
     idle_timeout = 32'd0;
     drain("idle timeout");
+
+    // no idle pad while an admitted write of the stream is still on its way to the queue
+    begin
+      int stripes_before;
+      idle_timeout = 32'd200;
+      for (int i = 0; i < 3; i++) begin
+        write_lpa(30 + i, 2);
+      end
+      install_hold = 800;
+      directed.push_back('{kind: OP_WRITE, lpa: 35, stream: 2, slot: -1});
+      while (directed.size() != 0) begin
+        @(negedge clk);
+      end
+      install_hold = 0;
+      stripes_before = n_stripes;
+      started = cycle;
+      wait_cycles(700);
+      if (n_stripes != stripes_before) begin
+        fail("idle timeout padded a stream with an admitted write still on its way");
+      end
+      while (cycle < started + 1400 && n_stripes == stripes_before) begin
+        @(negedge clk);
+      end
+      if (!(n_stripes == stripes_before + 1 && last_stripe_count == 4)) begin
+        fail("no padded stripe of four after the held write arrived");
+      end
+      idle_timeout = 32'd0;
+      drain("idle timeout with a write on its way");
+    end
 
     // flush pads the partial stripe of the streams it names, and only those
     for (int i = 0; i < 3; i++) begin
