@@ -770,8 +770,9 @@ whose queue holds 1 to 15 live slots and has taken none for ``IDLE_TIMEOUT``
 cycles is padded, unless an admitted write of that stream (announced on
 ``wq_valid``) has not reached its queue yet. Such a write is still in the
 stream's buffered count, so padding before it arrives would add a program
-without taking a whole stripe out of the debt. Its live units take units 0 onward and the rest name
-``PAD_ADDR`` with ``spare_valid`` clear. ``flush_req`` pads at once, and each
+without taking a whole stripe out of the debt. The live units of a padded
+stripe take units 0 onward and the rest name ``PAD_ADDR`` with
+``spare_valid`` clear. ``flush_req`` pads at once, and each
 queue that ``flush_stream`` names keeps the request until it holds no slot, so
 a request of one cycle pads every stream it names.
 
