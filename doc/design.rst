@@ -304,6 +304,11 @@ top-level ports are in :doc:`interface`.
      - out, push
      - ``ppl_nrg``
      - GC program let go in a dump whose admitted cost is still in the debt
+   * - ``pad_req_valid``, ``pad_req_units``, ``pad_gnt``
+     - out, out, in
+     - ``ppl_nrg``
+     - Admission of the pad share of a stripe padded outside a dump; the
+       units hold until the grant
    * - ``stripe_valid``, ``stripe_live``
      - out, push
      - ``ppl_csr``
@@ -772,7 +777,11 @@ cycles is padded, unless an admitted write of that stream (announced on
 stream's buffered count, so padding before it arrives would add a program
 without taking a whole stripe out of the debt. The live units of a padded
 stripe take units 0 onward and the rest name ``PAD_ADDR`` with
-``spare_valid`` clear. ``flush_req`` pads at once, and each
+``spare_valid`` clear. Outside a dump a stripe is padded only after ``ppl_nrg``
+has admitted its pad share: ``pad_req_valid`` rises with the pad units in
+``pad_req_units``, the stream's open stripe takes no slot until ``pad_gnt``,
+and the stripe closes after the grant. A request that is waiting when a dump
+starts is withdrawn, because the dump pads without admission. ``flush_req`` pads at once, and each
 queue that ``flush_stream`` names keeps the request until it holds no slot, so
 a request of one cycle pads every stream it names.
 

@@ -102,6 +102,11 @@ module ppl_wbuf
     output stream_t nrg_return_stream,
     output logic [UNIT_W:0] nrg_return_count,
 
+    // admission of the pad share of a stripe padded outside a dump, units held until the grant
+    output logic pad_req_valid,
+    output logic [UNIT_W:0] pad_req_units,
+    input logic pad_gnt,
+
     // every data program handed to the flash scheduler, with its live units
     output logic stripe_valid,
     output logic [UNIT_W:0] stripe_live
@@ -286,7 +291,10 @@ module ppl_wbuf
       .drop_placed(drop_placed),
       .pend_add_valid(pend_add_valid),
       .pend_add_sb(pend_add_sb),
-      .pend_add_count(pend_add_count)
+      .pend_add_count(pend_add_count),
+      .pad_req_valid(pad_req_valid),
+      .pad_req_units(pad_req_units),
+      .pad_gnt(pad_gnt)
   );
 
   ppl_wbuf_fetch #(
@@ -500,7 +508,9 @@ module ppl_wbuf
         nrg_return_valid,
         stripe_valid,
         gcx_valid,
-        nrg_gc_drop_valid
+        nrg_gc_drop_valid,
+        pad_req_valid,
+        pad_gnt
       }
   ));
 

@@ -70,7 +70,12 @@ module ppl_wbuf_assembler
 
     output logic pend_add_valid,
     output logic [SB_W-1:0] pend_add_sb,
-    output unit_count_t pend_add_count
+    output unit_count_t pend_add_count,
+
+    // admission of the pad share of a stripe padded outside a dump
+    output logic pad_req_valid,
+    output unit_count_t pad_req_units,
+    input logic pad_gnt
 );
 
   localparam unit_count_t FULL = unit_count_t'(UNITS_PER_PAGE);
@@ -140,6 +145,11 @@ module ppl_wbuf_assembler
   logic [QUEUES-1:0] flush_pending_q;
   logic [QUEUES-1:0] timed_out_q;
   logic [QUEUES-1:0][LENGTH_W-1:0] arriving_q;
+  logic [QUEUES-1:0] pad_wanted;
+  logic [QUEUES-1:0] pad_granted_q;
+  logic pad_valid_q;
+  queue_t pad_queue_q;
+  unit_count_t pad_units_q;
   logic [QUEUES-1:0] eligible;
   logic [CLOSERS-1:0] closable;
   logic [QUEUES-1:0] pop_grant;
@@ -210,12 +220,57 @@ module ppl_wbuf_assembler
       end
     end
 
+    // A stripe padded outside a dump first has its pad share admitted, and takes no slot from
+    // the request until it closes. In a dump it closes at once, because the dump pays its pads.
+    logic pad_held;
+
+    assign pad_held = (pad_valid_q && (pad_queue_q == queue_t'(q))) || pad_granted_q[q];
+    assign pad_wanted[q] = open_q[q] && !inflight_q[q] && (open_count_q[q] != '0) &&
+        (open_count_q[q] < FULL) && (length[q] == '0) && (flushed || timed_out) && !dump_mode &&
+        !pad_held;
+
     assign eligible[q] = ready && serve && (length[q] != '0) && !head_pending[q] && !inflight_q[q]
-        && !(requeue_valid && (requeue_queue == queue_t'(q)))
+        && !(requeue_valid && (requeue_queue == queue_t'(q))) && !pad_held
         && (open_q[q] ? (open_count_q[q] < FULL) : alloc_available);
     assign closable[q] = open_q[q] && !inflight_q[q] && ((open_count_q[q] == FULL)
-        || ((open_count_q[q] != '0) && (length[q] == '0) && (flushed || dump_mode || timed_out)));
+        || ((open_count_q[q] != '0) && (pad_granted_q[q] || ((length[q] == '0) && dump_mode))));
   end
+
+  // pad share requests, one at a time, dropped when a dump starts
+  logic [QUEUE_INDEX_W-1:0] pad_pick_index;
+  logic pad_take;
+
+  ppl_rr_arb #(
+      .N(QUEUES)
+  ) u_pad_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(pad_wanted & {QUEUES{!pad_valid_q}}),
+      .accept(!pad_valid_q && (pad_wanted != '0)),
+      .grant(),
+      .grant_index(pad_pick_index)
+  );
+
+  assign pad_take = pad_valid_q && pad_gnt;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pad_valid_q <= 1'b0;
+      pad_queue_q <= '0;
+      pad_units_q <= '0;
+    end else if (pad_valid_q) begin
+      if (pad_take || dump_mode) begin
+        pad_valid_q <= 1'b0;
+      end
+    end else if (pad_wanted != '0) begin
+      pad_valid_q <= 1'b1;
+      pad_queue_q <= queue_t'(pad_pick_index);
+      pad_units_q <= FULL - open_count_q[pad_pick_index];
+    end
+  end
+
+  assign pad_req_valid = pad_valid_q;
+  assign pad_req_units = pad_units_q;
 
   // a gc group still closes in a dump, and is then let go instead of placed
   assign closable[QUEUES] = gc_open_q && gc_full_q;
@@ -286,6 +341,7 @@ module ppl_wbuf_assembler
         open_count_q[q] <= '0;
         inflight_q[q] <= 1'b0;
         idle_q[q] <= '0;
+        pad_granted_q[q] <= 1'b0;
       end else begin
         if (pop_here && !open_q[q]) begin
           open_q[q] <= 1'b1;
@@ -302,6 +358,12 @@ module ppl_wbuf_assembler
           inflight_q[q] <= 1'b1;
         end else if (done_here) begin
           inflight_q[q] <= 1'b0;
+        end
+
+        if (close_here) begin
+          pad_granted_q[q] <= 1'b0;
+        end else if (pad_take && (pad_queue_q == queue_t'(q))) begin
+          pad_granted_q[q] <= 1'b1;
         end
 
         if (!open_q[q] || (open_count_q[q] == '0) || added || close_here) begin
@@ -561,6 +623,14 @@ module ppl_wbuf_assembler
       gc_take && gc_open_q && (gc_count_q == FULL - 1'b1) |-> gc_head.last);
   a_free_room :
   assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> free_ready);
+  a_pad_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pad_req_valid && !pad_gnt && !dump_mode |=> pad_req_valid && $stable(
+      pad_req_units
+  ));
+  a_pad_units :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pad_req_valid |-> (pad_req_units != '0) && (pad_req_units < FULL));
   a_drop_in_dump :
   assert property (@(posedge clk) disable iff (!rst_n)
       drop_valid |-> dump_mode && (drop_job.stream == STREAM_GC));
