@@ -304,11 +304,12 @@ top-level ports are in :doc:`interface`.
      - out, push
      - ``ppl_nrg``
      - GC program let go in a dump whose admitted cost is still in the debt
-   * - ``pad_req_valid``, ``pad_req_units``, ``pad_gnt``
-     - out, out, in
+   * - ``close_req_valid``, ``close_req_stream``, ``close_req_live``,
+       ``close_gnt``
+     - out, out, out, in
      - ``ppl_nrg``
-     - Admission of the pad share of a stripe padded outside a dump; the
-       units hold until the grant
+     - Close of a host or dump stripe, taken out of the buffered count before
+       it happens; the fields hold until the grant
    * - ``stripe_valid``, ``stripe_live``
      - out, push
      - ``ppl_csr``
@@ -777,11 +778,17 @@ cycles is padded, unless an admitted write of that stream (announced on
 stream's buffered count, so padding before it arrives would add a program
 without taking a whole stripe out of the debt. The live units of a padded
 stripe take units 0 onward and the rest name ``PAD_ADDR`` with
-``spare_valid`` clear. Outside a dump a stripe is padded only after ``ppl_nrg``
-has admitted its pad share: ``pad_req_valid`` rises with the pad units in
-``pad_req_units``, the stream's open stripe takes no slot until ``pad_gnt``,
-and the stripe closes after the grant. A request that is waiting when a dump
-starts is withdrawn, because the dump pads without admission. ``flush_req`` pads at once, and each
+``spare_valid`` clear.
+
+Every stripe of a host stream or of the dump stream closes only after
+``ppl_nrg`` has taken it out of the buffered count. ``close_req_valid`` rises
+with the stream that counts its slots (``close_req_stream``) and its live
+units (``close_req_live``), the open stripe takes no slot until
+``close_gnt``, and the stripe closes after the grant. ``ppl_nrg`` then counts
+it as one closed stripe at a whole stripe cost until the scheduler takes its
+header, so a padded close that raises the debt waits for admission, while a
+full stripe or a close in a dump does not. GC stripes need no close request,
+since their program was admitted. ``flush_req`` pads at once, and each
 queue that ``flush_stream`` names keeps the request until it holds no slot, so
 a request of one cycle pads every stream it names.
 

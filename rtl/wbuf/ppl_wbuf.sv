@@ -102,10 +102,11 @@ module ppl_wbuf
     output stream_t nrg_return_stream,
     output logic [UNIT_W:0] nrg_return_count,
 
-    // admission of the pad share of a stripe padded outside a dump, units held until the grant
-    output logic pad_req_valid,
-    output logic [UNIT_W:0] pad_req_units,
-    input logic pad_gnt,
+    // every close of a host or dump stripe, taken by ppl_nrg out of the buffered count first
+    output logic close_req_valid,
+    output stream_t close_req_stream,
+    output logic [UNIT_W:0] close_req_live,
+    input logic close_gnt,
 
     // every data program handed to the flash scheduler, with its live units
     output logic stripe_valid,
@@ -292,9 +293,10 @@ module ppl_wbuf
       .pend_add_valid(pend_add_valid),
       .pend_add_sb(pend_add_sb),
       .pend_add_count(pend_add_count),
-      .pad_req_valid(pad_req_valid),
-      .pad_req_units(pad_req_units),
-      .pad_gnt(pad_gnt)
+      .close_req_valid(close_req_valid),
+      .close_req_stream(close_req_stream),
+      .close_req_live(close_req_live),
+      .close_gnt(close_gnt)
   );
 
   ppl_wbuf_fetch #(
@@ -509,8 +511,8 @@ module ppl_wbuf
         stripe_valid,
         gcx_valid,
         nrg_gc_drop_valid,
-        pad_req_valid,
-        pad_gnt
+        close_req_valid,
+        close_gnt
       }
   ));
 

@@ -72,10 +72,11 @@ module ppl_wbuf_assembler
     output logic [SB_W-1:0] pend_add_sb,
     output unit_count_t pend_add_count,
 
-    // admission of the pad share of a stripe padded outside a dump
-    output logic pad_req_valid,
-    output unit_count_t pad_req_units,
-    input logic pad_gnt
+    // stripe closes, each taken by ppl_nrg out of the buffered count before it happens
+    output logic close_req_valid,
+    output stream_t close_req_stream,
+    output unit_count_t close_req_live,
+    input logic close_gnt
 );
 
   localparam unit_count_t FULL = unit_count_t'(UNITS_PER_PAGE);
@@ -145,11 +146,11 @@ module ppl_wbuf_assembler
   logic [QUEUES-1:0] flush_pending_q;
   logic [QUEUES-1:0] timed_out_q;
   logic [QUEUES-1:0][LENGTH_W-1:0] arriving_q;
-  logic [QUEUES-1:0] pad_wanted;
-  logic [QUEUES-1:0] pad_granted_q;
-  logic pad_valid_q;
-  queue_t pad_queue_q;
-  unit_count_t pad_units_q;
+  logic [QUEUES-1:0] close_wanted;
+  logic [QUEUES-1:0] close_granted_q;
+  logic close_req_q;
+  queue_t close_queue_q;
+  unit_count_t close_live_q;
   logic [QUEUES-1:0] eligible;
   logic [CLOSERS-1:0] closable;
   logic [QUEUES-1:0] pop_grant;
@@ -220,57 +221,56 @@ module ppl_wbuf_assembler
       end
     end
 
-    // A stripe padded outside a dump first has its pad share admitted, and takes no slot from
-    // the request until it closes. In a dump it closes at once, because the dump pays its pads.
-    logic pad_held;
+    // Every stripe of a host or the dump stream closes only after ppl_nrg has taken it out of
+    // the buffered count, and takes no slot from its request until it closes.
+    logic close_held;
 
-    assign pad_held = (pad_valid_q && (pad_queue_q == queue_t'(q))) || pad_granted_q[q];
-    assign pad_wanted[q] = open_q[q] && !inflight_q[q] && (open_count_q[q] != '0) &&
-        (open_count_q[q] < FULL) && (length[q] == '0) && (flushed || timed_out) && !dump_mode &&
-        !pad_held;
+    assign close_held = (close_req_q && (close_queue_q == queue_t'(q))) || close_granted_q[q];
+    assign close_wanted[q] = open_q[q] && !inflight_q[q] && !close_held && ((open_count_q[q] == FULL)
+        || ((open_count_q[q] != '0) && (length[q] == '0) && (flushed || dump_mode || timed_out)));
 
     assign eligible[q] = ready && serve && (length[q] != '0) && !head_pending[q] && !inflight_q[q]
-        && !(requeue_valid && (requeue_queue == queue_t'(q))) && !pad_held
+        && !(requeue_valid && (requeue_queue == queue_t'(q))) && !close_held
         && (open_q[q] ? (open_count_q[q] < FULL) : alloc_available);
-    assign closable[q] = open_q[q] && !inflight_q[q] && ((open_count_q[q] == FULL)
-        || ((open_count_q[q] != '0) && (pad_granted_q[q] || ((length[q] == '0) && dump_mode))));
+    assign closable[q] = close_granted_q[q];
   end
 
-  // pad share requests, one at a time, dropped when a dump starts
-  logic [QUEUE_INDEX_W-1:0] pad_pick_index;
-  logic pad_take;
+  // close requests, one at a time
+  logic [QUEUE_INDEX_W-1:0] close_pick_index;
+  logic close_take;
 
   ppl_rr_arb #(
       .N(QUEUES)
-  ) u_pad_arb (
+  ) u_close_request_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .request(pad_wanted & {QUEUES{!pad_valid_q}}),
-      .accept(!pad_valid_q && (pad_wanted != '0)),
+      .request(close_wanted & {QUEUES{!close_req_q}}),
+      .accept(!close_req_q && (close_wanted != '0)),
       .grant(),
-      .grant_index(pad_pick_index)
+      .grant_index(close_pick_index)
   );
 
-  assign pad_take = pad_valid_q && pad_gnt;
+  assign close_take = close_req_q && close_gnt;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pad_valid_q <= 1'b0;
-      pad_queue_q <= '0;
-      pad_units_q <= '0;
-    end else if (pad_valid_q) begin
-      if (pad_take || dump_mode) begin
-        pad_valid_q <= 1'b0;
+      close_req_q   <= 1'b0;
+      close_queue_q <= '0;
+      close_live_q  <= '0;
+    end else if (close_req_q) begin
+      if (close_take) begin
+        close_req_q <= 1'b0;
       end
-    end else if (pad_wanted != '0) begin
-      pad_valid_q <= 1'b1;
-      pad_queue_q <= queue_t'(pad_pick_index);
-      pad_units_q <= FULL - open_count_q[pad_pick_index];
+    end else if (close_wanted != '0) begin
+      close_req_q   <= 1'b1;
+      close_queue_q <= queue_t'(close_pick_index);
+      close_live_q  <= open_count_q[close_pick_index];
     end
   end
 
-  assign pad_req_valid = pad_valid_q;
-  assign pad_req_units = pad_units_q;
+  assign close_req_valid  = close_req_q;
+  assign close_req_stream = stream_of_queue(close_queue_q, DUMP_QUEUE);
+  assign close_req_live   = close_live_q;
 
   // a gc group still closes in a dump, and is then let go instead of placed
   assign closable[QUEUES] = gc_open_q && gc_full_q;
@@ -341,7 +341,7 @@ module ppl_wbuf_assembler
         open_count_q[q] <= '0;
         inflight_q[q] <= 1'b0;
         idle_q[q] <= '0;
-        pad_granted_q[q] <= 1'b0;
+        close_granted_q[q] <= 1'b0;
       end else begin
         if (pop_here && !open_q[q]) begin
           open_q[q] <= 1'b1;
@@ -361,9 +361,9 @@ module ppl_wbuf_assembler
         end
 
         if (close_here) begin
-          pad_granted_q[q] <= 1'b0;
-        end else if (pad_take && (pad_queue_q == queue_t'(q))) begin
-          pad_granted_q[q] <= 1'b1;
+          close_granted_q[q] <= 1'b0;
+        end else if (close_take && (close_queue_q == queue_t'(q))) begin
+          close_granted_q[q] <= 1'b1;
         end
 
         if (!open_q[q] || (open_count_q[q] == '0) || added || close_here) begin
@@ -623,14 +623,17 @@ module ppl_wbuf_assembler
       gc_take && gc_open_q && (gc_count_q == FULL - 1'b1) |-> gc_head.last);
   a_free_room :
   assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> free_ready);
-  a_pad_req_held :
+  a_close_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pad_req_valid && !pad_gnt && !dump_mode |=> pad_req_valid && $stable(
-      pad_req_units
+      close_req_valid && !close_gnt |=> close_req_valid && $stable(
+      {close_req_stream, close_req_live}
   ));
-  a_pad_units :
+  a_close_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pad_req_valid |-> (pad_req_units != '0) && (pad_req_units < FULL));
+      close_req_valid |-> (close_req_live != '0) && (close_req_live <= FULL));
+  a_close_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close && !close_grant[QUEUES] |-> (close_grant[QUEUES-1:0] & ~close_granted_q) == '0);
   a_drop_in_dump :
   assert property (@(posedge clk) disable iff (!rst_n)
       drop_valid |-> dump_mode && (drop_job.stream == STREAM_GC));

@@ -126,9 +126,10 @@ module tb_wbuf;
   logic [GC_SLOT_W-1:0] gcx_gc_slot;
   logic gcx_last;
   logic nrg_gc_drop_valid;
-  logic pad_req_valid;
-  logic [UNIT_W:0] pad_req_units;
-  logic pad_gnt;
+  logic close_req_valid;
+  logic [STREAM_W-1:0] close_req_stream;
+  logic [UNIT_W:0] close_req_live;
+  logic close_gnt;
   logic [GC_SLOT_W-1:0] gcd_gc_slot;
   ppa_t gcd_ppa;
   logic place_req_valid;
@@ -212,9 +213,10 @@ module tb_wbuf;
       .gcx_gc_slot(gcx_gc_slot),
       .gcx_last(gcx_last),
       .nrg_gc_drop_valid(nrg_gc_drop_valid),
-      .pad_req_valid(pad_req_valid),
-      .pad_req_units(pad_req_units),
-      .pad_gnt(pad_gnt),
+      .close_req_valid(close_req_valid),
+      .close_req_stream(close_req_stream),
+      .close_req_live(close_req_live),
+      .close_gnt(close_gnt),
       .place_req_valid(place_req_valid),
       .place_req_ready(place_req_ready),
       .place_req(place_req),
@@ -307,9 +309,9 @@ module tb_wbuf;
   int commit_pct;
   int cq_ready_pct;
   int place_ready_pct;
-  int pad_gnt_pct = 40;
-  int pad_grants[$];
-  int n_pad_grants;
+  int close_gnt_pct = 40;
+  int close_grants[$];
+  int n_close_grants;
   int prg_ready_pct;
   int fail_pct;
   int force_fail;
@@ -396,7 +398,7 @@ module tb_wbuf;
   endfunction
 
   function automatic void model_reset();
-    pad_grants.delete();
+    close_grants.delete();
     for (int s = 0; s < SLOTS; s++) begin
       phase[s] = P_FREE;
       superseded[s] = 1'b0;
@@ -666,23 +668,25 @@ module tb_wbuf;
       fail("gc stripe does not hold exactly its group");
     end
 
-    // a host stripe padded outside a dump has its pad share admitted first
-    if (!stripe.gc && stream != DUMP && stripe.count < UNITS) begin
+    // every host or dump stripe was granted its close, with the stream of its slots and its units
+    if (!stripe.gc && stripe.count != 0) begin
       int found;
+      int key;
       found = -1;
-      foreach (pad_grants[i]) begin
-        if (found < 0 && pad_grants[i] == UNITS - stripe.count) begin
+      key   = (queue_stream[stripe.slots[0]] << 8) | stripe.count;
+      foreach (close_grants[i]) begin
+        if (found < 0 && close_grants[i] == key) begin
           found = i;
         end
       end
       if (found < 0) begin
         fail($sformatf(
-             "stripe of stream %0d padded by %0d units without a granted pad share",
-             stream,
-             UNITS - stripe.count
+             "stripe of stream %0d with %0d units programmed without a granted close",
+             queue_stream[stripe.slots[0]],
+             stripe.count
              ));
       end else begin
-        pad_grants.delete(found);
+        close_grants.delete(found);
       end
     end
     count_change(programmed_sb, stripe.sb, stripe.count);
@@ -825,7 +829,7 @@ module tb_wbuf;
     if (!rst_n || !running) begin
       drive_idle();
       place_req_ready <= 1'b0;
-      pad_gnt <= 1'b0;
+      close_gnt <= 1'b0;
       prg_req_ready <= 1'b0;
       cq_ready <= 1'b0;
       gcu_valid <= 1'b0;
@@ -1029,15 +1033,15 @@ module tb_wbuf;
       end
       place_req_ready <= chance(place_ready_pct);
 
-      // pad shares, granted at random as the energy unit would
-      if (pad_req_valid && pad_gnt) begin
-        if (pad_req_units == '0 || int'(pad_req_units) >= UNITS || dump_mode) begin
-          fail($sformatf("pad share asked for %0d units, dump mode %0d", pad_req_units, dump_mode));
+      // stripe closes, granted at random as the energy unit would
+      if (close_req_valid && close_gnt) begin
+        if (close_req_live == '0 || int'(close_req_live) > UNITS) begin
+          fail($sformatf("close asked for %0d units", close_req_live));
         end
-        pad_grants.push_back(int'(pad_req_units));
-        n_pad_grants++;
+        close_grants.push_back((int'(close_req_stream) << 8) | int'(close_req_live));
+        n_close_grants++;
       end
-      pad_gnt <= chance(pad_gnt_pct);
+      close_gnt <= chance(close_gnt_pct);
       if (placing.size() != 0 && placing[0].due <= cycle) begin
         place_rsp_t rsp;
         int p;
@@ -1402,6 +1406,9 @@ module tb_wbuf;
            gc_drop_pulses
            ));
     end
+    if (close_grants.size() != 0) begin
+      fail($sformatf("%s: %0d granted closes never programmed", name, close_grants.size()));
+    end
     if (expect_sub.size() != 0 || expect_return.size() != 0) begin
       fail($sformatf(
            "%s: %0d pending subs and %0d returns never seen",
@@ -1743,7 +1750,6 @@ module tb_wbuf;
     drain_slots("dump mode");
     dump_mode  = 1'b0;
     dump_ended = cycle;
-    pad_grants.delete();
     drain("dump mode, then gc");
 
     // commits that meet a DRAM error keep their slots for the dump
@@ -1761,9 +1767,8 @@ module tb_wbuf;
     dump_mode  = 1'b1;
     dump_since = cycle;
     drain_slots("commit errors, then dump");
-    dump_mode  = 1'b0;
+    dump_mode = 1'b0;
     dump_ended = cycle;
-    pad_grants.delete();
     commit_errors = 1'b0;
     drain("commit errors, then gc");
 
@@ -1773,7 +1778,7 @@ module tb_wbuf;
     $display("corner cases: both lanes %0d, bypass reads %0d, gc units let go in a dump %0d",
              c_both_lanes, c_bypass_reads, n_gc_dropped);
     if (n_dur_checks == 0 || n_hits == 0 || n_fails == 0 || n_pads == 0 || n_errors == 0
-        || n_remaps == 0 || n_gc_stripes == 0 || n_gc_dropped == 0 || n_pad_grants == 0
+        || n_remaps == 0 || n_gc_stripes == 0 || n_gc_dropped == 0 || n_close_grants == 0
         || c_joint == 0
         || c_two_releases == 0
         || c_drops == 0 || c_requeues == 0 || c_both_lanes == 0 || c_bypass_reads == 0) begin
