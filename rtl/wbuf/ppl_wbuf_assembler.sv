@@ -19,6 +19,12 @@ module ppl_wbuf_assembler
 
     input logic [QUEUES-1:0][LENGTH_W-1:0] length,
     input logic [QUEUES-1:0] head_pending,
+
+    // admitted writes announced with their stream, and their installs into the queues
+    input logic wq_valid,
+    input stream_t wq_stream,
+    input logic push_valid,
+    input queue_t push_queue,
     input logic requeue_valid,
     input queue_t requeue_queue,
 
@@ -64,7 +70,13 @@ module ppl_wbuf_assembler
 
     output logic pend_add_valid,
     output logic [SB_W-1:0] pend_add_sb,
-    output unit_count_t pend_add_count
+    output unit_count_t pend_add_count,
+
+    // stripe closes, each taken by ppl_nrg out of the buffered count before it happens
+    output logic close_req_valid,
+    output stream_t close_req_stream,
+    output unit_count_t close_req_live,
+    input logic close_gnt
 );
 
   localparam unit_count_t FULL = unit_count_t'(UNITS_PER_PAGE);
@@ -133,6 +145,12 @@ module ppl_wbuf_assembler
   logic [QUEUES-1:0][31:0] idle_q;
   logic [QUEUES-1:0] flush_pending_q;
   logic [QUEUES-1:0] timed_out_q;
+  logic [QUEUES-1:0][LENGTH_W-1:0] arriving_q;
+  logic [QUEUES-1:0] close_wanted;
+  logic [QUEUES-1:0] close_granted_q;
+  logic close_req_q;
+  queue_t close_queue_q;
+  unit_count_t close_live_q;
   logic [QUEUES-1:0] eligible;
   logic [CLOSERS-1:0] closable;
   logic [QUEUES-1:0] pop_grant;
@@ -166,7 +184,28 @@ module ppl_wbuf_assembler
       end
     end
 
-    assign timed_out = timed_out_q[q] && (idle_q[q] != '0);
+    // The idle timeout pads only a stream with no admitted write still on its way to the queue.
+    // Such a write stays in the stream's buffered count, so a stripe padded before it arrives would
+    // leave that count's stripe in the debt and add the program cost on top.
+    logic announced;
+    logic arrived;
+
+    assign announced = wq_valid && (queue_of_stream(wq_stream, DUMP_QUEUE) == queue_t'(q));
+    assign arrived   = push_valid && (push_queue == queue_t'(q));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        arriving_q[q] <= '0;
+      end else begin
+        arriving_q[q] <= arriving_q[q] + LENGTH_W'(announced) - LENGTH_W'(arrived && (arriving_q[q] != '0));
+      end
+    end
+
+    assign timed_out = timed_out_q[q] && (idle_q[q] != '0) && (arriving_q[q] == '0);
+
+    a_arrival_announced :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        arrived && (queue_t'(q) != DUMP_QUEUE) |-> (arriving_q[q] != '0) || announced);
 
     // A flush is kept until the queue holds no slot, because it can come as a one-cycle pulse and
     // a close serves one queue per cycle.
@@ -182,12 +221,56 @@ module ppl_wbuf_assembler
       end
     end
 
-    assign eligible[q] = ready && serve && (length[q] != '0) && !head_pending[q] && !inflight_q[q]
-        && !(requeue_valid && (requeue_queue == queue_t'(q)))
-        && (open_q[q] ? (open_count_q[q] < FULL) : alloc_available);
-    assign closable[q] = open_q[q] && !inflight_q[q] && ((open_count_q[q] == FULL)
+    // Every stripe of a host or the dump stream closes only after ppl_nrg has taken it out of
+    // the buffered count, and takes no slot from its request until it closes.
+    logic close_held;
+
+    assign close_held = (close_req_q && (close_queue_q == queue_t'(q))) || close_granted_q[q];
+    assign close_wanted[q] = open_q[q] && !inflight_q[q] && !close_held && ((open_count_q[q] == FULL)
         || ((open_count_q[q] != '0) && (length[q] == '0) && (flushed || dump_mode || timed_out)));
+
+    assign eligible[q] = ready && serve && (length[q] != '0) && !head_pending[q] && !inflight_q[q]
+        && !(requeue_valid && (requeue_queue == queue_t'(q))) && !close_held
+        && (open_q[q] ? (open_count_q[q] < FULL) : alloc_available);
+    assign closable[q] = close_granted_q[q];
   end
+
+  // close requests, one at a time
+  logic [QUEUE_INDEX_W-1:0] close_pick_index;
+  logic close_take;
+
+  ppl_rr_arb #(
+      .N(QUEUES)
+  ) u_close_request_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(close_wanted & {QUEUES{!close_req_q}}),
+      .accept(!close_req_q && (close_wanted != '0)),
+      .grant(),
+      .grant_index(close_pick_index)
+  );
+
+  assign close_take = close_req_q && close_gnt;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_req_q   <= 1'b0;
+      close_queue_q <= '0;
+      close_live_q  <= '0;
+    end else if (close_req_q) begin
+      if (close_take) begin
+        close_req_q <= 1'b0;
+      end
+    end else if (close_wanted != '0) begin
+      close_req_q   <= 1'b1;
+      close_queue_q <= queue_t'(close_pick_index);
+      close_live_q  <= open_count_q[close_pick_index];
+    end
+  end
+
+  assign close_req_valid  = close_req_q;
+  assign close_req_stream = stream_of_queue(close_queue_q, DUMP_QUEUE);
+  assign close_req_live   = close_live_q;
 
   // a gc group still closes in a dump, and is then let go instead of placed
   assign closable[QUEUES] = gc_open_q && gc_full_q;
@@ -258,6 +341,7 @@ module ppl_wbuf_assembler
         open_count_q[q] <= '0;
         inflight_q[q] <= 1'b0;
         idle_q[q] <= '0;
+        close_granted_q[q] <= 1'b0;
       end else begin
         if (pop_here && !open_q[q]) begin
           open_q[q] <= 1'b1;
@@ -274,6 +358,12 @@ module ppl_wbuf_assembler
           inflight_q[q] <= 1'b1;
         end else if (done_here) begin
           inflight_q[q] <= 1'b0;
+        end
+
+        if (close_here) begin
+          close_granted_q[q] <= 1'b0;
+        end else if (close_take && (close_queue_q == queue_t'(q))) begin
+          close_granted_q[q] <= 1'b1;
         end
 
         if (!open_q[q] || (open_count_q[q] == '0) || added || close_here) begin
@@ -533,6 +623,17 @@ module ppl_wbuf_assembler
       gc_take && gc_open_q && (gc_count_q == FULL - 1'b1) |-> gc_head.last);
   a_free_room :
   assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> free_ready);
+  a_close_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_req_valid && !close_gnt |=> close_req_valid && $stable(
+      {close_req_stream, close_req_live}
+  ));
+  a_close_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_req_valid |-> (close_req_live != '0) && (close_req_live <= FULL));
+  a_close_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close && !close_grant[QUEUES] |-> (close_grant[QUEUES-1:0] & ~close_granted_q) == '0);
   a_drop_in_dump :
   assert property (@(posedge clk) disable iff (!rst_n)
       drop_valid |-> dump_mode && (drop_job.stream == STREAM_GC));

@@ -126,6 +126,10 @@ module tb_wbuf;
   logic [GC_SLOT_W-1:0] gcx_gc_slot;
   logic gcx_last;
   logic nrg_gc_drop_valid;
+  logic close_req_valid;
+  logic [STREAM_W-1:0] close_req_stream;
+  logic [UNIT_W:0] close_req_live;
+  logic close_gnt;
   logic [GC_SLOT_W-1:0] gcd_gc_slot;
   ppa_t gcd_ppa;
   logic place_req_valid;
@@ -209,6 +213,10 @@ module tb_wbuf;
       .gcx_gc_slot(gcx_gc_slot),
       .gcx_last(gcx_last),
       .nrg_gc_drop_valid(nrg_gc_drop_valid),
+      .close_req_valid(close_req_valid),
+      .close_req_stream(close_req_stream),
+      .close_req_live(close_req_live),
+      .close_gnt(close_gnt),
       .place_req_valid(place_req_valid),
       .place_req_ready(place_req_ready),
       .place_req(place_req),
@@ -301,6 +309,9 @@ module tb_wbuf;
   int commit_pct;
   int cq_ready_pct;
   int place_ready_pct;
+  int close_gnt_pct = 40;
+  int close_grants[$];
+  int n_close_grants;
   int prg_ready_pct;
   int fail_pct;
   int force_fail;
@@ -347,6 +358,7 @@ module tb_wbuf;
   int n_gc_stripes;
   int n_gc_retries;
   int n_gc_dropped;
+  int install_hold = 0;
   int gc_drop_pulses;
   int gc_drop_expected;
   int gc_dropped_of[GC_SLOTS];
@@ -386,6 +398,7 @@ module tb_wbuf;
   endfunction
 
   function automatic void model_reset();
+    close_grants.delete();
     for (int s = 0; s < SLOTS; s++) begin
       phase[s] = P_FREE;
       superseded[s] = 1'b0;
@@ -654,6 +667,28 @@ module tb_wbuf;
     if (stripe.gc && stripe.count != gc_size[stripe.slots[0]]) begin
       fail("gc stripe does not hold exactly its group");
     end
+
+    // every host or dump stripe was granted its close, with the stream of its slots and its units
+    if (!stripe.gc && stripe.count != 0) begin
+      int found;
+      int key;
+      found = -1;
+      key   = (queue_stream[stripe.slots[0]] << 8) | stripe.count;
+      foreach (close_grants[i]) begin
+        if (found < 0 && close_grants[i] == key) begin
+          found = i;
+        end
+      end
+      if (found < 0) begin
+        fail($sformatf(
+             "stripe of stream %0d with %0d units programmed without a granted close",
+             queue_stream[stripe.slots[0]],
+             stripe.count
+             ));
+      end else begin
+        close_grants.delete(found);
+      end
+    end
     count_change(programmed_sb, stripe.sb, stripe.count);
     if (!added_sb.exists(stripe.sb) || added_sb[stripe.sb] < programmed_sb[stripe.sb]) begin
       fail($sformatf("superblock %0d programmed beyond its pending add", stripe.sb));
@@ -794,6 +829,7 @@ module tb_wbuf;
     if (!rst_n || !running) begin
       drive_idle();
       place_req_ready <= 1'b0;
+      close_gnt <= 1'b0;
       prg_req_ready <= 1'b0;
       cq_ready <= 1'b0;
       gcu_valid <= 1'b0;
@@ -996,6 +1032,16 @@ module tb_wbuf;
                           due: cycle + longint'(rand_range(1, 12))});
       end
       place_req_ready <= chance(place_ready_pct);
+
+      // stripe closes, granted at random as the energy unit would
+      if (close_req_valid && close_gnt) begin
+        if (close_req_live == '0 || int'(close_req_live) > UNITS) begin
+          fail($sformatf("close asked for %0d units", close_req_live));
+        end
+        close_grants.push_back((int'(close_req_stream) << 8) | int'(close_req_live));
+        n_close_grants++;
+      end
+      close_gnt <= chance(close_gnt_pct);
       if (placing.size() != 0 && placing[0].due <= cycle) begin
         place_rsp_t rsp;
         int p;
@@ -1174,7 +1220,8 @@ module tb_wbuf;
             wq_valid  <= 1'b1;
             wq_slot   <= slot_t'(n);
             wq_stream <= STREAM_W'(stream);
-            installs.push_back('{slot: n, lpa: lpa, due: cycle + longint'(rand_range(1, 6))});
+            installs.push_back('{slot: n, lpa: lpa,
+                               due: cycle + longint'(rand_range(1, 6) + install_hold)});
           end
         end
       end
@@ -1359,6 +1406,9 @@ module tb_wbuf;
            gc_drop_pulses
            ));
     end
+    if (close_grants.size() != 0) begin
+      fail($sformatf("%s: %0d granted closes never programmed", name, close_grants.size()));
+    end
     if (expect_sub.size() != 0 || expect_return.size() != 0) begin
       fail($sformatf(
            "%s: %0d pending subs and %0d returns never seen",
@@ -1538,6 +1588,35 @@ module tb_wbuf;
     idle_timeout = 32'd0;
     drain("idle timeout");
 
+    // no idle pad while an admitted write of the stream is still on its way to the queue
+    begin
+      int stripes_before;
+      idle_timeout = 32'd200;
+      for (int i = 0; i < 3; i++) begin
+        write_lpa(30 + i, 2);
+      end
+      install_hold = 800;
+      directed.push_back('{kind: OP_WRITE, lpa: 35, stream: 2, slot: -1});
+      while (directed.size() != 0) begin
+        @(negedge clk);
+      end
+      install_hold = 0;
+      stripes_before = n_stripes;
+      started = cycle;
+      wait_cycles(700);
+      if (n_stripes != stripes_before) begin
+        fail("idle timeout padded a stream with an admitted write still on its way");
+      end
+      while (cycle < started + 1400 && n_stripes == stripes_before) begin
+        @(negedge clk);
+      end
+      if (!(n_stripes == stripes_before + 1 && last_stripe_count == 4)) begin
+        fail("no padded stripe of four after the held write arrived");
+      end
+      idle_timeout = 32'd0;
+      drain("idle timeout with a write on its way");
+    end
+
     // flush pads the partial stripe of the streams it names, and only those
     for (int i = 0; i < 3; i++) begin
       write_lpa(40 + i, 3);
@@ -1699,7 +1778,8 @@ module tb_wbuf;
     $display("corner cases: both lanes %0d, bypass reads %0d, gc units let go in a dump %0d",
              c_both_lanes, c_bypass_reads, n_gc_dropped);
     if (n_dur_checks == 0 || n_hits == 0 || n_fails == 0 || n_pads == 0 || n_errors == 0
-        || n_remaps == 0 || n_gc_stripes == 0 || n_gc_dropped == 0 || c_joint == 0
+        || n_remaps == 0 || n_gc_stripes == 0 || n_gc_dropped == 0 || n_close_grants == 0
+        || c_joint == 0
         || c_two_releases == 0
         || c_drops == 0 || c_requeues == 0 || c_both_lanes == 0 || c_bypass_reads == 0) begin
       fail("a check or corner case never ran");
