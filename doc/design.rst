@@ -1218,8 +1218,9 @@ Debt bookkeeping
 ``ppl_nrg`` keeps the debt of :doc:`interface` (section Debt and admission) in
 a register that events add to and subtract from. It keeps the counts ``B_s``
 and ``R`` with their remainders modulo 16 and 4,092, so the ceiling terms
-change only when a remainder wraps. The internal sum is wide enough never to
-overflow, and ``DEBT`` shows it saturated to 48 bits. Cost registers are
+change only when a remainder wraps, and the count ``C`` of closed stripes.
+The internal sum is wide enough never to overflow, and ``DEBT`` shows it
+saturated to 48 bits. Cost registers are
 locked while mounted, so every cost leaves the debt exactly as it entered.
 
 .. list-table::
@@ -1233,10 +1234,14 @@ locked while mounted, so every cost leaves the debt exactly as it entered.
        die erase
      - ``ppl_nrg``
      - Its cost, in the grant cycle
+   * - Stripe of a host or dump stream closed
+     - ``ppl_wbuf``, as a request that ``ppl_nrg`` grants
+     - ``B_s`` falls by the live units and ``C`` rises by one, in the grant
+       cycle
    * - Stripe of a host or dump stream handed to the scheduler
      - ``ppl_wbuf`` and ``ppl_fop``, both when the scheduler takes the header
-     - ``B_s`` falls by the live units, program cost added. A GC stripe adds
-       nothing here, since its program was admitted
+     - ``C`` falls by one, program cost added. A GC stripe adds nothing here,
+       since its program was admitted
    * - GC stripe placed again after its program failed
      - ``ppl_fop``, when it takes the header
      - Program cost added again, since the failure removed it
@@ -1248,7 +1253,8 @@ locked while mounted, so every cost leaves the debt exactly as it entered.
      - ``B_s`` and ``R`` fall by one
    * - Failed program
      - ``ppl_wbuf``, ``ppl_fop``
-     - Program cost removed, ``B_s`` rises by the live units
+     - Program cost removed, ``B_s`` rises by the live units, which a new
+       close takes out again before the stripe is placed again
    * - Host lookup without a PPA
      - ``ppl_map``
      - ``COST_READ`` removed
@@ -1268,7 +1274,13 @@ locked while mounted, so every cost leaves the debt exactly as it entered.
 Admission serves ``ppl_cmd``, ``ppl_gc`` and ``ppl_blk`` round robin with at
 most one grant per cycle, and adds the cost in the grant cycle. Erases need
 ``ERASE_MARGIN`` more room, so they are the first steps held as the debt
-rises.
+rises. A stripe close from ``ppl_wbuf`` (``close_req_valid``, its stream and
+live units, held until ``close_gnt``) is decided from the stream's remainder
+before the cycle's events. It is granted ahead of the other requests when it
+costs nothing, during a dump, or when ``STRIPE`` more fits under the ceiling,
+and no other request is granted in that cycle. A close also waits while the
+units of a failed program are still on their way into ``B_s`` (up to six
+cycles), since the close may hold them and the count must not go below zero.
 
 Health test
 ~~~~~~~~~~~

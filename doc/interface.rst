@@ -740,6 +740,7 @@ log page. Then::
                  + N_read × COST_READ + N_erase × COST_ERASE
                  + N_log × COST_LOG_PAGE
                  + Σ over streams s of ceil(B_s / 16) × STRIPE
+                 + C × STRIPE
                  + ceil(R / RPP) × COST_LOG_PAGE )
 
 .. list-table::
@@ -766,9 +767,13 @@ log page. Then::
      - Log, summary, commit and anchor pages handed to the flash scheduler
        whose status has not returned
    * - ``B_s``
-     - Admitted writes of stream ``s`` whose slot is neither in a stripe
-       handed to the flash scheduler nor dropped as superseded, plus units
-       returned to the stream by a failed program
+     - Admitted writes of stream ``s`` whose slot is neither in a closed
+       stripe nor dropped as superseded, plus units returned to the stream by
+       a failed program
+   * - ``C``
+     - Stripes of host and dump streams that the write buffer has closed
+       (full, padded or closed by a dump) and not yet handed to the flash
+       scheduler
    * - ``R``
      - Records staged and not yet in a page handed to the flash scheduler,
        plus expected records: one per admitted write not yet committed or
@@ -776,11 +781,15 @@ log page. Then::
        not retired, and one per unit of an admitted GC program not yet
        remapped
 
-Because a write is charged its share of the dearer of an SLC and a TLC stripe,
-rounded up to whole stripes per stream, handing a stripe to the flash
-scheduler never raises the debt. A stripe is therefore issued without
-admission, and so are log pages, summary, commit and anchor pages, commits and
-remaps. Only these steps raise the debt and pass admission:
+A write is charged its share of the dearer of an SLC and a TLC stripe, rounded
+up to whole stripes per stream. Closing a stripe moves its live units out of
+``B_s`` and adds one to ``C``. A full stripe always takes ``ceil(B_s / 16)``
+down by one, so its close costs nothing, but a padded stripe raises the debt
+by ``STRIPE`` unless ``ceil(B_s / 16)`` falls with it.
+Handing a closed stripe to the flash scheduler moves it from ``C`` to the
+program counts and never raises the debt. Stripes are therefore handed over
+without admission, and so are log pages, summary, commit and anchor pages,
+commits and remaps. Only these steps raise the debt and pass admission:
 
 .. list-table::
    :header-rows: 1
@@ -804,18 +813,23 @@ remaps. Only these steps raise the debt and pass admission:
        ``COST_LOG_PAGE`` for 16 records
    * - Erase of one die's block
      - ``COST_ERASE``
+   * - Stripe close
+     - ``STRIPE``, unless ``ceil(B_s / 16)`` falls with the close
 
 The admission ceiling is ``floor(ESTIMATE × HEADROOM / 2^16)``, or during a
 health test the smaller of that and ``E_low − 256 × HT_MARGIN`` (zero if
 negative), where ``E_low`` is the estimate formula at code
 ``HT_THRESH_LOW``. A step is granted in a cycle only if
 ``DEBT + 256 × cost ≤ ceiling``, and an erase only if
-``DEBT + 256 × (cost + ERASE_MARGIN) ≤ ceiling``. This holds for every step,
-including a host write whose cost is zero. At most one step is granted per
-cycle, and its cost enters ``DEBT`` in that cycle, so every comparison sees
-every earlier grant. Requests from intake, GC and the block manager are
-served round robin. A request waits until it is granted, and
-``CNT_ADMIT_HELD`` counts the requests that waited at least one cycle.
+``DEBT + 256 × (cost + ERASE_MARGIN) ≤ ceiling``. This holds for every step
+but a stripe close, including a host write whose cost is zero. A close that
+costs nothing is granted whatever the debt, and during a dump every close is
+granted at once, because the dump's fixed part pays for its padding. At most
+one step is granted per cycle, and its cost enters ``DEBT`` in that cycle, so
+every comparison sees every earlier grant. A close that can be granted goes
+first, and requests from intake, GC and the block manager are served round
+robin. A request waits until it is granted, and ``CNT_ADMIT_HELD`` counts the
+requests of intake, GC and the block manager that waited at least one cycle.
 
 The cost registers are upper bounds set by firmware and are locked while
 mounted, so a cost leaves the debt exactly as it entered. The sum is kept

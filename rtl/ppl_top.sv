@@ -229,6 +229,10 @@ module ppl_top
   logic nrg_return_valid;
   logic [STREAM_W-1:0] nrg_return_stream;
   logic [UNIT_W:0] nrg_return_count;
+  logic close_req_valid;
+  logic [STREAM_W-1:0] close_req_stream;
+  logic [UNIT_W:0] close_req_live;
+  logic close_gnt;
   logic wbuf_flush_req;
   logic [Streams-1:0] wbuf_flush_stream;
 
@@ -833,10 +837,10 @@ module ppl_top
       .gcx_gc_slot(gcx_gc_slot),
       .gcx_last(),
       .nrg_gc_drop_valid(gc_drop_valid),
-      .close_req_valid(),
-      .close_req_stream(),
-      .close_req_live(),
-      .close_gnt(1'b1),
+      .close_req_valid(close_req_valid),
+      .close_req_stream(close_req_stream),
+      .close_req_live(close_req_live),
+      .close_gnt(close_gnt),
       .place_req_valid(place_req_valid),
       .place_req_ready(place_req_ready),
       .place_req(place_req),
@@ -1145,6 +1149,10 @@ module ppl_top
       .nrg_return_valid(nrg_return_valid),
       .nrg_return_stream(nrg_return_stream),
       .nrg_return_count(nrg_return_count),
+      .close_req_valid(close_req_valid),
+      .close_req_stream(close_req_stream),
+      .close_req_live(close_req_live),
+      .close_gnt(close_gnt),
       .nrg_issue_valid(nrg_issue_valid),
       .nrg_issue_class(nrg_issue_cost),
       .nrg_done_valid(nrg_done_valid),

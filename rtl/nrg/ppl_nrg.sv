@@ -36,6 +36,10 @@ module ppl_nrg
     input logic nrg_return_valid,
     input logic [ppl_pkg::STREAM_W-1:0] nrg_return_stream,
     input logic [LIVE_W-1:0] nrg_return_count,
+    input logic close_req_valid,
+    input logic [ppl_pkg::STREAM_W-1:0] close_req_stream,
+    input logic [LIVE_W-1:0] close_req_live,
+    output logic close_gnt,
 
     // flash scheduler, one lane per channel
     input logic [FLASH_LANES-1:0] nrg_issue_valid,
@@ -148,6 +152,8 @@ module ppl_nrg
   logic [PAGE_QUOTIENT_W-1:0] applied_record_pages;
   logic [STREAMS-1:0][LIVE_W:0] applied_buffer_remove;
   logic [STREAMS-1:0][LIVE_W-1:0] applied_buffer_add;
+  logic applied_closed_remove;
+  logic return_pending;
 
   ppl_nrg_events u_events (
       .clk(clk),
@@ -184,7 +190,9 @@ module ppl_nrg
       .applied_record_remainder(applied_record_remainder),
       .applied_record_pages(applied_record_pages),
       .applied_buffer_remove(applied_buffer_remove),
-      .applied_buffer_add(applied_buffer_add)
+      .applied_buffer_add(applied_buffer_add),
+      .applied_closed_remove(applied_closed_remove),
+      .return_pending(return_pending)
   );
 
   // admission
@@ -226,6 +234,12 @@ module ppl_nrg
       .req_gnt(req_gnt),
       .step(step),
       .held_event(adm_held_event),
+      .close_valid(close_req_valid),
+      .close_stream(close_req_stream),
+      .close_live(close_req_live),
+      .dump_active(dump_active),
+      .return_pending(return_pending),
+      .close_gnt(close_gnt),
       .limit(limit),
       .debt_base(debt_base),
       .debt_pending_step(debt_pending_step),
@@ -253,6 +267,9 @@ module ppl_nrg
       .page_stripe_cost(page_stripe_cost),
       .grant(req_gnt),
       .step(step),
+      .close_grant(close_gnt),
+      .close_stream(close_req_stream),
+      .close_live(close_req_live),
       .applied_linear(applied_linear),
       .applied_class_add(applied_class_add),
       .applied_class_remove(applied_class_remove),
@@ -261,6 +278,7 @@ module ppl_nrg
       .applied_record_pages(applied_record_pages),
       .applied_buffer_remove(applied_buffer_remove),
       .applied_buffer_add(applied_buffer_add),
+      .applied_closed_remove(applied_closed_remove),
       .debt_base(debt_base),
       .debt_pending_step(debt_pending_step),
       .debt_pending_linear(debt_pending_linear),
@@ -324,7 +342,7 @@ module ppl_nrg
   assert property (@(posedge clk) disable iff (!rst_n) energy_low |-> req_gnt == '0);
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {req_gnt, energy_low, holdup_load_en, cap_write, ht_done_event}
+      {req_gnt, close_gnt, energy_low, holdup_load_en, cap_write, ht_done_event}
   ));
 
 endmodule

@@ -12,6 +12,14 @@ module ppl_nrg_admit
     output nrg_step_t step[REQUESTERS],
     output logic [REQUESTERS-1:0] held_event,
 
+    // stripe close of the write buffer
+    input logic close_valid,
+    input logic [ppl_pkg::STREAM_W-1:0] close_stream,
+    input logic [LIVE_W-1:0] close_live,
+    input logic dump_active,
+    input logic return_pending,
+    output logic close_gnt,
+
     input acc_t limit[LIMITS],
     input acc_t debt_base,
     input acc_t debt_pending_step,
@@ -67,22 +75,39 @@ module ppl_nrg_admit
     end
   end
 
-  // round robin among the requests that fit
+  // A close raises the debt by a stripe unless its live units take the stream below a stripe
+  // boundary. One that does not, or any close in a dump, is granted whatever the debt. A close
+  // waits while returned units are still in the event pipeline, because it may hold them and the
+  // stream's count must not go below zero.
+  logic [LIVE_W:0] close_room_sum;
+  logic close_raise;
+  logic close_eligible;
+
+  assign close_room_sum = (LIVE_W + 1)'(buffer_room[close_stream]) + (LIVE_W + 1)'(close_live);
+  assign close_raise = close_room_sum < (LIVE_W + 1)'(UNITS_PER_STRIPE);
+  assign close_eligible = alive_q && close_valid && !return_pending &&
+      (dump_active || !close_raise || (fits[LIM_STRIPE] && !energy_low));
+  assign close_gnt = close_eligible;
+
+  // round robin among the requests that fit, after a close
+  logic [REQUESTERS-1:0] open_eligible;
   logic [REQUESTERS-1:0] grant;
   logic [$clog2(REQUESTERS)-1:0] grant_index;
+
+  assign open_eligible = close_eligible ? '0 : eligible;
 
   ppl_rr_arb #(
       .N(REQUESTERS)
   ) u_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .request(eligible),
-      .accept(eligible != '0),
+      .request(open_eligible),
+      .accept(open_eligible != '0),
       .grant(grant),
       .grant_index(grant_index)
   );
 
-  assign req_gnt = grant & eligible;
+  assign req_gnt = grant & open_eligible;
 
   // a request counts as held once, in its first cycle without a grant
   logic [REQUESTERS-1:0] waiting_q;
@@ -115,6 +140,19 @@ module ppl_nrg_admit
 
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(req_gnt));
+  a_close_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) close_gnt |-> req_gnt == '0);
+  a_close_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_gnt && close_raise && !dump_active |-> debt_now <= limit[LIM_STRIPE] && !energy_low);
+  a_close_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_valid && !close_gnt |=> close_valid && $stable(
+      {close_stream, close_live}
+  ));
+  a_close_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_valid |-> close_live != '0 && close_live <= LIVE_W'(UNITS_PER_STRIPE));
   a_grant_index :
   assert property (@(posedge clk) disable iff (!rst_n) req_gnt != '0 |-> req_gnt[grant_index]);
 

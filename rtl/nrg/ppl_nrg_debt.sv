@@ -10,6 +10,9 @@ module ppl_nrg_debt
 
     input logic [REQUESTERS-1:0] grant,
     input nrg_step_t step[REQUESTERS],
+    input logic close_grant,
+    input logic [ppl_pkg::STREAM_W-1:0] close_stream,
+    input logic [LIVE_W-1:0] close_live,
 
     input acc_t applied_linear,
     input logic [COST_CLASSES-1:0][3:0] applied_class_add,
@@ -19,6 +22,7 @@ module ppl_nrg_debt
     input logic [PAGE_QUOTIENT_W-1:0] applied_record_pages,
     input logic [STREAMS-1:0][LIVE_W:0] applied_buffer_remove,
     input logic [STREAMS-1:0][LIVE_W-1:0] applied_buffer_add,
+    input logic applied_closed_remove,
 
     output acc_t debt_base,
     output acc_t debt_pending_step,
@@ -42,6 +46,7 @@ module ppl_nrg_debt
   logic [PAGES_W-1:0] pages_q;
   logic [STREAMS-1:0][BUF_ROOM_W-1:0] buffer_room_q;
   logic [STREAMS-1:0][BUF_STRIPES_W-1:0] stripes_q;
+  logic [BUF_STRIPES_W-1:0] closed_q;
   logic [COST_CLASSES-1:0][OP_COUNT_W-1:0] op_count_q;
 
   // records after the events of this cycle
@@ -78,7 +83,7 @@ module ppl_nrg_debt
   logic signed [BUF_SUM_W-1:0] buffer_sum[STREAMS];
 
   always_comb begin
-    event_stripe_total = '0;
+    event_stripe_total = -$signed(STEP_W'(applied_closed_remove));
     for (int s = 0; s < STREAMS; s++) begin
       buffer_sum[s] = $signed(BUF_SUM_W'(buffer_room_q[s])) + $signed(
           BUF_SUM_W'(applied_buffer_remove[s])) - $signed(BUF_SUM_W'(applied_buffer_add[s]));
@@ -87,6 +92,16 @@ module ppl_nrg_debt
       event_stripe_total = event_stripe_total + $signed(event_stripe_step[s]);
     end
   end
+
+  // a close on top of the events: its stream may drop below a stripe boundary, and one closed
+  // stripe is counted
+  logic [BUF_SUM_W-1:0] close_sum;
+  logic close_drop;
+  logic [BUF_ROOM_W-1:0] close_room;
+
+  assign close_sum  = BUF_SUM_W'(event_buffer_room[close_stream]) + BUF_SUM_W'(close_live);
+  assign close_drop = close_sum >= BUF_SUM_W'(UNITS_PER_STRIPE);
+  assign close_room = close_sum[BUF_ROOM_W-1:0];
 
   // each requester's step on top of the events
   logic [REQUESTERS-1:0] page_inc;
@@ -149,7 +164,8 @@ module ppl_nrg_debt
   end
 
   assign page_step = STEP_W'(event_page_step) + STEP_W'(granted_page_inc);
-  assign stripe_step = event_stripe_total + STEP_W'(granted_stripe_inc);
+  assign stripe_step = event_stripe_total + STEP_W'(granted_stripe_inc)
+      + STEP_W'(close_grant && !close_drop);
   assign page_index = 2'(page_step + STEP_W'(PAGE_STEP_MIN));
   assign stripe_index = 3'(stripe_step + STEP_W'(STRIPE_STEP_MIN));
 
@@ -162,6 +178,7 @@ module ppl_nrg_debt
       pages_q <= '0;
       buffer_room_q <= '0;
       stripes_q <= '0;
+      closed_q <= '0;
       op_count_q <= '0;
     end else begin
       base_q <= base_q + pending_step_q + pending_linear_q + applied_linear;
@@ -174,7 +191,14 @@ module ppl_nrg_debt
         stripes_q[s] <= stripes_q[s] + BUF_STRIPES_W'($signed(
             event_stripe_step[s]
         )) + BUF_STRIPES_W'(stream_inc[s] && event_buffer_room[s] == '0);
+        if (close_grant && close_stream == ppl_pkg::STREAM_W'(s)) begin
+          buffer_room_q[s] <= close_room;
+          stripes_q[s] <= stripes_q[s] + BUF_STRIPES_W'($signed(
+              event_stripe_step[s]
+          )) - BUF_STRIPES_W'(close_drop);
+        end
       end
+      closed_q <= closed_q + BUF_STRIPES_W'(close_grant) - BUF_STRIPES_W'(applied_closed_remove);
       for (int k = 0; k < COST_CLASSES; k++) begin
         op_count_q[k] <= op_count_q[k] + OP_COUNT_W'(applied_class_add[k]) - OP_COUNT_W'(applied_class_remove[k])
             + OP_COUNT_W'(granted && granted_step.counted && granted_step.cost_class == CLASS_W'(k));
@@ -229,6 +253,10 @@ module ppl_nrg_debt
   assert property (@(posedge clk) disable iff (!rst_n) granted |-> granted_step.legal);
   a_grant_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
+  a_close_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) close_grant |-> grant == '0);
+  a_closed_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n) !closed_q[BUF_STRIPES_W-1]);
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream_check
     a_buffered_not_negative :

@@ -38,7 +38,9 @@ module ppl_nrg_events
     output logic [ROOM_W-1:0] applied_record_remainder,
     output logic [PAGE_QUOTIENT_W-1:0] applied_record_pages,
     output logic [STREAMS-1:0][LIVE_W:0] applied_buffer_remove,
-    output logic [STREAMS-1:0][LIVE_W-1:0] applied_buffer_add
+    output logic [STREAMS-1:0][LIVE_W-1:0] applied_buffer_add,
+    output logic applied_closed_remove,
+    output logic return_pending
 );
 
   localparam int unsigned LANE_COUNT_W = 4;
@@ -47,8 +49,6 @@ module ppl_nrg_events
 
   typedef struct packed {
     logic stripe_valid;
-    logic [ppl_pkg::STREAM_W-1:0] stripe_stream;
-    logic [LIVE_W-1:0] stripe_live;
     logic drop_valid;
     logic [ppl_pkg::STREAM_W-1:0] drop_stream;
     logic return_valid;
@@ -84,8 +84,6 @@ module ppl_nrg_events
       any1_q <= 1'b0;
     end else begin
       buffer1_q.stripe_valid <= stripe_valid;
-      buffer1_q.stripe_stream <= stripe_stream;
-      buffer1_q.stripe_live <= stripe_valid ? stripe_live : '0;
       buffer1_q.drop_valid <= drop_valid;
       buffer1_q.drop_stream <= drop_stream;
       buffer1_q.return_valid <= return_valid;
@@ -266,6 +264,8 @@ module ppl_nrg_events
   logic rec5_q;
   logic [STREAMS-1:0][LIVE_W:0] buffer_remove5_q;
   logic [STREAMS-1:0][LIVE_W-1:0] buffer_add5_q;
+  logic closed_remove5_q;
+  logic return5_q;
   logic any5_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -278,6 +278,8 @@ module ppl_nrg_events
       rec5_q <= 1'b0;
       buffer_remove5_q <= '0;
       buffer_add5_q <= '0;
+      closed_remove5_q <= 1'b0;
+      return5_q <= 1'b0;
       any5_q <= 1'b0;
     end else begin
       linear5_q <= class_sum4_q - page_cost_low4_q - (page_cost_high4_q <<< 3);
@@ -288,12 +290,12 @@ module ppl_nrg_events
       rec5_q <= rec4_q;
       for (int s = 0; s < STREAMS; s++) begin
         buffer_remove5_q[s] <= (LIVE_W + 1)'(
-            (buffer4_q.stripe_valid && buffer4_q.stripe_stream == ppl_pkg::STREAM_W'(s))
-            ? buffer4_q.stripe_live : '0)
-            + (LIVE_W + 1)'(buffer4_q.drop_valid && buffer4_q.drop_stream == ppl_pkg::STREAM_W'(s));
+            buffer4_q.drop_valid && buffer4_q.drop_stream == ppl_pkg::STREAM_W'(s));
         buffer_add5_q[s] <= (buffer4_q.return_valid && buffer4_q.return_stream == ppl_pkg::STREAM_W'(s))
             ? buffer4_q.return_count : '0;
       end
+      closed_remove5_q <= buffer4_q.stripe_valid;
+      return5_q <= buffer4_q.return_valid;
       any5_q <= any4_q;
     end
   end
@@ -307,6 +309,11 @@ module ppl_nrg_events
   assign applied_record_pages = record_pages5_q;
   assign applied_buffer_remove = buffer_remove5_q;
   assign applied_buffer_add = buffer_add5_q;
+  assign applied_closed_remove = closed_remove5_q;
+
+  // units of a failed program on their way into the buffered counts
+  assign return_pending = return_valid || buffer1_q.return_valid || buffer2_q.return_valid
+      || buffer3_q.return_valid || buffer4_q.return_valid || return5_q;
 
   a_remainder_in_page :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(record_remainder4_q) < RECORDS_PER_PAGE);
@@ -318,6 +325,9 @@ module ppl_nrg_events
   a_live_in_stripe :
   assert property (@(posedge clk) disable iff (!rst_n)
       stripe_valid |-> stripe_live <= LIVE_W'(UNITS_PER_STRIPE));
+  a_stripe_not_gc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stripe_valid |-> stripe_stream != ppl_pkg::STREAM_GC);
   a_return_in_stripe :
   assert property (@(posedge clk) disable iff (!rst_n)
       return_valid |-> return_count <= LIVE_W'(UNITS_PER_STRIPE));

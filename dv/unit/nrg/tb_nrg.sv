@@ -74,6 +74,10 @@ module tb_nrg;
   logic return_valid;
   logic [STREAM_W-1:0] return_stream;
   logic [LIVE_W-1:0] return_count;
+  logic close_req_valid;
+  logic [STREAM_W-1:0] close_req_stream;
+  logic [LIVE_W-1:0] close_req_live;
+  logic close_gnt;
   logic [FLASH_LANES-1:0] issue_valid;
   logic [FLASH_LANES-1:0][CLASS_W-1:0] issue_class;
   logic [FLASH_LANES-1:0] done_valid;
@@ -132,6 +136,10 @@ module tb_nrg;
       .nrg_return_valid(return_valid),
       .nrg_return_stream(return_stream),
       .nrg_return_count(return_count),
+      .close_req_valid(close_req_valid),
+      .close_req_stream(close_req_stream),
+      .close_req_live(close_req_live),
+      .close_gnt(close_gnt),
       .nrg_issue_valid(issue_valid),
       .nrg_issue_class(issue_class),
       .nrg_done_valid(done_valid),
@@ -186,6 +194,7 @@ module tb_nrg;
   typedef struct {
     longint ops[CLASSES];
     longint buffered[BUFFER_STREAMS];
+    longint closed;
     longint records;
   } counts_t;
 
@@ -195,6 +204,8 @@ module tb_nrg;
     longint ops_remove[CLASSES];
     longint buffered_add[BUFFER_STREAMS];
     longint buffered_remove[BUFFER_STREAMS];
+    longint closed_add;
+    longint closed_remove;
     longint records_add;
     longint records_remove;
   } change_t;
@@ -217,6 +228,11 @@ module tb_nrg;
     endcase
   endfunction
 
+  function automatic longint stripe_cost();
+    return (regs.cost_tlc_prog > regs.cost_slc_prog) ? longint'(regs.cost_tlc_prog)
+        : longint'(regs.cost_slc_prog);
+  endfunction
+
   // DEBT / 256, in units of 2^-32 J
   function automatic longint debt_units(counts_t c);
     longint stripe;
@@ -230,6 +246,7 @@ module tb_nrg;
     for (int s = 0; s < BUFFER_STREAMS; s++) begin
       total += ceil_div(c.buffered[s], 16) * stripe;
     end
+    total += c.closed * stripe;
     total += ceil_div(c.records, PAGE_RECORDS) * longint'(regs.cost_log_page);
     return total;
   endfunction
@@ -244,6 +261,7 @@ module tb_nrg;
   function automatic void clear_counts(ref counts_t c);
     for (int k = 0; k < CLASSES; k++) c.ops[k] = 0;
     for (int s = 0; s < BUFFER_STREAMS; s++) c.buffered[s] = 0;
+    c.closed  = 0;
     c.records = 0;
   endfunction
 
@@ -257,6 +275,8 @@ module tb_nrg;
       c.buffered_add[s] = 0;
       c.buffered_remove[s] = 0;
     end
+    c.closed_add = 0;
+    c.closed_remove = 0;
     c.records_add = 0;
     c.records_remove = 0;
   endfunction
@@ -265,6 +285,7 @@ module tb_nrg;
     for (int k = 0; k < CLASSES; k++) c.ops[k] += d.ops_add[k] - d.ops_remove[k];
     for (int s = 0; s < BUFFER_STREAMS; s++)
     c.buffered[s] += d.buffered_add[s] - d.buffered_remove[s];
+    c.closed += d.closed_add - d.closed_remove;
     c.records += d.records_add - d.records_remove;
   endfunction
 
@@ -288,6 +309,15 @@ module tb_nrg;
     return d;
   endfunction
 
+  // a stripe close takes its live units out of the stream and counts one closed stripe
+  function automatic change_t close_change(int stream, int live);
+    change_t d;
+    clear_change(d);
+    d.buffered_remove[stream] = live;
+    d.closed_add = 1;
+    return d;
+  endfunction
+
   // requesters
   typedef struct {
     bit active;
@@ -298,6 +328,19 @@ module tb_nrg;
   } request_t;
 
   request_t requests[REQUESTERS];
+
+  // stripe close requests of the write buffer, and the closed stripes whose header may follow
+  bit close_active = 1'b0;
+  int close_stream = 0;
+  int close_live = 0;
+  bit close_granted = 1'b0;
+  longint headers_owed = 0;
+  longint close_grants = 0;
+  longint close_raising_grants = 0;
+  longint close_dump_grants = 0;
+  longint close_held_cycles = 0;
+  longint last_return = -100;
+  longint close_return_waits = 0;
   int rr_next = 0;
   bit alive = 1'b0;
   int granted = -1;
@@ -401,6 +444,9 @@ module tb_nrg;
     return_valid = 1'b0;
     return_stream = '0;
     return_count = '0;
+    close_req_valid = 1'b0;
+    close_req_stream = '0;
+    close_req_live = '0;
     issue_valid = '0;
     issue_class = '0;
     done_valid = '0;
@@ -494,11 +540,32 @@ module tb_nrg;
         eligible[r] = debt_now + cost + margin <= ceiling_units;
       end
     end
+    // a close that raises the debt passes admission outside a dump, and goes ahead of the others
+    close_granted = 1'b0;
+    if (close_active && close_req_valid && alive) begin
+      counts_t after;
+      longint  cost;
+      after = applied;
+      apply_change(after, close_change(close_stream, close_live));
+      cost = debt_units(after) - debt_now;
+      expect_true(cost == 0 || cost == stripe_cost(), $sformatf(
+                  "a close costs %0d, neither nothing nor a stripe", cost));
+      // returned units still on their way in hold the close, since it may take them
+      close_granted = (cycle - last_return >= EVENT_LATENCY) &&
+          (dump_active || cost == 0 || (!hold && debt_now + cost <= ceiling_units));
+      if (cycle - last_return < EVENT_LATENCY) close_return_waits++;
+      if (close_granted && cost != 0 && !dump_active) close_raising_grants++;
+      if (close_granted && dump_active) close_dump_grants++;
+    end
+    expect_true(close_gnt == close_granted, $sformatf(
+                "close grant %0d, rule gives %0d (debt %0d, ceiling %0d, stream %0d, live %0d)",
+                close_gnt, close_granted, debt_now, ceiling_units, close_stream, close_live));
+    if (close_active && !close_granted) close_held_cycles++;
     expected = '0;
     for (int i = 0; i < REQUESTERS; i++) begin
       int r;
       r = (rr_next + i) % REQUESTERS;
-      if (expected == '0 && eligible[r]) expected[r] = 1'b1;
+      if (expected == '0 && eligible[r] && !close_granted) expected[r] = 1'b1;
     end
     expect_true(req_gnt == expected, $sformatf(
                 "grants %b, rule gives %b (debt %0d, ceiling %0d, hold %0d, requests %b)",
@@ -536,6 +603,13 @@ module tb_nrg;
   // model update at a clock edge, for the cycle that just ended
   function automatic void update_model();
     debt_model_before = debt_units(applied);
+    if (close_granted) begin
+      apply_change(applied, close_change(close_stream, close_live));
+      close_active = 1'b0;
+      close_granted = 1'b0;
+      headers_owed++;
+      close_grants++;
+    end
     if (granted >= 0) begin
       apply_change(applied, step_change(
                    requests[granted].kind, requests[granted].amount, requests[granted].stream));
@@ -565,6 +639,16 @@ module tb_nrg;
   endfunction
 
   function automatic void start_requests();
+    if (!close_active && chance(falling_percent * 2 / 3)) begin
+      int s;
+      s = pick(0, BUFFER_STREAMS - 1);
+      if (promised.buffered[s] > 0) begin
+        close_active = 1'b1;
+        close_stream = s;
+        close_live = pick(1, (promised.buffered[s] < 16) ? int'(promised.buffered[s]) : 16);
+        promised.buffered[s] -= close_live;
+      end
+    end
     for (int r = 0; r < REQUESTERS; r++) begin
       if (!requests[r].active && chance(request_percent)) begin
         requests[r].active = 1'b1;
@@ -605,6 +689,9 @@ module tb_nrg;
       req_amount[r] = AMOUNT_W'(requests[r].amount);
     end
     cmd_stream = STREAM_W'(requests[REQ_CMD].stream);
+    close_req_valid = close_active;
+    close_req_stream = close_active ? STREAM_W'(close_stream) : '0;
+    close_req_live = close_active ? LIVE_W'(close_live) : '0;
   endfunction
 
   function automatic void drive_events();
@@ -652,19 +739,13 @@ module tb_nrg;
       promised.ops[NCOST_TLC_PROG]--;
     end
 
-    // buffered units
-    if (chance(falling_percent * 2 / 3)) begin
-      int s;
-      s = pick(0, BUFFER_STREAMS - 1);
-      if (promised.buffered[s] > 0) begin
-        int live;
-        live = pick(1, (promised.buffered[s] < 16) ? int'(promised.buffered[s]) : 16);
-        stripe_valid = 1'b1;
-        stripe_stream = STREAM_W'(s);
-        stripe_live = LIVE_W'(live);
-        d.buffered_remove[s] += live;
-        promised.buffered[s] -= live;
-      end
+    // buffered units, and the headers of closed stripes
+    if (chance(falling_percent * 2 / 3) && headers_owed > 0) begin
+      stripe_valid = 1'b1;
+      stripe_stream = STREAM_W'(pick(0, Cfg.host_streams - 1));
+      stripe_live = LIVE_W'(pick(1, 16));
+      d.closed_remove = 1;
+      headers_owed--;
     end
     if (chance(falling_percent / 3)) begin
       int s;
@@ -684,6 +765,7 @@ module tb_nrg;
       s = pick(0, BUFFER_STREAMS - 1);
       count = pick(1, 16);
       return_valid = 1'b1;
+      last_return = cycle;
       return_stream = STREAM_W'(s);
       return_count = LIVE_W'(count);
       d.buffered_add[s] += count;
@@ -815,6 +897,10 @@ module tb_nrg;
         clear_counts(applied);
         clear_counts(promised);
         pending.delete();
+        headers_owed = 0;
+        last_return = -100;
+        close_granted = 1'b0;
+        close_active = 1'b0;
         rr_next = 0;
         granted = -1;
         window_reset();
@@ -1350,8 +1436,10 @@ module tb_nrg;
     raising_events = 1'b1;
     for (int block = 0; block < 40; block++) begin
       forced_code = pick(3000, 4095);
+      dump_active = (block % 8 == 7);
       run(1000);
     end
+    dump_active = 1'b0;
 
     // the estimate falls below the debt, and every step waits until it recovers
     begin
@@ -1388,7 +1476,7 @@ module tb_nrg;
     traffic = 1'b0;
     for (
         int i = 0;
-        i < 20000 && (requests[0].active || requests[1].active || requests[2].active);
+        i < 20000 && (requests[0].active || requests[1].active || requests[2].active || close_active);
         i++
     ) begin
       run(1);
@@ -1397,6 +1485,14 @@ module tb_nrg;
       expect_true(grants[r] > 50, $sformatf("requester %0d granted only %0d times", r, grants[r]));
     end
     expect_true(held_cycles > 1000, $sformatf("only %0d held request cycles", held_cycles));
+    expect_true(close_grants > 50 && close_raising_grants > 10 && close_dump_grants > 10 &&
+                    close_held_cycles > 100 && close_return_waits > 10, $sformatf(
+                "closes: %0d granted, %0d raising the debt, %0d in a dump, %0d held cycles, %0d behind a return",
+                close_grants, close_raising_grants, close_dump_grants, close_held_cycles,
+                close_return_waits));
+    $display("closes: %0d granted, %0d raising the debt, %0d in a dump, %0d held cycles, %0d behind a return",
+             close_grants, close_raising_grants, close_dump_grants, close_held_cycles,
+             close_return_waits);
     $display(
         "admission: grants cmd %0d gc %0d blk %0d, held request cycles %0d, held events %0d, low cycles %0d",
         grants[0], grants[1], grants[2], held_cycles, held_events, low_cycles);
