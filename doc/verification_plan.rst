@@ -802,7 +802,9 @@ the last run 21 were killed, 2 are waived and 7 survive:
        index is loaded. The proof takes the anchor and the space tracker
        together (harness ``dv/mutants/equiv/ppl_jrnl_anchor_space.sv``, reset
        held in the first cycle, ``PPL_CFG_FORMAL``) with the CRC compared at
-       its pins, by induction of depth 4
+       its pins, by induction of depth 4. As a check of the configuration, a
+       fault that loads zero into the space tracker in place of the index
+       was run through the same configuration and found not equivalent
    * - 17, 18, 20, 24
      - Reset or default values in ``ppl_nrg``, ``ppl_dump`` and ``ppl_blk``
        set to all ones
