@@ -294,6 +294,7 @@ module ppl_top
   logic [PAGE_W-1:0] resume_anchor_page;
   logic [MAX_DIES-1:0] resume_anchor_bad;
   logic [LogSbs-1:0][MAX_DIES-1:0] resume_log_bad;
+  logic [LogSbs-1:0][MAX_DIES-1:0] resume_lap_bad;
   logic jrnl_running;
   logic anchor_durable;
   logic stage_en;
@@ -1029,6 +1030,7 @@ module ppl_top
       .resume_anchor_page(resume_anchor_page),
       .resume_anchor_bad(resume_anchor_bad),
       .resume_log_bad(resume_log_bad),
+      .resume_lap_bad(resume_lap_bad),
       .running(jrnl_running),
       .anchor_durable(anchor_durable),
       .stage_en(stage_en),
@@ -1291,7 +1293,7 @@ module ppl_top
       .resume_anchor_page(resume_anchor_page),
       .resume_anchor_bad(resume_anchor_bad),
       .resume_log_bad(resume_log_bad),
-      .resume_lap_bad(),
+      .resume_lap_bad(resume_lap_bad),
       .jrnl_running(jrnl_running),
       .durable_seq(durable_seq),
       .durable_valid(durable_valid),
