@@ -1058,6 +1058,11 @@ checkpoint round ends: one page per channel that a stop can leave torn or
 beyond the log end, and one round (a summary page and a page per segment).
 A log with room for less than two rounds can never move its replay start,
 because the start moves only at the end of a round, to that round's summary.
+Every configuration therefore gives the log superblocks at least two rounds
+of positions, plus a dump's pages and ``LOG_RESERVE``, and ``ppl_jrnl``
+refuses at elaboration a geometry without two rounds and a dump. Production
+has 12 log superblocks for this: 523,776 positions against 457,766 pages for
+two rounds of 228,882 segments and their summaries.
 
 Anchors
 ~~~~~~~

@@ -143,7 +143,7 @@ report the built values.
    * - Host streams
      - 4 (streams 0 to 3)
    * - Superblock 0, log superblocks
-     - anchor, superblocks 1 to 8
+     - anchor, superblocks 1 to 12
 
 A superblock is the block of one index on every die. A physical page address
 (PPA) is 31 bits.

@@ -68,7 +68,7 @@ values listed are those of the production configuration.
    * - 0x010
      - ``GEO_SUPERBLOCKS``
      - RO
-     - 0x08010400
+     - 0x0C010400
      -
      - Superblocks and log superblocks
    * - 0x014

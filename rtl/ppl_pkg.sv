@@ -32,7 +32,7 @@ package ppl_pkg;
     host_streams: 4,
     map_inflight: 64,
     log_sb_first: 1,
-    log_sb_count: 8,
+    log_sb_count: 12,
     fop_queue_depth: 16,
     rewrite_limit: 3
   };

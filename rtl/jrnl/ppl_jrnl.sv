@@ -134,6 +134,11 @@ module ppl_jrnl
 
   localparam int unsigned INDEX_W = clog2_min1(LOG_SBS);
 
+  // the replay start moves only at the end of a round, so the log must hold two rounds and a dump
+  if (log_positions(Cfg) < 2 * round_pages(Cfg) + dump_record_pages(Cfg) + 2) begin : g_log_too_short
+    $error("the log superblocks hold fewer positions than two checkpoint rounds and a dump");
+  end
+
   // register values, held in flops here so no path starts at the register block
   logic [31:0] snap_interval_q;
   logic [23:0] log_reserve_q;

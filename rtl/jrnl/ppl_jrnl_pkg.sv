@@ -141,6 +141,15 @@ package ppl_jrnl_pkg;
     return (records + segment_records(cfg) - 1) / segment_records(cfg) + 1;
   endfunction
 
+  // log positions over the log superblocks, and the pages of one checkpoint round
+  function automatic int unsigned log_positions(ppl_pkg::ppl_cfg_t cfg);
+    return cfg.log_sb_count * cfg.slc_pages * die_count(cfg);
+  endfunction
+
+  function automatic int unsigned round_pages(ppl_pkg::ppl_cfg_t cfg);
+    return (cfg.lpas + cfg.segment_entries - 1) / cfg.segment_entries + 1;
+  endfunction
+
   function automatic int unsigned clog2_min1(int unsigned value);
     return (value > 1) ? $clog2(value) : 1;
   endfunction
