@@ -300,6 +300,10 @@ top-level ports are in :doc:`interface`.
      - ``ppl_gc``
      - GC unit let go in a dump and never programmed, ``gcx_last`` on the
        last unit of its stripe
+   * - ``nrg_gc_drop_valid``
+     - out, push
+     - ``ppl_nrg``
+     - GC program let go in a dump whose admitted cost is still in the debt
    * - ``stripe_valid``, ``stripe_live``
      - out, push
      - ``ppl_csr``
@@ -785,7 +789,9 @@ when its last unit arrives, and every GC stripe that has not reached the
 scheduler (closed, placed, or failed and waiting to be placed again) is let go
 instead. Each of its units goes back to ``ppl_gc`` on ``gcx_valid``, one per
 cycle, the last one with ``gcx_last``, and a placed stripe gives back its
-pending count as a failed program does. The data stays at the victim's PPA,
+pending count as a failed program does. Unless the stripe's program failed
+before, its admitted cost is still in the debt, and ``nrg_gc_drop_valid``
+takes it out. The data stays at the victim's PPA,
 which the map still holds. A GC program that was already handed over finishes
 and is remapped as usual.
 
@@ -1173,6 +1179,9 @@ locked while mounted, so every cost leaves the debt exactly as it entered.
    * - GC stripe placed again after its program failed
      - ``ppl_fop``, when it takes the header
      - Program cost added again, since the failure removed it
+   * - GC stripe let go in a dump
+     - ``ppl_wbuf``
+     - Its program cost removed, unless its program failed before
    * - Superseded slot dropped from a queue
      - ``ppl_wbuf``
      - ``B_s`` and ``R`` fall by one
@@ -1349,6 +1358,13 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
    the first position after the last programmed position of the final window,
    searched down from ``W + 1`` positions after the page accepted last, and
    skipping dies that the anchor or a replayed record or summary marks bad.
+   Only superblocks in which a page numbered from the replay start on was
+   found count, because a superblock ahead of the writer can still hold pages
+   of the pass before the replay start until it is erased, and the writer
+   enters it only after that erase. Positions in the superblock of the replay
+   start that the walk reaches again after a full turn of the log are taken
+   as empty without a read, since that superblock is erased only after the
+   replay start has left it.
    The log writer takes that position, the next page number and sequence, the
    anchor's replay start, the pair and page for its next anchor, and the bad
    dies. The block manager then takes the next superblock of its free pool as

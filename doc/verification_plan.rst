@@ -249,6 +249,10 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - Shutdown with a summary, mount with summary counts, writes made
        durable, reset without a dump, mount with scanned counts. The summary
        each mount writes shows no superblock holding mapped units as free
+   * - ``top_log_space_gc_relocations``
+     - A GC pass relocating with a snapshot every four records and
+       ``LOG_RESERVE`` at 180 pages. The hold comes, the log never fills,
+       and the hold and the pass both end
    * - ``top_trim_range_dropped_early``
      - TRIM ranges each followed at once by a WRITE and a READ of an LPA
        inside them (protocol model rule 10)
@@ -369,8 +373,8 @@ initial state and with assertions on. Random tests run on fixed seeds.
        No erase touches a block holding the newest anchor, and a valid
        anchor is always in flash
    * - ``top_anchor_rollover_cut``
-     - Cuts during anchor pair rollover with a factory-bad block in
-       superblock 0
+     - A cut as a die starts to erase an anchor block for reuse, with a
+       factory-bad block in superblock 0, then a mount
    * - ``top_health_test_under_load``
      - Health test under saturating writes completes within 1%
    * - ``top_health_test_aged``
@@ -550,8 +554,10 @@ Targets
        a segment
      - ``rcv_mount``, ``top_replay_rate_segments``
      - ``test``, ``replay_rate``
-     - 0.52 with no LPA repeated within 256 deltas, 0.47 with random LPAs
-       over the test configuration's 12,288 LPAs (``rcv_mount``). At the top
+     - 0.96 with random LPAs over the test configuration's 12,288 LPAs
+       and with no LPA repeated within 256 deltas (88,228 deltas in about
+       91,750 cycles, ``rcv_mount``, whose map model retires a replay when
+       its write is taken, as ``ppl_map`` does). At the top
        level 0.378 in the replay step with 20% DRAM backpressure and 0.451
        without, and 0.278 from the ``CTRL.MOUNT`` write to ``MOUNTED``,
        over 15,390 deltas of 512 LPAs in 8 log pages of about 1,900 records,

@@ -28,6 +28,7 @@ module ppl_nrg_events
     input logic [DROP_SOURCES-1:0] rec_drop_valid,
     input logic [DROP_SOURCES-1:0][DROP_COUNT_W-1:0] rec_drop_count,
     input logic read_skip_valid,
+    input logic gc_drop_valid,
 
     output logic applied_valid,
     output acc_t applied_linear,
@@ -65,6 +66,7 @@ module ppl_nrg_events
   logic [PAGE_RECORDS_W-1:0] page_records1_q;
   logic [DROP_SOURCES-1:0][DROP_COUNT_W-1:0] rec_drop1_q;
   logic read_skip1_q;
+  logic gc_drop1_q;
   logic any1_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -78,6 +80,7 @@ module ppl_nrg_events
       page_records1_q <= '0;
       rec_drop1_q <= '0;
       read_skip1_q <= 1'b0;
+      gc_drop1_q <= 1'b0;
       any1_q <= 1'b0;
     end else begin
       buffer1_q.stripe_valid <= stripe_valid;
@@ -98,10 +101,15 @@ module ppl_nrg_events
         rec_drop1_q[s] <= rec_drop_valid[s] ? rec_drop_count[s] : '0;
       end
       read_skip1_q <= read_skip_valid;
+      gc_drop1_q <= gc_drop_valid;
       any1_q <= stripe_valid || drop_valid || return_valid || (issue_valid != '0)
           || (done_valid != '0) || rec_valid || page_valid || (rec_drop_valid != '0)
-          || read_skip_valid;
+          || read_skip_valid || gc_drop_valid;
     end
+  end
+
+  if (PAGE_QUOTIENT_W <= 3) begin : g_quotient_check
+    $error("ppl_nrg_events splits the page count after its third bit");
   end
 
   // counts per cost class, and the records leaving
@@ -127,6 +135,8 @@ module ppl_nrg_events
       end
     end
     class_remove[NCOST_READ] = class_remove[NCOST_READ] + LANE_COUNT_W'(read_skip1_q);
+    // an admitted GC program let go in a dump never reaches the scheduler
+    class_remove[NCOST_TLC_PROG] = class_remove[NCOST_TLC_PROG] + LANE_COUNT_W'(gc_drop1_q);
   end
 
   always_comb begin
@@ -203,7 +213,8 @@ module ppl_nrg_events
   // sum over the classes, remainder of the records, and the pages they free
   acc_t class_sum;
   acc_t class_sum4_q;
-  acc_t page_cost4_q;
+  acc_t page_cost_low4_q;
+  acc_t page_cost_high4_q;
   logic [ROOM_W-1:0] record_remainder4_q;
   logic [PAGE_QUOTIENT_W-1:0] record_pages4_q;
   logic [COST_CLASSES-1:0][LANE_COUNT_W-1:0] class_add4_q;
@@ -222,7 +233,8 @@ module ppl_nrg_events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       class_sum4_q <= '0;
-      page_cost4_q <= '0;
+      page_cost_low4_q <= '0;
+      page_cost_high4_q <= '0;
       record_remainder4_q <= '0;
       record_pages4_q <= '0;
       class_add4_q <= '0;
@@ -232,7 +244,9 @@ module ppl_nrg_events
       any4_q <= 1'b0;
     end else begin
       class_sum4_q <= class_sum;
-      page_cost4_q <= ACC_W'(record_pages3_q) * ACC_W'(cost_log_page);
+      // the page count is multiplied in two halves of three bits, which stage 5 adds
+      page_cost_low4_q <= ACC_W'(record_pages3_q[2:0]) * ACC_W'(cost_log_page);
+      page_cost_high4_q <= ACC_W'(record_pages3_q[PAGE_QUOTIENT_W-1:3]) * ACC_W'(cost_log_page);
       record_remainder4_q <= ROOM_W'(record_remove3_q - DEC_W'(record_pages3_q) * DEC_W'(RECORDS_PER_PAGE));
       record_pages4_q <= record_pages3_q;
       class_add4_q <= class_add3_q;
@@ -266,7 +280,7 @@ module ppl_nrg_events
       buffer_add5_q <= '0;
       any5_q <= 1'b0;
     end else begin
-      linear5_q <= class_sum4_q - page_cost4_q;
+      linear5_q <= class_sum4_q - page_cost_low4_q - (page_cost_high4_q <<< 3);
       record_remainder5_q <= record_remainder4_q;
       record_pages5_q <= record_pages4_q;
       class_add5_q <= class_add4_q;
@@ -318,7 +332,8 @@ module ppl_nrg_events
         rec_valid,
         page_valid,
         rec_drop_valid,
-        read_skip_valid
+        read_skip_valid,
+        gc_drop_valid
       }
   ));
 
