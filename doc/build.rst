@@ -139,8 +139,8 @@ source latency of 10% of the period stands for the insertion delay of the
 clock tree at the registers beyond the ports. Without it the hold of each
 input is checked against an ideal source, and hold repair in a unit with a
 deep clock tree (300 to 900 ps in the units with many macros) runs out of
-buffers. Before the clock tree is built, ``clk`` has the same latency as an
-ideal clock. ``power_fail`` is a false path because it only feeds a
+buffers. Before the clock tree is built, ``clk`` is given the same latency as an
+ideal latency. ``power_fail`` is a false path because it only feeds a
 synchronizer. Synthesis reads
 ``ppl_synth.sdc``, which adds a false path from ``rst_n`` because the reset
 net is not buffered until placement. The layout times it.
