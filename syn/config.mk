@@ -10,7 +10,9 @@ PPL_MACROS = fakeram7_256x32 fakeram7_2048x39 fakeram7_128x64 fakeram7_64x256 fa
   fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(PPL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PPL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+# the register-file macros have their M4 pins 0.076 um from their M4 obstruction, and a 2 um halo left the router no
+# room to reach them without spacing faults
+export MACRO_PLACE_HALO = 10 10
 export GDS_ALLOW_EMPTY = fake.*
 
 # slow corner for synthesis and repair, fast corner for hold
