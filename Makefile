@@ -8,6 +8,7 @@ SIM ?= $(SIM_DEFAULT)
 BUILD := build
 OUT := $(BUILD)/$(SIM)
 TEST_TIMEOUT ?= 900
+PLUSARGS ?=
 MODEL_TIMEOUT ?= 300
 
 # builds checked by lint and elab, as name:file list[+file list...]:top[+top...]
@@ -63,24 +64,38 @@ elab.%:
 # tests: every folder under dv/unit, and each name in dv/top/tests.list
 UNIT_TESTS := $(patsubst dv/unit/%/,%,$(wildcard dv/unit/*/))
 TOP_TESTS := $(addprefix top/,$(shell sed -e 's/#.*//' dv/top/tests.list 2>/dev/null))
-T ?= $(UNIT_TESTS) $(TOP_TESTS)
+CHAIN_LIST := dv/top/chains.list
+CHAIN_EXTRA := dv/top/chains_extra.list
+CHAIN_TESTS := $(addprefix chain/,$(shell sed -e 's/#.*//' $(CHAIN_LIST) 2>/dev/null | awk 'NF { print $$1 }'))
+T ?= $(UNIT_TESTS) $(TOP_TESTS) $(CHAIN_TESTS)
 
 test_dir = $(if $(filter top/%,$(1)),dv/top,dv/unit/$(1))
 folder_top = $(if $(filter dv/top,$(1)),tb,tb_$(notdir $(1)))
-test_args = $(if $(filter top/%,$(1)),+test=$(patsubst top/%,%,$(1)))
-test_seeds = $(or $(shell sed -e 's/#.*//' $(call test_dir,$(1))/seeds 2>/dev/null),none)
+# a top-level test takes its stimulus seed from the run's seed
+test_args = $(if $(filter top/%,$(1)),+test=$(patsubst top/%,%,$(1)) +seed=$(2) $(call test_define,$(1)) $(PLUSARGS))
+
+# a top-level test listed in dv/top/configs is built with its own geometry, in a build folder of its own
+test_config = $(if $(filter top/%,$(1)),$(shell awk '$$1 == "$(patsubst top/%,%,$(1))" { print $$2 }' \
+  dv/top/configs 2>/dev/null))
+test_define = $(if $(call test_config,$(1)),$(call SIM_DEFINE,PPL_TB_CFG=$(call test_config,$(1))))
+build_key = $(patsubst dv/%,%,$(call test_dir,$(1)))$(if $(call test_config,$(1)),.$(call test_config,$(1)))
+chain_seeds = $(or $(wildcard dv/top/chain_seeds.$(patsubst chain/%,%,$(1))),dv/top/chain_seeds)
+test_seeds = $(or $(shell sed -e 's/#.*//' $(if $(filter chain/%,$(1)),$(call chain_seeds,$(1)),$(call \
+  test_dir,$(1))/seeds) 2>/dev/null),none)
 test_scopes = $(or $(shell cat $(call test_dir,$(1))/random_state 2>/dev/null),dut)
 folder_build = $(OUT)/build/$(patsubst dv/%,%,$(1))
+key_dir = dv/$(firstword $(subst ., ,$(1)))
+key_define = $(if $(word 2,$(subst ., ,$(1))),$(call SIM_DEFINE,PPL_TB_CFG=$(word 2,$(subst ., ,$(1)))))
 c_sources = $(abspath $(wildcard $(1)/*.c))
 run_test = $(firstword $(subst @, ,$(1)))
 run_seed = $(lastword $(subst @, ,$(1)))
 
 # simulator call for test $(1) and seed $(2)
-sim_build = $(call SIM_BUILD_$(SIM),$(abspath $(1)),$(call folder_top,$(1)),,,,$(call c_sources,$(1)),$(abspath \
-  $(call folder_build,$(1))))
+sim_build = $(call SIM_BUILD_$(SIM),$(abspath $(call key_dir,$(1))),$(call folder_top,$(call key_dir,$(1))),,$(call \
+  key_define,$(1)),,$(call c_sources,$(call key_dir,$(1))),$(abspath $(OUT)/build/$(1)))
 sim_run = $(call SIM_RUN_$(SIM),$(abspath $(call test_dir,$(1))),$(call folder_top,$(call test_dir,$(1))),$(2),$(call \
-  test_args,$(1)),$(call test_scopes,$(1)),$(call c_sources,$(call test_dir,$(1))),$(abspath $(call folder_build,$(call \
-  test_dir,$(1)))))
+  test_args,$(1),$(2)),$(call test_scopes,$(1)),$(call c_sources,$(call test_dir,$(1))),$(abspath $(OUT)/build/$(call \
+  build_key,$(1))))
 
 RUNS := $(foreach t,$(T),$(foreach s,$(call test_seeds,$(t)),$(t)@$(s)))
 
@@ -91,11 +106,64 @@ test:
 
 $(OUT)/build/%/status:
 	@mkdir -p $(@D)
-	@if $(call sim_build,dv/$*) > $(@D)/build.log 2>&1; then echo ok; else echo failed; fi > $@
+	@if $(call sim_build,$*) > $(@D)/build.log 2>&1; then echo ok; else echo failed; fi > $@
+
+# power-cut chains: one simulator run per cut, each loading the flash and the expected contents that
+# the run before it saved; a line of the chain list gives the chain's name, its cut count, the test
+# of its first run and of the later ones, and plusargs for every run; @SEED@ takes each run's seed
+chain_line = $(shell sed -e 's/#.*//' $(CHAIN_LIST) $(CHAIN_EXTRA) | awk '$$1 == "$(1)"')
+chain_sim = $(call SIM_RUN_$(SIM),$(abspath dv/top),tb,@SEED@,,$(call test_scopes,top/chain),$(call \
+  c_sources,dv/top),$(abspath $(call folder_build,dv/top)))
+chain_run = dv/scripts/cut_chain.sh $(1) $(2) $(3) $(TEST_TIMEOUT) $(abspath $(call folder_build,dv/top))/status \
+  -f "+test=$(4) $(6)" -n "+test=$(5) $(6)" -- $(chain_sim)
+
+$(OUT)/chain/%/result: $(call folder_build,dv/top)/status
+	@$(call chain_run,$(@D),$(call run_seed,$*),$(word 2,$(call chain_line,$(call run_test,$*))),$(word \
+	  3,$(call chain_line,$(call run_test,$*))),$(word 4,$(call chain_line,$(call run_test,$*))),$(wordlist \
+	  5,99,$(call chain_line,$(call run_test,$*))))
+
+# replay rate at the top level, outside CI, from the chains of the extra list named top_replay_rate*
+REPLAY_RATE_CHAINS := $(addprefix chain/,$(shell sed -e 's/#.*//' $(CHAIN_EXTRA) 2>/dev/null | awk '$$1 ~ \
+  /^top_replay_rate/ { print $$1 }'))
+
+.PHONY: replay_rate
+replay_rate:
+	@$(MAKE) --no-print-directory test T="$(REPLAY_RATE_CHAINS)"; rc=$$?; \
+	  for t in $(REPLAY_RATE_CHAINS); do for d in $(OUT)/$$t@*; do grep -h 'replay rate:' $$d/cut*/log 2>/dev/null | \
+	  tail -1 | sed "s|^\[[0-9]*\] |$${d#$(OUT)/}: |"; done; done; exit $$rc
+
+# the long power-cut run, outside CI: POWERCUT_CUTS cuts of top_powercut on each seed of its list
+POWERCUT_SEEDS := $(shell sed -e 's/#.*//' dv/top/powercut_seeds 2>/dev/null)
+POWERCUT_CUTS ?= 20
+POWERCUT_ARGS ?=
+
+.PHONY: powercut
+powercut:
+	@rm -rf $(OUT)/powercut $(OUT)/build/top/status
+	@$(MAKE) -j$(JOBS) --no-print-directory $(addprefix $(OUT)/powercut/,$(addsuffix /result,$(POWERCUT_SEEDS))) \
+	  > /dev/null
+	@dv/scripts/cut_summary.sh $(OUT)/powercut $(POWERCUT_SEEDS)
+
+$(OUT)/powercut/%/result: $(call folder_build,dv/top)/status
+	@$(call chain_run,$(@D),$*,$(POWERCUT_CUTS),top_powercut,top_powercut,$(POWERCUT_ARGS))
 
 .SECONDEXPANSION:
-$(OUT)/%/result: $$(call folder_build,$$(call test_dir,$$(call run_test,$$*)))/status
+$(OUT)/%/result: $(OUT)/build/$$(call build_key,$$(call run_test,$$*))/status
 	@dv/scripts/run_test.sh $(@D) $(TEST_TIMEOUT) $(abspath $<) -- $(call sim_run,$(call run_test,$*),$(call run_seed,$*))
+
+# the steady state over three writes of the logical space at 7% overprovisioning, outside CI; programs take
+# 600 cycles so that the run ends within hours
+STEADY_WRITES ?= 2166189
+STEADY_PLUSARGS ?= +steady_full +steady_writes=$(STEADY_WRITES) +steady_checkpoints=6 +watchdog=400000000 +t_prog_tlc=600
+
+.PHONY: steady
+steady:
+	@$(MAKE) --no-print-directory test T=top/top_steady_state_op7 TEST_TIMEOUT=86400 PLUSARGS="$(STEADY_PLUSARGS)"
+
+# the 8 MiB dump with GC relocating at the cut, outside CI because the victim takes 26,624 writes
+.PHONY: dump8m
+dump8m:
+	@$(MAKE) --no-print-directory test T=top/top_dump_energy_8mib TEST_TIMEOUT=7200 PLUSARGS="+dump_gc"
 
 # mutants of the units whose own tests pass, each on a copy of the tree
 MUTANT_UNITS ?= ppl_cmd ppl_map ppl_wbuf ppl_jrnl ppl_nrg ppl_dump ppl_csr ppl_blk ppl_gc ppl_rcv ppl_fop

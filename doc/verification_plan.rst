@@ -56,13 +56,17 @@ simulator and in Verilator, which also measures line and branch coverage.
 
 A power cut in a test runs as follows. At a seeded cycle the capacitor model
 stops charging and raises ``power_fail``. The dump runs on the energy the
-model holds. When the voltage reaches Vmin the NAND model tears the programs
-in progress, the DRAM model discards its content and the DUT is restarted from
-random state (two-state random initialization of every flop, then reset).
-Firmware steps reprogram the registers, mount, and the host driver reads back
-every LPA. Every read must return its last acknowledged content, or for an
-LPA written after the last durable point, an acknowledged version no older
-than its last durable one.
+model holds, whose voltage falls with every flash operation and with the
+static load. When the dump has ended, or when the voltage reaches Vmin if that
+comes first, the NAND model tears the operations in progress, the DRAM model
+discards its content, and the flash and the expected contents are saved. A
+dump that has not ended at Vmin is a failure, because admission must have
+covered it. The DUT restarts in a new simulator run that loads both, with
+every flop, RAM and the DRAM model random. Firmware steps reprogram the
+registers and mount, and the host driver reads back every LPA. Every read
+must return its last acknowledged content, and a trimmed LPA reads unmapped.
+After a reset without a dump, an LPA may instead return an acknowledged
+version no older than its last durable one.
 
 Configurations
 ~~~~~~~~~~~~~~
@@ -74,6 +78,23 @@ units, and runs on a testbench configuration that differs from ``PPL_CFG_TEST`` 
 ``PPL_CFG_TEST`` to 49,764, so that the 26 data superblocks left after the
 reserved ones hold 1.07 times the LPAs in TLC mode. Formal proofs run on
 ``PPL_CFG_FORMAL``.
+
+That LPA count cannot reach a steady state. Its spare space is 3,484 units,
+1.7 superblocks, while the free pool needs ``HOST_RESERVE`` (4 superblocks),
+the open superblocks of four host streams and GC, and room up to
+``GC_WATERMARK`` (8), about 13 superblocks, so writes would stay held at the
+host reserve. The steady-state test therefore runs on ``PPL_CFG_STEADY``:
+1,024 superblocks of 6 TLC pages on 8 dies (768 units each), of which 1,006
+hold data, and 722,063 LPAs, which is 7.0% overprovisioning. The reserves
+are then about 18% of the spare space, close to production, where 1,014 data
+superblocks at 7% leave 71 spare superblocks. A block holds 2 SLC pages, a
+third of its TLC pages as in production, so the dump superblock holds 256
+units and the configuration has 64 slots, which keeps it above the slots
+plus one stripe per die. With 89 segments a checkpoint round takes about 90
+log pages, and 16 log superblocks (256 positions) hold two rounds, the dump's
+pages and ``LOG_RESERVE``. The 8 MiB dump test runs on
+``PPL_CFG_DUMP8M``. Both are in ``ppl_pkg``, and ``dv/top/configs`` names the
+tests that are built with a configuration other than ``PPL_CFG_TEST``.
 
 Unit tests
 ----------
@@ -161,7 +182,8 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - A whole open superblock trimmed before it closes, then released
    * - ``top_trim_long_power_fail``
      - Cut during a long trim. The admitted chunk finishes, the TRIM
-       completes with ``ST_POWER_FAIL``, the dump completes
+       completes with ``ST_POWER_FAIL``, the dump completes. The next
+       mount shows an unmapped prefix of whole chunks
    * - ``top_program_fail``
      - Program failures on host and GC stripes, requeue, bad die skipped
    * - ``top_erase_fail``
@@ -174,15 +196,74 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - Host reads of a superblock that empties and is erased behind them
    * - ``top_close_pending_commit``
      - A superblock closes while its last stripes still have to commit
+   * - ``top_gc_victim_choice``
+     - Three closed superblocks of known close sequence and valid count,
+       where the lowest valid count is not the best score. The first two
+       victims against the model's cost-benefit choice, with the ages taken
+       as intervals from the log and a tie won by the lower superblock
+       number
+   * - ``top_gc_relocation_race``
+     - Host writes and trims aimed at the victim read, the GC program and
+       the remap of single relocations. Every LPA reads its last content
+   * - ``top_gc_victim_uncorrectable``
+     - An uncorrectable unit in the victim ends its pass, the victim is
+       never erased or chosen again, and every other LPA reads back
+   * - ``top_gc_program_fail``
+     - GC stripes whose programs fail are placed again and remapped, and
+       ``CNT_GC_RELOCATIONS`` counts the live units of the successful ones
+   * - ``top_gc_host_reserve``
+     - Writes over one superblock's worth of LPAs until intake holds at
+       ``HOST_RESERVE``. GC must free superblocks so that every write
+       completes
+   * - ``top_event_counters``
+     - Every event counter against counts taken from the ports, after
+       format, traffic with every refusal and flash fault, a GC pass, a
+       health test, a held admission, a dump, a reset and a mount. Counters
+       read zero after reset. Wrapping at 2\ :sup:`32` is not reached in
+       simulation
    * - ``top_idle_partial_stripe_gc``
      - One partial stripe left idle while GC needs its victim, with the idle
        timeout on and off
    * - ``top_gc_victim_tags``
      - GC victims whose LPAs hold tags, padding, exclusion and reselection
    * - ``top_gc_host_rewrite_cut``
-     - Cut while GC relocates an LPA that the host has just rewritten
+     - Cut while GC relocates an LPA that the host has just rewritten. Each
+       LPA of the victim is rewritten when a GC program carrying it is seen
+       at a flash channel, so its remap must miss and the host data survive
+   * - ``top_trim_buffered_cut``
+     - Trims of LPAs whose writes are still in partial stripes, then a cut.
+       They read unmapped after the mount
    * - ``top_snapshot_collisions``
-     - Snapshots of segments under heavy traffic, tags in the segment
+     - Snapshots of segments under heavy traffic, tags in the segment. The
+       durable log replays without inconsistency during the run, and its
+       replay equals the map at the end
+   * - ``top_relocation_reused_ppa``
+     - The GC program relocating a victim's units held while trims empty
+       the victim and the durable sequence moves on. The victim is neither
+       freed nor erased until the relocation ends (protocol model rule 1)
+   * - ``top_last_stripe_empty_superblock``
+     - A superblock closing with a valid count of zero while its last
+       stripe is held. It is neither freed nor erased until that stripe
+       commits (rule 3)
+   * - ``top_summary_earlier_dump_reset``
+     - Shutdown with a summary, mount with summary counts, writes made
+       durable, reset without a dump, mount with scanned counts. The summary
+       each mount writes shows no superblock holding mapped units as free
+   * - ``top_trim_range_dropped_early``
+     - TRIM ranges each followed at once by a WRITE and a READ of an LPA
+       inside them (protocol model rule 10)
+   * - ``top_writes_from_different_ids``
+     - Installs on the 8 entries of one beat from several streams, with
+       read data of different IDs interleaved. Every map write while
+       mounted uses the map's ID (rule 11)
+   * - ``top_full_beat_writes``
+     - Installs and trims on the entries of 4 beats in random order with
+       DRAM backpressure. Every map write while mounted has one entry's
+       strobe (rule 12)
+   * - ``top_retirement_before_write_response``
+     - A snapshot after every record while the LPAs of that segment are
+       written against 400-cycle DRAM. The durable log replays without
+       inconsistency (rule 13)
    * - ``top_multi_stream``
      - Streams fill separate superblocks, GC stream separate
    * - ``top_map_inflight``
@@ -191,29 +272,88 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_log_rewrite_window``
      - Back-to-back log program failures up to the rewrite limit, then cut
        and recovery
+   * - ``top_discarded_page_later_mount``
+     - A log page held and torn by a reset while later pages complete,
+       mount, durable writes, reset, mount. The map equals the testbench's
+       replay, which takes the page of the higher mount number, and every
+       LPA reads what it read before the reset
+   * - ``top_log_rewrite_back_to_back``
+     - Three log pages fail as often as the rewrite limit allows, two of
+       them back to back. The testbench's replay from the newest anchor
+       finds every rewrite, ends at ``DURABLE_SEQ`` and equals the map
+   * - ``top_log_reclaim``
+     - The log wraps and every log superblock is erased and reused. At the
+       start of each erase, the newest anchor starts replay beyond every page
+       of the block, and an anchor that does is on both mirrors
+   * - ``top_log_hold``
+     - ``LOG_RESERVE`` above ``LOG_FREE`` holds WRITE and the READ behind it
+       but not the READ ahead, with ``HOLD_LOG`` and ``INTAKE_HELD``. Single
+       trims then bring the free pages to the reserve, and intake must
+       resume with no register change
    * - ``top_log_rewrite_limit``
-     - One more failure than the limit makes the block fatal
+     - One more failure than the limit makes the block fatal. ``STATUS``,
+       the interrupt, ``ST_FATAL`` completions and no later log page, then
+       a reset without a dump, a mount and readback
+   * - ``top_log_rewrite_limit_shutdown``
+     - The same, then ``CTRL.SHUTDOWN``, whose dump must end at once with
+       ``DUMP_STATUS.PHASE`` 7 and no log page
    * - ``top_dram_error``
      - DRAM error responses on R and B of each client during commits, then
        ``ST_FATAL`` completions, shutdown, reset, mount and readback
    * - ``top_admission_saturate_gc``
-     - Saturating writes with GC active. Asserts that ``DEBT`` never exceeds
-       the ceiling after a grant
+     - Saturating writes and host reads with GC relocating, on a capacitor
+       that lets about twelve stripes in above the fixed terms. ``DEBT`` and
+       ``CEILING`` are sampled back to back: the debt stays within the
+       ceiling, never falls below the debt that the operations in flight on
+       the flash streams prove, and the ceiling equals the model's. With the
+       estimate forced below the debt, ``ENERGY_LOW`` and its interrupt rise,
+       and no write completes, no host or GC read and no erase is issued and
+       the debt does not rise until the estimate recovers. Then
+       ``ERASE_MARGIN`` is raised so that no erase fits even at the fixed
+       debt while a write does: writes are admitted and no erase is issued.
+       The grant cycle itself is not visible at the ports, so the bound
+       after each grant is checked only at the samples, and exactly by the
+       design's assertion and ``nrg``
    * - ``top_admission_stripe_drain``
      - Debt held at the ceiling and a health test started, while every
        buffered stripe must still drain without admission
    * - ``top_dump_energy_8mib``
-     - Full 8 MiB admission with GC in flight, cut, energy used by the dump
-       from the capacitor model against the estimate at the cut
+     - On ``PPL_CFG_DUMP8M``: every one of the 2,048 slots held by the block
+       and GC relocating, then a cut. The energy the capacitor model loses
+       from the cut to ``DUMP_DONE``, with flash work in progress at the cut
+       charged in full, must be at most 85% of the model's estimate at the
+       cut
    * - ``top_dump_program_fail``
      - Program failures on a die during dump phase 2
+   * - ``top_dump_program_fail_phase1``
+     - A host program in flight at the cut fails in dump phase 1, and its
+       units reach the dump superblock
+   * - ``top_dump_log_fail``
+     - Every log page of the dump fails once and is rewritten
+   * - ``top_dram_error_shutdown``
+     - A DRAM error on a map write, then ``CTRL.SHUTDOWN``. The dump writes
+       every slot not yet durable and the next mount reads every
+       acknowledged LPA back
    * - ``top_shutdown_remount``
      - Shutdown, reset, mount with valid counts from the summary
-   * - ``top_power_cut_random``
-     - Seeded random cuts under mixed random writes, trims and GC. 20 cuts
-       per seed
-   * - ``top_cut_during_replay``
-     - A second cut at random points of the replay, then a clean mount
+   * - ``top_powercut``
+     - Chain of seeded cuts under mixed random writes, reads, trims and GC
+       on every stream, one simulator run per cut. Each mount is checked
+       against the log replayed by the model, ``FREE_SB``, ``MOUNT_NO`` and
+       ``RCV_STATUS``, and every LPA is read back. 15% of the runs end with
+       a shutdown, whose mount must take its counts from the summary
+   * - ``top_mount_cuts``
+     - A second cut at each step of the mount (anchor search, map fill, log
+       page reads, replay, count rebuild, dump reservation), chosen from
+       ``RCV_STATUS`` and the reads seen at the flash channels, then a full
+       mount
+   * - ``top_pool_remount``
+     - Runs without writes that end with a shutdown. ``FREE_SB`` after each
+       mount equals the count after the mount before
+   * - ``top_cut_gc_active``
+     - Cut while GC relocates, then mount
+   * - ``top_cut_host_flood``
+     - Cut while descriptors keep arriving at about one per cycle
    * - ``top_two_cuts_summary_skipped``
      - Two cuts in a row, the second with the summary skipped, then readback
        and block state check
@@ -223,24 +363,42 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_discarded_pages_remount``
      - Cut with log pages in flight after a torn page, mount, new traffic,
        cut, mount. Pages discarded by the first recovery are never replayed
+   * - ``top_anchor_rollover``
+     - Anchor pairs fill and roll over with a factory-bad block in
+       superblock 0, helped by log page failures that each bring an anchor.
+       No erase touches a block holding the newest anchor, and a valid
+       anchor is always in flash
    * - ``top_anchor_rollover_cut``
      - Cuts during anchor pair rollover with a factory-bad block in
        superblock 0
    * - ``top_health_test_under_load``
      - Health test under saturating writes completes within 1%
    * - ``top_health_test_aged``
-     - Capacitance from 20% to 100% of nominal, measurement and the
-       admission that follows it
+     - Capacitance at 100%, 80%, 60%, 40% and 20% of nominal, each test
+       started under saturating writes. ``HT_CAP_MEASURED`` within 1% of the
+       capacitor model and never high, equal to the register arithmetic of
+       ``HT_CYCLES``, and copied to ``CAP``. ``CEILING`` then equals the
+       model's for the new ``CAP``, and the fixed cost is set so that the
+       ceiling binds at 20%, where fewer writes are admitted
    * - ``top_cut_during_health_test``
      - Cut during a health test with the capacitor partly drained
    * - ``top_replay_rate_segments``
-     - Recovery of a log in which every page carries a segment, against
-       120-cycle DRAM. Reports deltas per cycle from ``RCV_RECORDS`` and
-       ``RCV_CYCLES``
+     - Recovery of a log in which every page carries a segment and 512 LPAs
+       repeat, against 120-cycle DRAM. Reports deltas per cycle measured at
+       the ports, with the deltas counted by the model's log parser
    * - ``top_steady_state_op7``
-     - Seeded random writes at 7% overprovisioning. Map and block states
-       against the model after every checkpoint. Reports staging occupancy
-       and log throughput
+     - On ``PPL_CFG_STEADY``: seeded random writes and reads, with trims in
+       the second half. At each checkpoint traffic and GC stop and the log
+       is flushed, and the model's parser replays the log from the newest
+       anchor: its map must equal the DUT's map at every LPA, its valid
+       counts the scan's, and its erase counts the flash model's. After a
+       final shutdown the dump's summary must match the replay in valid
+       count and state. ``HOLD_LOG`` must never be seen. Reports write
+       amplification, host writes per cycle and log records per cycle.
+       Staging occupancy is not visible at the ports or registers. ``make
+       test`` runs 16,000 commands over 16,384 LPAs with the watermark
+       raised so that GC runs early, and ``make steady`` writes the whole
+       logical space three times at the reset watermark
    * - ``top_reset_mid_traffic``
      - Reset at random points of traffic, GC and the dump, with the
        sequencers and DRAM reset with it, then mount. Every LPA returns an
@@ -390,11 +548,14 @@ Targets
    * - Replay rate
      - At least 0.5 deltas per cycle against 120-cycle DRAM, every page with
        a segment
-     - ``rcv_mount``
-     - ``test``
+     - ``rcv_mount``, ``top_replay_rate_segments``
+     - ``test``, ``replay_rate``
      - 0.52 with no LPA repeated within 256 deltas, 0.47 with random LPAs
-       over the test configuration's 12,288 LPAs. ``top_replay_rate_segments``
-       not yet written
+       over the test configuration's 12,288 LPAs (``rcv_mount``). At the top
+       level 0.378 in the replay step with 20% DRAM backpressure and 0.451
+       without, and 0.278 from the ``CTRL.MOUNT`` write to ``MOUNTED``,
+       over 15,390 deltas of 512 LPAs in 8 log pages of about 1,900 records,
+       7 with a segment. Below the target
    * - Energy estimate
      - Within 0.25% of the double model and never above it, every code
      - ``nrg``, ``top_energy_estimate``
@@ -404,17 +565,21 @@ Targets
      - At most 85% of the granted energy, full 8 MiB admission with GC in
        flight
      - ``top_dump_energy_8mib``
-     - ``test``
-     - not yet measured
+     - ``test``, ``dump8m``
+     - 47.1% and 47.3% on seeds 1 and 2 with all 2,048 slots held and no
+       GC (``test``), and 35.9% and 35.2% with a GC victim relocating at the
+       cut (``dump8m``)
    * - Capacitance measurement
      - Within 1% from 20% to 100% of nominal, never high
-     - ``nrg``
+     - ``nrg``, ``top_health_test_aged``
      - ``test``
-     - worst 0.29%, never high. ``top_health_test_aged`` not yet written
+     - worst 0.29%, never high (``nrg``). Worst 0.39%, never high, over
+       the five capacitances of ``top_health_test_aged`` on both seeds,
+       which still fails on its debt check (see the known failures)
    * - Power cuts
      - 2,000 seeded cuts, every acknowledged LPA reads back its last content
-     - ``top_power_cut_random`` (100 seeds)
-     - ``cuts``
+     - ``top_powercut`` (100 seeds)
+     - ``powercut``
      - not yet measured
    * - Steady state
      - 7% overprovisioning, map and block states match after every
@@ -428,8 +593,11 @@ Targets
      - ``coverage``
      - not yet measured
 
-``make test`` runs ``top_power_cut_random`` on 2 seeds (40 cuts) to stay within
-the CI time. ``make cuts`` runs the full 2,000 and is required for a release.
+``make test`` runs the ``top_powercut`` chain for 2 cuts on each of 2 seeds
+to stay within the CI time, and the directed chains once. The directed cut
+tests of this plan run as chains of ``dv/top/chains.list``, in which the run
+after the cut mounts and checks as ``top_powercut`` does. ``make powercut``
+runs the full 2,000 cuts and is required for a release.
 
 Assertions
 ----------
@@ -578,7 +746,10 @@ script, one row per mutant with its number, unit, file, line, class, old
 text, new text, the test expected to kill it and a waiver reason or ``-``.
 The table is committed before any mutant runs. A row leaves it only if its
 mutant does not build or its line is gone, which is noted in a ``#`` line of
-the table, and later draws only add rows. The rows of ``ppl_cmd`` name the
+the table, and later draws only add rows. A row whose line is gone is
+replaced by one row of the same unit and class, drawn from the current files
+with ``draw.py --again UNIT CLASS`` under a seed of its own, so the table
+keeps 30 live rows. The rows of ``ppl_cmd`` name the
 ``map`` test, which runs the hazard tracker with the map pipeline.
 
 ``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS``. Each
@@ -642,10 +813,19 @@ Status
 ------
 
 Every unit has its own test, and every unit runs at the top level. Of the
-top-level tests, 20 are written, and 19 pass on both seeds.
-``top_freed_superblock_reuse`` fails because no superblock is reused in its
-run. All 30 mutants have been drawn and run: 21 are killed, 2 are waived as
+top-level tests, 33 are written. The 13 tests of GC, the steady state, the
+holdup energy and the event counters are new. ``top_freed_superblock_reuse``
+fails because no superblock is reused in its run, and the known failures
+list the new tests that fail with the reason seen. All 30 mutants have been drawn and run: 21 are killed, 2 are waived as
 equivalent and 7 survive, each listed as a known failure. Coverage, the
-formal proofs, the power-cut runs, the 8 MiB dump energy run and the
-steady-state run have not been run, and the results above marked as not yet
-measured stand.
+formal proofs, the power-cut runs and the full steady-state run have not been
+run, and the results above marked as not yet measured stand.
+
+The dump energy test runs on 8 dies, where production has 64. Its 2,048
+slots become 128 SLC stripes, 16 per die instead of two, so phase 2 takes
+about eight times as long, and the static power drawn over the dump, which
+``COST_FIXED`` must cover, grows with it. The flash times of the testbench
+are also far shorter than a real die's, which shrinks the static share
+again. The test sets ``COST_FIXED`` to 1 mJ and a capacitor whose
+admission ceiling, 10 mJ, is a little above the debt of 2,048 held slots, so
+the energy granted at the cut is close to what admission let in.

@@ -372,9 +372,12 @@ static void test_power_fail(void)
   EXPECT(ppl_model_candidate_count(12) == 1, "observation settles the LPA");
   EXPECT(ppl_model_block_slots() == 0, "reset returns every slot");
 
+  ppl_model_note_set("mount_no", 7);
   EXPECT(ppl_model_save("test_model_state.txt") == 0, "save");
   fresh();
+  EXPECT(ppl_model_note("mount_no") == 0, "notes start empty");
   EXPECT(ppl_model_load("test_model_state.txt") == 0, "load");
+  EXPECT(ppl_model_note("mount_no") == 7, "note survives a save and load");
   remove("test_model_state.txt");
   EXPECT(ppl_model_content_ok(2, 0x602) && ppl_model_content_ok(3, 0x603) &&
              ppl_model_candidate_count(2) == 1 && ppl_model_content_ok(5, 0),
@@ -557,6 +560,66 @@ static int page_feed(int position)
   return ppl_log_page_end();
 }
 
+/* one log page and one anchor in the testbench's saved flash format */
+static void test_log_file(void)
+{
+  FILE *file = fopen("test_model_nand.txt", "w");
+  unsigned char anchor[64];
+  int unit;
+  int beat;
+  int byte;
+
+  page_mount = 4;
+  page_start();
+  page_delta(0, 1, 9, 0xffffffffu, ppa(5, 0, 0, 2));
+  page_finish(0, 1, 1, -1, 0);
+
+  memset(anchor, 0, sizeof(anchor));
+  put32(anchor, 0x474c5050u);
+  anchor[4] = 4;
+  anchor[6] = 1;
+  put64(anchor + 8, 3);
+  put32(anchor + 16, 4);
+  put32(anchor + 20, 0);
+  anchor[32] = 1;
+  put32(anchor + 60, ppl_crc32c(anchor, 60));
+
+  fprintf(file, "ppl_nand 8 32\n");
+  fprintf(file, "B %d 1 0 0 2 1 0\n", 3 * 32 + 1);
+  fprintf(file, "P 0 0 1 0\n");
+  for (unit = 0; unit < 16; unit++) {
+    fprintf(file, "U %d 0 0 %x 1234 128\n", unit, unit);
+    for (beat = 0; beat < 128; beat++) {
+      fprintf(file, "D %d ", beat);
+      for (byte = 31; byte >= 0; byte--) {
+        fprintf(file, "%02x", page_buffer[(unit * 128 + beat) * 32 + byte]);
+      }
+      fprintf(file, "\n");
+    }
+  }
+  fprintf(file, "B %d 1 0 0 2 1 0\n", 2 * 32);
+  fprintf(file, "P 0 0 1 0\n");
+  fprintf(file, "U 0 0 0 0 99 2\n");
+  for (beat = 0; beat < 2; beat++) {
+    fprintf(file, "D %d ", beat);
+    for (byte = 31; byte >= 0; byte--) {
+      fprintf(file, "%02x", anchor[beat * 32 + byte]);
+    }
+    fprintf(file, "\n");
+  }
+  fclose(file);
+
+  ppl_log_reset(LPAS, SEGMENT_ENTRIES, SUPERBLOCKS, 64);
+  EXPECT(ppl_log_load_file("test_model_nand.txt", 1, 4, 8) == 1, "saved flash: one log page");
+  EXPECT(ppl_log_anchor_found() && ppl_log_anchor_number() == 3 && ppl_log_anchor_mount() == 4,
+         "saved flash: the anchor");
+  EXPECT(ppl_log_anchor_start_position(1, 8, 8) == 0 && ppl_log_position_of(0) == 3,
+         "saved flash: positions");
+  EXPECT(ppl_log_replay(0, 0, 4, 1) == 1 && ppl_log_entry(9) == ppa(5, 0, 0, 2),
+         "saved flash: replayed");
+  remove("test_model_nand.txt");
+}
+
 static void test_log(void)
 {
   int i;
@@ -598,6 +661,10 @@ static void test_log(void)
   EXPECT(ppl_log_history_errors() == 0, "old entries agree");
   EXPECT(ppl_log_valid_count(3) == 2 && ppl_log_valid_count(2) == 1, "valid counts");
   EXPECT(ppl_log_last_seq() == 4, "last sequence");
+  EXPECT(ppl_log_deltas() == 4 && ppl_log_records() == 4 && ppl_log_segment_pages() == 1 &&
+             ppl_log_log_pages() == 2,
+         "deltas, records and segment pages replayed");
+  EXPECT(ppl_log_max_mount() == 1 && !ppl_log_counts_from_summary(), "mount, no commit page");
 
   page_start();
   page_delta(0, 5, 6, ppa(2, 0, 0, 1), 0xffffffffu);
@@ -667,6 +734,26 @@ static void test_log(void)
   EXPECT(ppl_log_sb_erase_count(3) == 2 && ppl_log_sb_bad_dies(3) == 0x10,
          "summary erase count and bad dies");
   EXPECT(ppl_log_position_of(17) == 12 && ppl_log_position_of(99) == -1, "position lookup");
+
+  /* a commit page naming that summary supplies the counts only with the same mount number */
+  page_start();
+  page_buffer[16] = 1;
+  put32(page_buffer + 20, 17);
+  page_finish(18, 10, 0, -1, 0);
+  page_buffer[65536 - 64 + 4] = 3;
+  page_buffer[65536 - 64 + 5] = 2;
+  put32(page_buffer + 65532, ppl_crc32c(page_buffer, 65532));
+  EXPECT(page_feed(13) == PPL_PAGE_OTHER, "commit page accepted");
+  EXPECT(ppl_log_replay(10, 0, 4, 1) == 9 && ppl_log_counts_from_summary(),
+         "counts from the summary its commit page names");
+  EXPECT(ppl_log_max_mount() == 2 && ppl_log_max_mount_read() == 2, "highest mount number");
+  page_mount = 3;
+  page_start();
+  page_finish(19, 10, 0, -1, 0);
+  EXPECT(page_feed(14) == PPL_PAGE_LOG, "empty page of a later mount");
+  EXPECT(ppl_log_replay(10, 0, 4, 1) == 10 && !ppl_log_counts_from_summary(),
+         "no counts from a summary when the commit page is not last");
+  test_log_file();
 }
 
 /* estimator arithmetic against the double-precision model at every ADC code */
@@ -733,6 +820,21 @@ static void test_energy(void)
          "C = I dt / dV");
 }
 
+static void test_gc_score(void)
+{
+  /* age 9,000 at u = 1/4 scores 13,500, age 3,000 at u = 3/16 scores 6,500 */
+  EXPECT(ppl_gc_compare(9000, 512, 2048, 3000, 384, 2048) == 1, "older and fuller wins");
+  EXPECT(ppl_gc_compare(3000, 384, 2048, 9000, 512, 2048) == -1, "the same pair reversed");
+  EXPECT(ppl_gc_compare(1000, 1024, 2048, 1000, 1024, 2048) == 0, "equal scores");
+  EXPECT(ppl_gc_compare(3000, 1024, 2048, 1000, 512, 2048) == 0, "3000 * 1/1 against 1000 * 3/1");
+  EXPECT(ppl_gc_compare(5, 2048, 2048, 0, 1, 2048) == 0, "full and new both score zero");
+  EXPECT(ppl_gc_compare(1, 1, 2048, 1000000, 2047, 2048) == 1, "nearly empty beats nearly full");
+  EXPECT(ppl_gc_compare(1LL << 40, 1, 1u << 22, (1LL << 40) - 1, 1, 1u << 22) == 1,
+         "products past 64 bits");
+  EXPECT(ppl_gc_compare(1000, 512, 2048, 1000, 512, 1536) == 1,
+         "the same valid count in a smaller superblock scores lower");
+}
+
 int main(void)
 {
   test_basic();
@@ -748,6 +850,7 @@ int main(void)
   test_crc();
   test_log();
   test_energy();
+  test_gc_score();
   printf("model self-test: %d checks\n", checks);
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;

@@ -9,9 +9,17 @@ class ppl_flash_op;
   bit stray;
 endclass
 
+// tests that follow the flash streams register one of these with the channels
+virtual class ppl_flash_observer;
+  pure virtual function void requested(int channel, ppl_flash_op op);
+  pure virtual function void returned(int channel, ppl_flash_op op);
+endclass
+
 class ppl_flash_channel;
   localparam int MAX_OUTSTANDING_PER_DIE = 3;
   localparam int STATUS_WAIT_LIMIT = 512;
+
+  static ppl_flash_observer observers[$];
 
   virtual ppl_flash_if vif;
   virtual ppl_sys_if sys;
@@ -35,6 +43,7 @@ class ppl_flash_channel;
   int sts_stall;
   int log_pages_sent;
   int stray_op_id = -1;
+  ppl_flash_op held[$];
 
   function new(int channel, virtual ppl_flash_if vif, virtual ppl_sys_if sys, ppl_tb_config cfg,
                ppl_nand_array nand_array, ppl_dram_model dram, ppl_cap_model cap);
@@ -221,6 +230,9 @@ class ppl_flash_channel;
           nand_array.erase_outstanding[k] + 1 : 1;
     end
     queue[die].push_back(op);
+    foreach (observers[i]) begin
+      observers[i].requested(channel, op);
+    end
   endfunction
 
   // per-die execution in queue order
@@ -253,6 +265,12 @@ class ppl_flash_channel;
       if (!busy.exists(die) && queue[die].size() > 0) begin
         ppl_flash_op op = queue[die].pop_front();
         op.finish = sys.cycle + duration(op);
+        if ((op.hdr.op == FOP_PROGRAM || op.hdr.op == FOP_SLC_PROGRAM) && nand_array.held_program(
+                die, int'(op.hdr.block), op.unit_list
+            )) begin
+          op.finish = 64'h7fff_ffff_ffff_ffff;
+          held.push_back(op);
+        end
         busy[die] = op;
         if (cap != null) begin
           cap.consume(energy(op));
@@ -334,6 +352,16 @@ class ppl_flash_channel;
         target.failed_seen = sys.cycle;
       end
     end
+    foreach (observers[i]) begin
+      observers[i].returned(channel, op);
+    end
+  endfunction
+
+  function void release_held();
+    foreach (held[i]) begin
+      held[i].finish = sys.cycle;
+    end
+    held.delete();
   endfunction
 
   // status stream
@@ -391,6 +419,7 @@ class ppl_flash_channel;
     busy.delete();
     queue.delete();
     done.delete();
+    held.delete();
     sending = null;
     send_shown = 0;
     assembling = null;
@@ -407,6 +436,15 @@ class ppl_flash_channel;
     end
   endfunction
 
+  // work in progress at a cut draws its whole energy from the capacitor
+  function void charge_in_progress();
+    foreach (busy[die]) begin
+      if (cap != null) begin
+        cap.consume(energy(busy[die]));
+      end
+    end
+  endfunction
+
   // a power cut tears the work in progress and drops the rest
   function void power_off();
     foreach (busy[die]) begin
@@ -416,6 +454,7 @@ class ppl_flash_channel;
     busy.delete();
     queue.delete();
     done.delete();
+    held.delete();
     sending = null;
     send_shown = 0;
     powered = 0;

@@ -122,6 +122,9 @@ module tb_wbuf;
   ppa_t gcu_old_ppa;
   logic gcu_last;
   logic gcd_valid;
+  logic gcx_valid;
+  logic [GC_SLOT_W-1:0] gcx_gc_slot;
+  logic gcx_last;
   logic [GC_SLOT_W-1:0] gcd_gc_slot;
   ppa_t gcd_ppa;
   logic place_req_valid;
@@ -134,6 +137,7 @@ module tb_wbuf;
   logic [FL_DATA_W-1:0] prg_req_data;
   logic prg_req_last;
   logic [2:0] prg_req_cls;
+  logic prg_req_retry;
   logic prg_sts_valid;
   logic [FL_DATA_W-1:0] prg_sts_data;
   logic prg_sts_last;
@@ -158,6 +162,8 @@ module tb_wbuf;
   logic nrg_return_valid;
   logic [STREAM_W-1:0] nrg_return_stream;
   logic [UNIT_W:0] nrg_return_count;
+  logic stripe_valid;
+  logic [UNIT_W:0] stripe_live;
 
   ppl_wbuf #(
       .Cfg(Cfg)
@@ -198,6 +204,9 @@ module tb_wbuf;
       .gcd_valid(gcd_valid),
       .gcd_gc_slot(gcd_gc_slot),
       .gcd_ppa(gcd_ppa),
+      .gcx_valid(gcx_valid),
+      .gcx_gc_slot(gcx_gc_slot),
+      .gcx_last(gcx_last),
       .place_req_valid(place_req_valid),
       .place_req_ready(place_req_ready),
       .place_req(place_req),
@@ -208,6 +217,7 @@ module tb_wbuf;
       .prg_req_data(prg_req_data),
       .prg_req_last(prg_req_last),
       .prg_req_cls(prg_req_cls),
+      .prg_req_retry(prg_req_retry),
       .prg_sts_valid(prg_sts_valid),
       .prg_sts_data(prg_sts_data),
       .prg_sts_last(prg_sts_last),
@@ -231,7 +241,9 @@ module tb_wbuf;
       .nrg_drop_stream(nrg_drop_stream),
       .nrg_return_valid(nrg_return_valid),
       .nrg_return_stream(nrg_return_stream),
-      .nrg_return_count(nrg_return_count)
+      .nrg_return_count(nrg_return_count),
+      .stripe_valid(stripe_valid),
+      .stripe_live(stripe_live)
   );
 
   // run state
@@ -268,6 +280,7 @@ module tb_wbuf;
   int gc_first[GC_SLOTS];
   int gc_index[GC_SLOTS];
   int gc_size[GC_SLOTS];
+  bit gc_failed[GC_SLOTS];
   bit gc_sent_in_dump[GC_SLOTS];
   ppa_t gc_expect_ppa[GC_SLOTS];
   int gc_sb[GC_SLOTS];
@@ -316,8 +329,13 @@ module tb_wbuf;
 
   // flash request being received
   bit receiving;
+  bit receiving_before;
   int beat;
   fl_req_hdr_t header;
+  logic header_retry;
+  logic header_nrg_valid;
+  int header_nrg_stream;
+  int header_nrg_live;
   fl_req_unit_t unit_beats[UNITS];
 
   // counters
@@ -325,6 +343,11 @@ module tb_wbuf;
   int n_releases;
   int n_stripes;
   int n_gc_stripes;
+  int n_gc_retries;
+  int n_gc_dropped;
+  int gc_dropped_of[GC_SLOTS];
+  int gc_drop_claims[int];
+  longint dump_ended = -1;
   int n_fails;
   int n_hits;
   int n_misses;
@@ -390,6 +413,7 @@ module tb_wbuf;
     at_flash.delete();
     dur_checks.delete();
     place_stream.delete();
+    gc_drop_claims.delete();
     pending_sb.delete();
     added_sb.delete();
     programmed_sb.delete();
@@ -641,6 +665,13 @@ module tb_wbuf;
     at_flash.push_back(stripe);
     n_stripes++;
     n_gc_stripes += int'(stripe.gc);
+
+    // a failed gc program comes back as a retry, which the scheduler charges to the debt again
+    if (header_retry != (stripe.gc && stripe.count > 0 && gc_failed[stripe.slots[0]])) begin
+      fail($sformatf(
+           "program retry flag %0d for a %s stripe", header_retry, stripe.gc ? "gc" : "host"));
+    end
+    n_gc_retries += int'(header_retry);
     last_stripe_at = cycle;
     last_stripe_count = stripe.count;
     last_stripe_stream = stream;
@@ -665,6 +696,7 @@ module tb_wbuf;
       ppa.unit = UNIT_W'(i);
       if (stripe.gc) begin
         gc_phase[n] = stripe.fail ? G_SENT : G_PROGRAMMED;
+        gc_failed[n] = gc_failed[n] || stripe.fail;
         gc_expect_ppa[n] = ppa;
         gc_sb[n] = stripe.sb;
       end else if (stripe.fail) begin
@@ -816,6 +848,36 @@ module tb_wbuf;
       if (gcd_valid) begin
         check_programmed_gc(int'(gcd_gc_slot), gcd_ppa);
       end
+
+      // a dump lets go of every gc stripe not yet handed to the scheduler, unit by unit
+      if (gcx_valid) begin
+        int g;
+        int first;
+        g = int'(gcx_gc_slot);
+        first = gc_first[g];
+        if (!dump_mode && !(dump_ended >= 0 && cycle < dump_ended + 200)) begin
+          fail($sformatf("gc slot %0d let go outside a dump", g));
+        end
+        if (gc_phase[g] != G_SENT) begin
+          fail($sformatf("gc slot %0d let go in phase %s", g, gc_phase[g].name()));
+        end
+        gc_dropped_of[first]++;
+        if (gcx_last != (gc_dropped_of[first] == gc_size[first])) begin
+          fail($sformatf(
+               "gc slot %0d let go with last %0d as unit %0d of %0d",
+               g,
+               gcx_last,
+               gc_dropped_of[first],
+               gc_size[first]
+               ));
+        end
+        if (gcx_last) begin
+          gc_dropped_of[first] = 0;
+        end
+        gc_phase[g] = G_FREE;
+        gc_pool.push_back(g);
+        n_gc_dropped++;
+      end
       if (gc_sending.size() == 0 && gc_on && chance(5)) begin
         int size;
         size = rand_range(1, UNITS);
@@ -830,6 +892,7 @@ module tb_wbuf;
             gc_first[g] = first;
             gc_index[g] = i;
             gc_size[g] = size;
+            gc_failed[g] = 1'b0;
             gc_sending.push_back(g);
           end
         end
@@ -859,9 +922,25 @@ module tb_wbuf;
             found = i;
           end
         end
-        if (found < 0) begin
+        // A placed gc stripe let go in a dump gives back its pending count. Its position is never
+        // programmed, so the subs of a superblock stay below its gc positions left unprogrammed.
+        if (found < 0 && dump_mode) begin
+          int open_positions;
+          open_positions = 0;
+          foreach (place_stream[key]) begin
+            open_positions += int'((key >> 20) == int'(pend_sub_sb) && place_stream[key] == GC);
+          end
+          if (!gc_drop_claims.exists(int'(pend_sub_sb))) begin
+            gc_drop_claims[int'(pend_sub_sb)] = 0;
+          end
+          if (open_positions > gc_drop_claims[int'(pend_sub_sb)]) begin
+            gc_drop_claims[int'(pend_sub_sb)]++;
+            found = -2;
+          end
+        end
+        if (found == -1) begin
           fail($sformatf("unexpected pending sub sb %0d count %0d", pend_sub_sb, pend_sub_count));
-        end else begin
+        end else if (found >= 0) begin
           expect_sub.delete(found);
         end
         pend_change(int'(pend_sub_sb), -int'(pend_sub_count));
@@ -924,9 +1003,14 @@ module tb_wbuf;
       end
 
       // flash requests
+      receiving_before = receiving;
       if (prg_req_valid && prg_req_ready) begin
         if (!receiving) begin
           header = fl_req_hdr_t'(prg_req_data);
+          header_retry = prg_req_retry;
+          header_nrg_valid = nrg_stripe_valid;
+          header_nrg_stream = int'(nrg_stripe_stream);
+          header_nrg_live = int'(nrg_stripe_live);
           receiving = 1'b1;
           beat = 0;
           if (prg_req_last) begin
@@ -941,21 +1025,28 @@ module tb_wbuf;
           if (beat == UNITS) begin
             receiving = 1'b0;
             flash_request_done(prg_req_cls);
+            if (!stripe_valid || int'(stripe_live) != last_stripe_count) begin
+              fail("data program not reported to the counters with its live units");
+            end
+            // the energy report comes with the header, when the scheduler adds the program cost
             if (last_stripe_stream == GC) begin
-              if (nrg_stripe_valid) begin
+              if (header_nrg_valid) begin
                 fail("a gc stripe was reported as buffered slots");
               end
-            end else if (!nrg_stripe_valid || int'(nrg_stripe_live) != last_stripe_count
-                         || int'(nrg_stripe_stream) != queue_stream[at_flash[$].slots[0]]) begin
+            end else if (!header_nrg_valid || header_nrg_live != last_stripe_count
+                         || header_nrg_stream != queue_stream[at_flash[$].slots[0]]) begin
               fail("stripe not reported to the energy estimator with its origin and live units");
             end else begin
-              buffered_change(int'(nrg_stripe_stream), -last_stripe_count, "a stripe");
+              buffered_change(header_nrg_stream, -last_stripe_count, "a stripe");
             end
           end
         end
       end
-      if (nrg_stripe_valid && !(prg_req_valid && prg_req_ready && prg_req_last)) begin
-        fail("stripe reported to the energy estimator outside its last beat");
+      if (nrg_stripe_valid && !(prg_req_valid && prg_req_ready && !receiving_before)) begin
+        fail("stripe reported to the energy estimator outside its header beat");
+      end
+      if (stripe_valid && !(prg_req_valid && prg_req_ready && prg_req_last)) begin
+        fail("data program reported to the counters outside its last beat");
       end
       prg_req_ready <= chance(prg_ready_pct);
 
@@ -1276,8 +1367,9 @@ module tb_wbuf;
     summary = {
       summary,
       $sformatf(
-          " gc stripes %0d fails %0d hits %0d misses %0d errors %0d",
+          " gc stripes %0d retried %0d fails %0d hits %0d misses %0d errors %0d",
           n_gc_stripes,
+          n_gc_retries,
           n_fails,
           n_hits,
           n_misses,
@@ -1457,6 +1549,30 @@ module tb_wbuf;
     end
     drain("flush");
 
+    // a flush of one cycle still pads every stream it names, though a close serves one stream a cycle
+    begin
+      int stripes_before;
+      for (int i = 0; i < 3; i++) begin
+        write_lpa(30 + i, 3);
+      end
+      for (int i = 0; i < 2; i++) begin
+        write_lpa(34 + i, 1);
+      end
+      wait_cycles(200);
+      stripes_before = n_stripes;
+      flush_req = 1'b1;
+      flush_stream = 8'b0000_1010;
+      @(negedge clk);
+      flush_req = 1'b0;
+      flush_stream = '0;
+      wait_cycles(300);
+      if (n_stripes != stripes_before + 2) begin
+        fail($sformatf(
+             "a one-cycle flush of two streams issued %0d stripes", n_stripes - stripes_before));
+      end
+      drain("flush pulse");
+    end
+
     // a slot reused on another stream, held in its queue, while its old queue is empty
     write_lpa(20, 0);
     slot_x = last_write_slot;
@@ -1537,7 +1653,8 @@ module tb_wbuf;
     random_trims = 1'b0;
     wait_cycles(500);
     drain_slots("dump mode");
-    dump_mode = 1'b0;
+    dump_mode  = 1'b0;
+    dump_ended = cycle;
     drain("dump mode, then gc");
 
     // commits that meet a DRAM error keep their slots for the dump
@@ -1556,15 +1673,18 @@ module tb_wbuf;
     dump_since = cycle;
     drain_slots("commit errors, then dump");
     dump_mode = 1'b0;
+    dump_ended = cycle;
     commit_errors = 1'b0;
     drain("commit errors, then gc");
 
     wait_cycles(20);
     $display("corner cases: joint %0d, two releases %0d, drops %0d, requeues %0d", c_joint,
              c_two_releases, c_drops, c_requeues);
-    $display("corner cases: both lanes %0d, bypass reads %0d", c_both_lanes, c_bypass_reads);
+    $display("corner cases: both lanes %0d, bypass reads %0d, gc units let go in a dump %0d",
+             c_both_lanes, c_bypass_reads, n_gc_dropped);
     if (n_dur_checks == 0 || n_hits == 0 || n_fails == 0 || n_pads == 0 || n_errors == 0
-        || n_remaps == 0 || n_gc_stripes == 0 || c_joint == 0 || c_two_releases == 0
+        || n_remaps == 0 || n_gc_stripes == 0 || n_gc_dropped == 0 || c_joint == 0
+        || c_two_releases == 0
         || c_drops == 0 || c_requeues == 0 || c_both_lanes == 0 || c_bypass_reads == 0) begin
       fail("a check or corner case never ran");
     end
