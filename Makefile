@@ -244,15 +244,15 @@ pnr: synth.$(PNR_UNIT)
 
 # the synthesized top at the test configuration in one top-level test, from unknown state with the kit's cell models;
 # the testbench sets Cfg on its instance, so the netlist gets a parameter of that name that nothing reads
-GATES_CFG := PPL_CFG_TEST
 GATES_TEST ?= top_smoke
+GATES_CFG = $(or $(call test_config,top/$(GATES_TEST)),PPL_CFG_TEST)
 GATES_SEED ?= $(firstword $(call test_seeds,top/$(GATES_TEST)))
 GATES_TIMEOUT ?= 3600
 GATES_DIR ?= $(BUILD)/gates
 GATES_NETLIST = $(BUILD)/syn/$(GATES_CFG)/ppl_top/ppl_top.v
 CELL_MODELS = $(wildcard $(call layout_var,PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*.v)
-gates_sim = $(call SIM_GATES_$(SIM),$(abspath $(GATES_DIR)/files.f),tb,$(GATES_SEED),$(1),$(call \
-  c_sources,dv/top),$(CELL_MODELS))
+gates_sim = $(call SIM_GATES_$(SIM),$(abspath $(GATES_DIR)/files.f),tb,$(GATES_SEED),$(1) $(call \
+  test_define,top/$(GATES_TEST)),$(call c_sources,dv/top),$(CELL_MODELS))
 
 gates:
 	@$(MAKE) --no-print-directory synth.ppl_top SYN_CFG=$(GATES_CFG)
@@ -264,7 +264,7 @@ gates:
 	  -e '/^[-+]/!s|^|$(abspath dv/top)/|' dv/top/files.f; } > $(GATES_DIR)/files.f
 	@if $(call gates_sim,--lint-only) > $(GATES_DIR)/build.log 2>&1; then echo ok; else echo failed; fi > $(GATES_DIR)/status
 	@dv/scripts/run_test.sh $(GATES_DIR)/$(GATES_TEST)@$(GATES_SEED) $(GATES_TIMEOUT) $(abspath $(GATES_DIR)/status) -- \
-	  $(call gates_sim,+test=$(GATES_TEST))
+	  $(call gates_sim,+test=$(GATES_TEST) +seed=$(GATES_SEED))
 	@result=$$(cat $(GATES_DIR)/$(GATES_TEST)@$(GATES_SEED)/result); \
 	  echo "gates $(GATES_TEST) seed $(GATES_SEED): $$result"; [ "$$result" = PASS ]
 

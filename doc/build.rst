@@ -46,10 +46,11 @@ Targets
        both a minimum and a maximum delay, and setup and hold slack at both
        corners, and the equivalence check of the routed netlist. Outside CI
    * - ``make gates``
-     - Synthesis of ``ppl_top`` at ``PPL_CFG_TEST``, then one top-level test
-       (``GATES_TEST``, ``top_smoke`` by default, on its first seed) on the
-       netlist, from unknown state with the cell models of the kit. Outside
-       CI
+     - Synthesis of ``ppl_top`` at the configuration of one top-level test
+       (``GATES_TEST``, ``top_smoke`` by default, at ``PPL_CFG_TEST`` unless
+       ``dv/top/configs`` names another), then that test on its first seed
+       on the netlist, from unknown state with the cell models of the kit.
+       Outside CI
    * - ``make model``
      - Every Murphi model in ``dv/murphi``, each with a limit of
        ``MODEL_TIMEOUT`` seconds (300); fails if there is none
@@ -244,8 +245,8 @@ SYN_CFG=PPL_CFG_LAYOUT SYN_TOPS=ppl_<unit>``, each unit as its own top.
 Gate-level test
 ---------------
 
-``make gates`` synthesizes ``ppl_top`` at ``PPL_CFG_TEST`` and runs the
-top-level testbench on the netlist with the cell models of the kit and the
+``make gates`` synthesizes ``ppl_top`` at the test's configuration and runs
+the top-level testbench on the netlist with the cell models of the kit and the
 macro models of ``rtl/ppl_sram_models.f``. Every register and memory word
 starts unknown, with no random start value, and the testbench assertion on
 the control outputs checks that each one is known in every cycle after
