@@ -14,6 +14,9 @@ export ADDITIONAL_LIBS = $(foreach macro,$(PPL_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 # room to reach them without spacing faults
 export MACRO_PLACE_HALO = 10 10
 export GDS_ALLOW_EMPTY = fake.*
+export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn.tcl
+export MACRO_ROWS_HALO_X = 6
+export MACRO_ROWS_HALO_Y = 6
 
 # slow corner for synthesis and repair, fast corner for hold
 export CORNER = WC
