@@ -167,7 +167,12 @@ and macro pins, given with the largest fan-out on that path, and the line
 ``config.mk`` is the configuration of OpenROAD-flow-scripts for one unit at a
 time on asap7, with the macros, the corners ``WC`` and ``BC`` and the
 synthesized netlist as input. The flow runs with the router in place of
-``openroad``. The tool behind each step is named in the README of the tools
+``openroad``. The register-file macros have a column of M4 pins along one
+edge, each 0.024 um from the macro's own M4 supply rails and 0.076 um from
+its M4 obstruction. To give the router room there, macros are placed with a
+halo of 10 um, and ``pdn.tcl`` builds the power grid with its straps and
+via stacks kept 6 um from every macro, with the standard-cell rows cut as
+far. The tool behind each step is named in the README of the tools
 folder.
 
 Layout sizes
