@@ -223,13 +223,17 @@ PNR_CFG ?= $(if $(filter $(PNR_UNIT),$(PNR_REDUCED)),PPL_CFG_LAYOUT,PPL_CFG_PROD
 PNR_DIR ?= $(BUILD)/pnr/$(PNR_CFG)/$(PNR_UNIT)
 PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
 
+PNR_LEF_DIR ?= $(BUILD)/pnr/lef
+
 PNR_FLOW = cd $(PNR_DIR) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   PNR_UNIT=$(PNR_UNIT) PPL_NETLIST=$(abspath $(SYN_DIR)/$(PNR_UNIT)/$(PNR_UNIT).v) OPENROAD_EXE=$(ROUTER_EXE) \
-  NUM_CORES=$(JOBS)
+  NUM_CORES=$(JOBS) PPL_LEF_DIR=$(abspath $(PNR_LEF_DIR))
 
 pnr: SYN_CFG = $(PNR_CFG)
 pnr: synth.$(PNR_UNIT)
-	@mkdir -p $(PNR_DIR)
+	@mkdir -p $(PNR_DIR) $(PNR_LEF_DIR)
+	@for macro in $(call layout_var,PPL_REGFILES); do awk -f syn/macro_lef.awk $(call \
+	  layout_var,PLATFORM_DIR)/lef/$$macro.lef > $(PNR_LEF_DIR)/$$macro.lef || exit 1; done
 	@echo "pnr $(PNR_UNIT)"
 	@$(PNR_FLOW) > $(abspath $(PNR_DIR))/flow.log 2>&1 || { tail -30 $(abspath $(PNR_DIR))/flow.log; exit 1; }
 	@$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl > $(abspath $(PNR_DIR))/report.log 2>&1 || \

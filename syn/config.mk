@@ -6,9 +6,15 @@ export SYNTH_NETLIST_FILES = $(PPL_NETLIST)
 export SDC_FILE = $(dir $(DESIGN_CONFIG))ppl.sdc
 
 # SRAM macros behind the RAM wrappers, built with PPL_SRAM_MACROS
-PPL_MACROS = fakeram7_256x32 fakeram7_2048x39 fakeram7_128x64 fakeram7_64x256 fakeram7_256x256 \
-  fakeregfile_64x64 fakeregfile_128x64
-export ADDITIONAL_LEFS = $(foreach macro,$(PPL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+PPL_RAMS = fakeram7_256x32 fakeram7_2048x39 fakeram7_128x64 fakeram7_64x256 fakeram7_256x256
+PPL_REGFILES = fakeregfile_64x64 fakeregfile_128x64
+PPL_MACROS = $(PPL_RAMS) $(PPL_REGFILES)
+
+# The register-file abstracts leave a 0.1 um strip of M4 open beside their pins, where the router's vias on the
+# pins break the spacing rules to the obstruction. The flow reads copies (PPL_LEF_DIR, made by the pnr target with
+# macro_lef.awk) whose M4 obstruction covers the whole macro, as the fakeram abstracts have it.
+export ADDITIONAL_LEFS = $(foreach macro,$(PPL_RAMS),$(PLATFORM_DIR)/lef/$(macro).lef) \
+  $(foreach macro,$(PPL_REGFILES),$(PPL_LEF_DIR)/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PPL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 # the register-file macros have their M4 pins 0.076 um from their M4 obstruction, and a 2 um halo left the router no
 # room to reach them without spacing faults
