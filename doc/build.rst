@@ -168,11 +168,16 @@ and macro pins, given with the largest fan-out on that path, and the line
 time on asap7, with the macros, the corners ``WC`` and ``BC`` and the
 synthesized netlist as input. The flow runs with the router in place of
 ``openroad``. The register-file macros have a column of M4 pins along one
-edge, each 0.024 um from the macro's own M4 supply rails and 0.076 um from
-its M4 obstruction. To give the router room there, macros are placed with a
-halo of 10 um, and ``pdn.tcl`` builds the power grid with its straps and
-via stacks kept 6 um from every macro, with the standard-cell rows cut as
-far. The tool behind each step is named in the README of the tools
+edge, 0.076 um from an M4 obstruction that leaves the strip beside the pins
+open. The router lands its vias on these pins and their M4 enclosure then
+breaks the spacing rules to the obstruction (21,749 violations in the write
+buffer with 231 macros). The layout therefore reads copies of the two
+register-file abstracts whose M4 obstruction covers the whole macro, as the
+fakeram abstracts have it. ``macro_lef.awk`` makes them from the platform's
+files into ``build/pnr/lef`` at each ``make pnr``. Macros are also placed
+with a halo of 10 um, and ``pdn.tcl`` builds the power grid with its straps
+and via stacks kept 6 um from every macro, with the standard-cell rows cut
+as far. The tool behind each step is named in the README of the tools
 folder.
 
 Layout sizes
