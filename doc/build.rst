@@ -46,10 +46,11 @@ Targets
        both a minimum and a maximum delay, and setup and hold slack at both
        corners, and the equivalence check of the routed netlist. Outside CI
    * - ``make gates``
-     - Synthesis of ``ppl_top`` at ``PPL_CFG_TEST``, then one top-level test
-       (``GATES_TEST``, ``top_smoke`` by default, on its first seed) on the
-       netlist, from unknown state with the cell models of the kit. Outside
-       CI
+     - Synthesis of ``ppl_top`` at the configuration of one top-level test
+       (``GATES_TEST``, ``top_smoke`` by default, at ``PPL_CFG_TEST`` unless
+       ``dv/top/configs`` names another), then that test on its first seed
+       on the netlist, from unknown state with the cell models of the kit.
+       Outside CI
    * - ``make model``
      - Every Murphi model in ``dv/murphi``, each with a limit of
        ``MODEL_TIMEOUT`` seconds (300); fails if there is none
@@ -133,8 +134,15 @@ Synthesis and layout
 
 ``syn/`` holds the constraints and the layout configuration. ``ppl.sdc``
 defines the clock ``clk`` at 3.125 ns (320 MHz) and input and output delays
-on every port, 40% of the period as maximum and 5% as minimum. ``power_fail``
-is a false path because it only feeds a synchronizer. Synthesis reads
+on every port, 40% of the period as maximum and 5% as minimum. The port
+delays count from a virtual clock ``clk_port`` of the same period, whose
+source latency of 10% of the period stands for the insertion delay of the
+clock tree at the registers beyond the ports. Without it the hold of each
+input is checked against an ideal source, and hold repair in a unit with a
+deep clock tree (300 to 900 ps in the units with many macros) runs out of
+buffers. Before the clock tree is built, ``clk`` is given the same latency as an
+ideal latency. ``power_fail`` is a false path because it only feeds a
+synchronizer. Synthesis reads
 ``ppl_synth.sdc``, which adds a false path from ``rst_n`` because the reset
 net is not buffered until placement. The layout times it.
 
@@ -159,7 +167,17 @@ and macro pins, given with the largest fan-out on that path, and the line
 ``config.mk`` is the configuration of OpenROAD-flow-scripts for one unit at a
 time on asap7, with the macros, the corners ``WC`` and ``BC`` and the
 synthesized netlist as input. The flow runs with the router in place of
-``openroad``. The tool behind each step is named in the README of the tools
+``openroad``. The register-file macros have a column of M4 pins along one
+edge, 0.076 um from an M4 obstruction that leaves the strip beside the pins
+open. The router lands its vias on these pins and their M4 enclosure then
+breaks the spacing rules to the obstruction (21,749 violations in the write
+buffer with 231 macros). The layout therefore reads copies of the two
+register-file abstracts whose M4 obstruction covers the whole macro, as the
+fakeram abstracts have it. ``macro_lef.awk`` makes them from the platform's
+files into ``build/pnr/lef`` at each ``make pnr``. Macros are also placed
+with a halo of 10 um, and ``pdn.tcl`` builds the power grid with its straps
+and via stacks kept 6 um from every macro, with the standard-cell rows cut
+as far. The tool behind each step is named in the README of the tools
 folder.
 
 Layout sizes
@@ -237,8 +255,8 @@ SYN_CFG=PPL_CFG_LAYOUT SYN_TOPS=ppl_<unit>``, each unit as its own top.
 Gate-level test
 ---------------
 
-``make gates`` synthesizes ``ppl_top`` at ``PPL_CFG_TEST`` and runs the
-top-level testbench on the netlist with the cell models of the kit and the
+``make gates`` synthesizes ``ppl_top`` at the test's configuration and runs
+the top-level testbench on the netlist with the cell models of the kit and the
 macro models of ``rtl/ppl_sram_models.f``. Every register and memory word
 starts unknown, with no random start value, and the testbench assertion on
 the control outputs checks that each one is known in every cycle after
