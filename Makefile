@@ -192,6 +192,24 @@ model.%:
 	  [ $$rc -eq 0 ] && grep -q "No error found" $(BUILD)/model/$*/log || \
 	  { grep -m1 -B2 -A30 "error trace" $(BUILD)/model/$*/log | head -40; echo "model $*: failed"; exit 1; }
 
+# formal proofs at the formal configuration, each a SymbiYosys file of dv/formal run in a folder of its own,
+# as name:file; a proof fails when it, or a cover of its environment, does not pass within FORMAL_TIMEOUT s a task
+FORMAL_PROOFS ?= stale_overwrite:dv/formal/map/stale_overwrite.sby erase_safety:dv/formal/blk/erase_safety.sby \
+  dump_progress:dv/formal/dump/dump_progress.sby
+FORMAL_DIR ?= $(BUILD)/formal
+FORMAL_TIMEOUT ?= 900
+SBY ?= sby
+
+.PHONY: formal formal.%
+
+formal:
+	@$(MAKE) -k --no-print-directory $(foreach p,$(FORMAL_PROOFS),formal.$(call field,$(p),1))
+
+formal.%: ENTRY = $(call entry,$*,$(FORMAL_PROOFS))
+formal.%:
+	@test -n "$(ENTRY)" || { echo "formal $*: no such proof"; exit 1; }
+	@dv/formal/run_proof.sh $* $(call field,$(ENTRY),2) $(FORMAL_DIR)/$* $(FORMAL_TIMEOUT) $(SBY)
+
 # synthesis and layout, outside CI: the whole design once ppl_top exists, until then each unit as its own top
 SYN_CFG ?= PPL_CFG_PROD
 SYN_DIR ?= $(BUILD)/syn/$(SYN_CFG)

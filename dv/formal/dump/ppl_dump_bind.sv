@@ -1,0 +1,21 @@
+bind ppl_dump ppl_dump_progress_props u_progress_props (
+    .clk(clk),
+    .rst_n(rst_n),
+    .dump_active(dump_active),
+    .dump_phase(dump_phase),
+    .dump_summary_skipped(dump_summary_skipped),
+    .intake_idle(intake_idle),
+    .map_ops_in_flight(map_ops_in_flight),
+    .data_busy(data_busy),
+    .gc_busy(gc_busy),
+    .live_slots(live_slots),
+    .pending_commits(pending_commits),
+    .jrnl_flush_req(jrnl_flush_req),
+    .jrnl_flush_done(jrnl_flush_done),
+    .jrnl_summary_req(jrnl_summary_req),
+    .jrnl_summary_done(jrnl_summary_done),
+    .jrnl_commit_req(jrnl_commit_req),
+    .log_stopped(log_stopped),
+    .dram_error(dram_error),
+    .units_prompt()
+);
