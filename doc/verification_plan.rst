@@ -498,7 +498,9 @@ Targets
      - 2,000 seeded cuts, every acknowledged LPA reads back its last content
      - ``top_powercut`` (100 seeds)
      - ``powercut``
-     - not yet measured
+     - Run in part: 53 cuts on seeds 1 to 20, 35 passed and 18 failed,
+       each failure a dump held in phase 1 by a GC relocation at the cut or
+       shutdown. Every chain of seeds 1 to 18 stopped at such a failure
    * - Steady state
      - 7% overprovisioning, map and block states match after every
        checkpoint
@@ -730,6 +732,10 @@ top-level tests, 20 are written, and 19 pass on both seeds.
 ``top_freed_superblock_reuse`` fails because no superblock is reused in its
 run. All 30 mutants have been drawn and run: 21 are killed, 2 are waived as
 equivalent and 7 survive, each listed as a known failure. Coverage, the
-formal proofs, the power-cut runs, the 8 MiB dump energy run and the
-steady-state run have not been run, and the results above marked as not yet
-measured stand.
+formal proofs, the 8 MiB dump energy run and the steady-state run have not
+been run, and the results above marked as not yet measured stand. The
+power-cut chains run in ``make test``. Of them, ``top_mount_cuts``,
+``top_pool_remount``, ``top_gc_host_rewrite_cut`` and
+``top_trim_buffered_cut`` pass, while ``top_powercut``, ``top_cut_gc_active``
+and ``top_cut_host_flood`` are known failures for a dump held in phase 1, and
+``top_replay_rate_segments`` is below its target.

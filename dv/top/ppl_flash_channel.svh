@@ -312,6 +312,8 @@ class ppl_flash_channel;
         bit all_erased = 1;
         bit any_uncorrectable = 0;
         nand_array.reads++;
+        nand_array.block_reads[blk] = nand_array.block_reads.exists(blk) ?
+            nand_array.block_reads[blk] + 1 : 1;
         foreach (op.unit_list[u]) begin
           fl_sts_unit_t unit = nand_array.read_unit(
               die, blk, page, int'(op.unit_list[u].unit), longint'(op.unit_list[u].addr)

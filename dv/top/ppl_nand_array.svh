@@ -59,6 +59,7 @@ class ppl_nand_array;
   int erases;
   int erase_fails;
   int reads;
+  int block_reads[int];
   int read_uncorrectable;
 
   function new(ppl_tb_config cfg, ppl_dram_model dram);

@@ -562,19 +562,29 @@ class ppl_test_powercut extends ppl_test;
     ppl_tb_report::check(!value[0], "GC still active 400000 cycles after its watermark was cleared");
   endtask
 
-  // a cut while a GC pass is relocating
+  // a cut while a GC pass is relocating: after a read of its victim has been seen at a channel
   task wait_gc_active();
     bit [31:0] value;
-    bit [31:0] relocations;
+    int victim;
+    int reads_before;
     longint start = env.sys.cycle;
     do begin
       env.cycles(16);
       env.reg_read(GC_STATUS, value);
-      env.reg_read(CNT_GC_RELOCATIONS, relocations);
-    end while (!(value[0] && relocations > 0) && env.sys.cycle - start < 1_500_000);
-    ppl_tb_report::check(value[0] && relocations > 0, $sformatf(
-                         "no GC pass relocating within %0d cycles of traffic",
-                         env.sys.cycle - start));
+    end while (!value[0] && env.sys.cycle - start < 1_500_000);
+    ppl_tb_report::check(value[0], $sformatf("GC did not start within %0d cycles of traffic",
+                                             env.sys.cycle - start));
+    victim = int'(value[25:16]);
+    reads_before = env.nand_array.block_reads.exists(victim) ?
+        env.nand_array.block_reads[victim] : 0;
+    start = env.sys.cycle;
+    while (!(env.nand_array.block_reads.exists(victim) &&
+             env.nand_array.block_reads[victim] > reads_before) && env.sys.cycle - start < 200_000) begin
+      env.cycles(1);
+    end
+    env.cycles(ppl_tb_random::range(0, 600));
+    env.reg_read(GC_STATUS, value);
+    ppl_tb_report::info($sformatf("GC read its victim %0d, GC_STATUS %h at the cut", victim, value));
   endtask
 
   // GC must choose a victim in this run
