@@ -474,10 +474,10 @@ Targets
      - ``test``, ``replay_rate``
      - 0.52 with no LPA repeated within 256 deltas, 0.47 with random LPAs
        over the test configuration's 12,288 LPAs (``rcv_mount``). At the top
-       level 0.378 in the replay step with 20% DRAM backpressure and 0.451
-       without, and 0.278 from the ``CTRL.MOUNT`` write to ``MOUNTED``,
-       over 15,390 deltas of 512 LPAs in 8 log pages of about 1,900 records,
-       7 with a segment. Below the target
+       level 0.420 in the replay step with 20% DRAM backpressure and 0.487
+       without, and 0.331 from the ``CTRL.MOUNT`` write to ``MOUNTED``,
+       over 23,078 deltas of 512 LPAs in 8 log pages of up to 3,836
+       records, 6 with a segment. Below the target
    * - Energy estimate
      - Within 0.25% of the double model and never above it, every code
      - ``nrg``, ``top_energy_estimate``

@@ -99,6 +99,8 @@ typedef struct {
   int records;
   int segment_pages;
   int log_pages;
+  int fewest_records;
+  int most_records;
   unsigned max_mount;
   unsigned last_type;
   unsigned last_mount;
@@ -455,6 +457,8 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
   lg->records = 0;
   lg->segment_pages = 0;
   lg->log_pages = 0;
+  lg->fewest_records = 0;
+  lg->most_records = 0;
   lg->max_mount = 0;
   lg->last_type = 0;
   lg->last_mount = 0;
@@ -479,6 +483,12 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
     lg->applied_count = applied + 1;
     if (page->type == PG_LOG) {
       apply_page(page, from_format);
+      if (!lg->log_pages || (int)page->record_count < lg->fewest_records) {
+        lg->fewest_records = (int)page->record_count;
+      }
+      if ((int)page->record_count > lg->most_records) {
+        lg->most_records = (int)page->record_count;
+      }
       lg->log_pages++;
     } else if (page->type == PG_SUMMARY) {
       apply_summary(page);
@@ -521,6 +531,10 @@ int ppl_log_records(void) { return lg->records; }
 int ppl_log_segment_pages(void) { return lg->segment_pages; }
 
 int ppl_log_log_pages(void) { return lg->log_pages; }
+
+int ppl_log_fewest_records(void) { return lg->fewest_records; }
+
+int ppl_log_most_records(void) { return lg->most_records; }
 
 unsigned ppl_log_max_mount(void) { return lg->max_mount; }
 

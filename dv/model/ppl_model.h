@@ -111,6 +111,8 @@ int ppl_log_deltas(void);
 int ppl_log_records(void);
 int ppl_log_segment_pages(void);
 int ppl_log_log_pages(void);
+int ppl_log_fewest_records(void);
+int ppl_log_most_records(void);
 unsigned ppl_log_max_mount(void);
 unsigned ppl_log_max_mount_read(void);
 int ppl_log_counts_from_summary(void);

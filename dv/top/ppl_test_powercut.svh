@@ -308,6 +308,8 @@ class ppl_test_powercut extends ppl_test;
                         value,
                         rcv_cycles
                         ));
+    ppl_tb_report::info($sformatf("log pages replayed hold %0d to %0d records",
+                                  ppl_log_fewest_records(), ppl_log_most_records()));
     ppl_tb_report::info($sformatf(
                         "DRAM in the replay step: %0d read beats, %0d write beats, %0d cycles with both, %0d cycles of read data held off by the block",
                         beats_at_end[0] - beats_at_start[0],
