@@ -32,6 +32,10 @@ verdict() {
 
 [ "$(cat "$build_status" 2>/dev/null)" = ok ] || verdict "FAIL build failed, see $(dirname "$build_status")/build.log"
 
+# a run after a failure formats again, so every chain runs all its cuts
+fresh=1
+failures=0
+first_failure=
 for ((k = 0; k < cuts; k++)); do
   run_seed=$((seed * 1000 + k))
   here=cut$k
@@ -40,7 +44,7 @@ for ((k = 0; k < cuts; k++)); do
   for word in "$@"; do
     args+=("${word//@SEED@/$run_seed}")
   done
-  if [ $k -eq 0 ]; then
+  if [ $fresh -eq 1 ]; then
     plusargs=$first
   else
     plusargs="$next +nand_load=../cut$((k - 1))/nand.txt +model_load=../cut$((k - 1))/model.txt"
@@ -64,9 +68,14 @@ for ((k = 0; k < cuts; k++)); do
   fi
   if [ -n "$why" ]; then
     echo "$k $run_seed ${cycle:-none} FAIL $why" >> runs
-    verdict "FAIL cut $((k + 1)) of $cuts, run seed $run_seed, cut cycle ${cycle:-none}: $why ($dir/$here/log)"
+    failures=$((failures + 1))
+    [ -z "$first_failure" ] && first_failure="cut $((k + 1)), run seed $run_seed, cut cycle ${cycle:-none}: $why ($dir/$here/log)"
+    fresh=1
+    continue
   fi
   echo "$k $run_seed ${cycle:-none} PASS" >> runs
-  [ $k -gt 0 ] && rm -f cut$((k - 1))/nand.txt cut$((k - 1))/model.txt
+  [ $fresh -eq 0 ] && rm -f cut$((k - 1))/nand.txt cut$((k - 1))/model.txt
+  fresh=0
 done
+[ $failures -eq 0 ] || verdict "FAIL $failures of $cuts cuts, first at $first_failure"
 verdict PASS
