@@ -112,6 +112,9 @@ import "DPI-C" function int ppl_log_history_errors();
 import "DPI-C" function int ppl_log_rejected();
 import "DPI-C" function int ppl_log_position_of(input int unsigned page_no);
 import "DPI-C" function int ppl_log_summary_seen();
+import "DPI-C" function int unsigned ppl_log_summary_page_no();
+import "DPI-C" function int ppl_log_summary_state(input int sb);
+import "DPI-C" function int unsigned ppl_log_summary_valid(input int sb);
 import "DPI-C" function int ppl_log_load_file(
   input string path,
   input int log_sb_first,
@@ -178,9 +181,6 @@ import "DPI-C" function longint ppl_log_last_record_before(
 );
 import "DPI-C" function longint ppl_log_first_remap_after(input longint seq);
 import "DPI-C" function longint ppl_log_last_trim_seq();
-import "DPI-C" function int unsigned ppl_log_summary_page_no();
-import "DPI-C" function int unsigned ppl_log_summary_valid(input int sb);
-import "DPI-C" function int ppl_log_summary_state(input int sb);
 import "DPI-C" function int ppl_log_sb_erase_count(input int sb);
 import "DPI-C" function longint unsigned ppl_log_sb_bad_dies(input int sb);
 import "DPI-C" function int ppl_gc_compare(
@@ -203,3 +203,5 @@ import "DPI-C" function real ppl_cap_measured(
   input real volts_high,
   input real volts_low
 );
+import "DPI-C" function int ppl_log_sb_open(input int sb);
+import "DPI-C" function int ppl_log_dump_sb();

@@ -35,8 +35,7 @@ module ppl_gc
     output logic [SB_W-1:0] victim_sb,
     output logic victim_done,
     output logic victim_retire,
-    output logic least_worn_valid,
-    output logic [SB_W-1:0] least_worn_sb,
+    output logic [RELOC_COUNT_W-1:0] victim_relocs,
 
     // command unit, GC queue
     output logic gq_valid,
@@ -142,6 +141,7 @@ module ppl_gc
   logic reads_done;
   logic uncorrectable;
   logic reloc_busy;
+  logic drain_busy;
 
   logic hold_ready;
   logic entry_free;
@@ -247,7 +247,7 @@ module ppl_gc
   assign gc_active = pass_active;
   assign gc_victim = victim_sb_q;
   assign evt_gc_victim = victim_valid_q;
-  assign gc_busy = reloc_busy;
+  assign gc_busy = drain_busy;
 
   // one admission request at a time, programs first
   always_ff @(posedge clk or negedge rst_n) begin
@@ -304,9 +304,7 @@ module ppl_gc
       .verify_done(verify_done),
       .verify_entry(verify_entry),
       .result_valid(result_valid),
-      .result_sb(result_sb),
-      .least_worn_valid(least_worn_valid),
-      .least_worn_sb(least_worn_sb)
+      .result_sb(result_sb)
   );
 
   ppl_gc_slots #(
@@ -404,7 +402,9 @@ module ppl_gc
       .rec_drop_valid(rec_drop_valid),
       .rec_drop_count(rec_drop_count),
       .evt_relocation(evt_gc_relocation),
-      .busy(reloc_busy)
+      .pending(victim_relocs),
+      .busy(reloc_busy),
+      .drain_busy(drain_busy)
   );
 
   ppl_gc_hold #(
@@ -446,6 +446,8 @@ module ppl_gc
   assert property (@(posedge clk) disable iff (!rst_n) victim_done |-> !pass_active);
   a_retire_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) victim_retire |-> victim_done);
+  a_relocs_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) victim_relocs != '0 |-> pass_active);
   a_no_start_in_dump :
   assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> !dump_active);
   a_no_program_request_in_dump :

@@ -28,6 +28,7 @@ module ppl_wbuf_program
     output logic [FL_DATA_W-1:0] prg_req_data,
     output logic prg_req_last,
     output logic [2:0] prg_req_cls,
+    output logic prg_req_retry,
     input logic prg_sts_valid,
     // a program status carries only its op id and result
     /* verilator lint_off UNUSEDSIGNAL */
@@ -42,7 +43,10 @@ module ppl_wbuf_program
 
     output logic nrg_stripe_valid,
     output stream_t nrg_stripe_stream,
-    output unit_count_t nrg_stripe_live
+    output unit_count_t nrg_stripe_live,
+
+    output logic stripe_valid,
+    output unit_count_t stripe_live
 );
 
   localparam queue_t DUMP_QUEUE = queue_t'(Cfg.host_streams);
@@ -139,6 +143,7 @@ module ppl_wbuf_program
   assign prg_req_valid = active_q && (!real_unit || unit_valid_q);
   assign prg_req_data = (beat_q == '0) ? FL_DATA_W'(header) : FL_DATA_W'(unit_beat);
   assign prg_req_last = beat_q == LAST_BEAT;
+  assign prg_req_retry = job_q.retry;
   assign handshake = prg_req_valid && prg_req_ready;
 
   always_comb begin
@@ -177,13 +182,20 @@ module ppl_wbuf_program
     end
   end
 
-  // a gc program was admitted, so only host and dump stripes are reported
+  // A gc program was admitted, so only host and dump stripes are reported. The report goes with the
+  // header, in the cycle in which the scheduler adds the program cost, so the debt never holds both.
   logic issued;
+  logic header_taken;
 
   assign issued = handshake && prg_req_last;
-  assign nrg_stripe_valid = issued && (job_q.stream != STREAM_GC);
+  assign header_taken = handshake && (beat_q == '0);
+  assign nrg_stripe_valid = header_taken && (job_q.stream != STREAM_GC);
   assign nrg_stripe_stream = stream_of_queue(job_q.origin, DUMP_QUEUE);
   assign nrg_stripe_live = job_q.count;
+
+  // every data program, gc stripes included, for the counters
+  assign stripe_valid = issued;
+  assign stripe_live = job_q.count;
 
   // stripe record for the status
   stripe_job_t meta_rd;
@@ -287,7 +299,7 @@ module ppl_wbuf_program
   assert property (@(posedge clk) disable iff (!rst_n)
       prg_req_valid && !prg_req_ready |=> prg_req_valid
       && $stable(
-      {prg_req_data, prg_req_last, prg_req_cls}
+      {prg_req_data, prg_req_last, prg_req_cls, prg_req_retry}
   ));
   a_done_held :
   assert property (@(posedge clk) disable iff (!rst_n)
