@@ -12,6 +12,9 @@ class ppl_test_powercut extends ppl_test;
   // the longest dump that COST_FIXED pays static power for
   localparam longint LONGEST_DUMP_CYCLES = 100_000;
 
+  // how long writes may stay held at a reserve after a mount before the run fails
+  localparam longint INTAKE_LIMIT = 1_500_000;
+
   int span = 3072;
   int runs;
   bit mounted_run;
@@ -29,6 +32,7 @@ class ppl_test_powercut extends ppl_test;
   int read_percent = 25;
   int trim_max;
   int stream_count;
+  int progress_cycles;
   longint traffic_cycles;
   int snap_interval;
   bit end_after_mount;
@@ -52,6 +56,10 @@ class ppl_test_powercut extends ppl_test;
     void'($value$plusargs("read_percent=%d", read_percent));
     void'($value$plusargs("trim_max=%d", trim_max));
     void'($value$plusargs("stream_count=%d", stream_count));
+    void'($value$plusargs("progress=%d", progress_cycles));
+    if (!$test$plusargs("watchdog=")) begin
+      cfg.watchdog_cycles = 6_000_000;
+    end
     void'($value$plusargs("traffic_cycles=%d", traffic_cycles));
     void'($value$plusargs("snap_interval=%d", snap_interval));
     void'($value$plusargs("end_after_mount=%d", end_after_mount));
@@ -515,12 +523,20 @@ class ppl_test_powercut extends ppl_test;
     fork
       traffic();
     join_none
+    if (progress_cycles > 0) begin
+      fork
+        report_progress();
+      join_none
+    end
     if (cfg.cut_cycle > 0) begin
       // the cycle was given, and the testbench cuts there
       env.cycles(int'(cfg.watchdog_cycles));
     end
     // after format no superblock has closed yet, while every mount closes the open ones
     wait_for_gc = mounted_run && ppl_tb_random::chance(80);
+    if (mounted_run) begin
+      wait_intake();
+    end
     if (traffic_cycles > 0) begin
       env.cycles(int'(traffic_cycles));
     end else if (mounted_run && cut_on == "gc_active") begin
@@ -550,6 +566,49 @@ class ppl_test_powercut extends ppl_test;
       env.cut_power();
     end
     env.cycles(int'(cfg.watchdog_cycles));
+  endtask
+
+  // every cut leaves the open superblocks closed and partly filled, so a mount can find the pool at
+  // the host reserve; GC must then free superblocks until writes flow again, and only then is the
+  // cut timed, so that every run writes
+  task wait_intake();
+    bit [31:0] status;
+    bit [31:0] writes;
+    bit [31:0] free_sb;
+    longint start = env.sys.cycle;
+    do begin
+      env.cycles(1000);
+      env.reg_read(STATUS, status);
+      env.reg_read(CNT_WRITES, writes);
+    end while (((status & (STATUS_HOLD_BLK_MASK | STATUS_HOLD_LOG_MASK)) != 0 || writes == 0) &&
+               env.sys.cycle - start < INTAKE_LIMIT);
+    env.reg_read(FREE_SB, free_sb);
+    ppl_tb_report::check(writes > 0, $sformatf(
+                         "no write acknowledged in %0d cycles of traffic after the mount, STATUS %h, FREE_SB %0d",
+                         env.sys.cycle - start,
+                         status,
+                         free_sb
+                         ));
+    if (env.sys.cycle - start > 2000) begin
+      ppl_tb_report::info($sformatf("writes held for %0d cycles after the mount, FREE_SB %0d",
+                                    env.sys.cycle - start, free_sb));
+    end
+  endtask
+
+  // the pool, the log and GC every few cycles of traffic
+  task report_progress();
+    bit [31:0] value[7];
+    bit [11:0] watched[7] = '{FREE_SB, CNT_WRITES, CNT_GC_VICTIMS, CNT_GC_RELOCATIONS, GC_STATUS, LOG_FREE,
+                              STATUS};
+    while (!env.cap.supply_lost) begin
+      env.cycles(progress_cycles);
+      foreach (watched[i]) begin
+        env.reg_read(watched[i], value[i]);
+      end
+      ppl_tb_report::info($sformatf(
+                          "FREE_SB %0d, %0d writes, %0d GC victims, %0d relocations, GC_STATUS %h, LOG_FREE %0d, STATUS %h",
+                          value[0], value[1], value[2], value[3], value[4], value[5], value[6]));
+    end
   endtask
 
   // GC stopped and its pass finished before the cut, for runs that must not cut a relocation
