@@ -557,11 +557,11 @@ Targets
      - 0.96 with random LPAs over the test configuration's 12,288 LPAs
        and with no LPA repeated within 256 deltas (88,228 deltas in about
        91,750 cycles, ``rcv_mount``, whose map model retires a replay when
-       its write is taken, as ``ppl_map`` does). At the top
-       level 0.378 in the replay step with 20% DRAM backpressure and 0.451
-       without, and 0.278 from the ``CTRL.MOUNT`` write to ``MOUNTED``,
-       over 15,390 deltas of 512 LPAs in 8 log pages of about 1,900 records,
-       7 with a segment. Below the target
+       its write is taken, as ``ppl_map`` does). At the top level 0.420 in
+       the replay step with 20% DRAM backpressure and 0.487 without, and
+       0.331 from the ``CTRL.MOUNT`` write to ``MOUNTED``, over 23,078
+       deltas of 512 LPAs in 8 log pages of up to 3,836 records, 6 with a
+       segment. Below the target
    * - Energy estimate
      - Within 0.25% of the double model and never above it, every code
      - ``nrg``, ``top_energy_estimate``
@@ -586,7 +586,9 @@ Targets
      - 2,000 seeded cuts, every acknowledged LPA reads back its last content
      - ``top_powercut`` (100 seeds)
      - ``powercut``
-     - not yet measured
+     - Run in part: 53 cuts on seeds 1 to 20, 35 passed and 18 failed,
+       each failure a dump held in phase 1 by a GC relocation at the cut or
+       shutdown. Every chain of seeds 1 to 18 stopped at such a failure
    * - Steady state
      - 7% overprovisioning, map and block states match after every
        checkpoint
@@ -842,8 +844,10 @@ holdup energy and the event counters are new. ``top_freed_superblock_reuse``
 fails because no superblock is reused in its run, and the known failures
 list the new tests that fail with the reason seen. All 30 mutants have been drawn and run: 21 are killed, 2 are waived as
 equivalent and 7 survive, each listed as a known failure. Coverage, the
-formal proofs, the power-cut runs and the full steady-state run have not been
-run, and the results above marked as not yet measured stand.
+formal proofs and the full steady-state run have not been run, and the
+results above marked as not yet measured stand. The power-cut chains run in
+``make test``, and ``make powercut`` has been run in part, as the table of
+targets gives.
 
 The dump energy test runs on 8 dies, where production has 64. Its 2,048
 slots become 128 SLC stripes, 16 per die instead of two, so phase 2 takes
