@@ -106,10 +106,11 @@ $(OUT)/build/%/status:
 $(OUT)/%/result: $(OUT)/build/$$(call build_key,$$(call run_test,$$*))/status
 	@dv/scripts/run_test.sh $(@D) $(TEST_TIMEOUT) $(abspath $<) -- $(call sim_run,$(call run_test,$*),$(call run_seed,$*))
 
-# the steady state over three writes of the logical space at 7% overprovisioning, outside CI; programs take
-# 600 cycles so that the run ends within hours
+# the steady state over three writes of the logical space at 7% overprovisioning, outside CI; programs and
+# erases are shortened so that the run ends within hours
 STEADY_WRITES ?= 2166189
-STEADY_PLUSARGS ?= +steady_full +steady_writes=$(STEADY_WRITES) +steady_checkpoints=6 +watchdog=400000000 +t_prog_tlc=600
+STEADY_PLUSARGS ?= +steady_full +steady_writes=$(STEADY_WRITES) +steady_checkpoints=12 +watchdog=1000000000 \
+  +t_prog_tlc=300 +t_erase=1200
 
 .PHONY: steady
 steady:

@@ -280,14 +280,44 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
     end
   endtask
 
+  // write amplification, host writes and log records per cycle since GC first chose a victim
+  task figures(string when);
+    bit [31:0] counted;
+    longint steady_cycles;
+    int steady_writes;
+    int steady_units;
+    env.reg_read(CNT_WRITES, counted);
+    if (steady_start < 0) begin
+      ppl_tb_report::info($sformatf("steady state %s: %0d host writes, GC has chosen no victim yet",
+                                    when, counted));
+      return;
+    end
+    steady_cycles = env.sys.cycle - steady_start;
+    steady_writes = int'(counted) - steady_writes_start;
+    steady_units = data_units() - steady_units_start;
+    ppl_tb_report::info($sformatf(
+                        "steady state %s: %0d host writes in %0d cycles, %0.5f writes per cycle, write amplification %0.3f (%0d units programmed, padding included)",
+                        when,
+                        steady_writes,
+                        steady_cycles,
+                        real'(steady_writes) / real'(steady_cycles),
+                        steady_writes > 0 ? real'(steady_units) / real'(steady_writes) : 0.0,
+                        steady_units
+                        ));
+    ppl_tb_report::info($sformatf(
+                        "steady state %s: %0d log records in %0d cycles, %0.5f records per cycle, %0d host writes in all",
+                        when,
+                        tally.log_records - steady_records_start,
+                        steady_cycles,
+                        real'(tally.log_records - steady_records_start) / real'(steady_cycles),
+                        counted
+                        ));
+  endtask
+
   task body();
     bit [31:0] status;
     bit [31:0] counted;
     longint chunk;
-    longint steady_cycles;
-    int steady_writes;
-    int steady_units;
-    real write_amplification;
 
     tally.attach();
     env.bring_up();
@@ -308,6 +338,7 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
       traffic(chunk, c >= checkpoints / 2);
       quiesce();
       checkpoint($sformatf("%0d of %0d", c + 1, checkpoints), 0);
+      figures($sformatf("at checkpoint %0d", c + 1));
       resume_gc();
     end
     watching = 0;
@@ -321,29 +352,8 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
     checkpoint("after the shutdown", 1);
 
     // figures over the part of the run in which GC was active
+    figures("at the end");
     env.reg_read(CNT_WRITES, counted);
-    if (steady_start < 0) begin
-      ppl_tb_report::info("steady state: GC never chose a victim, no steady figures");
-    end else begin
-      steady_cycles = env.sys.cycle - steady_start;
-      steady_writes = int'(counted) - steady_writes_start;
-      steady_units = data_units() - steady_units_start;
-      write_amplification = steady_writes > 0 ? real'(steady_units) / real'(steady_writes) : 0.0;
-      ppl_tb_report::info($sformatf(
-                          "steady state: %0d host writes in %0d cycles, %0.5f writes per cycle, write amplification %0.3f (%0d units programmed, padding included)",
-                          steady_writes,
-                          steady_cycles,
-                          real'(steady_writes) / real'(steady_cycles),
-                          write_amplification,
-                          steady_units
-                          ));
-      ppl_tb_report::info($sformatf(
-                          "steady state: %0d log records in %0d cycles, %0.5f records per cycle",
-                          tally.log_records - steady_records_start,
-                          steady_cycles,
-                          real'(tally.log_records - steady_records_start) / real'(steady_cycles)
-                          ));
-    end
     ppl_tb_report::info($sformatf(
                         "steady state: %0d GC victims, %0d host writes in all, lowest LOG_FREE %0d, HOLD_LOG in %0d of %0d samples",
                         tally.victims.size(),
