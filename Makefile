@@ -77,7 +77,6 @@ test_define = $(if $(call test_config,$(1)),$(call SIM_DEFINE,PPL_TB_CFG=$(call 
 build_key = $(patsubst dv/%,%,$(call test_dir,$(1)))$(if $(call test_config,$(1)),.$(call test_config,$(1)))
 test_seeds = $(or $(shell sed -e 's/#.*//' $(call test_dir,$(1))/seeds 2>/dev/null),none)
 test_scopes = $(or $(shell cat $(call test_dir,$(1))/random_state 2>/dev/null),dut)
-folder_build = $(OUT)/build/$(patsubst dv/%,%,$(1))
 key_dir = dv/$(firstword $(subst ., ,$(1)))
 key_define = $(if $(word 2,$(subst ., ,$(1))),$(call SIM_DEFINE,PPL_TB_CFG=$(word 2,$(subst ., ,$(1)))))
 c_sources = $(abspath $(wildcard $(1)/*.c))

@@ -115,6 +115,25 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
     return tally.last_erase_request.exists(sb) && tally.last_erase_request[sb] > flush_cycle;
   endfunction
 
+  // start page of the anchor with the highest number in superblock 0, or -1
+  function longint newest_anchor();
+    longint start = -1;
+    longint number = -1;
+    for (int die = 0; die < cfg.dies; die++) begin
+      for (int page = 0; page < int'(cfg.geometry.slc_pages); page++) begin
+        ppl_nand_page held = env.nand_array.readable_page(die, 0, page);
+        if (held != null && ppl_log_anchor(
+                {env.nand_array.unit_beat(held.unit_list[0], 1),
+                 env.nand_array.unit_beat(held.unit_list[0], 0)}
+            ) != 0 && ppl_log_anchor_number() > number) begin
+          number = ppl_log_anchor_number();
+          start = longint'(ppl_log_anchor_start_page_no());
+        end
+      end
+    end
+    return start;
+  endfunction
+
   // the newest anchor, its replay start and the log from there, rebuilt by the model
   function bit replay_from_anchor();
     int window = int'(cfg.geometry.channels * (cfg.geometry.rewrite_limit + 2));
@@ -123,7 +142,7 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
     int position;
     int applied;
     pages = env.load_log();
-    start_page = env.newest_anchor();
+    start_page = newest_anchor();
     if (start_page < 0) begin
       ppl_tb_report::error("no valid anchor in superblock 0");
       return 0;
