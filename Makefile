@@ -23,7 +23,7 @@ entry = $(filter $(1):%,$(2))
 tops = $(subst +, ,$(call field,$(1),3))
 lists = $(subst +, ,$(call field,$(1),2))
 
-.PHONY: ci check-tools lint elab test cmodel mutants synth pnr model clean lint.% elab.% model.% synth.%
+.PHONY: ci check-tools lint elab test cmodel mutants synth pnr gates model clean lint.% elab.% model.% synth.%
 
 # every step runs, any failure fails the whole, and the tests go last so that their summary closes the output
 CI_TARGETS ?= lint elab cmodel mutants test
@@ -64,18 +64,24 @@ elab.%:
 # tests: every folder under dv/unit, and each name in dv/top/tests.list
 UNIT_TESTS := $(patsubst dv/unit/%/,%,$(wildcard dv/unit/*/))
 TOP_TESTS := $(addprefix top/,$(shell sed -e 's/#.*//' dv/top/tests.list 2>/dev/null))
-T ?= $(UNIT_TESTS) $(TOP_TESTS)
+CHAIN_LIST := dv/top/chains.list
+CHAIN_EXTRA := dv/top/chains_extra.list
+CHAIN_TESTS := $(addprefix chain/,$(shell sed -e 's/#.*//' $(CHAIN_LIST) 2>/dev/null | awk 'NF { print $$1 }'))
+T ?= $(UNIT_TESTS) $(TOP_TESTS) $(CHAIN_TESTS)
 
 test_dir = $(if $(filter top/%,$(1)),dv/top,dv/unit/$(1))
 folder_top = $(if $(filter dv/top,$(1)),tb,tb_$(notdir $(1)))
-test_args = $(if $(filter top/%,$(1)),+test=$(patsubst top/%,%,$(1)) $(call test_define,$(1)) $(PLUSARGS))
+# a top-level test takes its stimulus seed from the run's seed
+test_args = $(if $(filter top/%,$(1)),+test=$(patsubst top/%,%,$(1)) +seed=$(2) $(call test_define,$(1)) $(PLUSARGS))
 
 # a top-level test listed in dv/top/configs is built with its own geometry, in a build folder of its own
 test_config = $(if $(filter top/%,$(1)),$(shell awk '$$1 == "$(patsubst top/%,%,$(1))" { print $$2 }' \
   dv/top/configs 2>/dev/null))
 test_define = $(if $(call test_config,$(1)),$(call SIM_DEFINE,PPL_TB_CFG=$(call test_config,$(1))))
 build_key = $(patsubst dv/%,%,$(call test_dir,$(1)))$(if $(call test_config,$(1)),.$(call test_config,$(1)))
-test_seeds = $(or $(shell sed -e 's/#.*//' $(call test_dir,$(1))/seeds 2>/dev/null),none)
+chain_seeds = $(or $(wildcard dv/top/chain_seeds.$(patsubst chain/%,%,$(1))),dv/top/chain_seeds)
+test_seeds = $(or $(shell sed -e 's/#.*//' $(if $(filter chain/%,$(1)),$(call chain_seeds,$(1)),$(call \
+  test_dir,$(1))/seeds) 2>/dev/null),none)
 test_scopes = $(or $(shell cat $(call test_dir,$(1))/random_state 2>/dev/null),dut)
 key_dir = dv/$(firstword $(subst ., ,$(1)))
 key_define = $(if $(word 2,$(subst ., ,$(1))),$(call SIM_DEFINE,PPL_TB_CFG=$(word 2,$(subst ., ,$(1)))))
@@ -87,7 +93,7 @@ run_seed = $(lastword $(subst @, ,$(1)))
 sim_build = $(call SIM_BUILD_$(SIM),$(abspath $(call key_dir,$(1))),$(call folder_top,$(call key_dir,$(1))),,$(call \
   key_define,$(1)),,$(call c_sources,$(call key_dir,$(1))),$(abspath $(OUT)/build/$(1)))
 sim_run = $(call SIM_RUN_$(SIM),$(abspath $(call test_dir,$(1))),$(call folder_top,$(call test_dir,$(1))),$(2),$(call \
-  test_args,$(1)),$(call test_scopes,$(1)),$(call c_sources,$(call test_dir,$(1))),$(abspath $(OUT)/build/$(call \
+  test_args,$(1),$(2)),$(call test_scopes,$(1)),$(call c_sources,$(call test_dir,$(1))),$(abspath $(OUT)/build/$(call \
   build_key,$(1))))
 
 RUNS := $(foreach t,$(T),$(foreach s,$(call test_seeds,$(t)),$(t)@$(s)))
@@ -100,6 +106,45 @@ test:
 $(OUT)/build/%/status:
 	@mkdir -p $(@D)
 	@if $(call sim_build,$*) > $(@D)/build.log 2>&1; then echo ok; else echo failed; fi > $@
+
+# power-cut chains: one simulator run per cut, each loading the flash and the expected contents that
+# the run before it saved; a line of the chain list gives the chain's name, its cut count, the test
+# of its first run and of the later ones, and plusargs for every run; @SEED@ takes each run's seed
+chain_line = $(shell sed -e 's/#.*//' $(CHAIN_LIST) $(CHAIN_EXTRA) | awk '$$1 == "$(1)"')
+chain_sim = $(call SIM_RUN_$(SIM),$(abspath dv/top),tb,@SEED@,,$(call test_scopes,top/chain),$(call \
+  c_sources,dv/top),$(abspath $(call folder_build,dv/top)))
+chain_run = dv/scripts/cut_chain.sh $(1) $(2) $(3) $(TEST_TIMEOUT) $(abspath $(call folder_build,dv/top))/status \
+  -f "+test=$(4) $(6)" -n "+test=$(5) $(6)" -- $(chain_sim)
+
+$(OUT)/chain/%/result: $(call folder_build,dv/top)/status
+	@$(call chain_run,$(@D),$(call run_seed,$*),$(word 2,$(call chain_line,$(call run_test,$*))),$(word \
+	  3,$(call chain_line,$(call run_test,$*))),$(word 4,$(call chain_line,$(call run_test,$*))),$(wordlist \
+	  5,99,$(call chain_line,$(call run_test,$*))))
+
+# replay rate at the top level, outside CI, from the chains of the extra list named top_replay_rate*
+REPLAY_RATE_CHAINS := $(addprefix chain/,$(shell sed -e 's/#.*//' $(CHAIN_EXTRA) 2>/dev/null | awk '$$1 ~ \
+  /^top_replay_rate/ { print $$1 }'))
+
+.PHONY: replay_rate
+replay_rate:
+	@$(MAKE) --no-print-directory test T="$(REPLAY_RATE_CHAINS)"; rc=$$?; \
+	  for t in $(REPLAY_RATE_CHAINS); do for d in $(OUT)/$$t@*; do grep -h 'replay rate:' $$d/cut*/log 2>/dev/null | \
+	  tail -1 | sed "s|^\[[0-9]*\] |$${d#$(OUT)/}: |"; done; done; exit $$rc
+
+# the long power-cut run, outside CI: POWERCUT_CUTS cuts of top_powercut on each seed of its list
+POWERCUT_SEEDS := $(shell sed -e 's/#.*//' dv/top/powercut_seeds 2>/dev/null)
+POWERCUT_CUTS ?= 20
+POWERCUT_ARGS ?=
+
+.PHONY: powercut
+powercut:
+	@rm -rf $(OUT)/powercut $(OUT)/build/top/status
+	@$(MAKE) -j$(JOBS) --no-print-directory $(addprefix $(OUT)/powercut/,$(addsuffix /result,$(POWERCUT_SEEDS))) \
+	  > /dev/null
+	@dv/scripts/cut_summary.sh $(OUT)/powercut $(POWERCUT_SEEDS)
+
+$(OUT)/powercut/%/result: $(call folder_build,dv/top)/status
+	@$(call chain_run,$(@D),$*,$(POWERCUT_CUTS),top_powercut,top_powercut,$(POWERCUT_ARGS))
 
 .SECONDEXPANSION:
 $(OUT)/%/result: $(OUT)/build/$$(call build_key,$$(call run_test,$$*))/status
@@ -148,11 +193,15 @@ model.%:
 	  { grep -m1 -B2 -A30 "error trace" $(BUILD)/model/$*/log | head -40; echo "model $*: failed"; exit 1; }
 
 # synthesis and layout, outside CI: the whole design once ppl_top exists, until then each unit as its own top
-SYN_DIR ?= $(BUILD)/syn
+SYN_CFG ?= PPL_CFG_PROD
+SYN_DIR ?= $(BUILD)/syn/$(SYN_CFG)
 SYN_UNITS := $(patsubst rtl/%/,%,$(sort $(dir $(wildcard rtl/*/ppl_*.f))))
 SYN_TOPS ?= $(if $(shell grep -ls '^module ppl_top\b' rtl/*.sv rtl/*/*.sv),ppl_top,$(addprefix ppl_,$(SYN_UNITS)))
 SYN_DEFINES := PPL_SRAM_MACROS
+SYN_PARAMETERS = Cfg=ppl_pkg::$(SYN_CFG)
 syn_lists = $(if $(filter ppl_top,$(1)),rtl/ppl_top.f,rtl/ppl_prim.f rtl/$(patsubst ppl_%,%,$(1))/$(1).f)
+# the units and the DRAM arbiter keep their borders in ppl_top, so that each gets its own figures
+syn_keep = $(if $(filter ppl_top,$(1)),$(addprefix ppl_,$(SYN_UNITS)) ppl_axi_arb)
 layout_var = $(shell MAKEFLAGS= $(MAKE) -s --no-print-directory -f syn/platform.mk print-$(1))
 
 synth:
@@ -162,29 +211,62 @@ synth:
 synth.%:
 	@mkdir -p $(SYN_DIR)/$*
 	@echo "synth $*"
-	@$(call SYNTH_RUN,$(call syn_lists,$*),$*,$(call layout_var,WC_LIB_FILES),syn/ppl_synth.sdc,$(SYN_DIR)/$*,$(SYN_DEFINES),$(call \
-	  layout_var,DONT_USE_CELLS)) > $(SYN_DIR)/$*/synth.log 2>&1 || { tail -20 $(SYN_DIR)/$*/synth.log; exit 1; }
+	@$(call SYNTH_RUN,$(call syn_lists,$*),$*,$(call layout_var,WC_LIB_FILES),syn/ppl_synth.sdc,$(SYN_DIR)/$*,$(SYN_DEFINES),$(SYN_PARAMETERS),$(call \
+	  layout_var,DONT_USE_CELLS),$(call syn_keep,$*)) > $(SYN_DIR)/$*/synth.log 2>&1 || \
+	  { tail -20 $(SYN_DIR)/$*/synth.log; exit 1; }
 
 # one unit through the layout flow, then the routed netlist against its RTL
 PNR_UNIT ?= ppl_map
-PNR_DIR ?= $(BUILD)/pnr/$(PNR_UNIT)
+# units of more than 40,000 cells at production size that are laid out at the smaller layout configuration
+PNR_REDUCED := ppl_blk ppl_cmd ppl_fop ppl_jrnl ppl_rcv
+PNR_CFG ?= $(if $(filter $(PNR_UNIT),$(PNR_REDUCED)),PPL_CFG_LAYOUT,PPL_CFG_PROD)
+PNR_DIR ?= $(BUILD)/pnr/$(PNR_CFG)/$(PNR_UNIT)
 PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
 
 PNR_FLOW = cd $(PNR_DIR) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   PNR_UNIT=$(PNR_UNIT) PPL_NETLIST=$(abspath $(SYN_DIR)/$(PNR_UNIT)/$(PNR_UNIT).v) OPENROAD_EXE=$(ROUTER_EXE) \
   NUM_CORES=$(JOBS)
 
+pnr: SYN_CFG = $(PNR_CFG)
 pnr: synth.$(PNR_UNIT)
 	@mkdir -p $(PNR_DIR)
 	@echo "pnr $(PNR_UNIT)"
-	@$(PNR_FLOW) > flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
-	@$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl > report.log 2>&1 || { tail -5 $(PNR_DIR)/report.log; exit 1; }
+	@$(PNR_FLOW) > $(abspath $(PNR_DIR))/flow.log 2>&1 || { tail -30 $(abspath $(PNR_DIR))/flow.log; exit 1; }
+	@$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl > $(abspath $(PNR_DIR))/report.log 2>&1 || \
+	  { tail -5 $(abspath $(PNR_DIR))/report.log; exit 1; }
 	@grep '^pnr ' $(PNR_DIR)/report.log
 	@$(call EQUIV_RUN,$(PNR_RESULTS)/6_final.v,$(PNR_UNIT),$(call syn_lists,$(PNR_UNIT)),$(SYN_DEFINES),$(call \
-	  layout_var,WC_LIB_FILES),$(SYN_DIR)/$(PNR_UNIT)/stages,$(PNR_DIR)/equiv)
-	@awk '/^pnr .* unrouted/ { bad += $$6 + $$8 } /^pnr .* corner/ { bad += ($$6 == "" || $$6 < 0) + ($$8 == "" || $$8 < 0) } \
-	  END { exit bad > 0 }' \
-	  $(PNR_DIR)/report.log || { echo "pnr $(PNR_UNIT): unrouted nets, router violations or negative slack"; exit 1; }
+	  layout_var,WC_LIB_FILES),$(SYN_DIR)/$(PNR_UNIT)/stages,$(PNR_DIR)/equiv,$(SYN_PARAMETERS))
+	@awk '/^pnr .* unrouted/ { bad += $$6 + $$8; seen++ } /^pnr .* corner/ { bad += ($$6 == "" || $$6 < 0) + ($$8 == "" || \
+	  $$8 < 0); seen++ } /^pnr .* without both delays/ { bad += $$NF; seen++ } END { exit bad > 0 || seen != 4 }' \
+	  $(PNR_DIR)/report.log || { echo "pnr $(PNR_UNIT): unrouted nets, router violations, negative slack or ports without delays"; \
+	  exit 1; }
+
+# the synthesized top at the test configuration in one top-level test, from unknown state with the kit's cell models;
+# the testbench sets Cfg on its instance, so the netlist gets a parameter of that name that nothing reads
+GATES_CFG := PPL_CFG_TEST
+GATES_TEST ?= top_smoke
+GATES_SEED ?= $(firstword $(call test_seeds,top/$(GATES_TEST)))
+GATES_TIMEOUT ?= 3600
+GATES_DIR ?= $(BUILD)/gates
+GATES_NETLIST = $(BUILD)/syn/$(GATES_CFG)/ppl_top/ppl_top.v
+CELL_MODELS = $(wildcard $(call layout_var,PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*.v)
+gates_sim = $(call SIM_GATES_$(SIM),$(abspath $(GATES_DIR)/files.f),tb,$(GATES_SEED),$(1),$(call \
+  c_sources,dv/top),$(CELL_MODELS))
+
+gates:
+	@$(MAKE) --no-print-directory synth.ppl_top SYN_CFG=$(GATES_CFG)
+	@mkdir -p $(GATES_DIR)
+	@sed 's/^module ppl_top(/module ppl_top #(parameter Cfg = 0) (/' $(GATES_NETLIST) > $(GATES_DIR)/ppl_top.v
+	@grep -q '^module ppl_top #(parameter Cfg' $(GATES_DIR)/ppl_top.v || { echo "gates: no ppl_top in $(GATES_NETLIST)"; exit 1; }
+	@{ echo $(abspath rtl/ppl_pkg.sv); echo $(abspath $(GATES_DIR)/ppl_top.v); sed 's|^|$(abspath rtl)/|' \
+	  rtl/ppl_sram_models.f; sed -e '/^-F .*ppl_top\.f/d' -e 's|^+incdir+|+incdir+$(abspath dv/top)/|' \
+	  -e '/^[-+]/!s|^|$(abspath dv/top)/|' dv/top/files.f; } > $(GATES_DIR)/files.f
+	@if $(call gates_sim,--lint-only) > $(GATES_DIR)/build.log 2>&1; then echo ok; else echo failed; fi > $(GATES_DIR)/status
+	@dv/scripts/run_test.sh $(GATES_DIR)/$(GATES_TEST)@$(GATES_SEED) $(GATES_TIMEOUT) $(abspath $(GATES_DIR)/status) -- \
+	  $(call gates_sim,+test=$(GATES_TEST))
+	@result=$$(cat $(GATES_DIR)/$(GATES_TEST)@$(GATES_SEED)/result); \
+	  echo "gates $(GATES_TEST) seed $(GATES_SEED): $$result"; [ "$$result" = PASS ]
 
 clean:
 	rm -rf $(BUILD)

@@ -184,7 +184,8 @@ top-level ports are in :doc:`interface`.
    * - ``intake_idle``, ``map_ops_in_flight``
      - out
      - ``ppl_dump``, ``ppl_csr``
-     - Intake empty, operations in flight
+     - Intake empty, operations in flight. During a dump only admitted work
+       counts, since every other descriptor completes with a status
 
 .. list-table:: ``ppl_map``
    :header-rows: 1
@@ -257,6 +258,11 @@ top-level ports are in :doc:`interface`.
      - out, in
      - ``ppl_fop``
      - Data programs and their statuses, context = stripe id
+   * - ``prg_req_retry``
+     - out
+     - ``ppl_fop``
+     - The program is a GC stripe placed again after a failure, held with
+       the request
    * - ``cq_valid``, ``cq_ready``, ``cq_req``
      - out
      - ``ppl_cmd``
@@ -289,6 +295,16 @@ top-level ports are in :doc:`interface`.
      - out, push
      - ``ppl_nrg``
      - Slots leaving or returning to the buffered term of a stream
+   * - ``gcx_valid``, ``gcx_gc_slot``, ``gcx_last``
+     - out, push
+     - ``ppl_gc``
+     - GC unit let go in a dump and never programmed, ``gcx_last`` on the
+       last unit of its stripe
+   * - ``stripe_valid``, ``stripe_live``
+     - out, push
+     - ``ppl_csr``
+     - Data program of any stream handed to the flash scheduler, with its
+       live units, for ``CNT_STRIPES`` and ``CNT_PAD_UNITS``
 
 .. list-table:: ``ppl_blk``
    :header-rows: 1
@@ -349,6 +365,11 @@ top-level ports are in :doc:`interface`.
      - in, out
      - requesters ``jrnl``, ``hrd``, ``prg``, ``gc``, ``ers``, ``rcv``
      - Header beat (``op_id`` = requester context), then unit beats
+   * - ``prg_retry``
+     - in
+     - ``ppl_wbuf``
+     - The program requester's request is a GC program placed again after a
+       failure, which passed no admission of its own
    * - ``<r>_sts_valid``, ``<r>_sts_data[63:0]``, ``<r>_sts_last``
      - out, push
      - the same requesters
@@ -387,7 +408,11 @@ top-level ports are in :doc:`interface`.
    * - ``hold_log``, ``log_free``
      - out
      - ``ppl_cmd``, ``ppl_csr``
-     - Free log pages at or below ``LOG_RESERVE``, free count
+     - Intake held for log space (section Log space), free count
+   * - ``hold_relocation``
+     - out
+     - ``ppl_gc``
+     - No new GC relocation may start (section Log space)
    * - ``nrg_rec_valid``, ``nrg_page_valid``, ``nrg_page_records``
      - out, push
      - ``ppl_nrg``
@@ -534,10 +559,11 @@ top-level ports are in :doc:`interface`.
      - out
      - ``ppl_cmd``
      - Replay writes
-   * - ``replay_writes_idle``
-     - in
+   * - ``replay_written``
+     - in, push
      - ``ppl_map``
-     - No replay write waits for its response
+     - Write response of a replay. A replay retires when its write is taken,
+       before the response
    * - ``stage_*``
      - out, in
      - ``ppl_jrnl``
@@ -661,17 +687,47 @@ committing). Each host stream, the GC stream (6) and the dump stream (7) has
 its own queue. A stripe takes the next 16 live slots of one stream. A stream
 whose queue holds 1 to 15 live slots and has taken none for ``IDLE_TIMEOUT``
 cycles is padded. Its live units take units 0 onward and the rest name
-``PAD_ADDR`` with ``spare_valid`` clear. ``flush_req`` pads at once.
+``PAD_ADDR`` with ``spare_valid`` clear. ``flush_req`` pads at once, and each
+queue that ``flush_stream`` names keeps the request until it holds no slot, so
+a request of one cycle pads every stream it names.
 
 When a program fails, its units go back to the head of their queue and are
 placed again, the die is marked bad by ``ppl_fop`` and the pending count of
 the superblock drops by the stripe's live units. The pending count of a
 superblock rises by the live units of every stripe placed in it and falls by
-one for each commit hit or miss of those units.
+one for each commit hit or miss of those units. A failed GC program is placed
+again as it is, since its group was admitted as one program, and goes to the
+scheduler marked with ``prg_req_retry``.
 
 In dump mode every queued slot, including the units of a failed program, is
 moved to the dump stream, whose stripes are SLC programs in the dump
 superblock, committed with the dump source.
+
+No GC stripe is handed to the scheduler in dump mode. A GC group still closes
+when its last unit arrives, and every GC stripe that has not reached the
+scheduler (closed, placed, or failed and waiting to be placed again) is let go
+instead. Each of its units goes back to ``ppl_gc`` on ``gcx_valid``, one per
+cycle, the last one with ``gcx_last``, and a placed stripe gives back its
+pending count as a failed program does. The data stays at the victim's PPA,
+which the map still holds. A GC program that was already handed over finishes
+and is remapped as usual.
+
+The per-slot tables, the stream links, the stripe units and the queue of
+slots whose commit met a DRAM error are one-read, one-write RAMs behind the
+RAM wrapper. A table of 32 bits or less packs 2 to 16 words into one row
+(``ppl_wbuf_ram``), as many as fit in the 64 bits of a macro. A write enables
+its lane through the wrapper's lane mask, and a read selects the lane by the
+registered low address bits, so the read latency stays one cycle. In the
+production configuration this takes the unit from 231 macros to 73.
+
+The event lane (installs, pins, commits, trims) and the unpin lane (unpins and
+queue pops) each own one half of a slot's control word and write only that
+half, so both can update one slot in the same cycle. Their pin tests compare
+the two halves directly instead of forming the count first. The release queue
+registers the releases it takes, and a stripe takes its unit address base
+(``SLOT_BASE`` or ``GC_BASE``) when it starts, so that neither the ledger's
+release decision nor a base register reaches a RAM pin or the request port in
+the same cycle.
 
 Block manager
 -------------
@@ -685,22 +741,35 @@ Placement serves one stream at a time and returns the next (page, die) of the
 stream's open superblock, skipping bad dies, die-major within a page row (dies
 0 to D−1 for page p, then page p+1), so consecutive stripes go to different
 channels. When a superblock is full it closes and records the current
-sequence as its close sequence. The next superblock is the least-worn erased
-one, and opening it logs ``REC_SB_OPEN``. Host streams and the GC stream use
-TLC mode, and the dump stream uses SLC mode in the dump superblock.
+sequence as its close sequence. The next superblock is the oldest erased one,
+and opening it logs ``REC_SB_OPEN``. Host streams and the GC stream use TLC
+mode, and the dump stream uses SLC mode in the dump superblock.
+
+Free superblocks wait in a FIFO, the free pool, in the order they were freed.
+Format and mount fill it by a walk in superblock order, and releases append to
+it. The block manager erases superblocks from its head so that one erased
+superblock is ready for each host stream and for GC (``host_streams + 1``),
+and an erased superblock opens in the order its erase finished. Every free
+superblock is therefore used once before any is used again. Erase counts are
+kept, logged and reported, but they play no part in the choice.
 
 A closed superblock whose valid count and pending count are both zero takes
 ``cur_seq`` as its release sequence, at least one cycle after the event that
 made it empty. Taking the release sequence only with no program or commit
 outstanding prevents a superblock from being freed while its last stripes
-still have to commit. The superblock becomes free when ``durable_seq`` reaches
-its release sequence. It is erased only when it is needed, after its read
-drain. The block manager captures ``rd_lookup_count`` at release and starts the
+still have to commit. The pending count of a GC victim also counts its
+relocations, from each GC check until its remap retires, hit or miss
+(``victim_relocs`` from ``ppl_gc``). A victim that empties while relocations
+are outstanding takes ``cur_seq`` as its release sequence when they end, so a
+late remap can never find one of its PPAs reused. The superblock becomes
+free when ``durable_seq`` reaches its release sequence, and it is erased only
+after its read drain. The block manager captures ``rd_lookup_count`` at release and starts the
 erase only after ``rd_queued_count`` has passed that value, so every host read
 that found a PPA in it is already queued to its die. Each die erase is
 admitted on its own. When every good die's erase has succeeded, the block
 manager logs ``REC_SB_ERASED``, and only then may the superblock open. An
-erase failure marks the die bad and logs ``REC_DIE_BAD``. A superblock with no good die left is retired.
+erase failure marks the die bad and logs ``REC_DIE_BAD``. A superblock with
+no good die left is retired.
 
 ``hold_blk`` is high while the free and erased data superblocks are at or
 below ``HOST_RESERVE``. GC and the dump may allocate below it.
@@ -749,9 +818,62 @@ The replay start is the lower of the position of the oldest of the latest
 snapshots of all segments (the format point while a segment has none) and the
 position of the newest summary. It is recorded in an anchor whenever it moves
 past a log superblock. A log superblock is erased for reuse only after an
-anchor whose start lies beyond it is durable on both mirrors. Free log space
-is the number of positions between the write position and the replay start,
-and ``hold_log`` is high while it is at or below ``LOG_RESERVE``.
+anchor whose start lies beyond it is durable on both mirrors.
+
+Log space
+~~~~~~~~~
+
+Free log space (``LOG_FREE``) is counted in positions, one page each: the rest
+of the write position's superblock and every other log superblock outside the
+ring from the replay start to the writer that has been erased. A superblock
+still waiting for its erase is not counted, because a dump erases nothing.
+The count is summed over the log superblocks one per cycle, so it lags the
+write position by up to one page.
+
+The writer also keeps the number of pages that a dump could still need. These
+are the pages that have a page number but no position yet, the rewrites
+waiting, the open page if it holds records, the summary and commit pages, and
+the pages that records still to come can fill. The last term is a constant of
+the configuration: one record for every slot, every map operation in flight,
+every GC slot and the records of a trim chunk, two block events per die, all
+packed at the capacity of a segment page, plus one page they may start part
+full. It is 3 pages in the test configuration and 5 in production.
+
+The page timer can close a page after a single record, which would make every
+record still to come a page of its own. The timer therefore closes no page
+while ``hold_log`` is high. Records then fill their pages, and a page closes
+only when it is full, when a snapshot needs it closed, or on a flush. With
+the one page of lag added, the limits are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - High while
+   * - ``hold_relocation``
+     - The free pages are fewer than the dump's pages plus 3. No new GC
+       relocation starts
+   * - ``hold_log``
+     - ``hold_relocation`` is high or the free pages are at or below
+       ``LOG_RESERVE``. WRITE and TRIM wait at intake, and the page timer is
+       stopped
+   * - Snapshot hold
+     - The free pages are fewer than the dump's pages plus 2. No snapshot
+       and no round summary starts
+
+While ``hold_log`` is high, snapshots are due back to back whether records
+arrive or not, so the checkpoint round goes on and the replay start moves.
+A stop therefore always finds a position for every page it writes, and a
+failed page of the dump is covered by the rewrites term only once it has
+failed. Further failures in a row, and positions lost to dies that go bad in
+the log, come out of ``LOG_RESERVE``.
+
+``LOG_RESERVE`` must also cover what the next mount needs before its first
+checkpoint round ends: one page per channel that a stop can leave torn or
+beyond the log end, and one round (a summary page and a page per segment).
+A log with room for less than two rounds can never move its replay start,
+because the start moves only at the end of a round, to that round's summary.
 
 Anchors
 ~~~~~~~
@@ -761,10 +883,12 @@ mirror pair of dies (dies 2k and 2k+1, which sit on different channels). When
 a pair's blocks are full, the next good pair is erased and used. A block that
 holds the newest durable anchor is never erased. A failure in superblock 0
 marks the die bad there and the next good die not in a pair takes its place.
-Each anchor also carries the bad-die masks of the log superblocks, and a new
-anchor is written whenever a log superblock gains a bad die. A die that goes
-bad after the newest durable anchor makes recovery count one position more
-than the writer used in each affected page row, which the window absorbs.
+Each anchor also carries the bad-die masks of the log superblocks, each as it
+was when the writer last entered that superblock after its erase. A die that
+goes bad inside a pass of the log reaches the anchor only with the next erase
+of its superblock, so recovery still reads the pages written on it before it
+failed. In the rows after, recovery counts one position more than the writer
+used, which the window absorbs.
 Every erase, including those of log superblocks and anchor blocks, goes
 through the block manager and its admission.
 
@@ -794,9 +918,25 @@ never picked ahead of an older erase of its (die, block), and an erase is
 never picked ahead of an older operation of its (die, block). Each channel
 then serves its dies round robin, one request at a time.
 
-Op ids come from a free list and are unique among outstanding operations. The
-op id table keeps the requester, its context, the class and the die, and
-routes each status back with the context restored. A data program failure
+Each channel takes the beats of one requester at a time. Headers are
+arbitrated one cycle ahead, among the requesters whose die has queue room,
+and a granted header is always taken in the next cycle. The descriptor
+allocation and the energy event of a header therefore come from registers,
+and no requester port reaches them in the same cycle. The pick has two
+registered stages, the best class per die and then the round robin among the
+dies of the channel. An operation whose last beat is taken in cycle n can
+have its header on the channel from cycle n + 5.
+
+Host reads, GC reads and programs and erases pass admission before they reach
+the scheduler, and every other operation raises an energy event when its
+header is taken. A GC program that ``ppl_wbuf`` places again after a failure
+(``prg_retry``) passed no admission of its own, so it raises the event as
+well, because its failed status has already removed its cost.
+
+The op id sent to the sequencer holds the epoch, the die and the place, so it
+is unique among outstanding operations. Each place keeps the requester, its
+context, the class, the operation and the block, and routes the status back
+with the context restored. A data program failure
 sends a bad-die event to the block manager and the status to the writer. An
 erase failure does the same. An uncorrectable host read becomes
 ``ST_MEDIA_ERROR``. The status streams of the 8 channels are taken round
@@ -837,9 +977,12 @@ locked while mounted, so every cost leaves the debt exactly as it entered.
      - ``ppl_nrg``
      - Its cost, in the grant cycle
    * - Stripe of a host or dump stream handed to the scheduler
-     - ``ppl_wbuf`` and ``ppl_fop``, same cycle
+     - ``ppl_wbuf`` and ``ppl_fop``, both when the scheduler takes the header
      - ``B_s`` falls by the live units, program cost added. A GC stripe adds
        nothing here, since its program was admitted
+   * - GC stripe placed again after its program failed
+     - ``ppl_fop``, when it takes the header
+     - Program cost added again, since the failure removed it
    * - Superseded slot dropped from a queue
      - ``ppl_wbuf``
      - ``B_s`` and ``R`` fall by one
@@ -897,13 +1040,15 @@ finished.
    * - 1
      - Flash operations already handed to the scheduler run. Their commits and
        remaps produce records. ``dump_mode`` rises, so no new TLC stripe forms
-     - ``data_busy`` is low and every commit and remap has retired
+     - ``data_busy`` and ``gc_busy`` are low, ``intake_idle`` is high, and no
+       map operation or commit is outstanding
    * - 2
      - Every acknowledged live slot not yet durable, including the units of a
        failed program, is written in SLC stripes into the dump superblock and
        committed from tag to dump PPA. A failed program marks the die bad in
        the dump superblock and the units go to the next position
-     - ``live_slots`` and ``pending_commits`` are zero
+     - ``data_busy`` is low, and ``live_slots`` and ``pending_commits`` are
+       zero
    * - 3
      - All staged records are written as log pages
      - Every page is durable
@@ -915,6 +1060,22 @@ finished.
      - The commit page is written, naming the summary page if phase 4 wrote
        one
      - The commit page is durable
+
+The end condition of phase 1 or 2 must hold for 8 cycles in a row before the
+phase ends, because a program status reaches the write buffer a few cycles
+after the scheduler has dropped ``data_busy``, and the commits it starts show
+in ``pending_commits`` only then. ``intake_idle`` counts only admitted host
+work, so descriptors refused with ``ST_POWER_FAIL`` never hold phase 1.
+GC units that are in the GC stream but in no stripe handed to a sequencer
+when the dump starts are dropped with their GC slots. Their LPAs still map to
+the victim, which stays valid, so nothing is lost. No GC program is issued
+during a dump, and ``gc_busy`` covers only checks and the remaps of GC
+programs already at a sequencer.
+
+A log writer that stops (a page past the rewrite limit) or a second DRAM
+error ends the dump in phase 7 without a commit page. A dump that starts
+with the log already stopped goes to phase 7 in its first cycle.
+``DUMP_UNITS`` counts the dump commits that hit.
 
 The dump superblock's SLC capacity must exceed the slot count plus one stripe
 per die for retries. A dump cannot be interrupted. After phase 5 the block
@@ -935,54 +1096,82 @@ left free. The mount number is 1.
 Mount
 ~~~~~
 
-Recovery runs in these steps.
+Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
 
-1. Anchor search. Recovery reads the first unit of page 0 of superblock 0 on
-   every die, which shows the pair started last. It finds the last programmed
-   page of that pair by a binary search on the erased flag, and takes the
-   newest anchor (highest ``anchor_no``) with a valid magic and CRC among the
-   last pages of both mirrors, falling back to the previous page and to the
-   previous pair.
-2. Map fill. The map region is filled with unmapped entries in 16-beat bursts.
-3. Replay. Recovery reads the log from the anchor's start position with at
-   least eight page reads in flight on different channels. Pages land in the
-   staging region. For each page it reads the trailer, and it picks the page
-   with the next expected page number from a window around the position of
-   the page accepted last (the anchor's start position for the first page).
-   With ``W = channels × (rewrite_limit + 2)``, the window reaches ``W``
-   positions before that position and ``W + 1`` after it, which covers the
+1. Anchor search, map fill and table layout, side by side. Recovery reads the
+   first unit of page 0 of superblock 0 on every die into staging and checks
+   each anchor's magic, CRC and mask CRC. The pair whose page 0 anchor has the
+   highest ``anchor_no`` was started last. Recovery finds the last programmed
+   page of that pair by a binary search on the erased flag of both mirrors,
+   reads both mirrors of that page and of the page before it, and takes the
+   valid anchor with the highest ``anchor_no``. A pair without one is marked
+   tried and the next highest pair is searched. At the same time the map
+   region is filled with unmapped entries in 16-beat bursts, and the block
+   manager lays out its table with superblock 0 and the log superblocks
+   reserved and every other superblock free.
+2. Replay. Recovery walks log positions with the anchor's bad-die masks,
+   starting ``W`` positions before the anchor's start position, with
+   ``W = channels × (rewrite_limit + 2)``. For each position it reads the unit
+   that holds the trailer into the probe area of staging, with up to 16 such
+   reads in flight, and keeps the trailer fields in a probe table. To choose
+   the page with the next expected page number it scans the window from ``W``
+   positions before the position of the page chosen last to ``W + 1`` after
+   it (the anchor's start position for the first page). This covers the
    pages in flight at a cut, their rewrites, and the first page of a later
    mount that continued the log after a discarded page. Among the pages with
-   the expected number it takes the one with the highest mount number, and it
-   rejects a page whose mount number is below that of the page accepted
-   before it. The chosen page is streamed once from staging into the staging
-   SRAM while its CRC is checked. A page that fails the CRC, or whose records' ``seq_low`` do not
-   follow ``first_seq``, is rejected and the next candidate is tried. Checked
-   pages are applied from the SRAM, one while the next is checked. A segment
-   is copied into the map with full-strobe bursts, a map delta becomes a
-   ``MOP_REPLAY`` of its new entry, and a block event or summary updates the
-   block table.
-4. Log end. The log ends at the first page number that the window cannot
+   the expected number and a valid trailer it takes the one with the highest
+   mount number, the later position on a tie, and it stops at a page whose
+   mount number is below that of the page chosen before it. Each chosen page
+   is read whole into one of 24 fetch slots of staging, with at least eight
+   such reads in flight on different channels, and streamed once from there
+   into one bank of the staging SRAM while its CRC-32C is computed. The check
+   also compares the streamed trailer with the probed one, requires each
+   record's ``seq_low`` to follow ``first_seq`` and the record count to fit
+   the page. A page that fails is rejected, and the choice is made again from
+   the page accepted last. Checked pages are applied from the other bank, one
+   while the next is checked. A segment is copied into the map with
+   full-strobe bursts, a map delta with an LPA in range becomes a
+   ``MOP_REPLAY`` of its new entry, and block events and summary entries go
+   to the block manager in log order.
+3. Log end. The log ends at the first page number that the window cannot
    supply. A torn page and every record after it are discarded, while a
    rewritten page is still found. The durable sequence is the last record
-   applied.
-5. Valid counts. They come from a summary only when the last page of the
+   applied. If the page at the anchor's start is never found the mount fails
+   with ``RERR_START_PAGE``.
+4. Valid counts. They come from a summary only when the last page of the
    recovered log is a commit page with ``summary_written`` set, and the page
    it names was applied in this recovery with the same mount number.
    Otherwise recovery waits for every replay write to complete and scans the
    whole map, adding one to the superblock of every PPA.
-6. Block states. Superblocks that were open at the cut are closed. Closed
-   superblocks with a valid count of zero are released at once, and free ones
-   are erased before use.
-7. New mount. The mount number becomes one more than the highest mount
-   number seen in the anchor and in every page read. The log continues at the
-   first position after the last programmed position in the final window.
-   Recovery
-   reserves the least-worn free superblock as the dump superblock, erases it,
-   logs ``REC_DUMP_RESERVED``, waits until that record is durable and sets
-   ``MOUNTED``.
+5. Block states. Superblocks that were open at the cut are closed. A
+   superblock that is still reserved after replay and is neither superblock 0
+   nor a log superblock is the dump superblock of an earlier mount. Its SLC
+   stripes hold the units of that mount's dump, which replay mapped, so it is
+   closed as a superblock of the dump stream in SLC mode. Closed superblocks
+   with a valid count of zero, including a dump superblock that no dump
+   wrote, are released at once, and free ones are erased before use. The
+   others keep their valid counts and are freed by the release rule when they
+   empty, so no mount leaves a superblock reserved for good. Replay applies
+   ``REC_DUMP_RESERVED`` as the reservation itself does (state reserved,
+   stream 7, SLC), whatever the record's stream and mode fields hold.
+6. New mount. The mount number becomes one more than the highest mount
+   number seen in the anchor and in every trailer read. The log continues at
+   the first position after the last programmed position of the final window,
+   searched down from ``W + 1`` positions after the page accepted last, and
+   skipping dies that the anchor or a replayed record or summary marks bad.
+   The log writer takes that position, the next page number and sequence, the
+   anchor's replay start, the pair and page for its next anchor, and the bad
+   dies. The block manager then takes the next superblock of its free pool as
+   the dump superblock, erases it and logs ``REC_DUMP_RESERVED``. Recovery
+   waits until every record numbered so far is durable and sets ``MOUNTED``.
 
-Recovery writes nothing to flash before step 7, so a cut during replay leaves
+A power-fail or a DRAM error in steps 1 to 5 stops the mount. Recovery stops
+every step, waits until nothing is owed by DRAM, the flash or the map
+(including the responses of replay writes), and then sets
+``STATUS.MOUNT_FAILED`` with the reason. A power-fail in step 6 ends the mount
+at once, since the log writer is already running.
+
+Recovery writes nothing to flash before step 6, so a cut during replay leaves
 the state that the next mount finds. Each mount raises the mount number, and
 every page trailer carries it. A page that an earlier recovery discarded, and
 that still sits in the window, is therefore either beaten by the newer page of
@@ -991,9 +1180,15 @@ predecessor's. Requiring the commit page to be the last recovered page keeps
 an old dump's summary from supplying counts after a later unclean stop.
 
 A segment copy (client 3) and replay writes (client 0) use different IDs, so
-recovery orders them itself. Before it copies a segment it waits until the map
-has no replay write without a response, and it issues the records of a page
-only after every write of that page's segment has its response.
+recovery orders them itself. The map retires a replay when DRAM takes its
+write, so recovery counts the ``replay_written`` pulses, which come in issue
+order, to know which writes have landed. Segments are grouped in classes by
+their number modulo 64, and recovery keeps the issue number of the newest
+replay write of each class. Before it copies a segment it waits until that
+write of the segment's class has its response, and it holds the records of
+that segment in a side queue until every write of the copy has its response.
+The valid-count scan, the close of the block table and the report of a
+failed mount all wait until every replay write has its response.
 
 GC
 --
@@ -1003,10 +1198,10 @@ victim of the last complete sweep. The sweep walks the table in the background
 and compares cost-benefit scores ``age × (1 − u) / 2u`` by cross
 multiplication, with ``u`` the valid count over the superblock's capacity and
 the age measured in records since the superblock closed. Of two equal
-scores the lower superblock number wins. It also notes the least-worn free
-superblock. A superblock with a valid count of zero is never a
-victim, because the release rule frees it, and neither is a superblock that is
-open, reserved, retired or excluded.
+scores the lower superblock number wins. A superblock with a valid count of
+zero is never a victim, because the release rule frees it, and neither is a
+full superblock (valid count equal to its capacity), because relocating it
+frees nothing, or a superblock that is open, reserved, retired or excluded.
 
 The victim's pages are read into GC slots, several dies at a time, each read
 admitted. Each unit with ``spare_valid`` becomes ``MOP_GC_CHECK`` with its PPA.
@@ -1022,7 +1217,8 @@ victim, ``ppl_gc`` asks ``ppl_wbuf`` to pad and issue the partial stripes of the
 streams that hold those slots, and excludes the victim until the commits of
 those slots have retired. A single idle partial stripe can then never keep a
 victim from emptying. An uncorrectable GC read retires the victim with its
-remaining units in place.
+remaining units in place, and the block manager logs ``REC_SB_RETIRED`` so
+that a mount finds it retired.
 
 Flow control and deadlock rules
 -------------------------------
@@ -1052,6 +1248,17 @@ Every later map operation except those of the dump source is dropped with
 ``error`` set, so the hazard entries still free. A slot whose commit was
 dropped stays live and is written again by the dump. A log page that exceeds
 the rewrite limit also sets ``fatal``.
+
+An error beat of a snapshot read travels through the snapshot's read FIFO with
+its flag. The snapshot looks up no tag of it, issues no further read, drops
+the beats still to come, releases the segment lock and stays failed until
+reset, so no later snapshot starts. The lane that receives the flagged beat
+writes nothing more of its page and never hands it to the program scheduler.
+Any DRAM error of the log writer also stops the program scheduler from
+picking another page, rewrite or anchor, because a page buffer written with
+an error may hold wrong data. The durable sequence and the replay start
+therefore stay where they were, and the dump sequencer sees the log as
+stopped.
 
 Every control flop is reset by ``rst_n``. RAM contents are not, and no RAM is
 read before it has been written since reset. The block table is written by

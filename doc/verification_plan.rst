@@ -56,13 +56,17 @@ simulator and in Verilator, which also measures line and branch coverage.
 
 A power cut in a test runs as follows. At a seeded cycle the capacitor model
 stops charging and raises ``power_fail``. The dump runs on the energy the
-model holds. When the voltage reaches Vmin the NAND model tears the programs
-in progress, the DRAM model discards its content and the DUT is restarted from
-random state (two-state random initialization of every flop, then reset).
-Firmware steps reprogram the registers, mount, and the host driver reads back
-every LPA. Every read must return its last acknowledged content, or for an
-LPA written after the last durable point, an acknowledged version no older
-than its last durable one.
+model holds, whose voltage falls with every flash operation and with the
+static load. When the dump has ended, or when the voltage reaches Vmin if that
+comes first, the NAND model tears the operations in progress, the DRAM model
+discards its content, and the flash and the expected contents are saved. A
+dump that has not ended at Vmin is a failure, because admission must have
+covered it. The DUT restarts in a new simulator run that loads both, with
+every flop, RAM and the DRAM model random. Firmware steps reprogram the
+registers and mount, and the host driver reads back every LPA. Every read
+must return its last acknowledged content, and a trimmed LPA reads unmapped.
+After a reset without a dump, an LPA may instead return an acknowledged
+version no older than its last durable one.
 
 Configurations
 ~~~~~~~~~~~~~~
@@ -178,7 +182,8 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - A whole open superblock trimmed before it closes, then released
    * - ``top_trim_long_power_fail``
      - Cut during a long trim. The admitted chunk finishes, the TRIM
-       completes with ``ST_POWER_FAIL``, the dump completes
+       completes with ``ST_POWER_FAIL``, the dump completes. The next
+       mount shows an unmapped prefix of whole chunks
    * - ``top_program_fail``
      - Program failures on host and GC stripes, requeue, bad die skipped
    * - ``top_erase_fail``
@@ -222,9 +227,43 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_gc_victim_tags``
      - GC victims whose LPAs hold tags, padding, exclusion and reselection
    * - ``top_gc_host_rewrite_cut``
-     - Cut while GC relocates an LPA that the host has just rewritten
+     - Cut while GC relocates an LPA that the host has just rewritten. Each
+       LPA of the victim is rewritten when a GC program carrying it is seen
+       at a flash channel, so its remap must miss and the host data survive
+   * - ``top_trim_buffered_cut``
+     - Trims of LPAs whose writes are still in partial stripes, then a cut.
+       They read unmapped after the mount
    * - ``top_snapshot_collisions``
-     - Snapshots of segments under heavy traffic, tags in the segment
+     - Snapshots of segments under heavy traffic, tags in the segment. The
+       durable log replays without inconsistency during the run, and its
+       replay equals the map at the end
+   * - ``top_relocation_reused_ppa``
+     - The GC program relocating a victim's units held while trims empty
+       the victim and the durable sequence moves on. The victim is neither
+       freed nor erased until the relocation ends (protocol model rule 1)
+   * - ``top_last_stripe_empty_superblock``
+     - A superblock closing with a valid count of zero while its last
+       stripe is held. It is neither freed nor erased until that stripe
+       commits (rule 3)
+   * - ``top_summary_earlier_dump_reset``
+     - Shutdown with a summary, mount with summary counts, writes made
+       durable, reset without a dump, mount with scanned counts. The summary
+       each mount writes shows no superblock holding mapped units as free
+   * - ``top_trim_range_dropped_early``
+     - TRIM ranges each followed at once by a WRITE and a READ of an LPA
+       inside them (protocol model rule 10)
+   * - ``top_writes_from_different_ids``
+     - Installs on the 8 entries of one beat from several streams, with
+       read data of different IDs interleaved. Every map write while
+       mounted uses the map's ID (rule 11)
+   * - ``top_full_beat_writes``
+     - Installs and trims on the entries of 4 beats in random order with
+       DRAM backpressure. Every map write while mounted has one entry's
+       strobe (rule 12)
+   * - ``top_retirement_before_write_response``
+     - A snapshot after every record while the LPAs of that segment are
+       written against 400-cycle DRAM. The durable log replays without
+       inconsistency (rule 13)
    * - ``top_multi_stream``
      - Streams fill separate superblocks, GC stream separate
    * - ``top_map_inflight``
@@ -233,8 +272,31 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_log_rewrite_window``
      - Back-to-back log program failures up to the rewrite limit, then cut
        and recovery
+   * - ``top_discarded_page_later_mount``
+     - A log page held and torn by a reset while later pages complete,
+       mount, durable writes, reset, mount. The map equals the testbench's
+       replay, which takes the page of the higher mount number, and every
+       LPA reads what it read before the reset
+   * - ``top_log_rewrite_back_to_back``
+     - Three log pages fail as often as the rewrite limit allows, two of
+       them back to back. The testbench's replay from the newest anchor
+       finds every rewrite, ends at ``DURABLE_SEQ`` and equals the map
+   * - ``top_log_reclaim``
+     - The log wraps and every log superblock is erased and reused. At the
+       start of each erase, the newest anchor starts replay beyond every page
+       of the block, and an anchor that does is on both mirrors
+   * - ``top_log_hold``
+     - ``LOG_RESERVE`` above ``LOG_FREE`` holds WRITE and the READ behind it
+       but not the READ ahead, with ``HOLD_LOG`` and ``INTAKE_HELD``. Single
+       trims then bring the free pages to the reserve, and intake must
+       resume with no register change
    * - ``top_log_rewrite_limit``
-     - One more failure than the limit makes the block fatal
+     - One more failure than the limit makes the block fatal. ``STATUS``,
+       the interrupt, ``ST_FATAL`` completions and no later log page, then
+       a reset without a dump, a mount and readback
+   * - ``top_log_rewrite_limit_shutdown``
+     - The same, then ``CTRL.SHUTDOWN``, whose dump must end at once with
+       ``DUMP_STATUS.PHASE`` 7 and no log page
    * - ``top_dram_error``
      - DRAM error responses on R and B of each client during commits, then
        ``ST_FATAL`` completions, shutdown, reset, mount and readback
@@ -263,13 +325,35 @@ initial state and with assertions on. Random tests run on fixed seeds.
        cut
    * - ``top_dump_program_fail``
      - Program failures on a die during dump phase 2
+   * - ``top_dump_program_fail_phase1``
+     - A host program in flight at the cut fails in dump phase 1, and its
+       units reach the dump superblock
+   * - ``top_dump_log_fail``
+     - Every log page of the dump fails once and is rewritten
+   * - ``top_dram_error_shutdown``
+     - A DRAM error on a map write, then ``CTRL.SHUTDOWN``. The dump writes
+       every slot not yet durable and the next mount reads every
+       acknowledged LPA back
    * - ``top_shutdown_remount``
      - Shutdown, reset, mount with valid counts from the summary
-   * - ``top_power_cut_random``
-     - Seeded random cuts under mixed random writes, trims and GC. 20 cuts
-       per seed
-   * - ``top_cut_during_replay``
-     - A second cut at random points of the replay, then a clean mount
+   * - ``top_powercut``
+     - Chain of seeded cuts under mixed random writes, reads, trims and GC
+       on every stream, one simulator run per cut. Each mount is checked
+       against the log replayed by the model, ``FREE_SB``, ``MOUNT_NO`` and
+       ``RCV_STATUS``, and every LPA is read back. 15% of the runs end with
+       a shutdown, whose mount must take its counts from the summary
+   * - ``top_mount_cuts``
+     - A second cut at each step of the mount (anchor search, map fill, log
+       page reads, replay, count rebuild, dump reservation), chosen from
+       ``RCV_STATUS`` and the reads seen at the flash channels, then a full
+       mount
+   * - ``top_pool_remount``
+     - Runs without writes that end with a shutdown. ``FREE_SB`` after each
+       mount equals the count after the mount before
+   * - ``top_cut_gc_active``
+     - Cut while GC relocates, then mount
+   * - ``top_cut_host_flood``
+     - Cut while descriptors keep arriving at about one per cycle
    * - ``top_two_cuts_summary_skipped``
      - Two cuts in a row, the second with the summary skipped, then readback
        and block state check
@@ -279,6 +363,11 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_discarded_pages_remount``
      - Cut with log pages in flight after a torn page, mount, new traffic,
        cut, mount. Pages discarded by the first recovery are never replayed
+   * - ``top_anchor_rollover``
+     - Anchor pairs fill and roll over with a factory-bad block in
+       superblock 0, helped by log page failures that each bring an anchor.
+       No erase touches a block holding the newest anchor, and a valid
+       anchor is always in flash
    * - ``top_anchor_rollover_cut``
      - Cuts during anchor pair rollover with a factory-bad block in
        superblock 0
@@ -294,9 +383,9 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_cut_during_health_test``
      - Cut during a health test with the capacitor partly drained
    * - ``top_replay_rate_segments``
-     - Recovery of a log in which every page carries a segment, against
-       120-cycle DRAM. Reports deltas per cycle from ``RCV_RECORDS`` and
-       ``RCV_CYCLES``
+     - Recovery of a log in which every page carries a segment and 512 LPAs
+       repeat, against 120-cycle DRAM. Reports deltas per cycle measured at
+       the ports, with the deltas counted by the model's log parser
    * - ``top_steady_state_op7``
      - On ``PPL_CFG_STEADY``: seeded random writes and reads, with trims in
        the second half. At each checkpoint traffic and GC stop and the log
@@ -459,11 +548,14 @@ Targets
    * - Replay rate
      - At least 0.5 deltas per cycle against 120-cycle DRAM, every page with
        a segment
-     - ``rcv_mount``
-     - ``test``
+     - ``rcv_mount``, ``top_replay_rate_segments``
+     - ``test``, ``replay_rate``
      - 0.52 with no LPA repeated within 256 deltas, 0.47 with random LPAs
-       over the test configuration's 12,288 LPAs. ``top_replay_rate_segments``
-       not yet written
+       over the test configuration's 12,288 LPAs (``rcv_mount``). At the top
+       level 0.378 in the replay step with 20% DRAM backpressure and 0.451
+       without, and 0.278 from the ``CTRL.MOUNT`` write to ``MOUNTED``,
+       over 15,390 deltas of 512 LPAs in 8 log pages of about 1,900 records,
+       7 with a segment. Below the target
    * - Energy estimate
      - Within 0.25% of the double model and never above it, every code
      - ``nrg``, ``top_energy_estimate``
@@ -486,8 +578,8 @@ Targets
        which still fails on its debt check (see the known failures)
    * - Power cuts
      - 2,000 seeded cuts, every acknowledged LPA reads back its last content
-     - ``top_power_cut_random`` (100 seeds)
-     - ``cuts``
+     - ``top_powercut`` (100 seeds)
+     - ``powercut``
      - not yet measured
    * - Steady state
      - 7% overprovisioning, map and block states match after every
@@ -501,8 +593,11 @@ Targets
      - ``coverage``
      - not yet measured
 
-``make test`` runs ``top_power_cut_random`` on 2 seeds (40 cuts) to stay within
-the CI time. ``make cuts`` runs the full 2,000 and is required for a release.
+``make test`` runs the ``top_powercut`` chain for 2 cuts on each of 2 seeds
+to stay within the CI time, and the directed chains once. The directed cut
+tests of this plan run as chains of ``dv/top/chains.list``, in which the run
+after the cut mounts and checks as ``top_powercut`` does. ``make powercut``
+runs the full 2,000 cuts and is required for a release.
 
 Assertions
 ----------
@@ -651,7 +746,10 @@ script, one row per mutant with its number, unit, file, line, class, old
 text, new text, the test expected to kill it and a waiver reason or ``-``.
 The table is committed before any mutant runs. A row leaves it only if its
 mutant does not build or its line is gone, which is noted in a ``#`` line of
-the table, and later draws only add rows. The rows of ``ppl_cmd`` name the
+the table, and later draws only add rows. A row whose line is gone is
+replaced by one row of the same unit and class, drawn from the current files
+with ``draw.py --again UNIT CLASS`` under a seed of its own, so the table
+keeps 30 live rows. The rows of ``ppl_cmd`` name the
 ``map`` test, which runs the hazard tracker with the map pipeline.
 
 ``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS``. Each

@@ -115,6 +115,25 @@ package ppl_pkg;
     rewrite_limit: 2
   };
 
+  // reduced geometry for layout of the largest units: one die per channel, a quarter of the slots and superblocks
+  localparam ppl_cfg_t PPL_CFG_LAYOUT = '{
+    channels: 8,
+    dies_per_channel: 1,
+    tlc_pages: 2048,
+    slc_pages: 682,
+    superblocks: 256,
+    lpas: 58593750,
+    slots: 512,
+    gc_slots: 256,
+    segment_entries: 8192,
+    host_streams: 4,
+    map_inflight: 64,
+    log_sb_first: 1,
+    log_sb_count: 8,
+    fop_queue_depth: 16,
+    rewrite_limit: 3
+  };
+
   // fixed field widths, sized for the production geometry
   localparam int unsigned CHANNELS = 8;
   localparam int unsigned MAX_DIES = 64;
@@ -468,7 +487,8 @@ package ppl_pkg;
     REC_SB_OPEN = 8'h02,
     REC_SB_ERASED = 8'h03,
     REC_DIE_BAD = 8'h04,
-    REC_DUMP_RESERVED = 8'h05
+    REC_DUMP_RESERVED = 8'h05,
+    REC_SB_RETIRED = 8'h06
   } record_type_e;
 
   typedef struct packed {
@@ -596,7 +616,6 @@ package ppl_pkg;
     logic slc;
     logic [MAX_DIES-1:0] bad_dies;
     logic [VCOUNT_W-1:0] valid_count;
-    logic [ECOUNT_W-1:0] erase_count;
     logic [31:0] close_seq;
   } sweep_entry_t;
 

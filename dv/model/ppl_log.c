@@ -10,8 +10,10 @@
 #define TRAILER_OFFSET (PAGE_BYTES - 64)
 #define CRC_OFFSET (PAGE_BYTES - 4)
 #define RECORD_BYTES 16
+#define UNIT_BEATS 128
 #define PAGE_MAGIC 0x474c5050u
 #define ANCHOR_BYTES 64
+#define ANCHOR_MASKS_MAX 7
 #define ENTRY_UNMAPPED 0xffffffffu
 #define ENTRY_TAG_BIT 0x80000000u
 #define PPA_SB_SHIFT 21
@@ -84,6 +86,25 @@ typedef struct {
 
   unsigned anchor_start_page_no;
   unsigned long long anchor_number;
+  unsigned anchor_mount;
+  unsigned anchor_start_sb;
+  unsigned anchor_start_page;
+  unsigned anchor_start_die;
+  int anchor_found;
+  unsigned long long anchor_masks[ANCHOR_MASKS_MAX];
+  int anchor_mask_count;
+
+  /* what the last replay applied */
+  int deltas;
+  int records;
+  int segment_pages;
+  int log_pages;
+  unsigned max_mount;
+  unsigned last_type;
+  unsigned last_mount;
+  unsigned summary_mount;
+  int commit_summary_written;
+  unsigned commit_summary_page_no;
 
   char message[512];
 } log_t;
@@ -340,6 +361,7 @@ static void apply_summary(const page_t *page)
   }
   lg->summary_seen = 1;
   lg->summary_page_no = page->page_no;
+  lg->summary_mount = page->mount;
 }
 
 static void apply_page(const page_t *page, int from_format)
@@ -365,6 +387,7 @@ static void apply_page(const page_t *page, int from_format)
     }
     lg->snapshot_seen[page->segment] = 1;
     lg->snapshot_seq[page->segment] = page->snapshot_seq;
+    lg->segment_pages++;
     offset = (unsigned)lg->segment_entries * 4;
   }
 
@@ -398,9 +421,11 @@ static void apply_page(const page_t *page, int from_format)
         }
       }
       lg->map[lpa] = new_entry;
+      lg->deltas++;
     } else if (type != REC_PAD) {
       apply_block_record(record);
     }
+    lg->records++;
     lg->last_seq = seq;
   }
 }
@@ -427,6 +452,15 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
   lg->last_seq = 0;
   lg->last_page_no = start_page_no - 1;
   lg->applied_count = 0;
+  lg->deltas = 0;
+  lg->records = 0;
+  lg->segment_pages = 0;
+  lg->log_pages = 0;
+  lg->max_mount = 0;
+  lg->last_type = 0;
+  lg->last_mount = 0;
+  lg->commit_summary_written = 0;
+  lg->commit_summary_page_no = 0;
   for (;;) {
     int ties;
     const page_t *page = choose_page(expected, last_position, window, last_mount, &ties);
@@ -446,9 +480,18 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
     lg->applied_count = applied + 1;
     if (page->type == PG_LOG) {
       apply_page(page, from_format);
+      lg->log_pages++;
     } else if (page->type == PG_SUMMARY) {
       apply_summary(page);
+    } else if (page->type == PG_COMMIT) {
+      lg->commit_summary_written = page->data[16];
+      lg->commit_summary_page_no = read32(page->data + 20);
     }
+    if (page->mount > lg->max_mount) {
+      lg->max_mount = page->mount;
+    }
+    lg->last_type = page->type;
+    lg->last_mount = page->mount;
     next_seq = page->first_seq + page->record_count;
     last_position = page->position;
     last_mount = page->mount;
@@ -471,6 +514,40 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
 }
 
 unsigned ppl_log_last_page_no(void) { return lg->last_page_no; }
+
+int ppl_log_deltas(void) { return lg->deltas; }
+
+int ppl_log_records(void) { return lg->records; }
+
+int ppl_log_segment_pages(void) { return lg->segment_pages; }
+
+int ppl_log_log_pages(void) { return lg->log_pages; }
+
+unsigned ppl_log_max_mount(void) { return lg->max_mount; }
+
+/* highest mount number of any page that passed its CRC, applied or not */
+unsigned ppl_log_max_mount_read(void)
+{
+  unsigned highest = 0;
+  int i;
+  for (i = 0; i < lg->page_count; i++) {
+    if (lg->pages[i].mount > highest) {
+      highest = lg->pages[i].mount;
+    }
+  }
+  return highest;
+}
+
+/*
+ * counts come from a summary only when the last page replayed is a commit page
+ * naming a summary that this replay applied with the commit page's mount number
+ */
+int ppl_log_counts_from_summary(void)
+{
+  return lg->last_type == PG_COMMIT && lg->commit_summary_written && lg->summary_seen &&
+         lg->summary_page_no == lg->commit_summary_page_no &&
+         lg->summary_mount == lg->last_mount;
+}
 
 long long ppl_log_last_seq(void) { return (long long)lg->last_seq; }
 
@@ -527,6 +604,211 @@ unsigned long long ppl_log_sb_bad_dies(int sb)
   return sb >= 0 && sb < lg->superblocks ? lg->sb[sb].bad_dies : 0;
 }
 
+/* flash state as the testbench saves it */
+
+/* the DRAM model's background, which a unit holds where its source beat was never written */
+static unsigned long long background_mix(unsigned long long value)
+{
+  value ^= value >> 30;
+  value *= 0xbf58476d1ce4e5b9ull;
+  value ^= value >> 27;
+  value *= 0x94d049bb133111ebull;
+  value ^= value >> 31;
+  return value;
+}
+
+static void background_beat(unsigned long long seed, unsigned long long beat, unsigned char *out)
+{
+  int word;
+  int byte;
+  for (word = 0; word < 4; word++) {
+    unsigned long long value =
+        background_mix(seed ^ ((beat * 4 + (unsigned long long)word) * 0x9e3779b97f4a7c15ull));
+    for (byte = 0; byte < 8; byte++) {
+      out[8 * word + byte] = (unsigned char)(value >> (8 * byte));
+    }
+  }
+}
+
+/* a beat printed most significant digit first, into little-endian bytes */
+static int hex_beat(const char *text, unsigned char *out)
+{
+  int length = (int)strcspn(text, " \r\n");
+  int i;
+  memset(out, 0, BEAT_BYTES);
+  if (length > 2 * BEAT_BYTES) {
+    return 0;
+  }
+  for (i = 0; i < length; i++) {
+    char c = text[length - 1 - i];
+    int digit = c >= '0' && c <= '9' ? c - '0' : c >= 'a' && c <= 'f' ? c - 'a' + 10
+                : c >= 'A' && c <= 'F' ? c - 'A' + 10 : -1;
+    if (digit < 0) {
+      return 0;
+    }
+    out[i / 2] |= (unsigned char)(digit << (4 * (i % 2)));
+  }
+  return 1;
+}
+
+static void anchor_bytes(const unsigned char *bytes)
+{
+  uint32_t words[ANCHOR_BYTES / 4];
+  int i;
+  unsigned long long previous = lg->anchor_number;
+  unsigned saved[5] = {lg->anchor_mount, lg->anchor_start_page_no, lg->anchor_start_sb,
+                       lg->anchor_start_page, lg->anchor_start_die};
+  int had = lg->anchor_found;
+  for (i = 0; i < ANCHOR_BYTES / 4; i++) {
+    words[i] = read32(bytes + 4 * i);
+  }
+  if (!ppl_log_anchor(words)) {
+    return;
+  }
+  if (had && lg->anchor_number <= previous) {
+    lg->anchor_number = previous;
+    lg->anchor_mount = saved[0];
+    lg->anchor_start_page_no = saved[1];
+    lg->anchor_start_sb = saved[2];
+    lg->anchor_start_page = saved[3];
+    lg->anchor_start_die = saved[4];
+  }
+  lg->anchor_found = 1;
+}
+
+/*
+ * every readable page of the log superblocks, at its log position, and the newest anchor
+ * of superblock 0 that passes its CRC; a torn page or a block whose erase was cut is
+ * unreadable
+ */
+int ppl_log_load_file(const char *path, int log_sb_first, int log_sb_count, int slc_pages)
+{
+  FILE *file = fopen(path, "r");
+  char *line;
+  size_t line_cap = 4096;
+  int dies;
+  int superblocks;
+  int blk = -1;
+  int die = -1;
+  int page = -1;
+  int unit = -1;
+  int usable_block = 0;
+  int usable_page = 0;
+  int loaded = 0;
+  unsigned long long source_unit = 0;
+  unsigned long long source_seed = 0;
+  unsigned char written[UNIT_BEATS];
+  unsigned char anchor[ANCHOR_BYTES];
+  int anchor_beats = 0;
+
+  lg->anchor_found = 0;
+  lg->anchor_number = 0;
+  if (!file) {
+    note("cannot read %s", path);
+    return -1;
+  }
+  line = (char *)malloc(line_cap);
+  if (!fgets(line, (int)line_cap, file) || sscanf(line, "ppl_nand %d %d", &dies, &superblocks) != 2) {
+    note("%s is not a saved flash state", path);
+    fclose(file);
+    free(line);
+    return -1;
+  }
+
+  for (;;) {
+    int more = fgets(line, (int)line_cap, file) != NULL;
+    char kind = more ? line[0] : 0;
+
+    /* a unit ends at the next U, P, B line or at the end of the file */
+    if (unit >= 0 && kind != 'D') {
+      int b;
+      for (b = 0; b < UNIT_BEATS; b++) {
+        if (!written[b]) {
+          unsigned char beat[BEAT_BYTES];
+          background_beat(source_seed, (source_unit << 7) + (unsigned long long)b, beat);
+          if (usable_page && blk > 0) {
+            memcpy(lg->current + (unit * UNIT_BEATS + b) * BEAT_BYTES, beat, BEAT_BYTES);
+          } else if (usable_page && unit == 0 && b < 2) {
+            memcpy(anchor + b * BEAT_BYTES, beat, BEAT_BYTES);
+            anchor_beats++;
+          }
+        }
+      }
+      if (usable_page && blk == 0 && unit == 0 && anchor_beats == 2) {
+        anchor_bytes(anchor);
+      }
+      unit = -1;
+    }
+    if (page >= 0 && kind != 'D' && kind != 'U') {
+      if (usable_page && blk > 0) {
+        ppl_log_page_end();
+        loaded++;
+      }
+      page = -1;
+    }
+    if (!more) {
+      break;
+    }
+
+    if (kind == 'B') {
+      int key;
+      int values[6];
+      if (sscanf(line, "B %d %d %d %d %d %d %d", &key, &values[0], &values[1], &values[2],
+                 &values[3], &values[4], &values[5]) != 7) {
+        note("%s: unreadable line %s", path, line);
+        break;
+      }
+      die = key / superblocks;
+      blk = key % superblocks;
+      usable_block = !values[5] &&
+                     (blk == 0 || (blk >= log_sb_first && blk < log_sb_first + log_sb_count));
+    } else if (kind == 'P') {
+      int torn;
+      int slc;
+      unsigned uncorrectable;
+      if (sscanf(line, "P %d %d %d %u", &page, &torn, &slc, &uncorrectable) != 4) {
+        note("%s: unreadable line %s", path, line);
+        break;
+      }
+      usable_page = usable_block && !torn && !uncorrectable && page < slc_pages;
+      if (usable_page && blk > 0) {
+        ppl_log_page_begin(((blk - log_sb_first) * slc_pages + page) * dies + die);
+      }
+    } else if (kind == 'U') {
+      int valid;
+      unsigned lpa;
+      int beats;
+      if (sscanf(line, "U %d %d %u %llx %llx %d", &unit, &valid, &lpa, &source_unit,
+                 &source_seed, &beats) != 6) {
+        note("%s: unreadable line %s", path, line);
+        break;
+      }
+      memset(written, 0, sizeof(written));
+      anchor_beats = 0;
+    } else if (kind == 'D' && unit >= 0) {
+      int b;
+      char *data;
+      unsigned char beat[BEAT_BYTES];
+      if (sscanf(line, "D %d", &b) != 1 || b < 0 || b >= UNIT_BEATS ||
+          !(data = strchr(line + 2, ' ')) || !hex_beat(data + 1, beat)) {
+        note("%s: unreadable line %s", path, line);
+        break;
+      }
+      written[b] = 1;
+      if (usable_page && blk > 0) {
+        memcpy(lg->current + (unit * UNIT_BEATS + b) * BEAT_BYTES, beat, BEAT_BYTES);
+      } else if (usable_page && unit == 0 && b < 2) {
+        memcpy(anchor + b * BEAT_BYTES, beat, BEAT_BYTES);
+        anchor_beats++;
+      }
+    }
+  }
+  fclose(file);
+  free(line);
+  return loaded;
+}
+
+int ppl_log_anchor_found(void) { return lg->anchor_found; }
 /* records of the pages applied by the last replay, in sequence order */
 
 typedef int (*record_test_t)(const unsigned char *record, unsigned long long seq, const void *arg);
@@ -640,12 +922,67 @@ int ppl_log_anchor(const uint32_t *words)
     return 0;
   }
   lg->anchor_number = read64(bytes + 8);
+  lg->anchor_mount = read32(bytes + 16);
   lg->anchor_start_page_no = read32(bytes + 20);
+  lg->anchor_start_sb = read16(bytes + 32);
+  lg->anchor_start_page = read16(bytes + 34);
+  lg->anchor_start_die = read16(bytes + 36);
   return 1;
+}
+
+unsigned ppl_log_anchor_mount(void) { return lg->anchor_mount; }
+
+/* log position of the anchor's replay start, counting every die of each page row */
+int ppl_log_anchor_start_position(int log_sb_first, int slc_pages, int dies)
+{
+  return (((int)lg->anchor_start_sb - log_sb_first) * slc_pages + (int)lg->anchor_start_page) *
+             dies +
+         (int)lg->anchor_start_die;
 }
 
 unsigned ppl_log_anchor_start_page_no(void) { return lg->anchor_start_page_no; }
 
 long long ppl_log_anchor_number(void) { return (long long)lg->anchor_number; }
+
+/*
+ * bad-die masks of the log superblocks, from anchor page bytes 64 to 127,
+ * one 64-bit mask per log superblock followed by the CRC-32C of the masks
+ */
+int ppl_log_anchor_masks(const uint32_t *words, int log_sbs)
+{
+  unsigned char bytes[ANCHOR_BYTES];
+  int i;
+  if (log_sbs < 1 || log_sbs > ANCHOR_MASKS_MAX) {
+    note("anchor masks for %d log superblocks", log_sbs);
+    return 0;
+  }
+  for (i = 0; i < ANCHOR_BYTES / 4; i++) {
+    bytes[4 * i] = (unsigned char)(words[i] & 0xffu);
+    bytes[4 * i + 1] = (unsigned char)((words[i] >> 8) & 0xffu);
+    bytes[4 * i + 2] = (unsigned char)((words[i] >> 16) & 0xffu);
+    bytes[4 * i + 3] = (unsigned char)(words[i] >> 24);
+  }
+  if (ppl_crc32c(bytes, (unsigned long)(8 * log_sbs)) != read32(bytes + 8 * log_sbs)) {
+    note("anchor mask CRC mismatch");
+    return 0;
+  }
+  for (i = 0; i < log_sbs; i++) {
+    lg->anchor_masks[i] = read64(bytes + 8 * i);
+  }
+  lg->anchor_mask_count = log_sbs;
+  return 1;
+}
+
+unsigned long long ppl_log_anchor_mask(int index)
+{
+  return index >= 0 && index < lg->anchor_mask_count ? lg->anchor_masks[index] : 0;
+}
+
+/* log position of the replay start, as superblock, SLC page and die */
+unsigned ppl_log_anchor_start_sb(void) { return lg->anchor_start_sb; }
+
+unsigned ppl_log_anchor_start_page(void) { return lg->anchor_start_page; }
+
+unsigned ppl_log_anchor_start_die(void) { return lg->anchor_start_die; }
 
 const char *ppl_log_message(void) { return lg ? lg->message : "log parser not reset"; }

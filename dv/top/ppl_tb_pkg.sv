@@ -15,6 +15,7 @@ package ppl_tb_pkg;
 
   typedef class ppl_cap_model;
   typedef class ppl_host;
+  typedef class ppl_test;
 
   `include "ppl_tb_dpi.svh"
   `include "ppl_tb_report.svh"
@@ -41,6 +42,10 @@ package ppl_tb_pkg;
   `include "ppl_test_gc.svh"
   `include "ppl_test_counters.svh"
   `include "ppl_test_holdup.svh"
+  `include "ppl_test_log.svh"
+  `include "ppl_test_powercut.svh"
+  `include "ppl_test_protocol.svh"
   `include "ppl_test_steady.svh"
+  `include "ppl_test_cuts.svh"
   `include "ppl_tests.svh"
 endpackage
