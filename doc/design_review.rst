@@ -222,8 +222,8 @@ fixed plan.
        partial stripes holding its victim's remaining slots and excludes that
        victim until their commits have retired
      - ``wbuf`` (idle padding), ``gc`` (flush and exclusion of a victim
-       held by tags), ``top_idle_partial_stripe_gc`` (fails with the idle
-       timeout off, see the known failures)
+       held by tags), ``top_idle_partial_stripe_gc`` (idle timeout off and
+       on)
    * - 20
      - A recovery discards log pages after a torn page, and the pages written after
        that mount reuse their page numbers. The next recovery finds the discarded pages

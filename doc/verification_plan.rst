@@ -213,8 +213,9 @@ initial state and with assertions on. Random tests run on fixed seeds.
        ``CNT_GC_RELOCATIONS`` counts the live units of the successful ones
    * - ``top_gc_host_reserve``
      - Writes over one superblock's worth of LPAs until intake holds at
-       ``HOST_RESERVE``. GC must free superblocks so that every write
-       completes
+       ``HOST_RESERVE``, set five below the free count so that GC has room to
+       gain. GC must free superblocks so that every write completes, and the
+       hold must then clear while GC runs
    * - ``top_event_counters``
      - Every event counter against counts taken from the ports, after
        format, traffic with every refusal and flash fault, a GC pass, a

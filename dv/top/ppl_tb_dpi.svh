@@ -203,4 +203,3 @@ import "DPI-C" function real ppl_cap_measured(
 );
 import "DPI-C" function int ppl_log_sb_open(input int sb);
 import "DPI-C" function int ppl_log_dump_sb();
-import "DPI-C" function longint ppl_log_anchor_number();

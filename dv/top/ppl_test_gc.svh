@@ -172,13 +172,16 @@ class ppl_test_gc_victim_choice extends ppl_gc_test;
     return order > 0 || (order == 0 && sbs[a] < sbs[b]);
   endfunction
 
+  // a full superblock is never a victim, since relocating it frees nothing
   // ages and valid counts as intervals; may holds every superblock that could score highest,
   // and the result is the one that scores highest in every case, or -1
   function int decide(int sbs[CANDIDATES], int valid[CANDIDATES], longint age_low[CANDIDATES],
                       longint age_high[CANDIDATES], bit usable[CANDIDATES], output bit may[CANDIDATES]);
     int must = -1;
     for (int i = 0; i < CANDIDATES; i++) begin
-      bit beats_all = usable[i];
+      bit beats_all;
+      usable[i] &= valid[i] < capacity();
+      beats_all = usable[i];
       may[i] = usable[i];
       for (int j = 0; j < CANDIDATES; j++) begin
         if (j == i || !usable[j] || !usable[i]) begin
@@ -824,8 +827,10 @@ class ppl_test_gc_host_reserve extends ppl_gc_test;
     span = capacity();
     bring_up_quiet();
     erases_before = tally.passed[ppl_flash_tally::ERASE];
+    // the reserve leaves room for the live data, an open superblock of the host stream and of
+    // GC, and one to gain, so GC can free superblocks while intake is held
     env.reg_read(FREE_SB, free_sb);
-    reserve = int'(free_sb) - 3;
+    reserve = int'(free_sb) - 5;
     env.reg_write(HOST_RESERVE, reserve);
     env.reg_write(GC_WATERMARK, reserve + 2);
     env.reg_write(IRQ_STATUS, 32'hff);
@@ -858,12 +863,21 @@ class ppl_test_gc_host_reserve extends ppl_gc_test;
     host.wait_idle(1_500_000);
     watching = 0;
     env.drain(1_000_000);
+
+    // GC keeps running below the watermark, so the hold must clear without host work
+    begin
+      longint start = env.sys.cycle;
+      do begin
+        env.cycles(2000);
+        env.reg_read(STATUS, status);
+      end while ((status & STATUS_HOLD_BLK_MASK) != 0 && env.sys.cycle - start < 500_000);
+    end
     env.reg_read(IRQ_STATUS, irq);
     env.reg_read(STATUS, status);
     ppl_tb_report::check((irq & IRQ_STATUS_INTAKE_HELD_MASK) != 0,
                          "intake was never held at the host reserve");
     ppl_tb_report::check((status & STATUS_HOLD_BLK_MASK) == 0, $sformatf(
-                         "STATUS %h still holds intake after the writes completed", status));
+                         "STATUS %h still holds intake 500,000 cycles after the writes completed", status));
     ppl_tb_report::check(writes_while_held == 0, $sformatf(
                          "%0d samples saw writes admitted long after HOLD_BLK rose",
                          writes_while_held
