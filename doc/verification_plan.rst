@@ -191,7 +191,10 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_read_uncorrectable``
      - ``ST_MEDIA_ERROR`` for uncorrectable and erased reads
    * - ``top_freed_superblock_reuse``
-     - Long erase times and a tiny free pool that force immediate reuse
+     - Long erase times and a free pool of six data superblocks, the others
+       bad on every die so that they retire at their first erase, which
+       forces reuse. ``HOST_RESERVE`` only holds intake and stays at 2. A
+       superblock must be erased a second time and programmed again
    * - ``top_read_drain_erase``
      - Host reads of a superblock that empties and is erased behind them
    * - ``top_close_pending_commit``
@@ -397,9 +400,11 @@ initial state and with assertions on. Random tests run on fixed seeds.
        count and state. ``HOLD_LOG`` must never be seen. Reports write
        amplification, host writes per cycle and log records per cycle.
        Staging occupancy is not visible at the ports or registers. ``make
-       test`` runs 16,000 commands over 16,384 LPAs with the watermark
-       raised so that GC runs early, and ``make steady`` writes the whole
-       logical space three times at the reset watermark
+       steady`` writes the whole logical space three times at the reset
+       watermark. ``make test`` runs the same test as
+       ``top_steady_state_short`` on ``PPL_CFG_TEST``: 10,000 commands over
+       half the LPAs with the watermark raised so that GC starts early, with
+       the same checkpoints
    * - ``top_reset_mid_traffic``
      - Reset at random points of traffic, GC and the dump, with the
        sequencers and DRAM reset with it, then mount. Every LPA returns an

@@ -29,6 +29,14 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
     if (!$test$plusargs("watchdog")) begin
       cfg.watchdog_cycles = 20_000_000;
     end
+
+    // the short run of CI, on the test geometry: half the LPAs, GC started once two superblocks
+    // beside the open ones are used
+    if (cfg.test_name == "top_steady_state_short") begin
+      span = int'(cfg.geometry.lpas) / 2;
+      writes_total = 10000;
+      watermark_gap = int'(cfg.geometry.host_streams) + 2;
+    end
     if ($test$plusargs("steady_full")) begin
       span = int'(cfg.geometry.lpas);
       watermark_gap = 0;
@@ -54,6 +62,14 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
       end
       if (log_free_low < 0 || int'(log_free) < log_free_low) begin
         log_free_low = int'(log_free);
+      end
+      if (status_samples % 4000 == 0) begin
+        bit [31:0] counted;
+        bit [31:0] free_sb;
+        env.reg_read(CNT_WRITES, counted);
+        env.reg_read(FREE_SB, free_sb);
+        ppl_tb_report::info($sformatf("steady state: %0d host writes, FREE_SB %0d, STATUS %h, %0d GC victims",
+                                      counted, free_sb, status, tally.victims.size()));
       end
       if (steady_start < 0 && tally.victims.size() > 0) begin
         bit [31:0] counted;
