@@ -83,7 +83,6 @@ chain_seeds = $(or $(wildcard dv/top/chain_seeds.$(patsubst chain/%,%,$(1))),dv/
 test_seeds = $(or $(shell sed -e 's/#.*//' $(if $(filter chain/%,$(1)),$(call chain_seeds,$(1)),$(call \
   test_dir,$(1))/seeds) 2>/dev/null),none)
 test_scopes = $(or $(shell cat $(call test_dir,$(1))/random_state 2>/dev/null),dut)
-folder_build = $(OUT)/build/$(patsubst dv/%,%,$(1))
 key_dir = dv/$(firstword $(subst ., ,$(1)))
 key_define = $(if $(word 2,$(subst ., ,$(1))),$(call SIM_DEFINE,PPL_TB_CFG=$(word 2,$(subst ., ,$(1)))))
 c_sources = $(abspath $(wildcard $(1)/*.c))
@@ -151,10 +150,11 @@ $(OUT)/powercut/%/result: $(call folder_build,dv/top)/status
 $(OUT)/%/result: $(OUT)/build/$$(call build_key,$$(call run_test,$$*))/status
 	@dv/scripts/run_test.sh $(@D) $(TEST_TIMEOUT) $(abspath $<) -- $(call sim_run,$(call run_test,$*),$(call run_seed,$*))
 
-# the steady state over three writes of the logical space at 7% overprovisioning, outside CI; programs take
-# 600 cycles so that the run ends within hours
+# the steady state over three writes of the logical space at 7% overprovisioning, outside CI; programs and
+# erases are shortened so that the run ends within hours
 STEADY_WRITES ?= 2166189
-STEADY_PLUSARGS ?= +steady_full +steady_writes=$(STEADY_WRITES) +steady_checkpoints=6 +watchdog=400000000 +t_prog_tlc=600
+STEADY_PLUSARGS ?= +steady_full +steady_writes=$(STEADY_WRITES) +steady_checkpoints=12 +watchdog=1000000000 \
+  +t_prog_tlc=300 +t_erase=1200
 
 .PHONY: steady
 steady:
