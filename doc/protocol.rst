@@ -342,10 +342,15 @@ so no further page could be written.
 ``top_log_space_gc_relocations`` drives the first case: a GC pass relocates
 with a snapshot every four records and ``LOG_RESERVE`` at 180 of the 256 log
 pages of the test configuration. The hold must come, the log must never fill,
-and the hold and the GC pass must both end. The other two cases need a log filled by pages of single records, or
-by many stops with torn pages, which the test configuration's 256 log
-positions and the design's page packing do not reach in a test of CI length.
-They are not written yet.
+and the hold and the GC pass must both end. ``top_log_space_stops`` drives
+the third case for three stops, each a reset that tears a held log page
+shortly after the mount before it, with each mount checked against the
+testbench's replay and traffic taken after the last. In its runs no checkpoint
+completes between the stops, the newest anchor stays the format's, and each
+stop takes about ten log pages, so about twenty such stops would fill the
+log. The case of records counted by full pages needs a log filled by pages of
+single records, which the design's page packing does not reach in a test of
+CI length, and is not written yet.
 
 Pipeline counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~

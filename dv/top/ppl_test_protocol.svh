@@ -762,3 +762,66 @@ class ppl_test_log_space_gc_relocations extends ppl_test_messages;
     finish_checks("after GC at the log reserve", 0, units);
   endtask
 endclass
+
+// stops without a dump that tear a log page each time, one after the other; each mount must find
+// the log up to the torn page, and traffic must go on after the last one
+class ppl_test_log_space_stops extends ppl_test_discarded_page_later_mount;
+  localparam int STOPS = 3;
+
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    bit [31:0] next_page;
+    bit [31:0] free;
+    bit [31:0] status;
+    longint start;
+    int free_after[$];
+
+    cfg.snap_interval = 2;
+    env.bring_up();
+    start_protocol_watch();
+    for (int stop = 0; stop < STOPS; stop++) begin
+      // a snapshot and a few records, the first page of them held and torn by the reset
+      env.reg_read(NEXT_PAGE_NO, next_page);
+      env.nand_array.hold_log_page = longint'(next_page) - 1;
+      for (int lpa = 0; lpa < 8; lpa++) begin
+        write(16 * stop + lpa, stop % 4);
+      end
+      host.wait_idle(200_000);
+      start = env.sys.cycle;
+      while (held_programs() == 0 && env.sys.cycle - start < 50_000) begin
+        env.cycles(100);
+      end
+      env.cycles(2000);
+      tear_held();
+      env.nand_array.hold_log_page = -1;
+      remount($sformatf("mount after stop %0d", stop + 1));
+      env.reg_read(LOG_FREE, free);
+      free_after.push_back(int'(free));
+    end
+    begin
+      string text = "";
+      foreach (free_after[i]) begin
+        text = {text, $sformatf(" %0d", free_after[i])};
+      end
+      ppl_tb_report::info($sformatf("LOG_FREE after each mount:%s", text));
+    end
+
+    // traffic must still be taken, and the log must get back above its reserve
+    host.random_traffic(300, 0, 512, 60, 30, 10);
+    host.wait_idle(400_000);
+    env.drain(1_000_000);
+    start = env.sys.cycle;
+    do begin
+      env.cycles(1000);
+      env.reg_read(STATUS, status);
+      env.reg_read(LOG_FREE, free);
+    end while ((status & STATUS_HOLD_LOG_MASK) != 0 && env.sys.cycle - start < 200_000);
+    ppl_tb_report::check((status & STATUS_HOLD_LOG_MASK) == 0 && free > cfg.log_reserve, $sformatf(
+                         "after %0d stops LOG_FREE %0d, LOG_RESERVE %0d, STATUS %h", STOPS, free,
+                         cfg.log_reserve, status));
+    finish_checks("after the stops", 0, 512);
+  endtask
+endclass

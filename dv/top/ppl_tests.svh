@@ -44,6 +44,7 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_summary_earlier_dump_reset summary_earlier_dump_reset;
   ppl_test_discarded_page_later_mount discarded_page_later_mount;
   ppl_test_log_space_gc_relocations log_space_gc_relocations;
+  ppl_test_log_space_stops log_space_stops;
   ppl_test_snapshot_collisions snapshot_collisions;
   ppl_test_powercut powercut;
   ppl_test_gc_host_rewrite_cut gc_host_rewrite_cut;
@@ -305,6 +306,10 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_log_space_gc_relocations": begin
       log_space_gc_relocations = new(env);
       return log_space_gc_relocations;
+    end
+    "top_log_space_stops": begin
+      log_space_stops = new(env);
+      return log_space_stops;
     end
     default: return null;
   endcase
