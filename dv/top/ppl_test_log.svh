@@ -295,7 +295,7 @@ virtual class ppl_test_log extends ppl_test;
   endtask
 
   // log pages into the parser, numbered in log position order without the dies the anchor marks
-  // bad; a page on such a die, written before it went bad, shares the number of the next position
+  // bad, which are bad since the superblock's last erase and so hold no page of the current pass
   function int load_log_masked(ppl_anchor_copy anchor);
     int positions = 0;
     int position = 0;
@@ -315,7 +315,7 @@ virtual class ppl_test_log extends ppl_test;
           ppl_nand_page held = env.nand_array.readable_page(
               die, int'(cfg.geometry.log_sb_first) + sb, page
           );
-          if (held != null) begin
+          if (held != null && !anchor.masks[sb][die]) begin
             ppl_log_page_begin(position);
             for (int u = 0; u < UNITS_PER_PAGE; u++) begin
               for (int b = 0; b < 128; b++) begin
