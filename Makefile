@@ -83,6 +83,7 @@ chain_seeds = $(or $(wildcard dv/top/chain_seeds.$(patsubst chain/%,%,$(1))),dv/
 test_seeds = $(or $(shell sed -e 's/#.*//' $(if $(filter chain/%,$(1)),$(call chain_seeds,$(1)),$(call \
   test_dir,$(1))/seeds) 2>/dev/null),none)
 test_scopes = $(or $(shell cat $(call test_dir,$(1))/random_state 2>/dev/null),dut)
+folder_build = $(OUT)/build/$(patsubst dv/%,%,$(1))
 key_dir = dv/$(firstword $(subst ., ,$(1)))
 key_define = $(if $(word 2,$(subst ., ,$(1))),$(call SIM_DEFINE,PPL_TB_CFG=$(word 2,$(subst ., ,$(1)))))
 c_sources = $(abspath $(wildcard $(1)/*.c))
