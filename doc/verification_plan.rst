@@ -322,11 +322,13 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - Debt held at the ceiling and a health test started, while every
        buffered stripe must still drain without admission
    * - ``top_dump_energy_8mib``
-     - On ``PPL_CFG_DUMP8M``: every one of the 2,048 slots held by the block
-       and GC relocating, then a cut. The energy the capacitor model loses
-       from the cut to ``DUMP_DONE``, with flash work in progress at the cut
-       charged in full, must be at most 85% of the model's estimate at the
-       cut
+     - On ``PPL_CFG_DUMP8M``: every one of the 2,048 slots acknowledged and
+       held by the block, with flash statuses withheld so that none commits,
+       then a cut. The energy the capacitor model loses from the cut to
+       ``DUMP_DONE``, with flash work in progress at the cut charged in full,
+       must be at most 85% of the model's estimate at the cut. ``make
+       test`` runs it without GC, and ``make dump8m`` with a GC victim
+       relocating at the cut
    * - ``top_dump_program_fail``
      - Program failures on a die during dump phase 2
    * - ``top_dump_program_fail_phase1``

@@ -76,6 +76,7 @@ class ppl_test_freed_superblock_reuse extends ppl_test;
 
   task body();
     int reused = 0;
+    int erased_again = 0;
     cfg.t_erase = 20000;
 
     // superblocks from 12 on are bad on every die and retire at their first erase, so the pool
@@ -89,7 +90,7 @@ class ppl_test_freed_superblock_reuse extends ppl_test;
     cfg.host_reserve = 2;
     env.bring_up();
 
-    for (int pass = 0; pass < 5; pass++) begin
+    for (int pass = 0; pass < 7; pass++) begin
       for (int lpa = 0; lpa < 2048; lpa++) begin
         write(lpa, 0);
         if (lpa % 16 == 0) begin
@@ -101,10 +102,15 @@ class ppl_test_freed_superblock_reuse extends ppl_test;
     env.read_back(0, 2048);
     env.scan_map();
     foreach (env.nand_array.blocks[k]) begin
-      if (env.nand_array.blocks[k].erase_count >= 2 && env.nand_array.blocks[k].pages.size() > 0) begin
-        reused++;
+      if (env.nand_array.blocks[k].erase_count >= 2) begin
+        erased_again++;
+        if (env.nand_array.blocks[k].pages.size() > 0) begin
+          reused++;
+        end
       end
     end
+    ppl_tb_report::info($sformatf("%0d blocks erased twice or more, %0d of them programmed again",
+                                  erased_again, reused));
     ppl_tb_report::check(reused > 0,
                          "no block was erased twice and programmed again, so no superblock was reused");
   endtask
