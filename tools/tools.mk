@@ -19,6 +19,14 @@ SIM_BUILD_verilator = verilator --binary --timing --assert --timescale $(SIM_TIM
   -F $(1)/files.f $(4) $(6) --top-module $(2) -Mdir $(7)/obj -o sim --build-jobs 2
 SIM_RUN_verilator = $(7)/obj/sim +verilator+seed+$(3) +verilator+rand+reset+2 $(4)
 
+# the same with line, branch and user coverage; each run writes coverage.dat in its own folder
+SIM_COVERAGE_ARGS := --coverage-line --coverage-user
+SIM_BUILD_verilator_cov = $(SIM_BUILD_verilator) $(SIM_COVERAGE_ARGS)
+SIM_RUN_verilator_cov = $(SIM_RUN_verilator)
+
+# coverage files $(2) merged into $(1)
+COVERAGE_MERGE = verilator_coverage --write $(1) $(2)
+
 # gate-level run of file list $(1) with top $(2), seed $(3), plusargs $(4), C sources $(5) and cell models $(6):
 # four states from unknown, cell models without their timing
 SIM_GATES_poppy = poppy sim --timescale $(SIM_TIMESCALE) -nospecify $(addprefix -v ,$(6)) -F $(1) $(5) --top $(2) \
