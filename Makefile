@@ -147,6 +147,28 @@ powercut:
 $(OUT)/powercut/%/result: $(call folder_build,dv/top)/status
 	@$(call chain_run,$(@D),$*,$(POWERCUT_CUTS),top_powercut,top_powercut,$(POWERCUT_ARGS))
 
+# line, branch and cover point coverage: the tests of COVERAGE_TESTS in the Verilator build with coverage,
+# their data merged, and the figures of the RTL without the SRAM macro models
+COVERAGE_TESTS ?= $(UNIT_TESTS) $(TOP_TESTS) $(CHAIN_TESTS)
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+COVERAGE_TARGET := 90
+
+.PHONY: coverage coverage_report
+coverage:
+	@$(MAKE) --no-print-directory coverage_report SIM=verilator_cov T="$(COVERAGE_TESTS)"
+
+coverage_report:
+	@$(MAKE) --no-print-directory test; rc=$$?; \
+	  data=$$(find $(addprefix $(OUT)/,$(RUNS)) -name coverage.dat 2>/dev/null); \
+	  echo "coverage: $$(echo $$data | wc -w) coverage files from $(words $(RUNS)) runs"; \
+	  rm -f $(OUT)/coverage.dat; \
+	  if [ -z "$$data" ] || ! $(call COVERAGE_MERGE,$(OUT)/coverage.dat,$$data) > $(OUT)/merge.log 2>&1; then \
+	    cat $(OUT)/merge.log 2>/dev/null; echo "coverage: no merged coverage data"; exit 1; fi; \
+	  python3 dv/scripts/coverage.py $(OUT)/coverage.dat --root . --skip rtl/prim/macro_models/ \
+	    --exclusions $(COVERAGE_EXCLUSIONS) --plan doc/verification_plan.rst --target $(COVERAGE_TARGET) \
+	    --missed $(OUT)/missed.txt || rc=1; \
+	  [ $$rc -eq 0 ] || echo "coverage: failed, see the test results and figures above"; exit $$rc
+
 .SECONDEXPANSION:
 $(OUT)/%/result: $(OUT)/build/$$(call build_key,$$(call run_test,$$*))/status
 	@dv/scripts/run_test.sh $(@D) $(TEST_TIMEOUT) $(abspath $<) -- $(call sim_run,$(call run_test,$*),$(call run_seed,$*))

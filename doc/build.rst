@@ -29,7 +29,16 @@ Targets
    * - ``make test T="NAME ..."``
      - The named tests only
    * - ``make test SIM=verilator``
-     - The same tests in the Verilator build, which coverage uses
+     - The same tests in the Verilator build
+   * - ``make coverage``
+     - The tests of ``COVERAGE_TESTS`` in the Verilator build with line,
+       branch and user coverage (``SIM=verilator_cov``), their coverage
+       files merged, then line and branch figures per folder of ``rtl/`` and
+       for the whole RTL, and each cover point of the verification plan as
+       hit or missed. Fails on a test failure, below 90% of lines or
+       branches, on a missed cover point and on an exclusion that matches
+       nothing. The missed lines and branches are listed in
+       ``build/verilator_cov/missed.txt``
    * - ``make mutants``
      - Every row of the mutant table whose unit is in ``MUTANT_UNITS``, each
        on its own copy of the tree, in parallel, with a limit of

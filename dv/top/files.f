@@ -14,4 +14,5 @@ ppl_flash_if.sv
 ppl_apb_if.sv
 ppl_power_if.sv
 ppl_tb_pkg.sv
+ppl_tb_cover.sv
 tb.sv

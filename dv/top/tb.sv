@@ -121,6 +121,14 @@ module tb;
       .holdup_load_en(power.holdup_load_en)
   );
 
+  // cover points of the verification plan
+  ppl_tb_cover #(
+      .Cfg(Cfg)
+  ) u_cover (
+      .clk(clk),
+      .rst_n(sys.rst_n)
+  );
+
   // reset rules of the ports
   a_quiet_in_reset :
   assert property (@(posedge clk) !sys.rst_n |->
