@@ -1698,6 +1698,26 @@ module tb_rcv_mount;
     reference_apply();
   endfunction
 
+  // Every scenario builds its history in this one process. The Verilator build copies a function
+  // into each call site, and with a call per scenario the builders took it past ten minutes.
+  knobs_t history_knobs;
+  bit history_wanted;
+
+  initial begin
+    history_wanted = 1'b0;
+    forever begin
+      wait (history_wanted);
+      build_history(history_knobs);
+      history_wanted = 1'b0;
+    end
+  end
+
+  task automatic make_history(input knobs_t k);
+    history_knobs  = k;
+    history_wanted = 1'b1;
+    wait (!history_wanted);
+  endtask
+
   task automatic reset_all(input int low_cycles);
     rst_n = 1'b0;
     format_req = 1'b0;
@@ -1835,7 +1855,7 @@ module tb_rcv_mount;
     int start_cycle;
     reset_all(3);
     setup_models(fast);
-    build_history(k);
+    make_history(k);
     expect_true(ref_accepted.size() > 0, "scenario without a recoverable log");
     pulse_mount();
     start_cycle = cycle;
@@ -1986,7 +2006,7 @@ module tb_rcv_mount;
     reset_all(2);
     setup_models(0);
     default_knobs(k);
-    build_history(k);
+    make_history(k);
     for (int d = 0; d < DIES; d++) for (int p = 0; p < SLC; p++) nand_state.delete(fkey(0, p, d));
     pulse_mount();
     expect_failure("no valid anchor", ERROR_NO_ANCHOR);
@@ -1994,7 +2014,7 @@ module tb_rcv_mount;
     reset_all(2);
     setup_models(0);
     default_knobs(k);
-    build_history(k);
+    make_history(k);
     nand_state[wkey(start_pos)].uncorrectable = 1'b1;
     pulse_mount();
     expect_failure("replay start page not found", ERROR_START_PAGE);
@@ -2002,7 +2022,7 @@ module tb_rcv_mount;
     reset_all(2);
     setup_models(0);
     default_knobs(k);
-    build_history(k);
+    make_history(k);
     pulse_mount();
     // the error comes in the middle of replay, with pages checked and chosen ahead
     while (map_issued < 100) @(negedge clk);
@@ -2028,7 +2048,7 @@ module tb_rcv_mount;
     reset_all(2);
     setup_models(0);
     default_knobs(k);
-    build_history(k);
+    make_history(k);
     read_error_trailer = 1'b1;
     pulse_mount();
     expect_failure("DRAM read error on a trailer", ERROR_DRAM);
@@ -2038,7 +2058,7 @@ module tb_rcv_mount;
     setup_models(0);
     default_knobs(k);
     k.pages = 20;
-    build_history(k);
+    make_history(k);
     pulse_mount();
     while (map_issued < 300) @(negedge clk);
     pf_latched = 1'b1;
@@ -2056,7 +2076,7 @@ module tb_rcv_mount;
     k.pages = 16;
     k.torn_at = 12;
     k.torn_tail = 2;
-    build_history(k);
+    make_history(k);
     pulse_mount();
     stop_at = $urandom_range(50, 600);
     while (map_issued < stop_at) @(negedge clk);
@@ -2090,7 +2110,7 @@ module tb_rcv_mount;
     reset_all(2);
     setup_models(0);
     default_knobs(k);
-    build_history(k);
+    make_history(k);
     pulse_mount();
     while (flash_reads < 5) @(negedge clk);
     #3;
