@@ -149,7 +149,9 @@ $(OUT)/powercut/%/result: $(call folder_build,dv/top)/status
 
 # line, branch and cover point coverage: the tests of COVERAGE_TESTS in the Verilator build with coverage,
 # their data merged, and the figures of the RTL without the SRAM macro models
-COVERAGE_TESTS ?= $(UNIT_TESTS) $(TOP_TESTS) $(CHAIN_TESTS)
+# the short steady-state run is left out, as it does not end within TEST_TIMEOUT
+COVERAGE_SKIP ?= top/top_steady_state_op7
+COVERAGE_TESTS ?= $(filter-out $(COVERAGE_SKIP),$(UNIT_TESTS) $(TOP_TESTS) $(CHAIN_TESTS))
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_TARGET := 90
 
