@@ -194,7 +194,8 @@ model.%:
 
 # formal proofs at the formal configuration, each a SymbiYosys file of dv/formal run in a folder of its own,
 # as name:file; a proof fails when it, or a cover of its environment, does not pass within FORMAL_TIMEOUT s a task
-FORMAL_PROOFS ?= stale_overwrite:dv/formal/map/stale_overwrite.sby erase_safety:dv/formal/blk/erase_safety.sby \
+FORMAL_PROOFS ?= stale_overwrite_hazard:dv/formal/map/stale_overwrite_hazard.sby \
+  stale_overwrite_map:dv/formal/map/stale_overwrite_map.sby erase_safety:dv/formal/blk/erase_safety.sby \
   dump_progress:dv/formal/dump/dump_progress.sby
 FORMAL_DIR ?= $(BUILD)/formal
 FORMAL_TIMEOUT ?= 900

@@ -1,0 +1,37 @@
+[tasks]
+prove
+bmc
+cover
+
+[options]
+prove: mode prove
+prove: depth 20
+bmc: mode bmc
+bmc: depth 40
+cover: mode cover
+cover: depth 40
+
+[engines]
+smtbmc yices
+
+[script]
+read_verilog -formal ppl_fv_anyconst.v
+read_slang --ignore-assertions ppl_pkg.sv ppl_ram_1r1w.sv ppl_fifo.sv ppl_map_pkg.sv ppl_map_frd.sv ppl_map_eval.sv ppl_map_write.sv ppl_map.sv ppl_map_fv_dut.sv --top ppl_map_fv_dut
+read_slang -D FORMAL ppl_pkg.sv ppl_map_stale_props.sv ppl_map_fv_dram.sv ppl_map_fv_top.sv --top ppl_map_fv_top
+prep -top ppl_map_fv_top
+flatten
+
+[files]
+../ppl_fv_anyconst.v
+../../../rtl/ppl_pkg.sv
+../../../rtl/prim/ppl_ram_1r1w.sv
+../../../rtl/prim/ppl_fifo.sv
+../../../rtl/map/ppl_map_pkg.sv
+../../../rtl/map/ppl_map_frd.sv
+../../../rtl/map/ppl_map_eval.sv
+../../../rtl/map/ppl_map_write.sv
+../../../rtl/map/ppl_map.sv
+ppl_map_fv_dut.sv
+ppl_map_stale_props.sv
+ppl_map_fv_dram.sv
+ppl_map_fv_top.sv
