@@ -15,3 +15,4 @@ ppl_apb_if.sv
 ppl_power_if.sv
 ppl_tb_pkg.sv
 tb.sv
+-F ../formal/sim.f

@@ -147,6 +147,7 @@ module ppl_hazard_fv_top
   // property, with no DRAM traffic in this proof
   logic watched_issued;
   logic watched_busy;
+  logic pairing_idle;
 
   ppl_map_stale_props u_props (
       .clk(clk),
@@ -163,7 +164,8 @@ module ppl_hazard_fv_top
       .dram_req('0),
       .dram_rsp('0),
       .watched_issued(watched_issued),
-      .watched_busy(watched_busy)
+      .watched_busy(watched_busy),
+      .pairing_idle(pairing_idle)
   );
 
   // Lemmas that make the property inductive. Every op between the tracker's output register
@@ -236,12 +238,14 @@ module ppl_hazard_fv_top
   always_comb begin
     if (rst_n) begin
       assert (count_q <= (PTR_W + 1)'(ENTRIES));
+      assert (tail_q == head_q + PTR_W'(count_q));
       assert (owners_placed);
       assert (owners_apart);
       assert (entries_apart);
       assert (issue_marked);
       assert (last_placed);
       assert (watched_issued == watched_held);
+      assert (pairing_idle);
     end
   end
 

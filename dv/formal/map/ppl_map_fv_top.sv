@@ -114,6 +114,7 @@ module ppl_map_fv_top
       .dram_req(dram_req),
       .dram_rsp(dram_rsp),
       .watched_issued(),
+      .pairing_idle(),
       .watched_busy(watched_busy)
   );
 

@@ -27,7 +27,9 @@ module ppl_map_stale_props
 
     // an op on the watched LPA is in flight, and in flight and not retiring in this cycle
     output logic watched_issued,
-    output logic watched_busy
+    output logic watched_busy,
+    // no write is waiting for its other half
+    output logic pairing_idle
 );
 
   localparam int unsigned BEAT_W = AXI_ADDR_W - BEAT_SHIFT;
@@ -176,6 +178,7 @@ module ppl_map_stale_props
   end
 
   assign watched_issued = op_valid_q;
+  assign pairing_idle = (aw_count_q == '0) && (w_count_q == '0);
   assign watched_busy = op_valid_q && !retire;
 
   // the watched entry changes only by an install, a trim, a commit that finds its own tag, a

@@ -5,11 +5,11 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 20
+prove: depth 3
 bmc: mode bmc
 bmc: depth 40
 cover: mode cover
-cover: depth 30
+cover: depth 20
 
 [engines]
 smtbmc yices

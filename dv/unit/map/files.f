@@ -3,3 +3,4 @@
 -F ../../../rtl/map/ppl_map.f
 tb_map_ref_pkg.sv
 tb_map.sv
+-F ../../formal/map/bind.f

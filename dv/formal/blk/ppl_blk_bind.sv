@@ -1,0 +1,32 @@
+bind ppl_blk ppl_blk_erase_props #(
+    .Cfg(Cfg)
+) u_erase_props (
+    .clk(clk),
+    .rst_n(rst_n),
+    .delta_valid(delta_valid),
+    .delta(delta),
+    .pend_add_valid(pend_add_valid),
+    .pend_add_sb(pend_add_sb),
+    .pend_add_count(pend_add_count),
+    .pend_sub_valid(pend_sub_valid),
+    .pend_sub_sb(pend_sub_sb),
+    .pend_sub_count(pend_sub_count),
+    .pend_dec_valid(pend_dec_valid),
+    .pend_dec_sb(pend_dec_sb),
+    .import_valid(sum_wr_valid && sum_wr_ready),
+    .import_sb(sum_wr_sb),
+    .import_count(sum_wr_entry.valid_count),
+    .cur_seq(cur_seq),
+    .durable_seq(durable_seq),
+    .durable_valid(durable_valid),
+    .lookup_valid(1'b0),
+    .lookup_sb('0),
+    .rd_lookup_count(rd_lookup_count),
+    .rd_queued_count(rd_queued_count),
+    .ers_req_valid(ers_req_valid),
+    .ers_req_ready(ers_req_ready),
+    .ers_req_data(ers_req_data),
+    .holds_valid(),
+    .holds_pending(),
+    .pending_count()
+);

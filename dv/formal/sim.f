@@ -1,0 +1,3 @@
+-F map/bind.f
+-F blk/bind.f
+-F dump/bind.f
