@@ -16,3 +16,4 @@ ppl_power_if.sv
 ppl_tb_pkg.sv
 ppl_tb_cover.sv
 tb.sv
+-F ../formal/sim.f
