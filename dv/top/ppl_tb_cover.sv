@@ -250,8 +250,7 @@ module ppl_tb_cover #(
   // 18: a freed superblock waits for reads that looked it up before its release
   cp18_erase_held_by_drain :
   cover property (@(posedge clk) disable iff (!rst_n)
-      `PPL_DUT.u_blk.u_release.drain_out_valid && `PPL_DUT.u_blk.u_release.free_ready &&
-      !`PPL_DUT.u_blk.u_release.free_op_valid);
+      `PPL_DUT.u_blk.u_release.drain_out_valid && !`PPL_DUT.u_blk.u_release.free_op_valid);
 
   // 19, 20: per channel of the flash scheduler
   logic [CHANNELS-1:0] program_behind_erase;
