@@ -191,7 +191,10 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_read_uncorrectable``
      - ``ST_MEDIA_ERROR`` for uncorrectable and erased reads
    * - ``top_freed_superblock_reuse``
-     - Long erase times and a tiny free pool that force immediate reuse
+     - Long erase times and a free pool of six data superblocks, the others
+       bad on every die so that they retire at their first erase, which
+       forces reuse. ``HOST_RESERVE`` only holds intake and stays at 2. A
+       superblock must be erased a second time and programmed again
    * - ``top_read_drain_erase``
      - Host reads of a superblock that empties and is erased behind them
    * - ``top_close_pending_commit``
@@ -213,8 +216,9 @@ initial state and with assertions on. Random tests run on fixed seeds.
        ``CNT_GC_RELOCATIONS`` counts the live units of the successful ones
    * - ``top_gc_host_reserve``
      - Writes over one superblock's worth of LPAs until intake holds at
-       ``HOST_RESERVE``. GC must free superblocks so that every write
-       completes
+       ``HOST_RESERVE``, set five below the free count so that GC has room to
+       gain. GC must free superblocks so that every write completes, and the
+       hold must then clear while GC runs
    * - ``top_event_counters``
      - Every event counter against counts taken from the ports, after
        format, traffic with every refusal and flash fault, a GC pass, a
@@ -253,6 +257,10 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - A GC pass relocating with a snapshot every four records and
        ``LOG_RESERVE`` at 180 pages. The hold comes, the log never fills,
        and the hold and the pass both end
+   * - ``top_log_space_stops``
+     - Three resets in a row, each tearing a held log page shortly after the
+       mount before it. Each mount equals the testbench's replay, and
+       traffic is taken after the last
    * - ``top_trim_range_dropped_early``
      - TRIM ranges each followed at once by a WRITE and a READ of an LPA
        inside them (protocol model rule 10)
@@ -322,11 +330,13 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - Debt held at the ceiling and a health test started, while every
        buffered stripe must still drain without admission
    * - ``top_dump_energy_8mib``
-     - On ``PPL_CFG_DUMP8M``: every one of the 2,048 slots held by the block
-       and GC relocating, then a cut. The energy the capacitor model loses
-       from the cut to ``DUMP_DONE``, with flash work in progress at the cut
-       charged in full, must be at most 85% of the model's estimate at the
-       cut
+     - On ``PPL_CFG_DUMP8M``: every one of the 2,048 slots acknowledged and
+       held by the block, with flash statuses withheld so that none commits,
+       then a cut. The energy the capacitor model loses from the cut to
+       ``DUMP_DONE``, with flash work in progress at the cut charged in full,
+       must be at most 85% of the model's estimate at the cut. ``make
+       test`` runs it without GC, and ``make dump8m`` with a GC victim
+       relocating at the cut
    * - ``top_dump_program_fail``
      - Program failures on a die during dump phase 2
    * - ``top_dump_program_fail_phase1``
@@ -400,9 +410,11 @@ initial state and with assertions on. Random tests run on fixed seeds.
        count and state. ``HOLD_LOG`` must never be seen. Reports write
        amplification, host writes per cycle and log records per cycle.
        Staging occupancy is not visible at the ports or registers. ``make
-       test`` runs 16,000 commands over 16,384 LPAs with the watermark
-       raised so that GC runs early, and ``make steady`` writes the whole
-       logical space three times at the reset watermark
+       steady`` writes the whole logical space three times at the reset
+       watermark. ``make test`` runs the same test as
+       ``top_steady_state_short`` on ``PPL_CFG_TEST``: 10,000 commands over
+       half the LPAs with the watermark raised so that GC starts early, with
+       the same checkpoints
    * - ``top_reset_mid_traffic``
      - Reset at random points of traffic, GC and the dump, with the
        sequencers and DRAM reset with it, then mount. Every LPA returns an
@@ -557,11 +569,11 @@ Targets
      - 0.96 with random LPAs over the test configuration's 12,288 LPAs
        and with no LPA repeated within 256 deltas (88,228 deltas in about
        91,750 cycles, ``rcv_mount``, whose map model retires a replay when
-       its write is taken, as ``ppl_map`` does). At the top
-       level 0.378 in the replay step with 20% DRAM backpressure and 0.451
-       without, and 0.278 from the ``CTRL.MOUNT`` write to ``MOUNTED``,
-       over 15,390 deltas of 512 LPAs in 8 log pages of about 1,900 records,
-       7 with a segment. Below the target
+       its write is taken, as ``ppl_map`` does). At the top level 0.420 in
+       the replay step with 20% DRAM backpressure and 0.487 without, and
+       0.331 from the ``CTRL.MOUNT`` write to ``MOUNTED``, over 23,078
+       deltas of 512 LPAs in 8 log pages of up to 3,836 records, 6 with a
+       segment. Below the target
    * - Energy estimate
      - Within 0.25% of the double model and never above it, every code
      - ``nrg``, ``top_energy_estimate``
@@ -586,7 +598,9 @@ Targets
      - 2,000 seeded cuts, every acknowledged LPA reads back its last content
      - ``top_powercut`` (100 seeds)
      - ``powercut``
-     - not yet measured
+     - Run in part: 53 cuts on seeds 1 to 20, 35 passed and 18 failed,
+       each failure a dump held in phase 1 by a GC relocation at the cut or
+       shutdown. Every chain of seeds 1 to 18 stopped at such a failure
    * - Steady state
      - 7% overprovisioning, map and block states match after every
        checkpoint
@@ -808,7 +822,9 @@ the last run 21 were killed, 2 are waived and 7 survive:
        index is loaded. The proof takes the anchor and the space tracker
        together (harness ``dv/mutants/equiv/ppl_jrnl_anchor_space.sv``, reset
        held in the first cycle, ``PPL_CFG_FORMAL``) with the CRC compared at
-       its pins, by induction of depth 4
+       its pins, by induction of depth 4. As a check of the configuration, a
+       fault that loads zero into the space tracker in place of the index
+       was run through the same configuration and found not equivalent
    * - 17, 18, 20, 24
      - Reset or default values in ``ppl_nrg``, ``ppl_dump`` and ``ppl_blk``
        set to all ones
@@ -840,8 +856,10 @@ holdup energy and the event counters are new. ``top_freed_superblock_reuse``
 fails because no superblock is reused in its run, and the known failures
 list the new tests that fail with the reason seen. All 30 mutants have been drawn and run: 21 are killed, 2 are waived as
 equivalent and 7 survive, each listed as a known failure. Coverage, the
-formal proofs, the power-cut runs and the full steady-state run have not been
-run, and the results above marked as not yet measured stand.
+formal proofs and the full steady-state run have not been run, and the
+results above marked as not yet measured stand. The power-cut chains run in
+``make test``, and ``make powercut`` has been run in part, as the table of
+targets gives.
 
 The dump energy test runs on 8 dies, where production has 64. Its 2,048
 slots become 128 SLC stripes, 16 per die instead of two, so phase 2 takes
