@@ -1510,7 +1510,11 @@ Errors and reset
 A DRAM error response on any client sets ``fatal``. The map operation that saw
 it writes nothing, emits ``SEV_ERROR`` and no delta, and releases no slot.
 Every later map operation except those of the dump source is dropped with
-``error`` set, so the hazard entries still free. A slot whose commit was
+``error`` set, so the hazard entries still free. An operation whose map write
+was issued before ``fatal`` set retires by its own write response instead,
+with its slot event, delta and completion as usual. Its entry has changed, and
+dropping it would leave a tag in the map for a slot the write buffer never
+holds. A slot whose commit was
 dropped stays live and is written again by the dump. A log page that exceeds
 the rewrite limit also sets ``fatal``.
 

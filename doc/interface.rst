@@ -1322,7 +1322,10 @@ the counters.
 A DRAM response other than OKAY is fatal. ``STATUS.FATAL`` and
 ``IRQ_STATUS.FATAL`` set, and the fatal state is cleared only by reset. The
 map operation that saw the error writes nothing, commits nothing and releases
-no slot, and every later map operation is dropped except those of a dump. The
+no slot, and every later map operation is dropped except those of a dump. An
+operation whose map write was already issued when the error arrived is not
+dropped. It completes by its own write response, because its entry has
+changed. The
 block stops acknowledging writes. Descriptors in flight whose map operation is
 dropped, and every later descriptor, complete with ``ST_FATAL``. Reads whose
 flash read was already issued complete normally. The block then waits for

@@ -397,8 +397,10 @@ module ppl_map #(
   assign retire = retire_valid && (!head.flash_read || frd_in_ready) &&
       (head.early ? replay_taken : (!head.write || b_valid));
   assign b_pop = retire && head.write && !head.early;
-  assign retire_error = head.error || (fatal_q && head.src != MSRC_DUMP) ||
-      (head.write && !head.early && b_error);
+  // An op whose write went out before the fatal has changed its entry, so its own response decides.
+  // Dropping it would leave a tag in the map for a slot the write buffer never holds.
+  assign retire_error = head.error || ((head.write && !head.early) ? b_error :
+      (fatal_q && head.src != MSRC_DUMP));
   assign delta_out = !retire_error && head.delta_valid;
   assign sevt_out = retire_error ? (head.op == MOP_INSTALL || head.op == MOP_COMMIT) :
       head.sevt_valid;

@@ -572,6 +572,7 @@ module tb_map;
   bit wb_commit_sent[];
   bit wb_hold[];
   bit wb_release_sent[];
+  bit wb_install_failed[];
   int unsigned rel_q[$];
   slot_t rel_pending[$];
   map_req_t cq_q[$];
@@ -610,6 +611,7 @@ module tb_map;
         wb_pins[s]++;
       end
       SEV_ERROR: begin
+        if (wb_state[s] == WB_QUEUED) wb_install_failed[s] = 1'b1;
         wb_state[s] = WB_STUCK;
         wb_commit_sent[s] = 1'b0;
       end
@@ -1170,6 +1172,7 @@ module tb_map;
       wb_commit_sent[s] = 1'b0;
       wb_hold[s] = 1'b0;
       wb_release_sent[s] = 1'b0;
+      wb_install_failed[s] = 1'b0;
     end
     rel_q.delete();
     rel_pending.delete();
@@ -1673,6 +1676,15 @@ module tb_map;
     gen_rate = 0;
     drain(1'b0);
     if (model.dump_after_fatal == 0) fail("no dump commit ran after the fatal error");
+    // a tag left in the map by an install reported as failed names a slot nobody will dump
+    for (int unsigned l = 0; l < LPAS; l++) begin
+      if (entry_is_tag(dram[l]) && wb_install_failed[entry_slot(dram[l])]) begin
+        fail($sformatf("lpa %0d holds the tag of slot %0d, whose install was reported failed", l,
+                       entry_slot(dram[l])));
+      end
+    end
+    $display("  %0d ops retired by their own write after the fatal error",
+             model.written_after_fatal);
     mix_commit_dump = 10;
     reset_dut(2);
     release_reset();
@@ -1713,6 +1725,7 @@ module tb_map;
     wb_commit_sent = new[SLOTS];
     wb_hold = new[SLOTS];
     wb_release_sent = new[SLOTS];
+    wb_install_failed = new[SLOTS];
     for (int unsigned l = 0; l < LPAS; l++) begin
       dram[l] = chance(40) ? ENTRY_UNMAPPED : random_ppa();
       model.map[l] = dram[l];

@@ -107,6 +107,7 @@ package tb_map_ref_pkg;
     int unsigned rec_drops;
     int unsigned read_skips;
     int unsigned dump_after_fatal;
+    int unsigned written_after_fatal;
     int unsigned dump_in_range;
 
     function new(ppl_cfg_t c);
@@ -561,16 +562,19 @@ package tb_map_ref_pkg;
             $sformatf("errored map result of lpa %0d does not match its op", r.lpa));
         check(r.src != MSRC_DUMP || int'(o.seq) == err_seq, $sformatf(
               "dump op on lpa %0d dropped after a fatal error", r.lpa));
+        // an op whose write landed has changed its entry, so only its own error may drop it
+        check(!o.written || int'(o.seq) == err_seq, $sformatf(
+              "op %0d on lpa %0d dropped after its map write landed", o.req.op, r.lpa));
         error_seen = 1'b1;
-        // a dropped op left DRAM as it was, unless its write had already landed
         if (!o.written) begin
           map[o.req.lpa] = o.pre;
           if (o.req.op == MOP_INSTALL) ledger[o.req.slot] = o.ledger_before;
         end
       end else begin
-        check(!error_seen || r.src == MSRC_DUMP, $sformatf(
+        check(!error_seen || r.src == MSRC_DUMP || o.written, $sformatf(
               "map result for lpa %0d without error after an errored one", r.lpa));
-        if (error_seen) dump_after_fatal++;
+        if (error_seen && r.src == MSRC_DUMP) dump_after_fatal++;
+        if (fatal_mode && r.src != MSRC_DUMP && o.written) written_after_fatal++;
         check(r == e, $sformatf(
               "map result lpa %0d op %0d: got found %h applied %0d, expected found %h applied %0d (hz %0d/%0d)",
               r.lpa,
