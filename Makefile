@@ -147,6 +147,30 @@ powercut:
 $(OUT)/powercut/%/result: $(call folder_build,dv/top)/status
 	@$(call chain_run,$(@D),$*,$(POWERCUT_CUTS),top_powercut,top_powercut,$(POWERCUT_ARGS))
 
+# line, branch and cover point coverage: the tests of COVERAGE_TESTS in the Verilator build with coverage,
+# their data merged, and the figures of the RTL without the SRAM macro models
+# the short steady-state run is left out, as it does not end within TEST_TIMEOUT
+COVERAGE_SKIP ?= top/top_steady_state_op7
+COVERAGE_TESTS ?= $(filter-out $(COVERAGE_SKIP),$(UNIT_TESTS) $(TOP_TESTS) $(CHAIN_TESTS))
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+COVERAGE_TARGET := 90
+
+.PHONY: coverage coverage_report
+coverage:
+	@$(MAKE) --no-print-directory coverage_report SIM=verilator_cov T="$(COVERAGE_TESTS)"
+
+coverage_report:
+	@$(MAKE) --no-print-directory test; rc=$$?; \
+	  data=$$(find $(addprefix $(OUT)/,$(RUNS)) -name coverage.dat 2>/dev/null); \
+	  echo "coverage: $$(echo $$data | wc -w) coverage files from $(words $(RUNS)) runs"; \
+	  rm -f $(OUT)/coverage.dat; \
+	  if [ -z "$$data" ] || ! $(call COVERAGE_MERGE,$(OUT)/coverage.dat,$$data) > $(OUT)/merge.log 2>&1; then \
+	    cat $(OUT)/merge.log 2>/dev/null; echo "coverage: no merged coverage data"; exit 1; fi; \
+	  python3 dv/scripts/coverage.py $(OUT)/coverage.dat --root . --skip rtl/prim/macro_models/ \
+	    --exclusions $(COVERAGE_EXCLUSIONS) --plan doc/verification_plan.rst --target $(COVERAGE_TARGET) \
+	    --missed $(OUT)/missed.txt || rc=1; \
+	  [ $$rc -eq 0 ] || echo "coverage: failed, see the test results and figures above"; exit $$rc
+
 .SECONDEXPANSION:
 $(OUT)/%/result: $(OUT)/build/$$(call build_key,$$(call run_test,$$*))/status
 	@dv/scripts/run_test.sh $(@D) $(TEST_TIMEOUT) $(abspath $<) -- $(call sim_run,$(call run_test,$*),$(call run_seed,$*))
@@ -195,7 +219,8 @@ model.%:
 
 # formal proofs at the formal configuration, each a SymbiYosys file of dv/formal run in a folder of its own,
 # as name:file; a proof fails when it, or a cover of its environment, does not pass within FORMAL_TIMEOUT s a task
-FORMAL_PROOFS ?= stale_overwrite:dv/formal/map/stale_overwrite.sby erase_safety:dv/formal/blk/erase_safety.sby \
+FORMAL_PROOFS ?= stale_overwrite_hazard:dv/formal/map/stale_overwrite_hazard.sby \
+  stale_overwrite_map:dv/formal/map/stale_overwrite_map.sby erase_safety:dv/formal/blk/erase_safety.sby \
   dump_progress:dv/formal/dump/dump_progress.sby
 FORMAL_DIR ?= $(BUILD)/formal
 FORMAL_TIMEOUT ?= 900

@@ -304,11 +304,12 @@ top-level ports are in :doc:`interface`.
      - out, push
      - ``ppl_nrg``
      - GC program let go in a dump whose admitted cost is still in the debt
-   * - ``pad_req_valid``, ``pad_req_units``, ``pad_gnt``
-     - out, out, in
+   * - ``close_req_valid``, ``close_req_stream``, ``close_req_live``,
+       ``close_gnt``
+     - out, out, out, in
      - ``ppl_nrg``
-     - Admission of the pad share of a stripe padded outside a dump; the
-       units hold until the grant
+     - Close of a host or dump stripe, taken out of the buffered count before
+       it happens; the fields hold until the grant
    * - ``stripe_valid``, ``stripe_live``
      - out, push
      - ``ppl_csr``
@@ -777,11 +778,17 @@ cycles is padded, unless an admitted write of that stream (announced on
 stream's buffered count, so padding before it arrives would add a program
 without taking a whole stripe out of the debt. The live units of a padded
 stripe take units 0 onward and the rest name ``PAD_ADDR`` with
-``spare_valid`` clear. Outside a dump a stripe is padded only after ``ppl_nrg``
-has admitted its pad share: ``pad_req_valid`` rises with the pad units in
-``pad_req_units``, the stream's open stripe takes no slot until ``pad_gnt``,
-and the stripe closes after the grant. A request that is waiting when a dump
-starts is withdrawn, because the dump pads without admission. ``flush_req`` pads at once, and each
+``spare_valid`` clear.
+
+Every stripe of a host stream or of the dump stream closes only after
+``ppl_nrg`` has taken it out of the buffered count. ``close_req_valid`` rises
+with the stream that counts its slots (``close_req_stream``) and its live
+units (``close_req_live``), the open stripe takes no slot until
+``close_gnt``, and the stripe closes after the grant. ``ppl_nrg`` then counts
+it as one closed stripe at a whole stripe cost until the scheduler takes its
+header, so a padded close that raises the debt waits for admission, while a
+full stripe or a close in a dump does not. GC stripes need no close request,
+since their program was admitted. ``flush_req`` pads at once, and each
 queue that ``flush_stream`` names keeps the request until it holds no slot, so
 a request of one cycle pads every stream it names.
 
@@ -1083,6 +1090,52 @@ refuses at elaboration a geometry without two rounds and a dump. Production
 has 12 log superblocks for this: 523,776 positions against 457,766 pages for
 two rounds of 228,882 segments and their summaries.
 
+Unclean stops that follow each other with no completed round between them
+all replay from the same start, and each one costs log space. Because a mount
+sets ``MOUNTED`` only once ``hold_log`` is low, the first mount that finds the
+free pages at or below ``LOG_RESERVE`` completes a round before the host gets
+in, and the run of stops ends there. The limits below use ``R`` for the pages
+of a round (the segments plus one), ``D`` for the dump's pages with nothing
+pending (the constant above plus the open page, summary and commit) and
+``T`` for the channels:
+
+* A round can complete from ``R + D + 1`` free pages, since its last page
+  must start above the snapshot hold.
+* A stop costs at most ``D + T + 1`` pages: the page of the mount's block
+  events, the dump's pages and one position per channel left torn or beyond
+  the log end.
+* Every mount that follows a stop after ``MOUNTED`` therefore finds room for
+  its round when ``LOG_RESERVE`` is at least ``R + 2D + T + 1``, and then no
+  number of such stops in a row exhausts the log.
+* A stop before ``MOUNTED``, while the mount is completing its round, costs
+  up to ``R - 1`` pages more. ``LOG_RESERVE`` covers ``k`` of them in a row
+  when it is at least ``R + 2D + T + 1 + k (R + D + T)``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Value
+     - Test configuration
+     - Production
+   * - ``R``, ``D``, ``T``
+     - 13, 6, 8
+     - 228,883, 8, 8
+   * - ``LOG_RESERVE`` for stops after ``MOUNTED``
+     - 34
+     - 228,908
+   * - Each stop before ``MOUNTED`` adds
+     - 27
+     - 228,899
+
+At its reset value of 32, ``LOG_RESERVE`` is 2 pages short of the first bound
+in the test configuration, so a run of stops is safe there only while each
+stop costs at most 13 pages, and no stop before ``MOUNTED`` is covered.
+In production the bound is close to one round. The log holds two rounds, the
+dump's margin and little more, so ``LOG_RESERVE`` cannot be set that high, and
+a run of stops that keeps the replay start from moving can end in a mount that
+cannot complete its round at any setting.
+
 Anchors
 ~~~~~~~
 
@@ -1382,7 +1435,11 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
    anchor's replay start, the pair and page for its next anchor, and the bad
    dies. The block manager then takes the next superblock of its free pool as
    the dump superblock, erases it and logs ``REC_DUMP_RESERVED``. Recovery
-   waits until every record numbered so far is durable and sets ``MOUNTED``.
+   waits until every record numbered so far is durable and the log writer's
+   ``hold_log`` is low, and then sets ``MOUNTED``. While ``hold_log`` is high
+   the writer takes snapshots back to back, so a mount that finds the log
+   short completes a checkpoint round, moves the replay start and frees log
+   superblocks before the host gets in (section Log space).
 
 A power-fail or a DRAM error in steps 1 to 5 stops the mount. Recovery stops
 every step, waits until nothing is owed by DRAM, the flash or the map

@@ -833,9 +833,10 @@ module ppl_top
       .gcx_gc_slot(gcx_gc_slot),
       .gcx_last(),
       .nrg_gc_drop_valid(gc_drop_valid),
-      .pad_req_valid(),
-      .pad_req_units(),
-      .pad_gnt(1'b1),
+      .close_req_valid(),
+      .close_req_stream(),
+      .close_req_live(),
+      .close_gnt(1'b1),
       .place_req_valid(place_req_valid),
       .place_req_ready(place_req_ready),
       .place_req(place_req),
@@ -1304,6 +1305,7 @@ module ppl_top
       .durable_seq(durable_seq),
       .durable_valid(durable_valid),
       .cur_seq(cur_seq),
+      .hold_log(hold_log),
       .anchor_durable(anchor_durable)
   );
 
