@@ -994,7 +994,7 @@ last record of the longest run of pages, in page number order, whose programs
 have all succeeded. A failed page is rewritten with the same content (same
 page number, records and mount number) at the next free position. When the
 last allowed rewrite of a page also fails (the third in production), the
-writer stops and the block becomes fatal.
+writer programs no further log page and the block becomes fatal.
 
 Checkpoints
 ~~~~~~~~~~~
@@ -1151,6 +1151,15 @@ of its superblock, so recovery still reads the pages written on it before it
 failed. In the rows after, recovery counts one position more than the writer
 used, which the window absorbs. A new anchor is written when the writer enters a
 superblock whose mask has changed.
+
+A second set of masks in the anchor names every die the writer knows to be
+bad, which is what the writer skips. It grows with failed log pages, block
+events of the log superblocks and failed erases, and a new anchor is written
+whenever it grows. A page that fails at the rewrite limit takes the records of
+its failures with it, so this set is the only durable trace of those dies,
+and the writer still writes anchors after the rewrite-limit fatal for that
+reason. A mount hands the writer the union of these masks, the walk masks and
+the dies of replayed records and summaries.
 Every erase, including those of log superblocks and anchor blocks, goes
 through the block manager and its admission.
 

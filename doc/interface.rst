@@ -1166,15 +1166,27 @@ Anchors
 ~~~~~~~
 
 An anchor page holds the anchor (``anchor_t``) in bytes 0 to 63. Bytes 64
-onward hold one 64-bit bad-die mask per log superblock, in log superblock
-order, followed by the CRC-32C of those mask bytes. The rest of the page is
-zero. The page is written in SLC mode to superblock 0, at the same page of two
-dies (a mirror pair), and recovery reads only its first unit. Recovery takes
-the log position order from these masks (section Log positions). The mask of a
-log superblock names the dies that were bad when the writer last entered it
-after its erase. A die marked bad while the writer is inside that superblock
-enters its mask only when the superblock is erased again, since the pages
-already written on that die in earlier rows still belong to the log.
+onward hold two sets of bad-die masks, each with one 64-bit mask per log
+superblock in log superblock order and followed by the CRC-32C of its mask
+bytes. With ``L`` log superblocks the walk masks take bytes 64 to
+``63 + 8L`` and their CRC the next 4 bytes, and the known-bad masks take the
+``8L`` bytes after that, followed by their CRC. The rest of the page is zero.
+The page is written in SLC mode to superblock 0, at the same page of two dies
+(a mirror pair), and recovery reads only its first unit.
+
+Recovery takes the log position order from the walk masks (section Log
+positions). The walk mask of a log superblock names the dies that were bad
+when the writer last entered it after its erase. A die marked bad while the
+writer is inside that superblock enters its walk mask only when the
+superblock is erased again, since the pages already written on that die in
+earlier rows still belong to the log.
+
+The known-bad masks name every die the log writer knew to be bad when it
+wrote the anchor, including dies that failed a log page in the current pass.
+The records of such a failure can be lost with the pages after it, so the
+writer writes a new anchor whenever a die is added to these masks, and a
+mount continues the log skipping them as well as the dies of the walk masks
+and of the replayed records and summaries.
 
 .. list-table:: Anchor
    :header-rows: 1
@@ -1342,7 +1354,8 @@ durable. A dump then ends at once without a commit page
 (``DUMP_STATUS.PHASE`` = 7), and the next mount recovers the log as it was
 durable before the error. A log page that fails more than the rewrite limit
 (3 in production) times in a row is also fatal, and no later log page is
-written. ``CTRL.SHUTDOWN`` and a power-fail are still accepted after either
+written. Anchors that are due are still written, so the dies that failed
+reach the known-bad masks (section Anchors). ``CTRL.SHUTDOWN`` and a power-fail are still accepted after either
 fault. The dump then runs no phase, ``DUMP_STATUS.PHASE`` goes to 7 in its
 first cycle and no commit page is written, so acknowledged writes that were
 not durable at the fault are lost.

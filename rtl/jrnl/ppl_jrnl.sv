@@ -643,6 +643,8 @@ module ppl_jrnl
   /* verilator lint_on UNUSEDSIGNAL */
   die_mask_t [LOG_SBS-1:0] log_bad;
   logic log_bad_changed;
+  die_mask_t [LOG_SBS-1:0] known_bad;
+  logic known_bad_grew;
   logic anchored_valid;
   logic [INDEX_W-1:0] anchored_index;
   logic space_erase_valid;
@@ -673,6 +675,8 @@ module ppl_jrnl
       .evt_bad_die(evt_bad_die),
       .lap_dies(log_bad),
       .lap_changed(log_bad_changed),
+      .bad_dies(known_bad),
+      .bad_grew(known_bad_grew),
       .anchored_valid(anchored_valid),
       .anchored_index(anchored_index),
       .erase_valid(space_erase_valid),
@@ -784,6 +788,8 @@ module ppl_jrnl
       .dump_active(dump_active),
       .log_bad(log_bad),
       .log_bad_changed(log_bad_changed),
+      .known_bad(known_bad),
+      .known_bad_grew(known_bad_grew),
       .evt_bad_valid(evt_bad_valid),
       .evt_bad_sb(evt_bad_sb),
       .evt_bad_die(evt_bad_die),

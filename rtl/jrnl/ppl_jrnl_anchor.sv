@@ -24,6 +24,8 @@ module ppl_jrnl_anchor
     input logic dump_active,
     input die_mask_t [LOG_SBS-1:0] log_bad,
     input logic log_bad_changed,
+    input die_mask_t [LOG_SBS-1:0] known_bad,
+    input logic known_bad_grew,
     input logic evt_bad_valid,
     input logic [ppl_pkg::SB_W-1:0] evt_bad_sb,
     input logic [ppl_pkg::DIE_W-1:0] evt_bad_die,
@@ -65,12 +67,13 @@ module ppl_jrnl_anchor
   localparam int unsigned PAIRS = die_count(Cfg) / 2;
   localparam die_mask_t PRESENT = present_dies(Cfg);
   localparam int unsigned MASK_BYTES = 8 * LOG_SBS;
-  localparam int unsigned AREA_BYTES = MASK_BYTES + 4;
+  localparam int unsigned KNOWN_OFFSET = MASK_BYTES + 4;
+  localparam int unsigned AREA_BYTES = 2 * KNOWN_OFFSET;
   localparam int unsigned AREA_BEATS = (AREA_BYTES + ppl_pkg::BEAT_BYTES - 1) / ppl_pkg::BEAT_BYTES;
   localparam int unsigned MASK_BEATS = (MASK_BYTES + ppl_pkg::BEAT_BYTES - 1) / ppl_pkg::BEAT_BYTES;
   localparam int unsigned MASK_LAST_BYTES = MASK_BYTES - (MASK_BEATS - 1) * ppl_pkg::BEAT_BYTES;
   localparam int unsigned AREA_W = AREA_BEATS * ppl_pkg::AXI_DATA_W;
-  localparam int unsigned FEED_BEATS = 2 + MASK_BEATS;
+  localparam int unsigned FEED_BEATS = 2 + 2 * MASK_BEATS;
   localparam int unsigned FEED_W = $clog2(FEED_BEATS + 1);
   localparam int unsigned UNIT_BEAT_W = $clog2(UNIT_BEATS + 1);
   localparam int unsigned UNIT_BURST_W = $clog2(UNIT_BURSTS + 1);
@@ -145,7 +148,7 @@ module ppl_jrnl_anchor
   // after a format there is no replay start until the first summary is durable
   assign capture = (state_q == ANC_IDLE) && running_q && due_q && has_start_q && !dump_active;
 
-  // crc of the anchor body, then of the masks
+  // crc of the anchor body, then of each mask set
   logic [FEED_W-1:0] feed_q;
   logic feed_valid;
   beat_t feed_data;
@@ -166,8 +169,15 @@ module ppl_jrnl_anchor
       feed_data  = beat_t'(body_q >> ppl_pkg::AXI_DATA_W);
       feed_bytes = CRC_BYTES_W'(CRC_LAST_BYTES);
       feed_last  = 1'b1;
-    end else begin
+    end else if (feed_q < FEED_W'(2 + MASK_BEATS)) begin
       feed_data = beat_t'(area_q >> (32'(feed_q - FEED_W'(2)) * ppl_pkg::AXI_DATA_W));
+      if (feed_q == FEED_W'(1 + MASK_BEATS)) begin
+        feed_bytes = CRC_BYTES_W'(MASK_LAST_BYTES);
+        feed_last  = 1'b1;
+      end
+    end else begin
+      feed_data = beat_t'(area_q >> (KNOWN_OFFSET * 8 + 32'(feed_q - FEED_W'(2 + MASK_BEATS)) *
+          ppl_pkg::AXI_DATA_W));
       if (feed_q == FEED_W'(FEED_BEATS - 1)) begin
         feed_bytes = CRC_BYTES_W'(MASK_LAST_BYTES);
         feed_last  = 1'b1;
@@ -301,7 +311,7 @@ module ppl_jrnl_anchor
           due_q <= 1'b1;
         end
       end
-      if (log_bad_changed) begin
+      if (log_bad_changed || known_bad_grew) begin
         due_q <= 1'b1;
       end
       if (b_done) begin
@@ -317,8 +327,10 @@ module ppl_jrnl_anchor
         crc_seen_q <= crc_seen_q + 1'b1;
         if (crc_seen_q == '0) begin
           body_q.crc <= crc_out;
-        end else begin
+        end else if (crc_seen_q == 2'd1) begin
           area_q[MASK_BYTES*8+:32] <= crc_out;
+        end else begin
+          area_q[(KNOWN_OFFSET+MASK_BYTES)*8+:32] <= crc_out;
         end
       end
       if (req_valid && req_ready) begin
@@ -352,7 +364,9 @@ module ppl_jrnl_anchor
             body_q.log_sb_first <= 16'(Cfg.log_sb_first);
             body_q.log_sb_count <= 16'(Cfg.log_sb_count);
             body_q.dump_sb <= 16'(dump_sb);
-            area_q <= AREA_W'(log_bad);
+            area_q <= '0;
+            area_q[MASK_BYTES*8-1:0] <= log_bad;
+            area_q[KNOWN_OFFSET*8+:MASK_BYTES*8] <= known_bad;
             body_index_q <= start_pos_q.index[INDEX_W-1:0];
           end
         end
@@ -363,7 +377,7 @@ module ppl_jrnl_anchor
           end
         end
         ANC_CRC: begin
-          if (crc_out_valid && crc_seen_q == 2'd1) begin
+          if (crc_out_valid && crc_seen_q == 2'd2) begin
             state_q <= ANC_WRITE;
             granted_q <= '0;
             written_q <= '0;

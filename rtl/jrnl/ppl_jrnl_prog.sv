@@ -167,7 +167,8 @@ module ppl_jrnl_prog
   assign chan_free = !chan_busy_q[ppl_pkg::die_channel(pos.die)];
   assign log_ok = running_q && !fatal_q && !halt && !ser_busy_q && pos_valid && chan_free;
   assign pick_rewrite = log_ok && rw_valid;
-  assign pick_anchor = running_q && !fatal_q && !halt && !ser_busy_q && !pick_rewrite && anc_req_valid;
+  // Anchors still go out after the rewrite limit, so the dies that failed reach flash before the stop.
+  assign pick_anchor = running_q && !halt && !ser_busy_q && !pick_rewrite && anc_req_valid;
   assign pick_new = log_ok && !rw_valid && !pick_anchor && new_ready;
   assign pick_buf = pick_rewrite ? rw_buf : issue_buf;
   assign rw_pop = pick_rewrite;

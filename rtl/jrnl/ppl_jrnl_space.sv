@@ -29,6 +29,8 @@ module ppl_jrnl_space
     input logic [ppl_pkg::DIE_W-1:0] evt_bad_die,
     output die_mask_t [LOG_SBS-1:0] lap_dies,
     output logic lap_changed,
+    output die_mask_t [LOG_SBS-1:0] bad_dies,
+    output logic bad_grew,
 
     input logic anchored_valid,
     input logic [INDEX_W-1:0] anchored_index,
@@ -111,17 +113,31 @@ module ppl_jrnl_space
     end
   end
 
+  logic bad_new;
+
+  always_comb begin
+    bad_new = 1'b0;
+    for (int i = 0; i < LOG_SBS; i++) begin
+      bad_new = bad_new || ((bad_set[i] & ~bad_q[i]) != '0);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bad_q <= '0;
+      bad_grew <= 1'b0;
     end else if (start) begin
       bad_q <= start_bad;
+      bad_grew <= 1'b0;
     end else begin
       for (int i = 0; i < LOG_SBS; i++) begin
         bad_q[i] <= bad_q[i] | bad_set[i];
       end
+      bad_grew <= bad_new;
     end
   end
+
+  assign bad_dies = bad_q;
 
   // superblock states: ready to write, and the ring from the anchored start to the writer
   logic [LOG_SBS-1:0] ready_q;

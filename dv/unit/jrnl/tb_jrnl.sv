@@ -1117,6 +1117,8 @@ module tb_jrnl;
   bit anchor_try_valid = 0;
   mask_t anchor_try_masks[LOG_SBS];
   mask_t anchor_durable_masks[LOG_SBS];
+  mask_t anchor_last_known[LOG_SBS];
+  mask_t anchor_ok_known[LOG_SBS];
 
   function automatic bit anchor_durable_pair_bad();
     return bad0[2*anchor_durable_pair] || bad0[2*anchor_durable_pair+1];
@@ -1138,9 +1140,12 @@ module tb_jrnl;
     return -1;
   endfunction
 
+  localparam int KNOWN_AT = 64 + 8 * LOG_SBS + 4;
+
   function automatic void check_anchor(logic [39:0] base, int die, int page);
     anchor_t body;
     logic [63:0] masks[LOG_SBS];
+    logic [63:0] known[LOG_SBS];
     logic [31:0] crc;
     logic [31:0] mask_crc;
     logic [31:0] stored_crc;
@@ -1155,6 +1160,12 @@ module tb_jrnl;
     for (int i = 0; i < 4; i++) stored_crc[8*i+:8] = mem_byte(base + 40'(64 + 8 * LOG_SBS + i));
     if (body.crc != crc) fail($sformatf("anchor crc %h, computed %h", body.crc, crc));
     if (stored_crc != mask_crc) fail($sformatf("anchor mask crc %h, computed %h", stored_crc, mask_crc));
+    // the second set, every die the writer knows bad, follows the first set's crc
+    mask_crc = 32'hFFFF_FFFF;
+    for (int i = 0; i < 8 * LOG_SBS; i++) mask_crc = crc_byte(mask_crc, mem_byte(base + 40'(KNOWN_AT + i)));
+    mask_crc = mask_crc ^ 32'hFFFF_FFFF;
+    for (int i = 0; i < 4; i++) stored_crc[8*i+:8] = mem_byte(base + 40'(KNOWN_AT + 8 * LOG_SBS + i));
+    if (stored_crc != mask_crc) fail($sformatf("anchor known-bad crc %h, computed %h", stored_crc, mask_crc));
     if (body.magic != PAGE_MAGIC || body.ptype != PG_ANCHOR || body.flags != 0 || body.version != 1)
       fail("anchor header");
     if (body.mount != mount || body.log_sb_first != LOG_FIRST || body.log_sb_count != LOG_SBS ||
@@ -1163,6 +1174,10 @@ module tb_jrnl;
     for (int s = 0; s < LOG_SBS; s++) begin
       for (int i = 0; i < 8; i++) masks[s][8*i+:8] = mem_byte(base + 40'(64 + 8 * s + i));
       if ((masks[s] & ~log_bad[s]) != 0) fail($sformatf("anchor marks a good die bad in log superblock %0d", s));
+      for (int i = 0; i < 8; i++) known[s][8*i+:8] = mem_byte(base + 40'(KNOWN_AT + 8 * s + i));
+      if ((known[s] & ~log_bad[s]) != 0) fail($sformatf("anchor knows a good die as bad in log superblock %0d", s));
+      if ((masks[s] & ~known[s]) != 0) fail($sformatf("anchor walks without a die it knows bad in log superblock %0d", s));
+      anchor_last_known[s] = known[s];
     end
     // recovery walks positions with these masks, so a masked die must hold no page of the log after the start
     for (int s = 0; s < LOG_SBS; s++) begin
@@ -1181,7 +1196,7 @@ module tb_jrnl;
         end
       end
     end
-    for (int i = 64 + 8 * LOG_SBS + 4; i < 4096; i++) begin
+    for (int i = KNOWN_AT + 8 * LOG_SBS + 4; i < 4096; i++) begin
       if (mem_byte(base + 40'(i)) != 0) begin
         fail("anchor unit not zero after the masks");
         break;
@@ -1259,6 +1274,8 @@ module tb_jrnl;
   int unsigned limit_fails[int unsigned];
   int limit_page = -1;
   int unsigned programs_after_fatal = 0;
+  int unsigned log_programs_after_fatal = 0;
+  mask_t limit_dies[LOG_SBS];
   int unsigned log_programs = 0;
   int unsigned log_failures = 0;
   int unsigned anchor_programs = 0;
@@ -1271,10 +1288,20 @@ module tb_jrnl;
   bit force_limit = 0;
   bit force_burst = 0;
 
+  function automatic bit limit_dies_known();
+    for (int s = 0; s < LOG_SBS; s++) begin
+      if ((limit_dies[s] & ~anchor_ok_known[s]) != 0) return 0;
+    end
+    return 1;
+  endfunction
+
   function automatic bit decide_fail(int unsigned page_no, pos_t pos, bit slow);
     int fails;
     fails = page_seen.exists(page_no) ? page_seen[page_no].fails : 0;
-    if (limit_mode && int'(page_no) == limit_page) return 1;
+    if (limit_mode && int'(page_no) == limit_page) begin
+      limit_dies[int'(pos.sb)-LOG_FIRST][pos.die] = 1'b1;
+      return 1;
+    end
     if (no_failures) return 0;
     if (fails >= REWRITE_LIMIT) return 0;
     if (limit_fails.exists(page_no)) return 1;
@@ -1341,6 +1368,7 @@ module tb_jrnl;
     end
     programmed[pos_key(op.pos)] = 1;
     if (fatal) programs_after_fatal++;
+    if (fatal && hdr.block != 0) log_programs_after_fatal++;
     if (hdr.block == 0) begin
       // anchor: the first unit holds the anchor, the rest pad
       for (int u = 1; u < 16; u++) begin
@@ -1470,6 +1498,7 @@ module tb_jrnl;
             anchor_try.done[op.mirror] = 1;
             anchor_try.ok[op.mirror] = op.ok;
             if (op.ok) begin
+              for (int s = 0; s < LOG_SBS; s++) anchor_ok_known[s] = anchor_last_known[s];
               content[pos_key(op.pos)] = '{ok: 1, page_no: 0, mount: mount, first_seq: 0, ptype: PG_ANCHOR};
             end else begin
               bad0[op.pos.die] = 1'b1;
@@ -2060,6 +2089,10 @@ module tb_jrnl;
     traffic_on = 1'b1;
     wait_cycles(20_000);
     limit_page = int'(expect_page_no);
+    for (int s = 0; s < LOG_SBS; s++) begin
+      limit_dies[s] = '0;
+      anchor_ok_known[s] = '0;
+    end
     limit_mode = 1'b1;
     waited = 0;
     while (!fatal && waited < 200_000) begin
@@ -2069,9 +2102,16 @@ module tb_jrnl;
     if (!fatal) fail("the rewrite limit did not make the writer fatal");
     // a request already being handed over when the limit is hit still completes
     wait_cycles(40);
-    programs_after_fatal = 0;
+    log_programs_after_fatal = 0;
     wait_cycles(5_000);
-    if (programs_after_fatal != 0) fail("log programs after the rewrite limit");
+    if (log_programs_after_fatal != 0) fail("log programs after the rewrite limit");
+    // the dies that failed the page reach an anchor, since no later log page can carry their records
+    waited = 0;
+    while (waited < 100_000 && !(anchor_inflight == 0 && limit_dies_known())) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!limit_dies_known()) fail("no anchor after the rewrite limit names every die the page failed on");
     if (page_seen.exists(limit_page) && page_seen[limit_page].fails != REWRITE_LIMIT + 1) begin
       fail($sformatf("page %0d failed %0d times before the writer stopped", limit_page, page_seen[limit_page].fails));
     end
