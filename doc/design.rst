@@ -1386,7 +1386,7 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
 
 1. Anchor search, map fill and table layout, side by side. Recovery reads the
    first unit of page 0 of superblock 0 on every die into staging and checks
-   each anchor's magic, CRC and mask CRC. The pair whose page 0 anchor has the
+   each anchor's magic and CRC and the CRC of each of its two mask sets. The pair whose page 0 anchor has the
    highest ``anchor_no`` was started last. Recovery finds the last programmed
    page of that pair by a binary search on the erased flag of both mirrors,
    reads both mirrors of that page and of the page before it, and takes the
@@ -1444,7 +1444,8 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
    number seen in the anchor and in every trailer read. The log continues at
    the first position after the last programmed position of the final window,
    searched down from ``W + 1`` positions after the page accepted last, and
-   skipping dies that the anchor or a replayed record or summary marks bad.
+   skipping dies that the anchor's walk or known-bad masks, a replayed record
+   or a summary marks bad.
    Only superblocks in which a page numbered from the replay start on was
    found count, because a superblock ahead of the writer can still hold pages
    of the pass before the replay start until it is erased, and the writer
@@ -1462,11 +1463,14 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
    short completes a checkpoint round, moves the replay start and frees log
    superblocks before the host gets in (section Log space).
 
-A power-fail or a DRAM error in steps 1 to 5 stops the mount. Recovery stops
-every step, waits until nothing is owed by DRAM, the flash or the map
-(including the responses of replay writes), and then sets
-``STATUS.MOUNT_FAILED`` with the reason. A power-fail in step 6 ends the mount
-at once, since the log writer is already running.
+A power-fail, a DRAM error or a fatal fault of another unit in steps 1 to 5
+stops the mount. Recovery stops every step, waits until nothing is owed by
+DRAM, the flash or the map (including the responses of replay writes), and
+then sets ``STATUS.MOUNT_FAILED`` with the reason. A power-fail or a fatal
+fault in step 6 ends the mount at once, since the log writer is already
+running. A mount requested while the block is fatal fails at once with
+``RERR_FATAL`` and touches nothing, because the map drops the replay writes
+of a fatal block.
 
 Recovery writes nothing to flash before step 6, so a cut during replay leaves
 the state that the next mount finds. Each mount raises the mount number, and

@@ -1303,7 +1303,10 @@ The new mount number is one more than the highest mount
 number recovery saw. The rules that choose the recovered log are given in
 :doc:`design`, section Recovery. A mount that fails sets
 ``STATUS.MOUNT_FAILED`` with the reason in ``RCV_STATUS``. Until replay has
-ended it changes nothing in flash. A power-fail in the last step, after the
+ended it changes nothing in flash. A fatal fault (``STATUS.FATAL``) during a
+mount ends it with ``STATUS.MOUNT_FAILED``, and a mount requested while the
+block is fatal fails at once, so a mount never stays in ``MOUNTING`` after a
+fatal fault. A power-fail in the last step, after the
 log has started again, can leave the new dump superblock erased and its
 reservation record written, which the next mount replays like any other
 record.

@@ -884,7 +884,7 @@ at sequence ``s`` is freed once ``DURABLE_SEQ`` is at least ``s``.
      - 0 idle, 1 format, 2 anchor search, 3 map fill, 4 replay, 5 valid count rebuild, 6 dump reservation, 7 done, 8 failed
    * - 11:8
      - ``ERROR``
-     - 0 none, 1 no valid anchor, 2 DRAM error, 3 replay start page not found, 4 power-fail, 5 no superblock for the dump, 6 no good anchor pair
+     - 0 none, 1 no valid anchor, 2 DRAM error, 3 replay start page not found, 4 power-fail, 5 no superblock for the dump, 6 no good anchor pair, 7 block fatal (a fault outside recovery, or a mount requested while fatal)
    * - 12
      - ``SUMMARY_COUNTS``
      - Valid counts came from a dump summary

@@ -1242,6 +1242,7 @@ module ppl_top
       .format_req(format_req),
       .mount_req(mount_req),
       .pf_latched(pf_latched),
+      .fatal(fatal),
       .map_base(map_base_unit),
       .stage_base(stage_base),
       .mounted(mounted),

@@ -18,6 +18,7 @@ module ppl_rcv
     input logic format_req,
     input logic mount_req,
     input logic pf_latched,
+    input logic fatal,
     input ppl_pkg::unit_addr_t map_base,
     input ppl_pkg::unit_addr_t stage_base,
     output logic mounted,
@@ -328,8 +329,9 @@ module ppl_rcv
   ) u_mount (
       .clk(clk),
       .rst_n(rst_n),
-      .start(mount_start && !pf_latched),
+      .start(mount_start && !pf_latched && !fatal),
       .pf_latched(pf_latched),
+      .fatal(fatal),
       .done(mount_done),
       .failed(mount_failed_pulse),
       .error(mount_error),
@@ -387,6 +389,7 @@ module ppl_rcv
   ppl_pkg::anchor_t anchor;
   /* verilator lint_on UNUSEDSIGNAL */
   die_mask_t [LOG_SBS-1:0] anchor_log_bad;
+  die_mask_t [LOG_SBS-1:0] anchor_known_bad;
   logic [PAIR_W-1:0] anchor_pair;
   logic [ppl_pkg::PAGE_W-1:0] anchor_next_page;
 
@@ -420,6 +423,7 @@ module ppl_rcv
       .dram_error(anchor_dram_error),
       .anchor(anchor),
       .log_bad(anchor_log_bad),
+      .known_bad(anchor_known_bad),
       .pair(anchor_pair),
       .next_page(anchor_next_page),
       .busy(anchor_busy)
@@ -447,7 +451,7 @@ module ppl_rcv
           page: ppl_pkg::PAGE_W'(anchor.start_page),
           die: ppl_pkg::DIE_W'(anchor.start_die)
       };
-  assign merged_bad = anchor_log_bad | seen_bad;
+  assign merged_bad = anchor_log_bad | anchor_known_bad | seen_bad;
 
   ppl_rcv_reader #(
       .Cfg(Cfg)
@@ -760,9 +764,9 @@ module ppl_rcv
         error_q <= RERR_NONE;
         failed_q <= 1'b0;
         mount_mode_q <= 1'b0;
-      end else if (mount_start && pf_latched) begin
+      end else if (mount_start && (pf_latched || fatal)) begin
         state_q <= RCV_FAILED;
-        error_q <= RERR_POWER_FAIL;
+        error_q <= pf_latched ? RERR_POWER_FAIL : RERR_FATAL;
         failed_q <= 1'b1;
         mount_mode_q <= 1'b1;
       end else if (mount_start) begin

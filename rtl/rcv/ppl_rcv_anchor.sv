@@ -39,6 +39,7 @@ module ppl_rcv_anchor
     output logic dram_error,
     output ppl_pkg::anchor_t anchor,
     output die_mask_t [LOG_SBS-1:0] log_bad,
+    output die_mask_t [LOG_SBS-1:0] known_bad,
     output logic [PAIR_W-1:0] pair,
     output logic [ppl_pkg::PAGE_W-1:0] next_page,
     output logic busy
@@ -52,6 +53,9 @@ module ppl_rcv_anchor
   localparam int unsigned MASK_BEATS = (MASK_BYTES + ppl_pkg::BEAT_BYTES - 1) / ppl_pkg::BEAT_BYTES;
   localparam int unsigned MASK_LAST_BYTES = MASK_BYTES - (MASK_BEATS - 1) * ppl_pkg::BEAT_BYTES;
   localparam int unsigned MASK_CRC_BYTE = ANCHOR_BYTES + MASK_BYTES;
+  localparam int unsigned KNOWN_BYTE = MASK_CRC_BYTE + 4;
+  localparam int unsigned KNOWN_CRC_BYTE = KNOWN_BYTE + MASK_BYTES;
+  localparam int unsigned KNOWN_INDEX_W = clog2_min1(MASK_BEATS);
   localparam int unsigned BEAT_INDEX_W = clog2_min1(BEATS);
   localparam int unsigned COUNT_W = $clog2(DIES + 1);
   localparam int unsigned PAIR_INDEX_W = clog2_min1(PAIRS + 1);
@@ -171,10 +175,11 @@ module ppl_rcv_anchor
       .count()
   );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     CK_IDLE,
     CK_ADDRESS,
     CK_DATA,
+    CK_KNOWN,
     CK_CRC
   } check_state_e;
 
@@ -186,6 +191,8 @@ module ppl_rcv_anchor
   logic [1:0] crc_seen_q;
   logic [31:0] anchor_crc_q;
   logic [31:0] mask_crc_q;
+  logic [31:0] known_crc_q;
+  logic [KNOWN_INDEX_W-1:0] known_q;
   logic result_valid;
 
   logic r_fire;
@@ -206,13 +213,34 @@ module ppl_rcv_anchor
   assign ar_len = 8'(BEATS - 1);
   assign check_pop = (check_q == CK_IDLE) && check_head_valid;
 
-  // the anchor body is one message of 60 bytes, the masks a second one right behind it
+  // The anchor body is one message of 60 bytes and the walk masks a second one right behind it,
+  // both taken as the beats arrive. The known-bad masks do not start on a beat, so they are fed
+  // from the stored beats once the read has ended.
+  logic [(BEATS+1)*ppl_pkg::AXI_DATA_W-1:0] padded;
+  logic [ppl_pkg::AXI_DATA_W-1:0] known_chunk;
+
+  always_comb begin
+    known_chunk = '0;
+    for (int k = 0; k < MASK_BEATS; k++) begin
+      if (known_q == KNOWN_INDEX_W'(k)) begin
+        known_chunk = padded[KNOWN_BYTE*8+k*ppl_pkg::AXI_DATA_W+:ppl_pkg::AXI_DATA_W];
+      end
+    end
+  end
+
   always_comb begin
     crc_in_valid = 1'b0;
     crc_in_last  = 1'b0;
     crc_in_bytes = CRC_BYTES_W'(ppl_pkg::BEAT_BYTES);
     crc_in_data  = r_data;
-    if (r_fire) begin
+    if (check_q == CK_KNOWN) begin
+      crc_in_valid = 1'b1;
+      crc_in_data  = known_chunk;
+      if (32'(known_q) == MASK_BEATS - 1) begin
+        crc_in_last  = 1'b1;
+        crc_in_bytes = CRC_BYTES_W'(MASK_LAST_BYTES);
+      end
+    end else if (r_fire) begin
       if (beat_q == '0) begin
         crc_in_valid = 1'b1;
       end else if (beat_q == BEAT_INDEX_W'(1)) begin
@@ -252,6 +280,8 @@ module ppl_rcv_anchor
       crc_seen_q <= '0;
       anchor_crc_q <= '0;
       mask_crc_q <= '0;
+      known_crc_q <= '0;
+      known_q <= '0;
     end else begin
       case (check_q)
         CK_IDLE: begin
@@ -273,12 +303,19 @@ module ppl_rcv_anchor
             beat_q <= beat_q + 1'b1;
             beat_error_q <= beat_error_q || r_error;
             if (r_last) begin
-              check_q <= CK_CRC;
+              check_q <= CK_KNOWN;
+              known_q <= '0;
             end
           end
         end
+        CK_KNOWN: begin
+          known_q <= known_q + 1'b1;
+          if (32'(known_q) == MASK_BEATS - 1) begin
+            check_q <= CK_CRC;
+          end
+        end
         CK_CRC: begin
-          if (crc_seen_q == 2'd2) begin
+          if (crc_seen_q == 2'd3) begin
             check_q <= CK_IDLE;
           end
         end
@@ -288,8 +325,10 @@ module ppl_rcv_anchor
         crc_seen_q <= crc_seen_q + 1'b1;
         if (crc_seen_q == '0) begin
           anchor_crc_q <= crc_out;
-        end else begin
+        end else if (crc_seen_q == 2'd1) begin
           mask_crc_q <= crc_out;
+        end else begin
+          known_crc_q <= crc_out;
         end
       end
     end
@@ -304,21 +343,27 @@ module ppl_rcv_anchor
   // fields of the checked unit
   ppl_pkg::anchor_t body;
   die_mask_t [LOG_SBS-1:0] body_masks;
+  die_mask_t [LOG_SBS-1:0] body_known;
   logic [31:0] stored_mask_crc;
+  logic [31:0] stored_known_crc;
   logic body_valid;
-  // the read rounds up to whole beats past the mask crc
+  // the read rounds up to whole beats past the second crc
   /* verilator lint_off UNUSEDSIGNAL */
   logic [BEATS*ppl_pkg::AXI_DATA_W-1:0] flat;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign flat = beats_q;
+  assign padded = {{ppl_pkg::AXI_DATA_W{1'b0}}, flat};
   assign body = ppl_pkg::anchor_t'(flat[ANCHOR_BYTES*8-1:0]);
   assign body_masks = flat[ANCHOR_BYTES*8+:MASK_BYTES*8];
   assign stored_mask_crc = flat[MASK_CRC_BYTE*8+:32];
-  assign result_valid = (check_q == CK_CRC) && (crc_seen_q == 2'd2);
+  assign body_known = flat[KNOWN_BYTE*8+:MASK_BYTES*8];
+  assign stored_known_crc = flat[KNOWN_CRC_BYTE*8+:32];
+  assign result_valid = (check_q == CK_CRC) && (crc_seen_q == 2'd3);
   assign body_valid = !beat_error_q && (body.magic == ppl_pkg::PAGE_MAGIC) &&
       (body.ptype == ppl_pkg::PG_ANCHOR) && (body.version == PAGE_VERSION) &&
-      (body.crc == anchor_crc_q) && (stored_mask_crc == mask_crc_q);
+      (body.crc == anchor_crc_q) && (stored_mask_crc == mask_crc_q) &&
+      (stored_known_crc == known_crc_q);
 
   // search
   logic [PAIRS-1:0] pair_valid_q;
@@ -338,6 +383,7 @@ module ppl_rcv_anchor
   logic best_valid_q;
   ppl_pkg::anchor_t best_q;
   die_mask_t [LOG_SBS-1:0] best_masks_q;
+  die_mask_t [LOG_SBS-1:0] best_known_q;
   logic dram_error_q;
   logic found_q;
   logic quiet;
@@ -382,6 +428,7 @@ module ppl_rcv_anchor
       best_valid_q <= 1'b0;
       best_q <= '0;
       best_masks_q <= '0;
+      best_known_q <= '0;
       dram_error_q <= 1'b0;
       found_q <= 1'b0;
       done <= 1'b0;
@@ -415,6 +462,7 @@ module ppl_rcv_anchor
           best_valid_q <= 1'b1;
           best_q <= body;
           best_masks_q <= body_masks;
+          best_known_q <= body_known;
         end
       end
 
@@ -581,6 +629,7 @@ module ppl_rcv_anchor
   assign dram_error = dram_error_q;
   assign anchor = best_q;
   assign log_bad = best_masks_q;
+  assign known_bad = best_known_q;
   assign pair = chosen_q;
   assign next_page = low_q + 1'b1;
   assign busy = state_q != AS_IDLE;

@@ -12,6 +12,7 @@ module ppl_rcv_mount
     // sequence
     input logic start,
     input logic pf_latched,
+    input logic fatal,
     output logic done,
     output logic failed,
     output rcv_error_e error,
@@ -114,6 +115,11 @@ module ppl_rcv_mount
     endcase
   end
 
+  // a fault of the block outside recovery (the map or the log writer) stops the mount as well
+  rcv_error_e stop_reason;
+
+  assign stop_reason = pf_latched ? RERR_POWER_FAIL : dram_fault ? RERR_DRAM : RERR_FATAL;
+
   assign replay_end = end_valid && check_quiet && !check_page_valid && apply_idle;
   assign all_quiet = !fill_busy && !anchor_busy && reader_quiet && check_quiet && apply_idle &&
       scan_quiet;
@@ -168,9 +174,9 @@ module ppl_rcv_mount
             init_done_q <= 1'b0;
             anchor_done_q <= 1'b0;
             counts_q <= 1'b0;
-            if (pf_latched) begin
+            if (pf_latched || fatal) begin
               failed  <= 1'b1;
-              error_q <= RERR_POWER_FAIL;
+              error_q <= pf_latched ? RERR_POWER_FAIL : RERR_FATAL;
             end else begin
               state_q <= MT_ANCHOR;
               error_q <= RERR_NONE;
@@ -180,9 +186,9 @@ module ppl_rcv_mount
 
         // the map fill and the table walk run beside the anchor search
         MT_ANCHOR, MT_FILL: begin
-          if (pf_latched || dram_fault) begin
+          if (pf_latched || dram_fault || fatal) begin
             state_q <= MT_ABORT;
-            error_q <= pf_latched ? RERR_POWER_FAIL : RERR_DRAM;
+            error_q <= stop_reason;
           end else if (anchor_done && !anchor_found) begin
             state_q <= MT_ABORT;
             error_q <= RERR_NO_ANCHOR;
@@ -198,9 +204,9 @@ module ppl_rcv_mount
         end
 
         MT_REPLAY: begin
-          if (pf_latched || dram_fault) begin
+          if (pf_latched || dram_fault || fatal) begin
             state_q <= MT_ABORT;
-            error_q <= pf_latched ? RERR_POWER_FAIL : RERR_DRAM;
+            error_q <= stop_reason;
           end else if (start_missing) begin
             state_q <= MT_ABORT;
             error_q <= RERR_START_PAGE;
@@ -211,29 +217,29 @@ module ppl_rcv_mount
         end
 
         MT_SCAN: begin
-          if (pf_latched || dram_fault) begin
+          if (pf_latched || dram_fault || fatal) begin
             state_q <= MT_ABORT;
-            error_q <= pf_latched ? RERR_POWER_FAIL : RERR_DRAM;
+            error_q <= stop_reason;
           end else if (scan_done) begin
             state_q <= MT_CLOSE;
           end
         end
 
         MT_CLOSE: begin
-          if (pf_latched) begin
+          if (pf_latched || fatal) begin
             state_q <= MT_ABORT;
-            error_q <= RERR_POWER_FAIL;
+            error_q <= stop_reason;
           end else if (blk_close_done) begin
             state_q <= MT_RESUME;
           end
         end
 
-        // from here the log runs, and a power-fail ends the mount at once as it does a format
+        // from here the log runs, and a power-fail or a fatal fault ends the mount at once
         MT_RESUME, MT_RESERVE, MT_DURABLE: begin
-          if (pf_latched) begin
+          if (pf_latched || fatal) begin
             state_q <= MT_IDLE;
             failed  <= 1'b1;
-            error_q <= RERR_POWER_FAIL;
+            error_q <= pf_latched ? RERR_POWER_FAIL : RERR_FATAL;
           end else if (state_q == MT_RESUME && jrnl_running) begin
             state_q <= MT_RESERVE;
           end else if (state_q == MT_RESERVE && blk_dump_sb_valid) begin
@@ -284,16 +290,16 @@ module ppl_rcv_mount
 
   assign error = error_q;
   assign summary_counts = counts_q;
-  assign fill_start = (state_q == MT_IDLE) && start && !pf_latched;
+  assign fill_start = (state_q == MT_IDLE) && start && !pf_latched && !fatal;
   assign fill_stop = state_q == MT_ABORT;
   assign anchor_start = fill_start;
   assign anchor_stop = state_q == MT_ABORT;
   assign replay_start = ((state_q == MT_ANCHOR) || (state_q == MT_FILL)) && !pf_latched &&
-      !dram_fault && !(anchor_done && !anchor_found) && (anchor_done_q || anchor_done) &&
+      !dram_fault && !fatal && !(anchor_done && !anchor_found) && (anchor_done_q || anchor_done) &&
       fill_done_q && fill_ok_q && init_done_q;
   assign replay_stop = state_q == MT_ABORT;
-  assign scan_start = (state_q == MT_REPLAY) && !pf_latched && !dram_fault && !start_missing &&
-      replay_end && !apply_summary_counts;
+  assign scan_start = (state_q == MT_REPLAY) && !pf_latched && !dram_fault && !fatal &&
+      !start_missing && replay_end && !apply_summary_counts;
   assign scan_stop = state_q == MT_ABORT;
   assign blk_init_start = ((state_q == MT_ANCHOR) || (state_q == MT_FILL)) && !init_done_q;
   assign blk_close_start = state_q == MT_CLOSE;

@@ -21,7 +21,8 @@ package ppl_rcv_pkg;
     RERR_START_PAGE = 4'd3,
     RERR_POWER_FAIL = 4'd4,
     RERR_NO_DUMP_SB = 4'd5,
-    RERR_NO_ANCHOR_PAIR = 4'd6
+    RERR_NO_ANCHOR_PAIR = 4'd6,
+    RERR_FATAL = 4'd7
   } rcv_error_e;
 
   localparam int unsigned PAIR_W = ppl_pkg::DIE_W - 1;
@@ -166,13 +167,14 @@ package ppl_rcv_pkg;
     return (cfg.superblocks + SUMMARY_PER_BEAT - 1) / SUMMARY_PER_BEAT;
   endfunction
 
-  // anchor body, the bad-die masks of the log superblocks and their crc
+  // anchor body, then two mask sets of the log superblocks, each followed by its crc
   function automatic int unsigned mask_bytes(ppl_pkg::ppl_cfg_t cfg);
     return cfg.log_sb_count * (DIE_MASK_W / 8);
   endfunction
 
   function automatic int unsigned anchor_beats(ppl_pkg::ppl_cfg_t cfg);
-    return (ANCHOR_BYTES + mask_bytes(cfg) + 4 + ppl_pkg::BEAT_BYTES - 1) / ppl_pkg::BEAT_BYTES;
+    return (ANCHOR_BYTES + 2 * (mask_bytes(cfg) + 4) + ppl_pkg::BEAT_BYTES - 1) /
+        ppl_pkg::BEAT_BYTES;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

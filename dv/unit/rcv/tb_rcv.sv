@@ -18,6 +18,7 @@ module tb_rcv;
   localparam logic [3:0] ERROR_DRAM = 4'd2;
   localparam logic [3:0] ERROR_POWER_FAIL = 4'd4;
   localparam logic [3:0] ERROR_NO_PAIR = 4'd6;
+  localparam logic [3:0] ERROR_FATAL = 4'd7;
 
   logic clk;
   logic rst_n;
@@ -51,6 +52,7 @@ module tb_rcv;
   logic format_req;
   logic mount_req;
   logic pf_latched;
+  logic fatal;
   unit_addr_t map_base;
   logic mounted;
   logic formatting;
@@ -123,6 +125,7 @@ module tb_rcv;
       .format_req(format_req),
       .mount_req(mount_req),
       .pf_latched(pf_latched),
+      .fatal(fatal),
       .map_base(map_base),
       .stage_base(unit_addr_t'(0)),
       .mounted(mounted),
@@ -507,6 +510,7 @@ module tb_rcv;
     format_req = 1'b0;
     mount_req = 1'b0;
     pf_latched = 1'b0;
+    fatal = 1'b0;
     repeat (low_cycles) begin
       @(negedge clk);
       expect_true(
@@ -755,8 +759,22 @@ module tb_rcv;
     expect_true(
         bursts_seen == 0 && erase_count == 0 && resumes == 0 && init_start_cycle < 0 && !mounted,
         "a refused mount touched nothing");
-    $display("tb_rcv: mount refusal passed");
+    // the same with the block fatal
     pf_latched = 1'b0;
+    fatal = 1'b1;
+    @(negedge clk);
+    mount_req = 1'b1;
+    @(negedge clk);
+    mount_req = 1'b0;
+    @(negedge clk);
+    expect_true(mount_failed && !mounted && rcv_state == STATE_FAILED && rcv_error == ERROR_FATAL,
+                "mount with the block fatal refused through RCV_STATUS");
+    repeat (100) @(negedge clk);
+    expect_true(
+        bursts_seen == 0 && erase_count == 0 && resumes == 0 && init_start_cycle < 0 && !mounted,
+        "a mount refused for a fatal fault touched nothing");
+    fatal = 1'b0;
+    $display("tb_rcv: mount refusal passed");
     pulse_format();
     begin
       bit succeeded;
@@ -802,6 +820,7 @@ module tb_rcv;
     format_req = 1'b0;
     mount_req = 1'b0;
     pf_latched = 1'b0;
+    fatal = 1'b0;
     map_base = '0;
     map_addr = '0;
     error_burst = -1;

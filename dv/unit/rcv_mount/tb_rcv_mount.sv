@@ -30,6 +30,7 @@ module tb_rcv_mount;
   localparam logic [3:0] ERROR_DRAM = 4'd2;
   localparam logic [3:0] ERROR_START_PAGE = 4'd3;
   localparam logic [3:0] ERROR_POWER_FAIL = 4'd4;
+  localparam logic [3:0] ERROR_FATAL = 4'd7;
 
   typedef logic [255:0] beat_t;
   typedef logic [63:0] mask_t;
@@ -79,6 +80,8 @@ module tb_rcv_mount;
   logic [31:0] rcv_records;
   logic [31:0] rcv_cycles;
   logic dram_error;
+  logic fatal;
+  logic outside_fatal;
   axi_req_t dram_req;
   axi_rsp_t dram_rsp;
   logic rcv_req_valid;
@@ -139,6 +142,9 @@ module tb_rcv_mount;
   seq_t cur_seq;
   logic hold_log;
 
+  // as in the block, recovery's own DRAM error is fatal until reset, as is a fault elsewhere
+  assign fatal = dram_error || outside_fatal;
+
   ppl_rcv #(
       .Cfg(Cfg)
   ) dut (
@@ -147,6 +153,7 @@ module tb_rcv_mount;
       .format_req(format_req),
       .mount_req(mount_req),
       .pf_latched(pf_latched),
+      .fatal(fatal),
       .map_base(map_base),
       .stage_base(stage_base),
       .mounted(mounted),
@@ -279,6 +286,8 @@ module tb_rcv_mount;
   } wpos_t;
 
   mask_t log_mask[LOG_SBS];
+  mask_t known_mask[LOG_SBS];
+  localparam int KNOWN_AT = 64 + 8 * LOG_SBS + 4;
 
   function automatic bit wgood(wpos_t p);
     return !log_mask[p.index][p.die];
@@ -415,6 +424,19 @@ module tb_rcv_mount;
       mcrc = crc_range(img, 64, 8 * LOG_SBS);
       at = 64 + 8 * LOG_SBS;
       img[at/32][(at%32)*8+:32] = mcrc;
+    end
+    // the dies the writer knew bad, and their crc
+    for (int s = 0; s < LOG_SBS; s++) begin
+      int at;
+      at = KNOWN_AT + 8 * s;
+      img[at/32][(at%32)*8+:64] = known_mask[s];
+    end
+    begin
+      logic [31:0] kcrc;
+      int at;
+      kcrc = crc_range(img, KNOWN_AT, 8 * LOG_SBS);
+      at = KNOWN_AT + 8 * LOG_SBS;
+      img[at/32][(at%32)*8+:32] = kcrc;
     end
   endfunction
 
@@ -618,21 +640,25 @@ module tb_rcv_mount;
   int anchor_pair_expect;
   int anchor_page_expect;
 
-  function automatic void put_anchor(int die, int page, anchor_desc_t a, bit corrupt);
+  function automatic void put_anchor(int die, int page, anchor_desc_t a, int damage);
     beat_t img[];
     build_anchor(a, img);
-    if (corrupt) img[0][40+:8] ^= 8'h5A;
+    if (damage == 1) img[0][40+:8] ^= 8'h5A;
+    if (damage == 2) img[(KNOWN_AT+3)/32][((KNOWN_AT+3)%32)*8+:8] ^= 8'h24;
     nand_state[fkey(0, page, die)] = '{programmed: 1'b1, uncorrectable: 1'b0};
     nand_page[fkey(0, page, die)]  = img;
   endfunction
 
   // anchor_mode: 0 newest valid on both mirrors, 1 newest page torn on both mirrors,
-  // 2 newest pair's page 0 damaged so the previous pair holds the newest anchor, 3 one mirror lost
+  // 2 newest pair's page 0 damaged so the previous pair holds the newest anchor, 3 one mirror lost,
+  // 4 newest page's known-bad masks damaged on both mirrors
   function automatic void write_anchors(int anchor_mode);
     anchor_desc_t a;
     int pair;
     int older;
     int top;
+    int newest_damage;
+    newest_damage = (anchor_mode == 1) ? 1 : (anchor_mode == 4) ? 2 : 0;
     a.mount = anchor_mount;
     a.start_page_no = start_page_no;
     a.start_seq = start_seq_value;
@@ -642,20 +668,19 @@ module tb_rcv_mount;
     // an older pair, full of older anchors
     for (int p = 0; p < SLC; p++) begin
       a.anchor_no = 64'(10 + p);
-      put_anchor(2 * older, p, a, 1'b0);
-      put_anchor(2 * older + 1, p, a, 1'b0);
+      put_anchor(2 * older, p, a, 0);
+      put_anchor(2 * older + 1, p, a, 0);
     end
     top = $urandom_range(1, SLC - 1);
     for (int p = 0; p <= top; p++) begin
       a.anchor_no = 64'(10 + SLC + p);
-      put_anchor(2 * pair, p, a, anchor_mode == 1 && p == top);
-      if (!(anchor_mode == 3 && p == top))
-        put_anchor(2 * pair + 1, p, a, anchor_mode == 1 && p == top);
+      put_anchor(2 * pair, p, a, (p == top) ? newest_damage : 0);
+      if (!(anchor_mode == 3 && p == top)) put_anchor(2 * pair + 1, p, a, (p == top) ? newest_damage : 0);
     end
     anchor_expect = a;
     anchor_pair_expect = pair;
     anchor_page_expect = top + 1;
-    anchor_expect.anchor_no = 64'(10 + SLC + top - (anchor_mode == 1));
+    anchor_expect.anchor_no = 64'(10 + SLC + top - (newest_damage != 0));
     if (anchor_mode == 2) begin
       // the newer pair's first anchor is damaged, so its pair is never chosen
       beat_t img[];
@@ -927,7 +952,7 @@ module tb_rcv_mount;
       end
     end
     // the continuation skips dies marked bad since the anchor
-    for (int s = 0; s < LOG_SBS; s++) ref_log_bad[s] |= log_mask[s];
+    for (int s = 0; s < LOG_SBS; s++) ref_log_bad[s] |= log_mask[s] | known_mask[s];
     while (ref_log_bad[ref_cont.index][ref_cont.die]) begin
       ref_cont.die++;
       if (ref_cont.die == DIES) begin
@@ -1576,6 +1601,7 @@ module tb_rcv_mount;
     int recent_window;
     int commit_mode;
     bit bad_log_dies;
+    bit known_dies;
     int anchor_mode;
     int bad_seq_at;
     bit start_first;
@@ -1604,6 +1630,7 @@ module tb_rcv_mount;
     k.era2_pages = 0;
     k.commit_mode = 0;
     k.bad_log_dies = 0;
+    k.known_dies = 0;
     k.anchor_mode = 0;
     k.recent_window = 0;
     k.bad_seq_at = -1;
@@ -1627,6 +1654,11 @@ module tb_rcv_mount;
     for (int s = 0; s < LOG_SBS; s++) begin
       log_mask[s] = '0;
       if (k.bad_log_dies) log_mask[s][$urandom_range(0, DIES-1)] = 1'b1;
+      // dies that went bad in the current pass, which only the anchor's second set names
+      known_mask[s] = log_mask[s];
+      if (k.known_dies) begin
+        repeat (3) known_mask[s][$urandom_range(0, DIES-1)] = 1'b1;
+      end
     end
     // the map before the replay start holds data, which only the segments bring back
     foreach (wmap[l]) wmap[l] = ($urandom_range(0, 1) == 0) ? random_ppa() : 32'hFFFF_FFFF;
@@ -1794,6 +1826,7 @@ module tb_rcv_mount;
     format_req = 1'b0;
     mount_req = 1'b0;
     pf_latched = 1'b0;
+    outside_fatal = 1'b0;
     repeat (low_cycles) begin
       @(negedge clk);
       expect_true(
@@ -1950,6 +1983,10 @@ module tb_rcv_mount;
     k.pages = 20;
     k.events = 20;
     run_mount("bad log dies and many block events", k, 0);
+    default_knobs(k);
+    k.bad_log_dies = 1;
+    k.known_dies = 1;
+    run_mount("dies gone bad in the current pass, named by the anchor", k, 0);
     // a replay longer than the probe table, so its entries are reused
     default_knobs(k);
     k.pages = 200;
@@ -2064,6 +2101,10 @@ module tb_rcv_mount;
     default_knobs(k);
     k.anchor_mode = 3;
     run_mount("one mirror missing", k, 0);
+    default_knobs(k);
+    k.anchor_mode = 4;
+    k.known_dies = 1;
+    run_mount("newest anchor's known-bad masks damaged", k, 0);
   endtask
 
   task automatic expect_failure(input string name, input logic [3:0] error);
@@ -2118,21 +2159,20 @@ module tb_rcv_mount;
     read_error_burst = read_bursts + $urandom_range(1, 20);
     expect_failure("DRAM read error", ERROR_DRAM);
     expect_true(dram_error, "DRAM error reported");
-    // the same log mounts once the DRAM answers again, without a reset in between
-    begin
-      bit succeeded;
-      read_error_burst = -1;
-      // the block manager keeps what the failed attempt imported, and the new attempt rewrites it
-      blk_ops.delete();
-      count_writes = 0;
-      foreach (blk_count_seen[sb]) blk_count_seen[sb] = 0;
-      pulse_mount();
-      wait_outcome(succeeded);
-      expect_true(succeeded, $sformatf("mount after a failed mount, error %0d", rcv_error));
-      // a DRAM error stays fatal until reset, and the mount still completes
-      check_mount("mount after a failed mount", 1);
-      $display("tb_rcv_mount: mount after a failed mount passed");
+    // the DRAM error is fatal until reset, so a new mount is refused at once and touches nothing
+    read_error_burst = -1;
+    flash_reads = 0;
+    pulse_mount();
+    @(negedge clk);
+    expect_true(mount_failed && !mounted && rcv_state == STATE_FAILED && rcv_error == ERROR_FATAL,
+                $sformatf("mount in the fatal state: state %0d error %0d", rcv_state, rcv_error));
+    repeat (200) begin
+      @(negedge clk);
+      expect_true(!rq_valid && !rcv_req_valid && !dram_req.ar_valid && !dram_req.aw_valid &&
+                      !resume_valid, "activity after a mount refused in the fatal state");
     end
+    expect_true(flash_reads == 0 && resumes == 0, "a refused mount read the flash");
+    $display("tb_rcv_mount: mount refused in the fatal state passed");
     // a DRAM read error on a probe's trailer, which the log reader alone sees
     reset_all(2);
     setup_models(0);
@@ -2142,6 +2182,34 @@ module tb_rcv_mount;
     pulse_mount();
     expect_failure("DRAM read error on a trailer", ERROR_DRAM);
     expect_true(dram_error && !read_error_trailer, "DRAM error on a trailer reported");
+    // a fatal fault of another unit in the middle of replay
+    reset_all(2);
+    setup_models(0);
+    default_knobs(k);
+    k.pages = 20;
+    make_history(k);
+    pulse_mount();
+    while (map_issued < 200) @(negedge clk);
+    outside_fatal = 1'b1;
+    expect_failure("fatal fault during replay", ERROR_FATAL);
+    expect_true(!dram_error, "fault of another unit reported as recovery's own");
+    // a fatal fault once the log runs ends the mount at once
+    reset_all(2);
+    setup_models(0);
+    default_knobs(k);
+    make_history(k);
+    pulse_mount();
+    while (!jrnl_running) @(negedge clk);
+    repeat ($urandom_range(0, 3)) @(negedge clk);
+    expect_true(!mounted && rcv_state == 4'd6, "the fault falls in the last step");
+    outside_fatal = 1'b1;
+    repeat (3) @(negedge clk);
+    expect_true(mount_failed && !mounted && !mounting && rcv_state == STATE_FAILED &&
+                    rcv_error == ERROR_FATAL, $sformatf(
+                "fatal fault in the last step: state %0d error %0d", rcv_state, rcv_error));
+    repeat (2000) @(negedge clk);
+    expect_true(!mounted && mount_failed, "MOUNTED after a fatal fault in the last step");
+    $display("tb_rcv_mount: fatal fault in the last step passed");
     // power-fail in the middle of replay
     reset_all(2);
     setup_models(0);
@@ -2253,6 +2321,7 @@ module tb_rcv_mount;
     format_req = 1'b0;
     mount_req = 1'b0;
     pf_latched = 1'b0;
+    outside_fatal = 1'b0;
     map_base = '0;
     stage_base = '0;
     ready_percent = 100;
