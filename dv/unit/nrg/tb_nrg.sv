@@ -416,6 +416,8 @@ module tb_nrg;
 
   // history of outputs for the delayed checks
   longint estimate_history[8];
+  longint exact_history[16];
+  int reset_samples = 0;
   bit busy_history[8];
   longint debt_model_before = 0;
 
@@ -482,6 +484,24 @@ module tb_nrg;
       exact = ppl_energy_units(regs.cap, regs.adc_lsb, int'(regs.vmin), code_now);
       expect_true(estimate == ENERGY_W'(exact), $sformatf(
                   "estimate %0d, exact %0d at code %0d", estimate, exact, code_now));
+    end
+
+    // With the registers steady, the estimate is never above the exact value of a code it may
+    // still show, those of the last twelve cycles. After reset the code is 0 until a window
+    // completes, so the estimate is zero from the first cycle.
+    exact_history[cycle%16] = longint'(ppl_energy_units(
+        regs.cap, regs.adc_lsb, int'(regs.vmin), code_now));
+    if (cycle - regs_changed >= 12) begin
+      longint bound;
+      bound = 0;
+      for (int back = 0; back < 12; back++) begin
+        int slot;
+        slot = int'(((cycle - back) % 16 + 16) % 16);
+        if (exact_history[slot] > bound) bound = exact_history[slot];
+      end
+      expect_true(longint'(estimate) <= bound, $sformatf(
+                  "estimate %0d above every exact value of the last 12 cycles (%0d), %0d after reset",
+                  estimate, bound, cycle - reset_released));
     end
 
     // debt one cycle after the counts
@@ -864,6 +884,7 @@ module tb_nrg;
     end
     load_before  = holdup_load_en;
     sample_valid = adc_valid && rst_n;
+    if (sample_valid) reset_samples++;
     sample_code  = int'(adc_code);
     @(posedge clk);
     cycle++;
@@ -905,6 +926,7 @@ module tb_nrg;
         granted = -1;
         window_reset();
         code_changed = cycle;
+        for (int i = 0; i < 16; i++) exact_history[i] = 0;
         if (!keep_requests) begin
           for (int r = 0; r < REQUESTERS; r++) requests[r].active = 1'b0;
         end
@@ -1373,6 +1395,7 @@ module tb_nrg;
       estimate_history[i] = 0;
       busy_history[i] = 1'b0;
     end
+    for (int i = 0; i < 16; i++) exact_history[i] = 0;
 
     // requests waiting through reset are not granted at the first edge
     requests[REQ_CMD] = '{active: 1'b1, kind: ADM_HOST_WRITE, amount: 1, stream: 0, since: 0};
@@ -1387,6 +1410,20 @@ module tb_nrg;
     expect_true(grants[REQ_CMD] == 1 && grants[REQ_BLK] == 1,
                 "requests held through reset were not granted after the estimate settled");
     keep_requests = 1'b0;
+
+    // no sample for the first 60 cycles after a reset: the estimate stays at zero from the first
+    // cycle, whatever the code before the reset
+    reset_cycles = 2;
+    run(2);
+    gap_left = 62;
+    forced_gap = 62;
+    reset_samples = 0;
+    run(50);
+    expect_true(reset_samples == 0 && estimate == '0, $sformatf(
+                "%0d samples and estimate %0d in the 50 cycles after reset", reset_samples, estimate));
+    forced_gap = 1;
+    gap_left = 0;
+    run(20);
 
     // window minimum over several samples
     value = regs;
