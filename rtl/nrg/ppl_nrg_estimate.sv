@@ -86,21 +86,33 @@ module ppl_nrg_estimate
     end
   end
 
+  // VMIN comes straight from the register file, so it is registered here next to the code. Its
+  // path to the estimate is still shorter than that of CAP and ADC_LSB through the scale.
+  logic [CODE_W-1:0] vmin_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vmin_q <= '0;
+    end else begin
+      vmin_q <= vmin;
+    end
+  end
+
   // difference of squares
   logic [SQUARES_W-1:0] squares_q;
   logic tag2_q;
   logic [CODE_W:0] code_minus;
   logic [CODE_W:0] code_plus;
 
-  assign code_minus = (CODE_W + 1)'(code_q) - (CODE_W + 1)'(vmin);
-  assign code_plus  = (CODE_W + 1)'(code_q) + (CODE_W + 1)'(vmin);
+  assign code_minus = (CODE_W + 1)'(code_q) - (CODE_W + 1)'(vmin_q);
+  assign code_plus  = (CODE_W + 1)'(code_q) + (CODE_W + 1)'(vmin_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       squares_q <= '0;
       tag2_q <= 1'b0;
     end else begin
-      squares_q <= (code_q > vmin) ? SQUARES_W'(code_minus) * SQUARES_W'(code_plus) : '0;
+      squares_q <= (code_q > vmin_q) ? SQUARES_W'(code_minus) * SQUARES_W'(code_plus) : '0;
       tag2_q <= tag1_q;
     end
   end

@@ -43,7 +43,8 @@ module ppl_nrg_health
   typedef enum logic [1:0] {
     CALC_MULTIPLY = 2'd0,
     CALC_CHECK = 2'd1,
-    CALC_DIVIDE = 2'd2
+    CALC_DIVIDE = 2'd2,
+    CALC_LOAD = 2'd3
   } calc_e;
 
   nrg_ht_phase_e phase_q;
@@ -60,6 +61,7 @@ module ppl_nrg_health
   logic [TIME_W-1:0] gap_q;
   logic [TIME_W-1:0] longest_gap_q;
   logic [TIME_W-1:0] cycles_q;
+  logic timed_q;
   logic [Q32_W-1:0] cap_measured_q;
   logic done_event_q;
   logic cap_write_q;
@@ -103,14 +105,17 @@ module ppl_nrg_health
     end
   end
 
-  // timed interval less the longest gap between samples, the last gap included
+  // Timed interval less the longest gap between samples, the last gap included. The last sample
+  // has already moved both into their registers, so the difference is taken in the cycle after it.
+  logic [TIME_W-1:0] timed_interval;
   logic [TIME_W-1:0] sample_gap;
   logic [TIME_W-1:0] longest_gap;
   logic [TIME_W-1:0] elapsed_next;
 
-  assign sample_gap   = (gap_q == '1) ? gap_q : gap_q + 1'b1;
-  assign longest_gap  = (sample_gap > longest_gap_q) ? sample_gap : longest_gap_q;
+  assign sample_gap = (gap_q == '1) ? gap_q : gap_q + 1'b1;
+  assign longest_gap = (sample_gap > longest_gap_q) ? sample_gap : longest_gap_q;
   assign elapsed_next = (elapsed_q == '1) ? elapsed_q : elapsed_q + 1'b1;
+  assign timed_interval = timed_q ? elapsed_q - longest_gap_q : '0;
 
   logic calc_finish;
 
@@ -169,6 +174,7 @@ module ppl_nrg_health
       gap_q <= '0;
       longest_gap_q <= '0;
       cycles_q <= '0;
+      timed_q <= 1'b0;
       done_event_q <= 1'b0;
     end else begin
       phase_q <= phase_next;
@@ -204,9 +210,7 @@ module ppl_nrg_health
           elapsed_q <= '0;
           gap_q <= '0;
           longest_gap_q <= '0;
-          if (sample_low) begin
-            cycles_q <= '0;
-          end
+          timed_q <= 1'b0;
         end
         HT_TIMING: begin
           elapsed_q <= elapsed_next;
@@ -216,11 +220,12 @@ module ppl_nrg_health
           end else begin
             gap_q <= sample_gap;
           end
-          if (sample_low) begin
-            cycles_q <= elapsed_next - longest_gap;
-          end
+          timed_q <= 1'b1;
         end
         HT_DIVIDE: begin
+          if (calc_q == CALC_LOAD) begin
+            cycles_q <= timed_interval;
+          end
           if (calc_finish && abort_reason == HT_REASON_NONE) begin
             done_q <= 1'b1;
           end
@@ -258,17 +263,20 @@ module ppl_nrg_health
       dividend_low_q <= '0;
       quotient_q <= '0;
     end else if (calc_start) begin
-      calc_q <= CALC_MULTIPLY;
+      calc_q <= CALC_LOAD;
       calc_count_q <= '0;
       product_q <= '0;
       multiplicand_q <= NUMERATOR_W'(load_current);
-      multiplier_q <= (phase_q == HT_TIMING) ? elapsed_next - longest_gap : '0;
       divisor_q <= '0;
       divisor_addend_q <= DENOMINATOR_W'(adc_lsb);
       divisor_multiplier_q <= thresh_high - thresh_low;
       quotient_q <= '0;
     end else if (phase_q == HT_DIVIDE) begin
       case (calc_q)
+        CALC_LOAD: begin
+          multiplier_q <= timed_interval;
+          calc_q <= CALC_MULTIPLY;
+        end
         CALC_MULTIPLY: begin
           if (multiplier_q[0]) begin
             product_q <= product_q + multiplicand_q;

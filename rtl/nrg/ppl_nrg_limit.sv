@@ -100,20 +100,48 @@ module ppl_nrg_limit
     end
   end
 
-  // estimate times headroom, and the health test bound
+  // estimate times headroom, each limb by the two bytes of the headroom, and the health test bound
+  localparam int unsigned BYTE_W = LIMB_W / 2;
+  localparam int unsigned HALF_PP_W = LIMB_W + BYTE_W;
+
   logic [ESTIMATE_LIMBS-1:0][LIMB_W-1:0] estimate_limb;
+  logic [ESTIMATE_LIMBS-1:0][HALF_PP_W-1:0] headroom_low;
+  logic [ESTIMATE_LIMBS-1:0][HALF_PP_W-1:0] headroom_high;
   logic [ESTIMATE_LIMBS-1:0][PP_W-1:0] headroom_product;
-  logic [ESTIMATE_LIMBS-1:0][PP_W-1:0] headroom_product_q;
+  logic [ESTIMATE_LIMBS-1:0][HALF_PP_W-1:0] headroom_low_q;
+  logic [ESTIMATE_LIMBS-1:0][HALF_PP_W-1:0] headroom_high_q;
   logic [MARGIN_W-1:0] margin_energy;
-  logic [ENERGY_W-1:0] test_bound_q;
-  logic active1_q;
+  logic [ENERGY_W-1:0] test_bound0_q;
+  logic active0_q;
 
   assign estimate_limb = estimate;
 
   for (genvar i = 0; i < ESTIMATE_LIMBS; i++) begin : g_headroom
-    assign headroom_product[i] = limb_product(estimate_limb[i], headroom);
+    assign headroom_low[i] = HALF_PP_W'(estimate_limb[i]) * HALF_PP_W'(headroom[BYTE_W-1:0]);
+    assign headroom_high[i] = HALF_PP_W'(estimate_limb[i]) * HALF_PP_W'(headroom[LIMB_W-1:BYTE_W]);
+    assign headroom_product[i] = PP_W'(headroom_low_q[i]) + (PP_W'(headroom_high_q[i]) << BYTE_W);
   end
+
   assign margin_energy = {ht_margin, {(CEILING_UNIT_SHIFT) {1'b0}}};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      headroom_low_q <= '0;
+      headroom_high_q <= '0;
+      test_bound0_q <= '0;
+      active0_q <= 1'b0;
+    end else begin
+      headroom_low_q <= headroom_low;
+      headroom_high_q <= headroom_high;
+      test_bound0_q <= (low_energy > ENERGY_W'(margin_energy))
+          ? low_energy - ENERGY_W'(margin_energy) : '0;
+      active0_q <= ht_active;
+    end
+  end
+
+  logic [ESTIMATE_LIMBS-1:0][PP_W-1:0] headroom_product_q;
+  logic [ENERGY_W-1:0] test_bound_q;
+  logic active1_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -122,9 +150,8 @@ module ppl_nrg_limit
       active1_q <= 1'b0;
     end else begin
       headroom_product_q <= headroom_product;
-      test_bound_q <= (low_energy > ENERGY_W'(margin_energy))
-          ? low_energy - ENERGY_W'(margin_energy) : '0;
-      active1_q <= ht_active;
+      test_bound_q <= test_bound0_q;
+      active1_q <= active0_q;
     end
   end
 
@@ -208,6 +235,8 @@ module ppl_nrg_limit
       $stable(estimate), 2
   ) && $past(
       $stable(estimate), 3
+  ) && $past(
+      $stable(estimate), 4
   ) |-> ceiling_q <= estimate);
   a_reserve_positive :
   assert property (@(posedge clk) disable iff (!rst_n) reserve_q[LIM_ZERO] >= 0);

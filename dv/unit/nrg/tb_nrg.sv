@@ -489,8 +489,8 @@ module tb_nrg;
     // With the registers steady, the estimate is never above the exact value of a code it may
     // still show, those of the last twelve cycles. After reset the code is 0 until a window
     // completes, so the estimate is zero from the first cycle.
-    exact_history[cycle%16] = longint'(ppl_energy_units(
-        regs.cap, regs.adc_lsb, int'(regs.vmin), code_now));
+    exact_history[cycle%16] =
+        longint'(ppl_energy_units(regs.cap, regs.adc_lsb, int'(regs.vmin), code_now));
     if (cycle - regs_changed >= 12) begin
       longint bound;
       bound = 0;
@@ -501,7 +501,10 @@ module tb_nrg;
       end
       expect_true(longint'(estimate) <= bound, $sformatf(
                   "estimate %0d above every exact value of the last 12 cycles (%0d), %0d after reset",
-                  estimate, bound, cycle - reset_released));
+                  estimate,
+                  bound,
+                  cycle - reset_released
+                  ));
     end
 
     // debt one cycle after the counts
@@ -513,17 +516,22 @@ module tb_nrg;
     // right after reset the debt rises from zero to the value of the registers, never above it
     if (cycle - reset_released < 6 && regs_changed < reset_released) begin
       expect_true(longint'(debt) <= debt_register(debt_model_before), $sformatf(
-                  "debt %0d above its reference %0d %0d cycles after reset", debt,
-                  debt_register(debt_model_before), cycle - reset_released));
+                  "debt %0d above its reference %0d %0d cycles after reset",
+                  debt,
+                  debt_register(
+                      debt_model_before
+                  ),
+                  cycle - reset_released
+                  ));
     end
 
-    // ceiling four cycles after the estimate
-    if (cycle - regs_changed >= 16 && cycle - reset_released >= 8) begin
+    // ceiling five cycles after the estimate
+    if (cycle - regs_changed >= 16 && cycle - reset_released >= 9) begin
       longint past_estimate;
       longint expected_ceiling;
-      past_estimate = estimate_history[(cycle-4)%8];
+      past_estimate = estimate_history[(cycle-5)%8];
       expected_ceiling = (past_estimate * longint'(regs.headroom)) >> 16;
-      if (busy_history[(cycle-4)%8]) begin
+      if (busy_history[(cycle-5)%8]) begin
         longint low_energy;
         longint bound;
         low_energy = longint
@@ -579,7 +587,13 @@ module tb_nrg;
     end
     expect_true(close_gnt == close_granted, $sformatf(
                 "close grant %0d, rule gives %0d (debt %0d, ceiling %0d, stream %0d, live %0d)",
-                close_gnt, close_granted, debt_now, ceiling_units, close_stream, close_live));
+                close_gnt,
+                close_granted,
+                debt_now,
+                ceiling_units,
+                close_stream,
+                close_live
+                ));
     if (close_active && !close_granted) close_held_cycles++;
     expected = '0;
     for (int i = 0; i < REQUESTERS; i++) begin
@@ -625,7 +639,7 @@ module tb_nrg;
     debt_model_before = debt_units(applied);
     if (close_granted) begin
       apply_change(applied, close_change(close_stream, close_live));
-      close_active = 1'b0;
+      close_active  = 1'b0;
       close_granted = 1'b0;
       headers_owed++;
       close_grants++;
@@ -665,7 +679,7 @@ module tb_nrg;
       if (promised.buffered[s] > 0) begin
         close_active = 1'b1;
         close_stream = s;
-        close_live = pick(1, (promised.buffered[s] < 16) ? int'(promised.buffered[s]) : 16);
+        close_live   = pick(1, (promised.buffered[s] < 16) ? int'(promised.buffered[s]) : 16);
         promised.buffered[s] -= close_live;
       end
     end
@@ -885,7 +899,7 @@ module tb_nrg;
     load_before  = holdup_load_en;
     sample_valid = adc_valid && rst_n;
     if (sample_valid) reset_samples++;
-    sample_code  = int'(adc_code);
+    sample_code = int'(adc_code);
     @(posedge clk);
     cycle++;
 
@@ -1413,16 +1427,17 @@ module tb_nrg;
 
     // no sample for the first 60 cycles after a reset: the estimate stays at zero from the first
     // cycle, whatever the code before the reset
-    reset_cycles = 2;
+    reset_cycles  = 2;
     run(2);
     gap_left = 62;
     forced_gap = 62;
     reset_samples = 0;
     run(50);
     expect_true(reset_samples == 0 && estimate == '0, $sformatf(
-                "%0d samples and estimate %0d in the 50 cycles after reset", reset_samples, estimate));
+                "%0d samples and estimate %0d in the 50 cycles after reset", reset_samples, estimate
+                ));
     forced_gap = 1;
-    gap_left = 0;
+    gap_left   = 0;
     run(20);
 
     // window minimum over several samples
@@ -1522,14 +1537,21 @@ module tb_nrg;
       expect_true(grants[r] > 50, $sformatf("requester %0d granted only %0d times", r, grants[r]));
     end
     expect_true(held_cycles > 1000, $sformatf("only %0d held request cycles", held_cycles));
-    expect_true(close_grants > 50 && close_raising_grants > 10 && close_dump_grants > 10 &&
-                    close_held_cycles > 100 && close_return_waits > 10, $sformatf(
-                "closes: %0d granted, %0d raising the debt, %0d in a dump, %0d held cycles, %0d behind a return",
-                close_grants, close_raising_grants, close_dump_grants, close_held_cycles,
-                close_return_waits));
-    $display("closes: %0d granted, %0d raising the debt, %0d in a dump, %0d held cycles, %0d behind a return",
-             close_grants, close_raising_grants, close_dump_grants, close_held_cycles,
-             close_return_waits);
+    expect_true(
+        close_grants > 50 && close_raising_grants > 10 && close_dump_grants > 10 &&
+                    close_held_cycles > 100 && close_return_waits > 10,
+        $sformatf(
+        "closes: %0d granted, %0d raising the debt, %0d in a dump, %0d held cycles, %0d behind a return",
+        close_grants,
+        close_raising_grants,
+        close_dump_grants,
+        close_held_cycles,
+        close_return_waits
+        ));
+    $display(
+        "closes: %0d granted, %0d raising the debt, %0d in a dump, %0d held cycles, %0d behind a return",
+        close_grants, close_raising_grants, close_dump_grants, close_held_cycles,
+        close_return_waits);
     $display(
         "admission: grants cmd %0d gc %0d blk %0d, held request cycles %0d, held events %0d, low cycles %0d",
         grants[0], grants[1], grants[2], held_cycles, held_events, low_cycles);
