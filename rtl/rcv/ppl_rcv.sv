@@ -705,9 +705,20 @@ module ppl_rcv
   end
 
   // log writer: the format start, or where the recovered log continues
+  // The new mount number is registered, since its compare and increment would otherwise run into
+  // the log writer. Both inputs are final long before the log resumes.
   logic [31:0] mount_base;
+  logic [31:0] new_mount_q;
 
   assign mount_base = (anchor.mount > max_mount) ? anchor.mount : max_mount;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      new_mount_q <= '0;
+    end else begin
+      new_mount_q <= mount_base + 1'b1;
+    end
+  end
 
   always_comb begin
     resume_valid = format_resume_valid;
@@ -730,7 +741,7 @@ module ppl_rcv
       resume_format = 1'b0;
       resume_page_no = end_page_no;
       resume_seq = resume_seq_mount;
-      resume_mount = mount_base + 1'b1;
+      resume_mount = new_mount_q;
       resume_position = end_position;
       resume_start_page_no = anchor.start_page_no;
       resume_start_seq = anchor.start_seq;
@@ -809,6 +820,9 @@ module ppl_rcv
   assign dram_error = dram_error_q;
 
   // verilog_format: off
+  a_mount_number_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resume_valid && mount_mode_q |-> new_mount_q == mount_base + 1'b1);
   a_mounted_stays :
   assert property (@(posedge clk) disable iff (!rst_n) mounted |=> mounted);
   a_command_only_when_idle :

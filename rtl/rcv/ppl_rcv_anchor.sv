@@ -511,8 +511,8 @@ module ppl_rcv_anchor
         // pair is read out in one cycle and compared in the next, so the scan runs one step past
         // the last pair.
         AS_PICK: begin
-          pick_valid_q <= (32'(scan_q) < PAIRS) && pair_valid_q[scan_pair] && !tried_q[scan_pair];
-          pick_pair_q <= scan_pair_full;
+          pick_valid_q  <= (32'(scan_q) < PAIRS) && pair_valid_q[scan_pair] && !tried_q[scan_pair];
+          pick_pair_q   <= scan_pair_full;
           pick_number_q <= pair_number_q[scan_pair];
           if (pick_valid_q && (!chosen_valid_q || pick_number_q > chosen_number_q)) begin
             chosen_valid_q <= 1'b1;

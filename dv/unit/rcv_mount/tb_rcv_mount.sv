@@ -285,7 +285,7 @@ module tb_rcv_mount;
     int die;
   } wpos_t;
 
-  mask_t log_mask[LOG_SBS];
+  mask_t log_mask  [LOG_SBS];
   mask_t known_mask[LOG_SBS];
   localparam int KNOWN_AT = 64 + 8 * LOG_SBS + 4;
 
@@ -675,7 +675,8 @@ module tb_rcv_mount;
     for (int p = 0; p <= top; p++) begin
       a.anchor_no = 64'(10 + SLC + p);
       put_anchor(2 * pair, p, a, (p == top) ? newest_damage : 0);
-      if (!(anchor_mode == 3 && p == top)) put_anchor(2 * pair + 1, p, a, (p == top) ? newest_damage : 0);
+      if (!(anchor_mode == 3 && p == top))
+        put_anchor(2 * pair + 1, p, a, (p == top) ? newest_damage : 0);
     end
     anchor_expect = a;
     anchor_pair_expect = pair;
@@ -813,8 +814,11 @@ module tb_rcv_mount;
       best = -1;
       for (int s = (prev > WINDOW ? prev - WINDOW : 0); s <= prev + WINDOW + 1; s++) begin
         trailer_t t;
-        if (s < wrap_at && trailer_of(wkey(rwalk[s]), t) && t.page_no == expected &&
-            !rejected.exists(s)) begin
+        if (s < wrap_at && trailer_of(
+                wkey(rwalk[s]), t
+            ) && t.page_no == expected && !rejected.exists(
+                s
+            )) begin
           if (best < 0 || t.mount >= bt.mount) begin
             best = s;
             bt   = t;
@@ -1107,8 +1111,12 @@ module tb_rcv_mount;
         rb.addr  = longint'(dram_req.ar.addr);
         rb.beats = int'(dram_req.ar.len) + 1;
         if (unanswered_in(rb.addr, rb.beats) >= 0)
-          fail($sformatf("map read of LPA %0d before the response of its replay write",
-                         unanswered_in(rb.addr, rb.beats)));
+          fail($sformatf(
+               "map read of LPA %0d before the response of its replay write",
+               unanswered_in(
+                   rb.addr, rb.beats
+               )
+               ));
         rb.sent  = 0;
         rb.due   = cycle + latency();
         rb.error = read_bursts == read_error_burst;
@@ -1151,8 +1159,12 @@ module tb_rcv_mount;
                  "segment copy over LPA %0d while its replay write is in flight", map_ops[i].lpa));
         end
         if (unanswered_in(wb.addr, wb.beats) >= 0)
-          fail($sformatf("segment copy over LPA %0d before the response of its replay write",
-                         unanswered_in(wb.addr, wb.beats)));
+          fail($sformatf(
+               "segment copy over LPA %0d before the response of its replay write",
+               unanswered_in(
+                   wb.addr, wb.beats
+               )
+               ));
         aw_q.push_back(wb);
       end
       if (dram_req.w_valid && w_ready_q) begin
@@ -1526,7 +1538,9 @@ module tb_rcv_mount;
     if (rst_n) begin
       expect_true(!hold_log && hold_low_cycle >= 0, $sformatf(
                   "MOUNTED at cycle %0d while the log is held (held %0d cycles after it started)",
-                  cycle, hold_cycles));
+                  cycle,
+                  hold_cycles
+                  ));
     end
   end
 
@@ -1985,7 +1999,7 @@ module tb_rcv_mount;
     run_mount("bad log dies and many block events", k, 0);
     default_knobs(k);
     k.bad_log_dies = 1;
-    k.known_dies = 1;
+    k.known_dies   = 1;
     run_mount("dies gone bad in the current pass, named by the anchor", k, 0);
     // a replay longer than the probe table, so its entries are reused
     default_knobs(k);
@@ -2103,7 +2117,7 @@ module tb_rcv_mount;
     run_mount("one mirror missing", k, 0);
     default_knobs(k);
     k.anchor_mode = 4;
-    k.known_dies = 1;
+    k.known_dies  = 1;
     run_mount("newest anchor's known-bad masks damaged", k, 0);
   endtask
 
@@ -2168,8 +2182,9 @@ module tb_rcv_mount;
                 $sformatf("mount in the fatal state: state %0d error %0d", rcv_state, rcv_error));
     repeat (200) begin
       @(negedge clk);
-      expect_true(!rq_valid && !rcv_req_valid && !dram_req.ar_valid && !dram_req.aw_valid &&
-                      !resume_valid, "activity after a mount refused in the fatal state");
+      expect_true(
+          !rq_valid && !rcv_req_valid && !dram_req.ar_valid && !dram_req.aw_valid && !resume_valid,
+          "activity after a mount refused in the fatal state");
     end
     expect_true(flash_reads == 0 && resumes == 0, "a refused mount read the flash");
     $display("tb_rcv_mount: mount refused in the fatal state passed");
@@ -2204,9 +2219,10 @@ module tb_rcv_mount;
     expect_true(!mounted && rcv_state == 4'd6, "the fault falls in the last step");
     outside_fatal = 1'b1;
     repeat (3) @(negedge clk);
-    expect_true(mount_failed && !mounted && !mounting && rcv_state == STATE_FAILED &&
-                    rcv_error == ERROR_FATAL, $sformatf(
-                "fatal fault in the last step: state %0d error %0d", rcv_state, rcv_error));
+    expect_true(
+        mount_failed && !mounted && !mounting && rcv_state == STATE_FAILED &&
+                    rcv_error == ERROR_FATAL,
+        $sformatf("fatal fault in the last step: state %0d error %0d", rcv_state, rcv_error));
     repeat (2000) @(negedge clk);
     expect_true(!mounted && mount_failed, "MOUNTED after a fatal fault in the last step");
     $display("tb_rcv_mount: fatal fault in the last step passed");
