@@ -977,9 +977,10 @@ The log writer stages records in SRAM and assembles 64 KiB pages in the log
 page buffers in DRAM, from which the sequencers program them. Deltas and block
 events are numbered with one 64-bit sequence in arrival order. The open page
 takes its page number when a snapshot attaches to it or when it closes. It is
-closed when it is full, when a snapshot is due and cannot attach to it, on a
-flush, or after ``IDLE_CLOSE`` cycles (4,096) in which no record has arrived,
-so that the records of a quiet spell become durable. The idle close waits
+closed when it is full, when a snapshot is due and cannot attach to it, when
+a summary or commit page is due while it already holds a number, on a flush,
+or after ``IDLE_CLOSE`` cycles (4,096) in which no record has arrived, so that
+the records of a quiet spell become durable. The idle close waits
 while the log is short (section Log space). The page's CRC-32C is computed as
 it streams into its buffer, and the trailer goes at offset 65,472.
 
@@ -1035,7 +1036,8 @@ Log space
 
 Free log space (``LOG_FREE``) is counted in positions, one page each: the rest
 of the write position's superblock and every other log superblock outside the
-ring from the replay start to the writer that has been erased. A superblock
+ring from the newest durable anchor's replay start to the writer that has been
+erased. A superblock
 still waiting for its erase is not counted, because a dump erases nothing.
 The count is summed over the log superblocks one per cycle, so it lags the
 write position by up to one page.
@@ -1142,8 +1144,10 @@ Anchors
 Anchors are written in SLC mode to superblock 0, each to the same page of a
 mirror pair of dies (dies 2k and 2k+1, which sit on different channels). When
 a pair's blocks are full, the next good pair is erased and used. A block that
-holds the newest durable anchor is never erased. A failure in superblock 0
-marks the die bad there and the next good die not in a pair takes its place.
+holds the newest durable anchor is never erased. A failed anchor program
+marks its die bad in superblock 0, and the anchor is written again on the
+next pair whose dies are both good, which is erased first. When no such pair
+is left, the block becomes fatal.
 Each anchor also carries the bad-die masks of the log superblocks, each as it
 was when the writer last entered that superblock after its erase. A die that
 goes bad inside a pass of the log reaches the anchor only with the next erase
