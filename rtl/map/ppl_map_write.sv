@@ -34,6 +34,11 @@ module ppl_map_write #(
   import ppl_map_pkg::*;
 
   localparam int unsigned UNACKED_DEPTH = EARLY_MAX + 2 * ENTRIES;
+  // The interconnect takes write data a cycle after its address, so a data beat waits two cycles
+  // here. Two entries would then halve the write rate.
+  localparam int unsigned CHANNEL_DEPTH = 4;
+  localparam int unsigned PAIR_DEPTH = 2 * CHANNEL_DEPTH;
+  localparam int unsigned AHEAD_W = $clog2(PAIR_DEPTH + 1);
 
   // write queue, split onto the address and data channels
   logic   in_ready;
@@ -63,7 +68,7 @@ module ppl_map_write #(
   );
 
   ppl_fifo #(
-      .DEPTH (2),
+      .DEPTH (CHANNEL_DEPTH),
       .data_t(beat_t)
   ) u_aw (
       .clk(clk),
@@ -78,7 +83,7 @@ module ppl_map_write #(
   );
 
   ppl_fifo #(
-      .DEPTH (2),
+      .DEPTH (CHANNEL_DEPTH),
       .data_t(write_data_t)
   ) u_w (
       .clk(clk),
@@ -98,8 +103,8 @@ module ppl_map_write #(
   logic aw_take;
   logic w_take;
   logic b_take;
-  logic [2:0] aw_ahead_q;
-  logic [2:0] w_ahead_q;
+  logic [AHEAD_W-1:0] aw_ahead_q;
+  logic [AHEAD_W-1:0] w_ahead_q;
   logic pair;
   logic pair_valid;
   logic pair_early;
@@ -119,13 +124,13 @@ module ppl_map_write #(
       aw_ahead_q <= '0;
       w_ahead_q  <= '0;
     end else begin
-      aw_ahead_q <= aw_ahead_q + 3'(aw_take) - 3'(pair);
-      w_ahead_q  <= w_ahead_q + 3'(w_take) - 3'(pair);
+      aw_ahead_q <= aw_ahead_q + AHEAD_W'(aw_take) - AHEAD_W'(pair);
+      w_ahead_q  <= w_ahead_q + AHEAD_W'(w_take) - AHEAD_W'(pair);
     end
   end
 
   ppl_fifo #(
-      .DEPTH (8),
+      .DEPTH (PAIR_DEPTH),
       .data_t(logic)
   ) u_pair (
       .clk(clk),
@@ -197,6 +202,9 @@ module ppl_map_write #(
   assert property (@(posedge clk) disable iff (!rst_n) b_take |-> kind_valid);
   a_kind_room :
   assert property (@(posedge clk) disable iff (!rst_n) write_pop |-> kind_in_ready);
+  a_ahead_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_ahead_q <= AHEAD_W'(PAIR_DEPTH) && w_ahead_q <= AHEAD_W'(PAIR_DEPTH));
   a_pair_known :
   assert property (@(posedge clk) disable iff (!rst_n) pair |-> pair_valid);
   a_early_bound :

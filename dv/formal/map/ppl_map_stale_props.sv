@@ -1,7 +1,7 @@
 module ppl_map_stale_props
   import ppl_pkg::*;
 #(
-    parameter int unsigned WRITES_AHEAD = 4,
+    parameter int unsigned WRITES_AHEAD = 16,
     localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES),
     localparam int unsigned WORD_W = $clog2(BEAT_BYTES / (ENTRY_W / 8)),
     localparam int unsigned AHEAD_W = $clog2(WRITES_AHEAD + 1),
