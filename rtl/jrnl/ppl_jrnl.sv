@@ -135,7 +135,10 @@ module ppl_jrnl
   localparam int unsigned INDEX_W = clog2_min1(LOG_SBS);
 
   // the replay start moves only at the end of a round, so the log must hold two rounds and a dump
-  if (log_positions(Cfg) < 2 * round_pages(Cfg) + dump_record_pages(Cfg) + 2) begin : g_log_too_short
+  localparam int unsigned LOG_ROOM = log_positions(Cfg);
+  localparam int unsigned LOG_NEED = 2 * round_pages(Cfg) + dump_record_pages(Cfg) + 2;
+
+  if (LOG_ROOM < LOG_NEED) begin : g_log_too_short
     $error("the log superblocks hold fewer positions than two checkpoint rounds and a dump");
   end
 

@@ -219,7 +219,9 @@ module tb_map;
   always @(posedge clk) begin
     if (rst_n && replay_written) begin
       replay_writes_seen++;
-      if (!(dram_rsp.b_valid && dram_req.b_ready)) fail("replay write reported without a write response");
+      if (!(dram_rsp.b_valid && dram_req.b_ready)) begin
+        fail("replay write reported without a write response");
+      end
     end
   end
 
@@ -1459,8 +1461,11 @@ module tb_map;
     repeat (4 * LATENCY) @(posedge clk);
     // every replay write reports its response once, and nothing else does
     if (replays_sent - sent_before != 300 || replay_writes_seen - seen_before != 300) begin
-      fail($sformatf("%0d replays sent, %0d replay write responses reported", replays_sent - sent_before,
-                     replay_writes_seen - seen_before));
+      fail($sformatf(
+           "%0d replays sent, %0d replay write responses reported",
+           replays_sent - sent_before,
+           replay_writes_seen - seen_before
+           ));
     end
     // nothing reads the map while replay runs, so the reads come after it
     for (int i = 0; i < 100; i++) push_read(window_lpa());
@@ -1629,8 +1634,10 @@ module tb_map;
         if (!intake_idle) busy_cycles++;
       end
       if (busy_cycles != 0) begin
-        fail($sformatf("intake busy in %0d of 1000 cycles late in a dump with only refused descriptors arriving",
-                       busy_cycles));
+        fail($sformatf(
+             "intake busy in %0d of 1000 cycles late in a dump with refused descriptors only",
+             busy_cycles
+             ));
       end
     end
     gen_rate = 0;
@@ -1678,9 +1685,11 @@ module tb_map;
     if (model.dump_after_fatal == 0) fail("no dump commit ran after the fatal error");
     // a tag left in the map by an install reported as failed names a slot nobody will dump
     for (int unsigned l = 0; l < LPAS; l++) begin
-      if (entry_is_tag(dram[l]) && wb_install_failed[entry_slot(dram[l])]) begin
-        fail($sformatf("lpa %0d holds the tag of slot %0d, whose install was reported failed", l,
-                       entry_slot(dram[l])));
+      slot_t held_slot;
+      held_slot = entry_slot(dram[l]);
+      if (entry_is_tag(dram[l]) && wb_install_failed[held_slot]) begin
+        fail($sformatf(
+             "lpa %0d holds the tag of slot %0d, whose install was reported failed", l, held_slot));
       end
     end
     $display("  %0d ops retired by their own write after the fatal error",
