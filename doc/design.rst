@@ -1236,8 +1236,9 @@ Debt bookkeeping
 ``ppl_nrg`` keeps the debt of :doc:`interface` (section Debt and admission) in
 a register that events add to and subtract from. It keeps the counts ``B_s``
 and ``R`` with their remainders modulo 16 and 4,092, so the ceiling terms
-change only when a remainder wraps. The internal sum is wide enough never to
-overflow, and ``DEBT`` shows it saturated to 48 bits. Cost registers are
+change only when a remainder wraps, and the count ``C`` of closed stripes.
+The internal sum is wide enough never to overflow, and ``DEBT`` shows it
+saturated to 48 bits. Cost registers are
 locked while mounted, so every cost leaves the debt exactly as it entered.
 
 .. list-table::
@@ -1251,10 +1252,14 @@ locked while mounted, so every cost leaves the debt exactly as it entered.
        die erase
      - ``ppl_nrg``
      - Its cost, in the grant cycle
+   * - Stripe of a host or dump stream closed
+     - ``ppl_wbuf``, as a request that ``ppl_nrg`` grants
+     - ``B_s`` falls by the live units and ``C`` rises by one, in the grant
+       cycle
    * - Stripe of a host or dump stream handed to the scheduler
      - ``ppl_wbuf`` and ``ppl_fop``, both when the scheduler takes the header
-     - ``B_s`` falls by the live units, program cost added. A GC stripe adds
-       nothing here, since its program was admitted
+     - ``C`` falls by one, program cost added. A GC stripe adds nothing here,
+       since its program was admitted
    * - GC stripe placed again after its program failed
      - ``ppl_fop``, when it takes the header
      - Program cost added again, since the failure removed it
@@ -1266,7 +1271,8 @@ locked while mounted, so every cost leaves the debt exactly as it entered.
      - ``B_s`` and ``R`` fall by one
    * - Failed program
      - ``ppl_wbuf``, ``ppl_fop``
-     - Program cost removed, ``B_s`` rises by the live units
+     - Program cost removed, ``B_s`` rises by the live units, which a new
+       close takes out again before the stripe is placed again
    * - Host lookup without a PPA
      - ``ppl_map``
      - ``COST_READ`` removed
@@ -1286,7 +1292,13 @@ locked while mounted, so every cost leaves the debt exactly as it entered.
 Admission serves ``ppl_cmd``, ``ppl_gc`` and ``ppl_blk`` round robin with at
 most one grant per cycle, and adds the cost in the grant cycle. Erases need
 ``ERASE_MARGIN`` more room, so they are the first steps held as the debt
-rises.
+rises. A stripe close from ``ppl_wbuf`` (``close_req_valid``, its stream and
+live units, held until ``close_gnt``) is decided from the stream's remainder
+before the cycle's events. It is granted ahead of the other requests when it
+costs nothing, during a dump, or when ``STRIPE`` more fits under the ceiling,
+and no other request is granted in that cycle. A close also waits while the
+units of a failed program are still on their way into ``B_s`` (up to six
+cycles), since the close may hold them and the count must not go below zero.
 
 Health test
 ~~~~~~~~~~~
@@ -1378,7 +1390,7 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
 
 1. Anchor search, map fill and table layout, side by side. Recovery reads the
    first unit of page 0 of superblock 0 on every die into staging and checks
-   each anchor's magic, CRC and mask CRC. The pair whose page 0 anchor has the
+   each anchor's magic and CRC and the CRC of each of its two mask sets. The pair whose page 0 anchor has the
    highest ``anchor_no`` was started last. Recovery finds the last programmed
    page of that pair by a binary search on the erased flag of both mirrors,
    reads both mirrors of that page and of the page before it, and takes the
@@ -1436,7 +1448,8 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
    number seen in the anchor and in every trailer read. The log continues at
    the first position after the last programmed position of the final window,
    searched down from ``W + 1`` positions after the page accepted last, and
-   skipping dies that the anchor or a replayed record or summary marks bad.
+   skipping dies that the anchor's walk or known-bad masks, a replayed record
+   or a summary marks bad.
    Only superblocks in which a page numbered from the replay start on was
    found count, because a superblock ahead of the writer can still hold pages
    of the pass before the replay start until it is erased, and the writer
@@ -1454,11 +1467,14 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
    short completes a checkpoint round, moves the replay start and frees log
    superblocks before the host gets in (section Log space).
 
-A power-fail or a DRAM error in steps 1 to 5 stops the mount. Recovery stops
-every step, waits until nothing is owed by DRAM, the flash or the map
-(including the responses of replay writes), and then sets
-``STATUS.MOUNT_FAILED`` with the reason. A power-fail in step 6 ends the mount
-at once, since the log writer is already running.
+A power-fail, a DRAM error or a fatal fault of another unit in steps 1 to 5
+stops the mount. Recovery stops every step, waits until nothing is owed by
+DRAM, the flash or the map (including the responses of replay writes), and
+then sets ``STATUS.MOUNT_FAILED`` with the reason. A power-fail or a fatal
+fault in step 6 ends the mount at once, since the log writer is already
+running. A mount requested while the block is fatal fails at once with
+``RERR_FATAL`` and touches nothing, because the map drops the replay writes
+of a fatal block.
 
 Recovery writes nothing to flash before step 6, so a cut during replay leaves
 the state that the next mount finds. Each mount raises the mount number, and
