@@ -650,7 +650,8 @@ top-level ports are in :doc:`interface`.
      - in, push
      - ``ppl_map``
      - Write response of a replay. A replay retires when its write is taken,
-       before the response
+       before the response. After a fatal error a dropped replay gives a pulse
+       too
    * - ``stage_*``
      - out, in
      - ``ppl_jrnl``
@@ -1600,7 +1601,11 @@ Every later map operation except those of the dump source is dropped with
 was issued before ``fatal`` set retires by its own write response instead,
 with its slot event, delta and completion as usual. Its entry has changed, and
 dropping it would leave a tag in the map for a slot the write buffer never
-holds. A slot whose commit was
+holds. A replay retires when its write is taken, so one taken before
+``fatal`` set retires normally. A replay dropped after it writes nothing, and
+``ppl_map`` still gives its ``replay_written`` pulse, in a cycle with no write
+response, so that recovery's count of replays issued and answered meets and
+the mount can end. A slot whose commit was
 dropped stays live and is written again by the dump. A log page that exceeds
 the rewrite limit also sets ``fatal``.
 

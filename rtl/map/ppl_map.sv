@@ -316,6 +316,7 @@ module ppl_map #(
   logic b_error;
   logic b_pop;
   logic replay_taken;
+  logic replay_answered;
   logic write_fault;
   retire_t head;
 
@@ -340,7 +341,7 @@ module ppl_map #(
       .resp_pop(b_pop),
       .replay_taken(replay_taken),
       .replay_retire(retire && head.early),
-      .replay_written(replay_written),
+      .replay_written(replay_answered),
       .early_full(early_full),
       .fault(write_fault)
   );
@@ -399,7 +400,7 @@ module ppl_map #(
   assign b_pop = retire && head.write && !head.early;
   // An op whose write went out before the fatal has changed its entry, so its own response decides.
   // Dropping it would leave a tag in the map for a slot the write buffer never holds.
-  assign retire_error = head.error || ((head.write && !head.early) ? b_error :
+  assign retire_error = head.error || (head.write ? (!head.early && b_error) :
       (fatal_q && head.src != MSRC_DUMP));
   assign delta_out = !retire_error && head.delta_valid;
   assign sevt_out = retire_error ? (head.op == MOP_INSTALL || head.op == MOP_COMMIT) :
@@ -493,6 +494,23 @@ module ppl_map #(
       .hrd_sts_ok(hrd_sts_ok)
   );
 
+  // A replay dropped after the fatal writes nothing, so it is counted as answered here, which lets
+  // recovery's count of replays issued and answered meet. A pulse that meets a write response waits.
+  logic replay_dropped;
+  logic [COUNT_W-1:0] drops_owed_q;
+
+  assign replay_dropped = retire && (head.op == MOP_REPLAY) && !head.write;
+  assign replay_written = replay_answered || (drops_owed_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drops_owed_q <= '0;
+    end else begin
+      drops_owed_q <= drops_owed_q + COUNT_W'(replay_dropped) -
+          COUNT_W'(!replay_answered && (drops_owed_q != '0));
+    end
+  end
+
   // expected records not produced
   assign rec_drop_count = 16'd1;
   assign fatal = fatal_q;
@@ -511,6 +529,10 @@ module ppl_map #(
   assert property (@(posedge clk) disable iff (!rst_n) read_data_in_valid |-> word_valid);
   a_retire_room :
   assert property (@(posedge clk) disable iff (!rst_n) eval_valid |-> retire_in_ready);
+  a_drops_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) drops_owed_q <= COUNT_W'(ENTRIES));
+  a_drop_after_fatal :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_dropped |-> fatal_q);
   a_inflight_bound :
   assert property (@(posedge clk) disable iff (!rst_n) inflight_q <= COUNT_W'(ENTRIES));
   a_credit_bound :

@@ -219,7 +219,8 @@ module tb_map;
   always @(posedge clk) begin
     if (rst_n && replay_written) begin
       replay_writes_seen++;
-      if (!(dram_rsp.b_valid && dram_req.b_ready)) begin
+      // after the fatal a dropped replay is reported without a write
+      if (!(dram_rsp.b_valid && dram_req.b_ready) && !fatal) begin
         fail("replay write reported without a write response");
       end
     end
@@ -1652,6 +1653,8 @@ module tb_map;
   // DRAM error response on a commit's read or write
   task automatic dram_error_test(err_mode_e mode);
     int unsigned start;
+    int unsigned sent_before;
+    int unsigned seen_before;
     phase = (mode == ERR_COMMIT_READ) ? "read error" : "write error";
     rough();
     p_media_error = 0;
@@ -1681,7 +1684,20 @@ module tb_map;
     wait_cycles(2000);
     if (!fatal) fail("no fatal after a DRAM error");
     gen_rate = 0;
+    // replays after the fatal are dropped, and each still reports once, so recovery's count meets
+    sent_before = replays_sent;
+    seen_before = replay_writes_seen;
+    replay_base = 11500;
+    for (int i = 0; i < 40; i++) generate_replay();
     drain(1'b0);
+    repeat (4 * LATENCY) @(posedge clk);
+    if (replays_sent - sent_before != 40 || replay_writes_seen - seen_before != 40) begin
+      fail($sformatf(
+           "%0d replays sent after the fatal, %0d reported",
+           replays_sent - sent_before,
+           replay_writes_seen - seen_before
+           ));
+    end
     if (model.dump_after_fatal == 0) fail("no dump commit ran after the fatal error");
     // a tag left in the map by an install reported as failed names a slot nobody will dump
     for (int unsigned l = 0; l < LPAS; l++) begin
