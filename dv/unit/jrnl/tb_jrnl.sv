@@ -32,9 +32,9 @@ module tb_jrnl;
   localparam logic [39:0] MAP_END = MAP_BASE + 40'(((CFG.lpas * 4 + 31) / 32) * 32);
 
   typedef struct packed {
-    logic [SB_W-1:0] sb;
+    logic [SB_W-1:0]   sb;
     logic [PAGE_W-1:0] page;
-    logic [DIE_W-1:0] die;
+    logic [DIE_W-1:0]  die;
   } pos_t;
 
   typedef logic [MAX_DIES-1:0] mask_t;
@@ -152,102 +152,102 @@ module tb_jrnl;
   logic [255:0] stage_rd_data;
 
   ppl_jrnl #(
-    .Cfg(CFG),
-    .IDLE_CLOSE(IDLE_CLOSE)
+      .Cfg(CFG),
+      .IDLE_CLOSE(IDLE_CLOSE)
   ) dut (
-    .clk(clk),
-    .rst_n(rst_n),
-    .snap_interval(snap_interval),
-    .log_reserve(log_reserve),
-    .map_base(MAP_BASE),
-    .log_base(LOG_BASE[39:12]),
-    .pad_addr(PAD_BASE[39:12]),
-    .resume_valid(resume_valid),
-    .resume_format(resume_format),
-    .resume_page_no(resume_page_no),
-    .resume_seq(resume_seq),
-    .resume_mount(resume_mount),
-    .resume_position(resume_position),
-    .resume_start_page_no(resume_start_page_no),
-    .resume_start_seq(resume_start_seq),
-    .resume_start_position(resume_start_position),
-    .resume_anchor_no(resume_anchor_no),
-    .resume_anchor_pair(resume_anchor_pair),
-    .resume_anchor_page(resume_anchor_page),
-    .resume_anchor_bad(resume_anchor_bad),
-    .resume_log_bad(resume_log_bad),
-    .resume_lap_bad(resume_lap_bad),
-    .running(running),
-    .stage_en(stage_en),
-    .stage_write(stage_write),
-    .stage_bank(stage_bank),
-    .stage_addr(stage_addr),
-    .stage_wr_data(stage_wr_data),
-    .stage_rd_en(stage_rd_en),
-    .stage_rd_bank(stage_rd_bank),
-    .stage_rd_addr(stage_rd_addr),
-    .stage_rd_data(stage_rd_data),
-    .delta_valid(delta_valid),
-    .delta(delta),
-    .delta_credit(delta_credit),
-    .bevt_valid(bevt_valid),
-    .bevt_ready(bevt_ready),
-    .bevt(bevt),
-    .dram_req(dram_req),
-    .dram_rsp(dram_rsp),
-    .fop_req_valid(fop_req_valid),
-    .fop_req_ready(fop_req_ready),
-    .fop_req_data(fop_req_data),
-    .fop_req_last(fop_req_last),
-    .fop_req_cls(fop_req_cls),
-    .fop_sts_valid(fop_sts_valid),
-    .fop_sts_data(fop_sts_data),
-    .fop_sts_last(fop_sts_valid),
-    .lock_req_valid(lock_req_valid),
-    .lock_req_seg(lock_req_seg),
-    .lock_granted(lock_granted),
-    .lock_release(lock_release),
-    .snap_dur_rd_valid(snap_dur_rd_valid),
-    .snap_dur_rd_slot(snap_dur_rd_slot),
-    .snap_dur_rd_data(snap_dur_rd_data),
-    .sum_rd_valid(sum_rd_valid),
-    .sum_rd_ready(sum_rd_ready),
-    .sum_rd_sb(sum_rd_sb),
-    .sum_rd_rsp_valid(sum_rd_rsp_valid),
-    .sum_rd_rsp(sum_rd_rsp),
-    .log_erase_valid(log_erase_valid),
-    .log_erase_ready(log_erase_ready),
-    .log_erase_sb(log_erase_sb),
-    .log_erase_dies(log_erase_dies),
-    .log_erase_done(log_erase_done),
-    .log_erase_failed(log_erase_failed),
-    .dump_sb(SB_W'(DUMP_SB)),
-    .durable_seq(durable_seq),
-    .durable_valid(durable_valid),
-    .cur_seq(cur_seq),
-    .next_page_no(next_page_no),
-    .mount_no(mount_no),
-    .hold_log(hold_log),
-    .hold_relocation(hold_relocation),
-    .log_free(log_free),
-    .fatal(fatal),
-    .dump_active(dump_active),
-    .flush_req(flush_req),
-    .flush_done(flush_done),
-    .summary_req(summary_req),
-    .summary_done(summary_done),
-    .commit_req(commit_req),
-    .commit_summary(commit_summary),
-    .commit_reason(commit_reason),
-    .commit_done(commit_done),
-    .nrg_rec_valid(nrg_rec_valid),
-    .nrg_page_valid(nrg_page_valid),
-    .nrg_page_records(nrg_page_records),
-    .staged_records(staged_records),
-    .pages_in_flight(pages_in_flight),
-    .evt_page_ok(evt_page_ok),
-    .evt_rewrite(evt_rewrite),
-    .evt_snapshot(evt_snapshot)
+      .clk(clk),
+      .rst_n(rst_n),
+      .snap_interval(snap_interval),
+      .log_reserve(log_reserve),
+      .map_base(MAP_BASE),
+      .log_base(LOG_BASE[39:12]),
+      .pad_addr(PAD_BASE[39:12]),
+      .resume_valid(resume_valid),
+      .resume_format(resume_format),
+      .resume_page_no(resume_page_no),
+      .resume_seq(resume_seq),
+      .resume_mount(resume_mount),
+      .resume_position(resume_position),
+      .resume_start_page_no(resume_start_page_no),
+      .resume_start_seq(resume_start_seq),
+      .resume_start_position(resume_start_position),
+      .resume_anchor_no(resume_anchor_no),
+      .resume_anchor_pair(resume_anchor_pair),
+      .resume_anchor_page(resume_anchor_page),
+      .resume_anchor_bad(resume_anchor_bad),
+      .resume_log_bad(resume_log_bad),
+      .resume_lap_bad(resume_lap_bad),
+      .running(running),
+      .stage_en(stage_en),
+      .stage_write(stage_write),
+      .stage_bank(stage_bank),
+      .stage_addr(stage_addr),
+      .stage_wr_data(stage_wr_data),
+      .stage_rd_en(stage_rd_en),
+      .stage_rd_bank(stage_rd_bank),
+      .stage_rd_addr(stage_rd_addr),
+      .stage_rd_data(stage_rd_data),
+      .delta_valid(delta_valid),
+      .delta(delta),
+      .delta_credit(delta_credit),
+      .bevt_valid(bevt_valid),
+      .bevt_ready(bevt_ready),
+      .bevt(bevt),
+      .dram_req(dram_req),
+      .dram_rsp(dram_rsp),
+      .fop_req_valid(fop_req_valid),
+      .fop_req_ready(fop_req_ready),
+      .fop_req_data(fop_req_data),
+      .fop_req_last(fop_req_last),
+      .fop_req_cls(fop_req_cls),
+      .fop_sts_valid(fop_sts_valid),
+      .fop_sts_data(fop_sts_data),
+      .fop_sts_last(fop_sts_valid),
+      .lock_req_valid(lock_req_valid),
+      .lock_req_seg(lock_req_seg),
+      .lock_granted(lock_granted),
+      .lock_release(lock_release),
+      .snap_dur_rd_valid(snap_dur_rd_valid),
+      .snap_dur_rd_slot(snap_dur_rd_slot),
+      .snap_dur_rd_data(snap_dur_rd_data),
+      .sum_rd_valid(sum_rd_valid),
+      .sum_rd_ready(sum_rd_ready),
+      .sum_rd_sb(sum_rd_sb),
+      .sum_rd_rsp_valid(sum_rd_rsp_valid),
+      .sum_rd_rsp(sum_rd_rsp),
+      .log_erase_valid(log_erase_valid),
+      .log_erase_ready(log_erase_ready),
+      .log_erase_sb(log_erase_sb),
+      .log_erase_dies(log_erase_dies),
+      .log_erase_done(log_erase_done),
+      .log_erase_failed(log_erase_failed),
+      .dump_sb(SB_W'(DUMP_SB)),
+      .durable_seq(durable_seq),
+      .durable_valid(durable_valid),
+      .cur_seq(cur_seq),
+      .next_page_no(next_page_no),
+      .mount_no(mount_no),
+      .hold_log(hold_log),
+      .hold_relocation(hold_relocation),
+      .log_free(log_free),
+      .fatal(fatal),
+      .dump_active(dump_active),
+      .flush_req(flush_req),
+      .flush_done(flush_done),
+      .summary_req(summary_req),
+      .summary_done(summary_done),
+      .commit_req(commit_req),
+      .commit_summary(commit_summary),
+      .commit_reason(commit_reason),
+      .commit_done(commit_done),
+      .nrg_rec_valid(nrg_rec_valid),
+      .nrg_page_valid(nrg_page_valid),
+      .nrg_page_records(nrg_page_records),
+      .staged_records(staged_records),
+      .pages_in_flight(pages_in_flight),
+      .evt_page_ok(evt_page_ok),
+      .evt_rewrite(evt_rewrite),
+      .evt_snapshot(evt_snapshot)
   );
 
   // test state
@@ -303,12 +303,12 @@ module tb_jrnl;
     if (int'(p.die) + 1 < DIES) begin
       n.die = p.die + 1'b1;
     end else if (int'(p.page) + 1 < SLC_PAGES) begin
-      n.die = '0;
+      n.die  = '0;
       n.page = p.page + 1'b1;
     end else begin
-      n.die = '0;
+      n.die  = '0;
       n.page = '0;
-      n.sb = (int'(p.sb) + 1 < LOG_FIRST + LOG_SBS) ? p.sb + 1'b1 : SB_W'(LOG_FIRST);
+      n.sb   = (int'(p.sb) + 1 < LOG_FIRST + LOG_SBS) ? p.sb + 1'b1 : SB_W'(LOG_FIRST);
     end
     return n;
   endfunction
@@ -361,8 +361,10 @@ module tb_jrnl;
   bit inflight_buffer[int];
   int unsigned anchor_inflight = 0;
 
-  function automatic void check_burst(string kind, axi_ax_t ax, logic [39:0] low, logic [39:0] high);
-    if (ax.burst != AXI_BURST_INCR || ax.size != AXI_SIZE_32B) fail($sformatf("%s burst type or size", kind));
+  function automatic void check_burst(string kind, axi_ax_t ax, logic [39:0] low,
+                                      logic [39:0] high);
+    if (ax.burst != AXI_BURST_INCR || ax.size != AXI_SIZE_32B)
+      fail($sformatf("%s burst type or size", kind));
     if (ax.addr[4:0] != 0) fail($sformatf("%s burst not beat aligned", kind));
     if (ax.len > 15) fail($sformatf("%s burst longer than 16 beats", kind));
     if ((ax.addr[11:0] + (ax.len + 1) * 32) > 4096) fail($sformatf("%s burst crosses 4 KiB", kind));
@@ -386,7 +388,7 @@ module tb_jrnl;
       if (dram_req.aw_valid && dram_rsp.aw_ready) begin
         burst_t burst;
         check_burst("write", dram_req.aw, LOG_BASE, LOG_END);
-        burst.addr = dram_req.aw.addr;
+        burst.addr  = dram_req.aw.addr;
         burst.beats = dram_req.aw.len + 1;
         aw_q.push_back(burst);
       end
@@ -398,9 +400,11 @@ module tb_jrnl;
       while (aw_q.size() != 0 && w_data_q.size() != 0) begin
         logic [39:0] addr;
         int buffer;
-        addr = aw_q[0].addr + 40'(w_beat * 32);
+        bit busy;
+        addr   = aw_q[0].addr + 40'(w_beat * 32);
         buffer = int'((addr - LOG_BASE) >> 16);
-        if ((inflight_buffer.exists(buffer) && inflight_buffer[buffer]) || (buffer == 16 && anchor_inflight != 0)) begin
+        busy   = inflight_buffer.exists(buffer) ? inflight_buffer[buffer] : 1'b0;
+        if (busy || (buffer == 16 && anchor_inflight != 0)) begin
           fail($sformatf("page buffer %0d written while its program is at a sequencer", buffer));
         end
         mem[longint'(addr>>5)] = w_data_q.pop_front();
@@ -431,9 +435,9 @@ module tb_jrnl;
         if (read_error_armed) read_error_beat = $urandom_range(int'(dram_req.ar.len));
         for (int b = 0; b <= int'(dram_req.ar.len); b++) begin
           rbeat_t beat;
-          beat.due = cycle + LATENCY;
-          beat.data = mem_beat(dram_req.ar.addr + 40'(b * 32));
-          beat.last = b == int'(dram_req.ar.len);
+          beat.due   = cycle + LATENCY;
+          beat.data  = mem_beat(dram_req.ar.addr + 40'(b * 32));
+          beat.last  = b == int'(dram_req.ar.len);
           beat.error = read_error_armed && b == read_error_beat;
           r_q.push_back(beat);
         end
@@ -457,7 +461,7 @@ module tb_jrnl;
         end
       end
       dram_rsp.aw_ready <= $urandom_range(99) < ready_percent;
-      dram_rsp.w_ready <= $urandom_range(99) < ready_percent;
+      dram_rsp.w_ready  <= $urandom_range(99) < ready_percent;
       dram_rsp.ar_ready <= $urandom_range(99) < ready_percent;
     end
   end
@@ -492,7 +496,7 @@ module tb_jrnl;
   // records handed to the journal, in arrival order per source
   typedef struct {
     logic [127:0] bits;
-    int unsigned cycle;
+    int unsigned  cycle;
   } rec_expect_t;
 
   rec_expect_t delta_expect[$];
@@ -501,7 +505,7 @@ module tb_jrnl;
   blk_evt_t inject_q[$];
 
   function automatic void map_write(int lpa, entry_t value);
-    logic [39:0] addr;
+    logic [ 39:0] addr;
     logic [255:0] beat;
     map_entry[lpa] = value;
     addr = MAP_BASE + 40'(lpa * 4);
@@ -512,9 +516,9 @@ module tb_jrnl;
 
   function automatic entry_t random_ppa();
     ppa_t ppa;
-    ppa.sb = SB_W'($urandom_range(CFG.superblocks - 1, LOG_FIRST + LOG_SBS));
+    ppa.sb   = SB_W'($urandom_range(CFG.superblocks - 1, LOG_FIRST + LOG_SBS));
     ppa.page = PAGE_W'($urandom_range(CFG.tlc_pages - 1));
-    ppa.die = DIE_W'($urandom_range(DIES - 1));
+    ppa.die  = DIE_W'($urandom_range(DIES - 1));
     ppa.unit = UNIT_W'($urandom_range(15));
     return entry_from_ppa(ppa);
   endfunction
@@ -542,7 +546,7 @@ module tb_jrnl;
     if (value.rtype == REC_DIE_BAD) rec.die = 8'(value.die);
     if (value.rtype == REC_SB_OPEN) begin
       rec.stream = 8'(value.stream);
-      rec.mode = 8'(value.slc);
+      rec.mode   = 8'(value.slc);
     end
     if (value.rtype == REC_SB_ERASED) rec.count = 32'(value.count);
     return rec;
@@ -579,27 +583,33 @@ module tb_jrnl;
 
   logic [SEG_W-1:0] dur_slot_q;
   logic dur_valid_q;
+  int unsigned delta_roll;
+  int unsigned trickle_roll;
+  int unsigned bevt_roll;
+  bit held_back;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      delta_valid <= 1'b0;
-      bevt_valid <= 1'b0;
+      delta_valid  <= 1'b0;
+      bevt_valid   <= 1'b0;
       lock_granted <= 1'b0;
-      dur_valid_q <= 1'b0;
+      dur_valid_q  <= 1'b0;
     end else begin
       // credits and deltas
       if (delta_credit) credits++;
       delta_valid <= 1'b0;
       // with the log short, only the records of work admitted before the hold still come
       // with the log short the records still to come trickle in, slower than the page timer
-      if (traffic_on && running && credits != 0 && $urandom_range(99) < delta_percent &&
-          !(space_mode && hold_log && (held_budget == 0 || $urandom_range(IDLE_CLOSE * 3 / 2) != 0))) begin
+      delta_roll = $urandom_range(99);
+      trickle_roll = $urandom_range(IDLE_CLOSE * 3 / 2);
+      held_back = space_mode && hold_log && (held_budget == 0 || trickle_roll != 0);
+      if (traffic_on && running && credits != 0 && delta_roll < delta_percent && !held_back) begin
         int lpa;
         entry_t current;
         delta_t value;
         lpa = $urandom_range(CFG.lpas - 1);
         if (!lpa_locked(lpa)) begin
-          current = map_entry[lpa];
+          current   = map_entry[lpa];
           value.lpa = lpa_t'(lpa);
           if (entry_is_tag(current)) begin
             value.old_entry = durable[entry_slot(current)];
@@ -623,10 +633,10 @@ module tb_jrnl;
       if (traffic_on && running && $urandom_range(99) < 10) begin
         int lpa;
         int slot;
-        lpa = $urandom_range(CFG.lpas - 1);
+        lpa  = $urandom_range(CFG.lpas - 1);
         slot = $urandom_range(CFG.slots - 1);
         if (!lpa_locked(lpa) && slot_lpa[slot] < 0 && !entry_is_tag(map_entry[lpa])) begin
-          durable[slot] = map_entry[lpa];
+          durable[slot]  = map_entry[lpa];
           slot_lpa[slot] = lpa;
           map_write(lpa, entry_from_tag(slot_t'(slot)));
         end
@@ -641,6 +651,7 @@ module tb_jrnl;
       end
       if (!bevt_valid || bevt_ready) begin
         bevt_valid <= 1'b0;
+        bevt_roll = $urandom_range(99);
         if (running && inject_q.size() != 0) begin
           bevt_valid <= 1'b1;
           bevt <= inject_q.pop_front();
@@ -657,7 +668,7 @@ module tb_jrnl;
             bevt_valid <= 1'b1;
             bevt <= value;
           end
-        end else if (traffic_on && running && $urandom_range(99) < bevt_percent && !(space_mode && hold_log)) begin
+        end else if (traffic_on && running && bevt_roll < bevt_percent && !(space_mode && hold_log)) begin
           bevt_valid <= 1'b1;
           bevt <= random_bevt();
         end
@@ -684,7 +695,7 @@ module tb_jrnl;
             for (int e = 0; e < SEG_ENTRIES; e++) begin
               int lpa;
               entry_t value;
-              lpa = lock_seg * SEG_ENTRIES + e;
+              lpa   = lock_seg * SEG_ENTRIES + e;
               value = (lpa < CFG.lpas) ? map_entry[lpa] : ENTRY_UNMAPPED;
               if (entry_is_tag(value)) value = durable[entry_slot(value)];
               snap_current.content[e] = value;
@@ -712,7 +723,7 @@ module tb_jrnl;
       // durable values, two cycles after the request
       if (snap_dur_rd_valid && lock_state != LOCK_HELD) fail("slot lookup outside the lock");
       dur_valid_q <= snap_dur_rd_valid;
-      dur_slot_q <= SEG_W'(snap_dur_rd_slot);
+      dur_slot_q  <= SEG_W'(snap_dur_rd_slot);
       if (dur_valid_q) begin
         snap_dur_rd_data <= durable[dur_slot_q];
       end else begin
@@ -821,7 +832,8 @@ module tb_jrnl;
         if (op.sb == 0) begin
           for (int d = 0; d < DIES; d++) begin
             if (op.dies[d] && anchor_durable && (d / 2 == anchor_durable_pair)) begin
-              fail($sformatf("anchor block on die %0d erased while it holds the newest durable anchor", d));
+              fail($sformatf(
+                   "anchor block on die %0d erased while it holds the newest durable anchor", d));
             end
           end
           if ($countones(op.dies) != 2) fail("anchor erase of other than two dies");
@@ -853,11 +865,11 @@ module tb_jrnl;
           if (op.failed[d]) begin
             if (op.sb == 0) bad0[d] = 1'b1;
             else mark_log_bad(op.sb, d, 1'b0);
-            inject_q.push_back('{rtype: REC_DIE_BAD, sb: SB_W'(op.sb), die: DIE_W'(d), stream: '0, slc: 1'b0,
-                               count: '0});
+            inject_q.push_back('{rtype: REC_DIE_BAD, sb: SB_W'(op.sb), die: DIE_W'(d),
+                               stream: '0, slc: 1'b0, count: '0});
           end
         end
-        log_erase_done <= 1'b1;
+        log_erase_done   <= 1'b1;
         log_erase_failed <= op.failed;
       end
     end
@@ -865,9 +877,9 @@ module tb_jrnl;
 
   // page checker
   typedef struct {
-    logic [31:0] crc;
+    logic [31:0]  crc;
     logic [511:0] trailer;
-    int unsigned fails;
+    int unsigned  fails;
   } page_seen_t;
 
   page_seen_t page_seen[int unsigned];
@@ -905,7 +917,7 @@ module tb_jrnl;
       fail($sformatf("record of sequence %0d carries seq_low %h", seq, bits[127:112]));
     end
     from_delta = delta_expect.size() != 0 && delta_expect[0].bits == body;
-    from_bevt = bevt_expect.size() != 0 && bevt_expect[0].bits == body;
+    from_bevt  = bevt_expect.size() != 0 && bevt_expect[0].bits == body;
     if (from_delta && (bevt_expect.size() == 0 || delta_expect[0].cycle <= bevt_expect[0].cycle + 1)) begin
       void'(delta_expect.pop_front());
       return 1;
@@ -925,6 +937,7 @@ module tb_jrnl;
   endfunction
 
   function automatic void check_log_page(logic [39:0] base, pos_t pos);
+    int key = pos_key(pos);
     logic [255:0] beats[2048];
     logic [31:0] crc;
     page_trailer_t trailer;
@@ -943,27 +956,42 @@ module tb_jrnl;
     crc = crc ^ 32'hFFFF_FFFF;
     trailer = {beats[2047], beats[2046]};
     page_no = trailer.page_no;
-    if (trailer.crc != crc) fail($sformatf("page %0d crc %h, computed %h", page_no, trailer.crc, crc));
-    if (trailer.magic != PAGE_MAGIC || trailer.version != 16'd1) fail($sformatf("page %0d magic or version", page_no));
-    if (trailer.mount != mount) fail($sformatf("page %0d mount %0d, expected %0d", page_no, trailer.mount, mount));
-    if (trailer.reserved0 != 0 || trailer.reserved1 != 0) fail($sformatf("page %0d reserved trailer bits", page_no));
+    if (trailer.crc != crc)
+      fail($sformatf("page %0d crc %h, computed %h", page_no, trailer.crc, crc));
+    if (trailer.magic != PAGE_MAGIC || trailer.version != 16'd1)
+      fail($sformatf("page %0d magic or version", page_no));
+    if (trailer.mount != mount)
+      fail($sformatf("page %0d mount %0d, expected %0d", page_no, trailer.mount, mount));
+    if (trailer.reserved0 != 0 || trailer.reserved1 != 0)
+      fail($sformatf("page %0d reserved trailer bits", page_no));
     // a rewrite carries the same content
     if (page_seen.exists(page_no)) begin
       if (page_seen[page_no].crc != crc || page_seen[page_no].trailer != 512'(trailer)) begin
         fail($sformatf("rewrite of page %0d differs from the first program", page_no));
       end
-      content[pos_key(pos)] = '{ok: 0, page_no: page_no, mount: mount, first_seq: trailer.first_seq,
-                                ptype: trailer.ptype};
+      content[key] = '{
+          ok: 0,
+          page_no: page_no,
+          mount: mount,
+          first_seq: trailer.first_seq,
+          ptype: trailer.ptype
+      };
       return;
     end
     if (page_no != expect_page_no)
       fail($sformatf("page %0d programmed first, expected page %0d", page_no, expect_page_no));
     expect_page_no = page_no + 1;
     page_seen[page_no] = '{crc: crc, trailer: 512'(trailer), fails: 0};
-    content[pos_key(pos)] = '{ok: 0, page_no: page_no, mount: mount, first_seq: trailer.first_seq,
-                              ptype: trailer.ptype};
+    content[key] = '{
+        ok: 0,
+        page_no: page_no,
+        mount: mount,
+        first_seq: trailer.first_seq,
+        ptype: trailer.ptype
+    };
     if (trailer.first_seq != expect_seq) begin
-      fail($sformatf("page %0d first_seq %0d, expected %0d", page_no, trailer.first_seq, expect_seq));
+      fail($sformatf("page %0d first_seq %0d, expected %0d", page_no, trailer.first_seq, expect_seq
+           ));
     end
     count = trailer.record_count;
     has_seg = trailer.flags[TRAILER_FLAG_SEGMENT];
@@ -972,7 +1000,8 @@ module tb_jrnl;
     pages_checked++;
     case (trailer.ptype)
       PG_LOG: begin
-        if (trailer.flags[7:1] != 0) fail($sformatf("log page %0d flags %h", page_no, trailer.flags));
+        if (trailer.flags[7:1] != 0)
+          fail($sformatf("log page %0d flags %h", page_no, trailer.flags));
         capacity = has_seg ? SEG_CAP : FULL_CAP;
         record_base = has_seg ? SEG_BYTES : 0;
         if (count > capacity) fail($sformatf("page %0d holds %0d records", page_no, count));
@@ -986,10 +1015,12 @@ module tb_jrnl;
             logic [63:0] snap_low;
             logic [63:0] snap_high;
             wanted = snap_expect.pop_front();
-            if (wanted.errored) fail($sformatf("page %0d holds a segment read with a DRAM error", page_no));
+            if (wanted.errored)
+              fail($sformatf("page %0d holds a segment read with a DRAM error", page_no));
             if (trailer.segment != wanted.seg)
-              fail($sformatf("page %0d segment %0d, expected %0d", page_no, trailer.segment, wanted.seg));
-            snap_low = seq_base + wanted.taken_before;
+              fail($sformatf(
+                   "page %0d segment %0d, expected %0d", page_no, trailer.segment, wanted.seg));
+            snap_low  = seq_base + wanted.taken_before;
             snap_high = seq_base + wanted.at_release;
             if (trailer.snapshot_seq < snap_low || trailer.snapshot_seq > snap_high) begin
               fail($sformatf(
@@ -1027,15 +1058,16 @@ module tb_jrnl;
           bits = beats[byte_at/32][128*((byte_at/16)%2)+:128];
           if (take_record(bits, trailer.first_seq + 64'(r))) records_checked++;
         end
-        for (int unsigned byte_at = record_base + 16 * count; byte_at < BODY_END; byte_at += 16) begin
-          if (beats[byte_at/32][128*((byte_at/16)%2)+:128] != 0) begin
-            fail($sformatf("page %0d not zero at byte %0d", page_no, byte_at));
+        for (int unsigned at = record_base + 16 * count; at < BODY_END; at += 16) begin
+          if (beats[at/32][128*((at/16)%2)+:128] != 0) begin
+            fail($sformatf("page %0d not zero at byte %0d", page_no, at));
             break;
           end
         end
       end
       PG_SUMMARY: begin
-        if (count != 0 || trailer.flags != 0) fail($sformatf("summary page %0d count or flags", page_no));
+        if (count != 0 || trailer.flags != 0)
+          fail($sformatf("summary page %0d count or flags", page_no));
         for (int s = 0; s < BODY_END / 16; s++) begin
           logic [127:0] bits;
           bits = beats[s/2][128*(s%2)+:128];
@@ -1054,7 +1086,8 @@ module tb_jrnl;
       PG_COMMIT: begin
         commit_rec_t record;
         record = beats[0];
-        if (count != 0 || trailer.flags != 8'h02) fail($sformatf("commit page %0d count or flags", page_no));
+        if (count != 0 || trailer.flags != 8'h02)
+          fail($sformatf("commit page %0d count or flags", page_no));
         if (record.dump_no != mount || record.last_seq != expect_seq - 1 || record.reason != commit_reason_sent ||
             record.summary_written != 8'(commit_summary_sent) || record.dump_sb != 16'(DUMP_SB) ||
             record.summary_page_no != (commit_summary_sent ? 32'(dump_summary_page) : 32'd0) ||
@@ -1087,7 +1120,8 @@ module tb_jrnl;
       if (!page_is_ok(tb_durable_page)) break;
       tb_durable_seq = page_last_seq[tb_durable_page];
       if (page_summary[tb_durable_page]) newest_summary = int'(tb_durable_page);
-      if (page_segment[tb_durable_page] >= 0) latest_snap[page_segment[tb_durable_page]] = int'(tb_durable_page);
+      if (page_segment[tb_durable_page] >= 0)
+        latest_snap[page_segment[tb_durable_page]] = int'(tb_durable_page);
       tb_durable_page++;
     end
   endfunction
@@ -1151,21 +1185,26 @@ module tb_jrnl;
     logic [31:0] stored_crc;
     int start_limit;
     body = {mem_beat(base + 32), mem_beat(base)};
-    crc = 32'hFFFF_FFFF;
+    crc  = 32'hFFFF_FFFF;
     for (int i = 0; i < 60; i++) crc = crc_byte(crc, mem_byte(base + 40'(i)));
     crc = crc ^ 32'hFFFF_FFFF;
     mask_crc = 32'hFFFF_FFFF;
-    for (int i = 0; i < 8 * LOG_SBS; i++) mask_crc = crc_byte(mask_crc, mem_byte(base + 40'(64 + i)));
+    for (int i = 0; i < 8 * LOG_SBS; i++)
+    mask_crc = crc_byte(mask_crc, mem_byte(base + 40'(64 + i)));
     mask_crc = mask_crc ^ 32'hFFFF_FFFF;
     for (int i = 0; i < 4; i++) stored_crc[8*i+:8] = mem_byte(base + 40'(64 + 8 * LOG_SBS + i));
     if (body.crc != crc) fail($sformatf("anchor crc %h, computed %h", body.crc, crc));
-    if (stored_crc != mask_crc) fail($sformatf("anchor mask crc %h, computed %h", stored_crc, mask_crc));
+    if (stored_crc != mask_crc)
+      fail($sformatf("anchor mask crc %h, computed %h", stored_crc, mask_crc));
     // the second set, every die the writer knows bad, follows the first set's crc
     mask_crc = 32'hFFFF_FFFF;
-    for (int i = 0; i < 8 * LOG_SBS; i++) mask_crc = crc_byte(mask_crc, mem_byte(base + 40'(KNOWN_AT + i)));
+    for (int i = 0; i < 8 * LOG_SBS; i++)
+    mask_crc = crc_byte(mask_crc, mem_byte(base + 40'(KNOWN_AT + i)));
     mask_crc = mask_crc ^ 32'hFFFF_FFFF;
-    for (int i = 0; i < 4; i++) stored_crc[8*i+:8] = mem_byte(base + 40'(KNOWN_AT + 8 * LOG_SBS + i));
-    if (stored_crc != mask_crc) fail($sformatf("anchor known-bad crc %h, computed %h", stored_crc, mask_crc));
+    for (int i = 0; i < 4; i++)
+    stored_crc[8*i+:8] = mem_byte(base + 40'(KNOWN_AT + 8 * LOG_SBS + i));
+    if (stored_crc != mask_crc)
+      fail($sformatf("anchor known-bad crc %h, computed %h", stored_crc, mask_crc));
     if (body.magic != PAGE_MAGIC || body.ptype != PG_ANCHOR || body.flags != 0 || body.version != 1)
       fail("anchor header");
     if (body.mount != mount || body.log_sb_first != LOG_FIRST || body.log_sb_count != LOG_SBS ||
@@ -1173,10 +1212,13 @@ module tb_jrnl;
       fail("anchor fields");
     for (int s = 0; s < LOG_SBS; s++) begin
       for (int i = 0; i < 8; i++) masks[s][8*i+:8] = mem_byte(base + 40'(64 + 8 * s + i));
-      if ((masks[s] & ~log_bad[s]) != 0) fail($sformatf("anchor marks a good die bad in log superblock %0d", s));
+      if ((masks[s] & ~log_bad[s]) != 0)
+        fail($sformatf("anchor marks a good die bad in log superblock %0d", s));
       for (int i = 0; i < 8; i++) known[s][8*i+:8] = mem_byte(base + 40'(KNOWN_AT + 8 * s + i));
-      if ((known[s] & ~log_bad[s]) != 0) fail($sformatf("anchor knows a good die as bad in log superblock %0d", s));
-      if ((masks[s] & ~known[s]) != 0) fail($sformatf("anchor walks without a die it knows bad in log superblock %0d", s));
+      if ((known[s] & ~log_bad[s]) != 0)
+        fail($sformatf("anchor knows a good die as bad in log superblock %0d", s));
+      if ((masks[s] & ~known[s]) != 0)
+        fail($sformatf("anchor walks without a die it knows bad in log superblock %0d", s));
       anchor_last_known[s] = known[s];
     end
     // recovery walks positions with these masks, so a masked die must hold no page of the log after the start
@@ -1186,11 +1228,16 @@ module tb_jrnl;
           for (int p = 0; p < SLC_PAGES; p++) begin
             int key;
             key = flash_key(LOG_FIRST + s, p, d);
-            if (content_ok(key) && content[key].ptype != PG_ANCHOR && content[key].page_no >= body.start_page_no &&
+            if (!content_ok(key)) continue;
+            if (content[key].ptype != PG_ANCHOR && content[key].page_no >= body.start_page_no &&
                 content[key].page_no < tb_durable_page &&
                 !(content[key].mount < mount && content[key].page_no >= recovered_end)) begin
-              fail($sformatf("anchor masks die %0d of log superblock %0d, which holds durable page %0d", d, s,
-                             content[key].page_no));
+              fail($sformatf(
+                   "anchor masks die %0d of log superblock %0d, which holds durable page %0d",
+                   d,
+                   s,
+                   content[key].page_no
+                   ));
             end
           end
         end
@@ -1205,8 +1252,8 @@ module tb_jrnl;
     // the replay start is a durable page at the named position, no later than any latest snapshot or summary
     begin
       pos_t start_pos;
-      int key;
-      bit start_found;
+      int   key;
+      bit   start_found;
       start_pos.sb = SB_W'(body.start_sb);
       start_pos.page = PAGE_W'(body.start_page);
       start_pos.die = DIE_W'(body.start_die);
@@ -1223,9 +1270,11 @@ module tb_jrnl;
         if (snap < start_limit) start_limit = snap;
       end
       if (int'(body.start_page_no) > start_limit) begin
-        fail($sformatf("anchor start %0d after the oldest needed page %0d", body.start_page_no, start_limit));
+        fail($sformatf(
+             "anchor start %0d after the oldest needed page %0d", body.start_page_no, start_limit));
       end
-      if (anchor_durable && body.start_page_no < anchor_durable_start) fail("anchor start moved back");
+      if (anchor_durable && body.start_page_no < anchor_durable_start)
+        fail("anchor start moved back");
     end
     if (body.anchor_no > anchor_max_no) begin
       if (body.anchor_no != anchor_max_no + 1)
@@ -1318,7 +1367,7 @@ module tb_jrnl;
     end
     if (force_burst || $urandom_range(199) == 0) begin
       force_burst = 0;
-      fail_burst = $urandom_range(3, 1);
+      fail_burst  = $urandom_range(3, 1);
       bursts++;
       return 1;
     end
@@ -1355,7 +1404,7 @@ module tb_jrnl;
     end
     if (die_ops[die].size() >= 3) fail($sformatf("more than three operations on die %0d", die));
     // now and then a slow program, so every channel can be busy at once
-    slow = $urandom_range(99) < 5;
+    slow   = $urandom_range(99) < 5;
     op.due = cycle + (slow ? $urandom_range(24_000, 12_000) : $urandom_range(600, 60));
     if (slow_all) op.due = cycle + $urandom_range(30_000, 20_000);
     if (die_ops[die].size() != 0 && die_ops[die][$].due >= op.due) op.due = die_ops[die][$].due + 1;
@@ -1364,7 +1413,9 @@ module tb_jrnl;
     op.pos.page = hdr.page;
     op.pos.die = hdr.die;
     if (is_programmed(pos_key(op.pos))) begin
-      fail($sformatf("program of superblock %0d page %0d die %0d without an erase", hdr.block, hdr.page, die));
+      fail($sformatf(
+           "program of superblock %0d page %0d die %0d without an erase", hdr.block, hdr.page, die
+           ));
     end
     programmed[pos_key(op.pos)] = 1;
     if (fatal) programs_after_fatal++;
@@ -1380,19 +1431,23 @@ module tb_jrnl;
       op.mirror = (anchor_try.dies[0] < 0) ? 0 : 1;
       anchor_try.dies[op.mirror] = die;
       if (op.mirror == 1) begin
-        if (anchor_try.dies[0] / 2 != die / 2 || anchor_try.dies[0] == die) fail("anchor mirrors not a pair");
-        if (anchor_try.dies[0] % CFG.channels == die % CFG.channels) fail("anchor mirrors on one channel");
+        if (anchor_try.dies[0] / 2 != die / 2 || anchor_try.dies[0] == die)
+          fail("anchor mirrors not a pair");
+        if (anchor_try.dies[0] % CFG.channels == die % CFG.channels)
+          fail("anchor mirrors on one channel");
         if (anchor_try.page != int'(hdr.page)) fail("anchor mirrors on different pages");
       end else if (anchor_durable) begin
         // the pair in use goes on, a full pair rolls to the next good one, a new pair starts at page 0
         if (die / 2 == anchor_durable_pair) begin
           if (int'(hdr.page) <= anchor_durable_page) fail("anchor page not after the durable one");
         end else begin
-          if (hdr.page != 0) fail($sformatf("anchor pair %0d entered at page %0d", die / 2, hdr.page));
+          if (hdr.page != 0)
+            fail($sformatf("anchor pair %0d entered at page %0d", die / 2, hdr.page));
           expected_pair = next_good_pair(anchor_durable_pair, anchor_durable_pair);
           if (anchor_try.first && anchor_durable_page == SLC_PAGES - 1 && !anchor_durable_pair_bad() &&
               die / 2 != expected_pair) begin
-            fail($sformatf("full anchor pair %0d rolled to pair %0d", anchor_durable_pair, die / 2));
+            fail($sformatf("full anchor pair %0d rolled to pair %0d", anchor_durable_pair, die / 2
+                 ));
           end
         end
       end
@@ -1401,12 +1456,21 @@ module tb_jrnl;
       anchor_inflight++;
       anchor_programs++;
       if ($test$plusargs("trace"))
-        $display("tb_jrnl: anchor %0d die %0d page %0d ok %0d at %0d", anchor_try.number, die, hdr.page, op.ok, cycle);
+        $display(
+            "tb_jrnl: anchor %0d die %0d page %0d ok %0d at %0d",
+            anchor_try.number,
+            die,
+            hdr.page,
+            op.ok,
+            cycle
+        );
     end else begin
       logic [39:0] base;
       int buffer;
-      if (int'(hdr.block) < LOG_FIRST || int'(hdr.block) >= LOG_FIRST + LOG_SBS) fail("log page outside the log");
-      if (log_inflight[channel] != 0) fail($sformatf("second log page in flight on channel %0d", channel));
+      if (int'(hdr.block) < LOG_FIRST || int'(hdr.block) >= LOG_FIRST + LOG_SBS)
+        fail("log page outside the log");
+      if (log_inflight[channel] != 0)
+        fail($sformatf("second log page in flight on channel %0d", channel));
       log_inflight[channel]++;
       begin
         int total;
@@ -1416,7 +1480,8 @@ module tb_jrnl;
         if (slow_all) begin
           bit [CFG.channels-1:0] usable;
           usable = '0;
-          for (int d = 0; d < DIES; d++) if (!log_bad[int'(op.pos.sb)-LOG_FIRST][d]) usable[d%CFG.channels] = 1'b1;
+          for (int d = 0; d < DIES; d++)
+          if (!log_bad[int'(op.pos.sb)-LOG_FIRST][d]) usable[d%CFG.channels] = 1'b1;
           if ($countones(usable) < min_good_channels) min_good_channels = $countones(usable);
         end
       end
@@ -1430,7 +1495,11 @@ module tb_jrnl;
         while (tb_next_pos != op.pos && walk < POSITIONS) begin
           if (!log_die_bad(tb_next_pos)) begin
             fail($sformatf(
-                 "log position sb %0d page %0d die %0d skipped", tb_next_pos.sb, tb_next_pos.page, tb_next_pos.die));
+                 "log position sb %0d page %0d die %0d skipped",
+                 tb_next_pos.sb,
+                 tb_next_pos.page,
+                 tb_next_pos.die
+                 ));
           end
           tb_next_pos = pos_step(tb_next_pos);
           walk++;
@@ -1440,9 +1509,11 @@ module tb_jrnl;
       end
       base = {unit_beats[0].addr, 12'd0};
       for (int u = 0; u < 16; u++) begin
-        if (unit_beats[u].addr != unit_beats[0].addr + UNIT_ADDR_W'(u)) fail("log page units not contiguous");
+        if (unit_beats[u].addr != unit_beats[0].addr + UNIT_ADDR_W'(u))
+          fail("log page units not contiguous");
       end
-      if (base < LOG_BASE || base >= LOG_BASE + 40'(16 * 65536) || base[15:0] != 0) fail("log page buffer address");
+      if (base < LOG_BASE || base >= LOG_BASE + 40'(16 * 65536) || base[15:0] != 0)
+        fail("log page buffer address");
       buffer = int'((base - LOG_BASE) >> 16);
       op.buffer = buffer;
       check_log_page(base, op.pos);
@@ -1487,23 +1558,25 @@ module tb_jrnl;
         if (pick >= 0 && $urandom_range(99) < 80) begin
           op_t op;
           fl_sts_hdr_t sts;
+          bit at_limit;
           op = die_ops[pick].pop_front();
           sts = '0;
           sts.op_id = op.op_id;
           sts.result = op.ok ? FRES_OK : FRES_FAIL;
           fop_sts_valid <= 1'b1;
-          fop_sts_data <= sts;
+          fop_sts_data  <= sts;
           if (op.anchor) begin
             anchor_inflight--;
             anchor_try.done[op.mirror] = 1;
-            anchor_try.ok[op.mirror] = op.ok;
+            anchor_try.ok[op.mirror]   = op.ok;
             if (op.ok) begin
               for (int s = 0; s < LOG_SBS; s++) anchor_ok_known[s] = anchor_last_known[s];
-              content[pos_key(op.pos)] = '{ok: 1, page_no: 0, mount: mount, first_seq: 0, ptype: PG_ANCHOR};
+              content[pos_key(op.pos)] = '{ok: 1, page_no: 0, mount: mount, first_seq: 0,
+                                           ptype: PG_ANCHOR};
             end else begin
               bad0[op.pos.die] = 1'b1;
-              inject_q.push_back('{rtype: REC_DIE_BAD, sb: '0, die: op.pos.die, stream: '0, slc: 1'b0, count: '0
-                                 });
+              inject_q.push_back('{rtype: REC_DIE_BAD, sb: '0, die: op.pos.die, stream: '0,
+                                 slc: 1'b0, count: '0});
             end
             if (anchor_try.done[0] && anchor_try.done[1] && anchor_try.ok[0] && anchor_try.ok[1]) begin
               int pair;
@@ -1530,13 +1603,14 @@ module tb_jrnl;
             end else begin
               log_failures++;
               page_seen[op.page_no].fails++;
-              if (limit_fails.exists(op.page_no) && page_seen[op.page_no].fails >= REWRITE_LIMIT) begin
+              at_limit = page_seen[op.page_no].fails >= REWRITE_LIMIT;
+              if (at_limit && limit_fails.exists(op.page_no)) begin
                 void'(limit_fails.delete(op.page_no));
                 limit_pages++;
               end
               mark_log_bad(int'(op.pos.sb), int'(op.pos.die), 1'b0);
-              inject_q.push_back('{rtype: REC_DIE_BAD, sb: op.pos.sb, die: op.pos.die, stream: '0, slc: 1'b0,
-                                 count: '0});
+              inject_q.push_back('{rtype: REC_DIE_BAD, sb: op.pos.sb, die: op.pos.die,
+                                 stream: '0, slc: 1'b0, count: '0});
             end
           end
         end
@@ -1555,7 +1629,8 @@ module tb_jrnl;
     p = tb_next_pos;
     count = 0;
     for (int i = 0; i < POSITIONS; i++) begin
-      if (p.sb == anchor_durable_pos.sb && p.page == anchor_durable_pos.page && p.die == anchor_durable_pos.die) break;
+      if (p.sb == anchor_durable_pos.sb && p.page == anchor_durable_pos.page && p.die == anchor_durable_pos.die)
+        break;
       if (!log_die_bad(p)) count++;
       p = pos_step(p);
     end
@@ -1581,16 +1656,22 @@ module tb_jrnl;
       if (durable_seq > tb_durable_seq)
         fail($sformatf("durable sequence %0d ahead of the log %0d", durable_seq, tb_durable_seq));
       durable_lag = (durable_seq != tb_durable_seq) ? durable_lag + 1 : 0;
-      if (durable_lag > 64) fail($sformatf("durable sequence %0d stuck behind %0d", durable_seq, tb_durable_seq));
+      if (durable_lag > 64)
+        fail($sformatf("durable sequence %0d stuck behind %0d", durable_seq, tb_durable_seq));
       durable_prev <= durable_seq;
-      if (durable_valid != (durable_seq != 0)) fail("durable_valid does not follow the durable sequence");
+      if (durable_valid != (durable_seq != 0))
+        fail("durable_valid does not follow the durable sequence");
       hold_lag = (log_free <= log_reserve && !hold_log) ? hold_lag + 1 : 0;
       if (hold_lag > 4) fail("hold_log low with the log at its reserve");
       if (anchor_durable && !dump_active && int'(log_free) > int'(free_positions_upper()) + DIES) begin
         fail($sformatf(
-             "free log space %0d above the %0d positions before the replay start", log_free, free_positions_upper()));
+             "free log space %0d above the %0d positions before the replay start",
+             log_free,
+             free_positions_upper()
+             ));
       end
-      if (fatal && !limit_mode && read_errors == 0 && write_errors == 0) fail("fatal without cause");
+      if (fatal && !limit_mode && read_errors == 0 && write_errors == 0)
+        fail("fatal without cause");
       if (!hold_relocation) relocation_free_cycles++;
       if (hold_relocation && !hold_log) fail("GC relocations held while intake is not");
     end
@@ -1665,10 +1746,10 @@ module tb_jrnl;
     end
     if (format) begin
       pos_t first;
-      int pair;
-      first.sb = SB_W'(LOG_FIRST);
+      int   pair;
+      first.sb   = SB_W'(LOG_FIRST);
       first.page = '0;
-      first.die = '0;
+      first.die  = '0;
       while (log_die_bad(first)) first = pos_step(first);
       pair = next_good_pair(PAIRS - 1, -1);
       resume_page_no <= 0;
@@ -1699,7 +1780,8 @@ module tb_jrnl;
         if (page_seen.exists(stale[i])) page_seen.delete(stale[i]);
         if (page_ok.exists(stale[i])) page_ok.delete(stale[i]);
       end
-      for (int s = 0; s < SEGMENTS; s++) if (latest_snap[s] >= int'(tb_durable_page)) latest_snap[s] = -1;
+      for (int s = 0; s < SEGMENTS; s++)
+      if (latest_snap[s] >= int'(tb_durable_page)) latest_snap[s] = -1;
       resume_page_no <= tb_durable_page;
       resume_seq <= tb_durable_seq + 1;
       resume_position <= tb_next_pos;
@@ -1759,8 +1841,13 @@ module tb_jrnl;
       @(negedge clk);
       if (running) fail("log running during the staging port check");
       if (expect_valid && stage_rd_data !== expect_data) begin
-        fail($sformatf("staging read of bank %0d word %0d gave %h, expected %h", expect_key / STAGE_WORDS,
-                       expect_key % STAGE_WORDS, stage_rd_data, expect_data));
+        fail($sformatf(
+             "staging read of bank %0d word %0d gave %h, expected %h",
+             expect_key / STAGE_WORDS,
+             expect_key % STAGE_WORDS,
+             stage_rd_data,
+             expect_data
+             ));
       end
 
       stage_en = 1'b0;
@@ -1776,7 +1863,7 @@ module tb_jrnl;
       // read port on the other bank
       if (do_read) begin
         int unsigned addr;
-        addr = written[!write_bank][$urandom_range(written[!write_bank].size() - 1)];
+        addr = written[!write_bank][$urandom_range(written[!write_bank].size()-1)];
         stage_rd_en = 1'b1;
         stage_rd_bank = !write_bank;
         stage_rd_addr = STAGE_ADDR_W'(addr);
@@ -1793,7 +1880,9 @@ module tb_jrnl;
         stage_write = 1'b1;
         stage_bank = write_bank;
         stage_addr = stage_pick_addr();
-        stage_wr_data = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+        stage_wr_data = {
+          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+        };
         key = int'({write_bank, stage_addr});
         if (!copy.exists(key)) written[write_bank].push_back(int'(stage_addr));
         copy[key] = stage_wr_data;
@@ -1801,15 +1890,16 @@ module tb_jrnl;
       end else if (!do_read && written[write_bank].size() != 0 && $urandom_range(99) < 30) begin
         stage_en = 1'b1;
         stage_bank = write_bank;
-        stage_addr = STAGE_ADDR_W'(written[write_bank][$urandom_range(written[write_bank].size() - 1)]);
+        stage_addr =
+            STAGE_ADDR_W'(written[write_bank][$urandom_range(written[write_bank].size()-1)]);
         expect_key = int'({write_bank, stage_addr});
         expect_data = copy[expect_key];
         expect_valid = 1'b1;
         port_reads++;
       end
     end
-    $display("tb_jrnl: staging ports, %0d reads, %0d beside a write, %0d reads on the write port", reads, pairs,
-             port_reads);
+    $display("tb_jrnl: staging ports, %0d reads, %0d beside a write, %0d reads on the write port",
+             reads, pairs, port_reads);
     if (pairs < cycles / 4) fail("too few staging reads beside a write");
   endtask
 
@@ -1848,7 +1938,7 @@ module tb_jrnl;
       map_entry[l] = (kind < 2) ? ENTRY_UNMAPPED : random_ppa();
     end
     for (int s = 0; s < CFG.slots; s++) begin
-      durable[s] = random_ppa();
+      durable[s]  = random_ppa();
       slot_lpa[s] = -1;
     end
     for (int l = 0; l < CFG.lpas; l++) begin
@@ -1857,7 +1947,7 @@ module tb_jrnl;
         int slot;
         slot = $urandom_range(CFG.slots - 1);
         if (slot_lpa[slot] < 0 && !entry_is_tag(map_entry[l])) begin
-          durable[slot] = map_entry[l];
+          durable[slot]  = map_entry[l];
           slot_lpa[slot] = l;
           map_write(l, entry_from_tag(slot_t'(slot)));
         end
@@ -1891,10 +1981,15 @@ module tb_jrnl;
     slow_all = 0;
     // short rounds, so the replay start moves often and the anchor pairs fill and roll over
     snap_interval = 32'($urandom_range(60, 20));
-    $display("tb_jrnl: with every program slow, %0d log pages in flight at most, %0d channels with a good die",
-             max_log_inflight, min_good_channels);
+    $display(
+        "tb_jrnl: with every program slow, %0d log pages in flight at most, %0d channels with a good die",
+        max_log_inflight, min_good_channels);
     if (max_log_inflight < min_good_channels) begin
-      fail($sformatf("at most %0d log pages in flight with %0d channels usable", max_log_inflight, min_good_channels));
+      fail($sformatf(
+           "at most %0d log pages in flight with %0d channels usable",
+           max_log_inflight,
+           min_good_channels
+           ));
     end
 
     // traffic with a reset in the middle of it
@@ -1911,7 +2006,7 @@ module tb_jrnl;
     snap_interval = 32'($urandom_range(9000, 6000));
     traffic_on = 1'b1;
     wait_cycles(phase2 / 3);
-    force_burst = 1;
+    force_burst   = 1;
     // short rounds, so the replay start moves often and the anchor pairs fill and roll over
     snap_interval = 32'($urandom_range(60, 20));
     wait_cycles(phase2 / 3);
@@ -1947,7 +2042,11 @@ module tb_jrnl;
     flush_req <= 1'b0;
     @(posedge clk);
     if (tb_durable_seq != delivered + seq_base - 1) begin
-      fail($sformatf("after the flush the log is durable to %0d of %0d", tb_durable_seq, delivered + seq_base - 1));
+      fail($sformatf(
+           "after the flush the log is durable to %0d of %0d",
+           tb_durable_seq,
+           delivered + seq_base - 1
+           ));
     end
     if (durable_seq != tb_durable_seq) fail("durable sequence after the flush");
     summary_req <= 1'b1;
@@ -1964,7 +2063,7 @@ module tb_jrnl;
     @(posedge clk);
     if (dump_summary_page < 0) fail("no summary page in the dump");
     commit_summary_sent = 1;
-    commit_reason_sent = 8'd2;
+    commit_reason_sent  = 8'd2;
     commit_summary <= 1'b1;
     commit_reason <= 8'd2;
     commit_req <= 1'b1;
@@ -1988,7 +2087,7 @@ module tb_jrnl;
     // own limits keep room for the dump, which must still write every page
     apply_reset(4);
     write_errors = 0;
-    read_errors = 0;
+    read_errors  = 0;
     first_cycle_after_reset(1'b0);
     no_failures = 1;
     snap_interval = 32'($urandom_range(60, 20));
@@ -2000,7 +2099,7 @@ module tb_jrnl;
       waited++;
     end
     if (log_free <= 48) fail("the log was not reclaimed after the mount");
-    log_reserve = 24'(0);
+    log_reserve   = 24'(0);
     erase_blocked = 1;
     // the reserve reaches the hold through two registers
     wait_cycles(4);
@@ -2027,8 +2126,8 @@ module tb_jrnl;
         quiet_cycles = (lock_req_valid || fop_req_valid || delta_valid || held_budget != 0) ? 0 : quiet_cycles + 1;
       end
       if (quiet_cycles < 30_000) fail("the writer did not come to rest with the log full");
-      $display("tb_jrnl: log full, %0d free pages, %0d snapshots and %0d records after the hold", log_free,
-               lock_requests - locks_at_hold, held_first);
+      $display("tb_jrnl: log full, %0d free pages, %0d snapshots and %0d records after the hold",
+               log_free, lock_requests - locks_at_hold, held_first);
     end
     traffic_on = 1'b0;
     wait_cycles(200);
@@ -2044,9 +2143,10 @@ module tb_jrnl;
     if (!flush_done) fail("no flush_done with the log full");
     flush_req <= 1'b0;
     @(posedge clk);
-    if (tb_durable_seq != delivered + seq_base - 1) fail("records left behind by the flush of a full log");
+    if (tb_durable_seq != delivered + seq_base - 1)
+      fail("records left behind by the flush of a full log");
     dump_summary_asked = 1;
-    dump_summary_from = next_page_no;
+    dump_summary_from  = next_page_no;
     summary_req <= 1'b1;
     waited = 0;
     while (!summary_done && waited < 100_000) begin
@@ -2057,7 +2157,7 @@ module tb_jrnl;
     summary_req <= 1'b0;
     @(posedge clk);
     commit_summary_sent = 1;
-    commit_reason_sent = 8'd1;
+    commit_reason_sent  = 8'd1;
     commit_summary <= 1'b1;
     commit_reason <= 8'd1;
     commit_req <= 1'b1;
@@ -2111,9 +2211,14 @@ module tb_jrnl;
       @(posedge clk);
       waited++;
     end
-    if (!limit_dies_known()) fail("no anchor after the rewrite limit names every die the page failed on");
+    if (!limit_dies_known())
+      fail("no anchor after the rewrite limit names every die the page failed on");
     if (page_seen.exists(limit_page) && page_seen[limit_page].fails != REWRITE_LIMIT + 1) begin
-      fail($sformatf("page %0d failed %0d times before the writer stopped", limit_page, page_seen[limit_page].fails));
+      fail($sformatf(
+           "page %0d failed %0d times before the writer stopped",
+           limit_page,
+           page_seen[limit_page].fails
+           ));
     end
 
     // DRAM error on a snapshot read: the segment's page is never programmed and no later page follows it
@@ -2164,17 +2269,22 @@ module tb_jrnl;
     wait_cycles(20_000);
     if (programs_after_fatal != 0) fail("log or anchor programs after a page buffer write error");
 
-    $display("tb_jrnl: %0d pages, %0d records, %0d segments, %0d summaries, %0d anchors (%0d pair changes, %0d full)",
-             pages_checked, records_checked, segments_checked, summaries_checked, anchors_checked, rollovers,
-             full_rollovers);
-    $display("tb_jrnl: %0d pages failed at the rewrite limit, %0d failure bursts", limit_pages, bursts);
-    $display("tb_jrnl: %0d full pages, %0d pages waited for their channel", full_pages, channel_waits);
-    $display("tb_jrnl: %0d log programs, %0d failed, %0d anchor programs, %0d cycles", log_programs, log_failures,
-             anchor_programs, cycle);
+    $display(
+        "tb_jrnl: %0d pages, %0d records, %0d segments, %0d summaries, %0d anchors (%0d pair changes, %0d full)",
+        pages_checked, records_checked, segments_checked, summaries_checked, anchors_checked,
+        rollovers, full_rollovers);
+    $display("tb_jrnl: %0d pages failed at the rewrite limit, %0d failure bursts", limit_pages,
+             bursts);
+    $display("tb_jrnl: %0d full pages, %0d pages waited for their channel", full_pages,
+             channel_waits);
+    $display("tb_jrnl: %0d log programs, %0d failed, %0d anchor programs, %0d cycles",
+             log_programs, log_failures, anchor_programs, cycle);
     if (full_rollovers == 0) fail("no rollover of a full anchor pair");
     if (relocation_free_cycles == 0) fail("GC relocations never free to start");
-    if (full_pages == 0 || channel_waits == 0) fail("no full page or no page waited for its channel");
-    if (limit_pages == 0 || bursts == 0) fail("no page failed at the rewrite limit or no back-to-back failures");
+    if (full_pages == 0 || channel_waits == 0)
+      fail("no full page or no page waited for its channel");
+    if (limit_pages == 0 || bursts == 0)
+      fail("no page failed at the rewrite limit or no back-to-back failures");
     if (segments_checked < 10 || records_checked < 1000) fail("too little traffic checked");
     if (errors == 0) begin
       $display("PASS tb_jrnl");
