@@ -2013,6 +2013,18 @@ module tb_jrnl;
     force_limit = 1;
     wait_cycles(phase2 - 2 * (phase2 / 3));
 
+    // a mount while the newest anchor is on a later pair, so the writer must go on with the pair it is given
+    waited = 0;
+    while (!(anchor_durable && anchor_durable_pair != 0) && waited < 400_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (anchor_durable_pair == 0) fail("the newest anchor never left the first pair");
+    apply_reset(4);
+    first_cycle_after_reset(1'b0);
+    traffic_on = 1'b1;
+    wait_cycles(20_000);
+
     // a quiet spell: the open page closes by itself and every record becomes durable
     drain_traffic();
     wait_cycles(IDLE_CLOSE + 40_000);
