@@ -295,11 +295,10 @@ top-level ports are in :doc:`interface`.
      - out, push
      - ``ppl_nrg``
      - Slots leaving or returning to the buffered term of a stream
-   * - ``gcx_valid``, ``gcx_gc_slot``, ``gcx_last``
+   * - ``gcx_valid``, ``gcx_gc_slot``
      - out, push
      - ``ppl_gc``
-     - GC unit let go in a dump and never programmed, ``gcx_last`` on the
-       last unit of its stripe
+     - GC unit let go in a dump and never programmed
    * - ``nrg_gc_drop_valid``
      - out, push
      - ``ppl_nrg``
@@ -808,7 +807,7 @@ No GC stripe is handed to the scheduler in dump mode. A GC group still closes
 when its last unit arrives, and every GC stripe that has not reached the
 scheduler (closed, placed, or failed and waiting to be placed again) is let go
 instead. Each of its units goes back to ``ppl_gc`` on ``gcx_valid``, one per
-cycle, the last one with ``gcx_last``, and a placed stripe gives back its
+cycle, and a placed stripe gives back its
 pending count as a failed program does. Unless the stripe's program failed
 before, its admitted cost is still in the debt, and ``nrg_gc_drop_valid``
 takes it out. The data stays at the victim's PPA,

@@ -831,7 +831,6 @@ module ppl_top
       .gcd_ppa(gcd_ppa),
       .gcx_valid(gcx_valid),
       .gcx_gc_slot(gcx_gc_slot),
-      .gcx_last(),
       .nrg_gc_drop_valid(gc_drop_valid),
       .close_req_valid(),
       .close_req_stream(),

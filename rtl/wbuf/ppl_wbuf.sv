@@ -53,10 +53,9 @@ module ppl_wbuf
     output logic gcd_valid,
     output logic [GC_SLOT_W-1:0] gcd_gc_slot,
     output ppa_t gcd_ppa,
-    // gc units let go in a dump, never programmed, the last one of each stripe marked
+    // gc units let go in a dump, never programmed
     output logic gcx_valid,
     output logic [GC_SLOT_W-1:0] gcx_gc_slot,
-    output logic gcx_last,
     // a gc program let go in a dump whose admitted cost is still in the debt
     output logic nrg_gc_drop_valid,
 
@@ -412,7 +411,6 @@ module ppl_wbuf
       .drop_placed(drop_placed),
       .gcx_valid(gcx_valid),
       .gcx_gc_slot(gcx_gc_slot),
-      .gcx_last(gcx_last),
       .nrg_gc_drop_valid(nrg_gc_drop_valid),
       .pend_sub_valid(pend_sub_valid),
       .pend_sub_sb(pend_sub_sb),

@@ -67,7 +67,6 @@ module ppl_wbuf_retire
     input logic drop_placed,
     output logic gcx_valid,
     output logic [GC_SLOT_W-1:0] gcx_gc_slot,
-    output logic gcx_last,
     output logic nrg_gc_drop_valid,
 
     output logic pend_sub_valid,
@@ -215,7 +214,6 @@ module ppl_wbuf_retire
 
   assign gcx_valid = return_active_q && return_drop_q && !return_free_q && return_res_valid;
   assign gcx_gc_slot = GC_SLOT_W'(return_res.slot);
-  assign gcx_last = return_pushed_q + 1'b1 == return_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -124,7 +124,6 @@ module tb_wbuf;
   logic gcd_valid;
   logic gcx_valid;
   logic [GC_SLOT_W-1:0] gcx_gc_slot;
-  logic gcx_last;
   logic nrg_gc_drop_valid;
   logic close_req_valid;
   logic [STREAM_W-1:0] close_req_stream;
@@ -211,7 +210,6 @@ module tb_wbuf;
       .gcd_ppa(gcd_ppa),
       .gcx_valid(gcx_valid),
       .gcx_gc_slot(gcx_gc_slot),
-      .gcx_last(gcx_last),
       .nrg_gc_drop_valid(nrg_gc_drop_valid),
       .close_req_valid(close_req_valid),
       .close_req_stream(close_req_stream),
@@ -904,16 +902,7 @@ module tb_wbuf;
           fail($sformatf("gc slot %0d let go in phase %s", g, gc_phase[g].name()));
         end
         gc_dropped_of[first]++;
-        if (gcx_last != (gc_dropped_of[first] == gc_size[first])) begin
-          fail($sformatf(
-               "gc slot %0d let go with last %0d as unit %0d of %0d",
-               g,
-               gcx_last,
-               gc_dropped_of[first],
-               gc_size[first]
-               ));
-        end
-        if (gcx_last) begin
+        if (gc_dropped_of[first] == gc_size[first]) begin
           gc_dropped_of[first] = 0;
           // its program cost leaves the debt here, unless a failure already took it out
           gc_drop_expected += int'(!gc_failed[first]);
