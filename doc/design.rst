@@ -831,6 +831,15 @@ registers the releases it takes, and a stripe takes its unit address base
 release decision nor a base register reaches a RAM pin or the request port in
 the same cycle.
 
+A write address drives the lane mask of every macro of its table, so it comes
+from a register or from early decisions only. The control halves and the
+durable old entries are written a cycle after their update from the update's
+register, and the newest two writes of each table are forwarded to its reads.
+Each bank of the release queue keeps its write row in a register. The link
+write address follows the tail push alone, and a popped slot holds the stripe
+unit write port even when it turns out superseded, so GC units are written
+only in a cycle in which no popped slot returns.
+
 Block manager
 -------------
 

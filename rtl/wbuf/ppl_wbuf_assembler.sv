@@ -408,8 +408,10 @@ module ppl_wbuf_assembler
       .count()
   );
 
-  // gc units take the unit write port when no host unit needs it
-  assign gc_take = gc_queued && !gc_full_q && !host_unit
+  // GC units take the unit write port only in a cycle with no popped slot. A popped slot holds the
+  // port even when it turns out superseded, because its late drop decision must not select the
+  // address that drives the lane mask of every unit macro.
+  assign gc_take = gc_queued && !gc_full_q && !pop_done_valid
       && (gc_open_q || (alloc_available && !host_allocate));
   assign gc_allocate = gc_take && !gc_open_q;
 
@@ -436,8 +438,8 @@ module ppl_wbuf_assembler
   end
 
   always_comb begin
-    if (host_unit) begin
-      unit_wr_valid = 1'b1;
+    if (pop_done_valid) begin
+      unit_wr_valid = host_unit;
       unit_wr_addr  = {done_stripe, done_index};
       unit_wr_slot  = pop_done_slot;
     end else begin

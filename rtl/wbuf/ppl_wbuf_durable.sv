@@ -32,6 +32,34 @@ module ppl_wbuf_durable
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Writes reach the RAMs a cycle late from flops, so that the wide write fan-out starts at a
+  // flop. A read then misses the newest two writes, and both are bypassed.
+  logic   last_wr_q;
+  slot_t  last_wr_slot_q;
+  entry_t last_wr_data_q;
+  entry_t prior_wr_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_wr_q <= 1'b0;
+      last_wr_slot_q <= '0;
+    end else begin
+      last_wr_q <= wr_valid;
+      if (wr_valid) begin
+        last_wr_slot_q <= wr_slot;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_valid) begin
+      last_wr_data_q <= wr_data;
+    end
+    if (last_wr_q) begin
+      prior_wr_data_q <= last_wr_data_q;
+    end
+  end
+
   // one copy per reader
   entry_t inherit_rd;
   entry_t map_rd;
@@ -46,9 +74,9 @@ module ppl_wbuf_durable
       .rd_en(inherit_rd_valid),
       .rd_addr(slot_addr(inherit_rd_slot)),
       .rd_data(inherit_rd),
-      .wr_en(wr_valid),
-      .wr_addr(slot_addr(wr_slot)),
-      .wr_data(wr_data)
+      .wr_en(last_wr_q),
+      .wr_addr(slot_addr(last_wr_slot_q)),
+      .wr_data(last_wr_data_q)
   );
 
   ppl_wbuf_ram #(
@@ -60,9 +88,9 @@ module ppl_wbuf_durable
       .rd_en(dur_rd_valid),
       .rd_addr(slot_addr(dur_rd_slot)),
       .rd_data(map_rd),
-      .wr_en(wr_valid),
-      .wr_addr(slot_addr(wr_slot)),
-      .wr_data(wr_data)
+      .wr_en(last_wr_q),
+      .wr_addr(slot_addr(last_wr_slot_q)),
+      .wr_data(last_wr_data_q)
   );
 
   ppl_wbuf_ram #(
@@ -74,48 +102,42 @@ module ppl_wbuf_durable
       .rd_en(snap_dur_rd_valid),
       .rd_addr(slot_addr(snap_dur_rd_slot)),
       .rd_data(snap_rd),
-      .wr_en(wr_valid),
-      .wr_addr(slot_addr(wr_slot)),
-      .wr_data(wr_data)
+      .wr_en(last_wr_q),
+      .wr_addr(slot_addr(last_wr_slot_q)),
+      .wr_data(last_wr_data_q)
   );
 
-  // the RAMs read first, so the previous cycle's write is forwarded to an inheritance read
-  logic   last_wr_q;
-  slot_t  last_wr_slot_q;
-  entry_t last_wr_data_q;
-  slot_t  inherit_slot_q;
+  // inheritance read, newest two writes forwarded
+  logic inherit_last_q;
+  logic inherit_prior_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_wr_q <= 1'b0;
-      last_wr_slot_q <= '0;
-      inherit_slot_q <= '0;
+      inherit_last_q  <= 1'b0;
+      inherit_prior_q <= 1'b0;
+    end else if (inherit_rd_valid) begin
+      inherit_last_q  <= wr_valid && (wr_slot == inherit_rd_slot);
+      inherit_prior_q <= last_wr_q && (last_wr_slot_q == inherit_rd_slot);
+    end
+  end
+
+  always_comb begin
+    if (inherit_last_q) begin
+      inherit_rd_data = last_wr_data_q;
+    end else if (inherit_prior_q) begin
+      inherit_rd_data = prior_wr_data_q;
     end else begin
-      last_wr_q <= wr_valid;
-      if (wr_valid) begin
-        last_wr_slot_q <= wr_slot;
-      end
-      if (inherit_rd_valid) begin
-        inherit_slot_q <= inherit_rd_slot;
-      end
+      inherit_rd_data = inherit_rd;
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (wr_valid) begin
-      last_wr_data_q <= wr_data;
-    end
-  end
-
-  assign inherit_rd_data = (last_wr_q && (last_wr_slot_q == inherit_slot_q)) ?
-      last_wr_data_q : inherit_rd;
 
   // a read in the cycle of an install's write returns the new value
   logic   map_read_q;
   logic   snap_read_q;
-  logic   map_bypass_q;
-  logic   snap_bypass_q;
-  entry_t bypass_data_q;
+  logic   map_last_q;
+  logic   map_prior_q;
+  logic   snap_last_q;
+  logic   snap_prior_q;
   entry_t dur_rd_data_q;
   entry_t snap_dur_rd_data_q;
 
@@ -123,23 +145,38 @@ module ppl_wbuf_durable
     if (!rst_n) begin
       map_read_q <= 1'b0;
       snap_read_q <= 1'b0;
-      map_bypass_q <= 1'b0;
-      snap_bypass_q <= 1'b0;
+      map_last_q <= 1'b0;
+      map_prior_q <= 1'b0;
+      snap_last_q <= 1'b0;
+      snap_prior_q <= 1'b0;
     end else begin
       map_read_q <= dur_rd_valid;
       snap_read_q <= snap_dur_rd_valid;
-      map_bypass_q <= dur_rd_valid && wr_valid && (wr_slot == dur_rd_slot);
-      snap_bypass_q <= snap_dur_rd_valid && wr_valid && (wr_slot == snap_dur_rd_slot);
+      map_last_q <= dur_rd_valid && wr_valid && (wr_slot == dur_rd_slot);
+      map_prior_q <= dur_rd_valid && last_wr_q && (last_wr_slot_q == dur_rd_slot);
+      snap_last_q <= snap_dur_rd_valid && wr_valid && (wr_slot == snap_dur_rd_slot);
+      snap_prior_q <= snap_dur_rd_valid && last_wr_q && (last_wr_slot_q == snap_dur_rd_slot);
     end
   end
 
   always_ff @(posedge clk) begin
-    bypass_data_q <= wr_data;
     if (map_read_q) begin
-      dur_rd_data_q <= map_bypass_q ? bypass_data_q : map_rd;
+      if (map_last_q) begin
+        dur_rd_data_q <= last_wr_data_q;
+      end else if (map_prior_q) begin
+        dur_rd_data_q <= prior_wr_data_q;
+      end else begin
+        dur_rd_data_q <= map_rd;
+      end
     end
     if (snap_read_q) begin
-      snap_dur_rd_data_q <= snap_bypass_q ? bypass_data_q : snap_rd;
+      if (snap_last_q) begin
+        snap_dur_rd_data_q <= last_wr_data_q;
+      end else if (snap_prior_q) begin
+        snap_dur_rd_data_q <= prior_wr_data_q;
+      end else begin
+        snap_dur_rd_data_q <= snap_rd;
+      end
     end
   end
 

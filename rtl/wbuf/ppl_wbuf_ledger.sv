@@ -87,6 +87,22 @@ module ppl_wbuf_ledger
   assign ready = !init_q;
   assign pop_ready = ready && !unpin_valid;
 
+  // half writes, the newest two
+  logic event_half_wr;
+  addr_t event_half_wr_addr;
+  ctrl_half_t event_half_wr_data;
+  logic unpin_half_wr;
+  addr_t unpin_half_wr_addr;
+  ctrl_half_t unpin_half_wr_data;
+  logic last_event_q;
+  addr_t last_event_addr_q;
+  ctrl_half_t last_event_data_q;
+  logic last_unpin_q;
+  addr_t last_unpin_addr_q;
+  ctrl_half_t last_unpin_data_q;
+  ctrl_half_t prior_event_data_q;
+  ctrl_half_t prior_unpin_data_q;
+
   // event lane, stage 0
   logic  e_install;
   logic  e_inherit;
@@ -104,6 +120,17 @@ module ppl_wbuf_ledger
   assign e_ctrl = e_inherit || e_pin || e_commit || e_trim;
   assign e_ctrl_slot = e_install ? sevt.superseded : sevt.slot;
 
+  // bypass hits for the read in flight, compared a cycle early
+  logic e_event_last;
+  logic e_event_prior;
+  logic e_unpin_last;
+  logic e_unpin_prior;
+
+  assign e_event_last = event_half_wr && (event_half_wr_addr == slot_addr(e_ctrl_slot));
+  assign e_event_prior = last_event_q && (last_event_addr_q == slot_addr(e_ctrl_slot));
+  assign e_unpin_last = unpin_half_wr && (unpin_half_wr_addr == slot_addr(e_ctrl_slot));
+  assign e_unpin_prior = last_unpin_q && (last_unpin_addr_q == slot_addr(e_ctrl_slot));
+
   // event lane, stage 1
   logic   e1_ctrl_q;
   logic   e1_install_q;
@@ -114,6 +141,10 @@ module ppl_wbuf_ledger
   slot_t  e1_ctrl_slot_q;
   slot_t  e1_new_slot_q;
   entry_t e1_durable_q;
+  logic   e1_event_last_q;
+  logic   e1_event_prior_q;
+  logic   e1_unpin_last_q;
+  logic   e1_unpin_prior_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -123,6 +154,10 @@ module ppl_wbuf_ledger
       e1_pin_q <= 1'b0;
       e1_commit_q <= 1'b0;
       e1_supersede_q <= 1'b0;
+      e1_event_last_q <= 1'b0;
+      e1_event_prior_q <= 1'b0;
+      e1_unpin_last_q <= 1'b0;
+      e1_unpin_prior_q <= 1'b0;
     end else begin
       e1_ctrl_q <= e_ctrl;
       e1_install_q <= e_install;
@@ -130,6 +165,10 @@ module ppl_wbuf_ledger
       e1_pin_q <= e_pin;
       e1_commit_q <= e_commit;
       e1_supersede_q <= e_inherit || e_trim;
+      e1_event_last_q <= e_event_last;
+      e1_event_prior_q <= e_event_prior;
+      e1_unpin_last_q <= e_unpin_last;
+      e1_unpin_prior_q <= e_unpin_prior;
     end
   end
 
@@ -150,19 +189,41 @@ module ppl_wbuf_ledger
   assign u_pop   = pop_valid && pop_ready;
   assign u_slot  = u_unpin ? unpin_slot : pop_slot;
 
+  logic u_event_last;
+  logic u_event_prior;
+  logic u_unpin_last;
+  logic u_unpin_prior;
+
+  assign u_event_last = event_half_wr && (event_half_wr_addr == slot_addr(u_slot));
+  assign u_event_prior = last_event_q && (last_event_addr_q == slot_addr(u_slot));
+  assign u_unpin_last = unpin_half_wr && (unpin_half_wr_addr == slot_addr(u_slot));
+  assign u_unpin_prior = last_unpin_q && (last_unpin_addr_q == slot_addr(u_slot));
+
   // unpin lane, stage 1
   logic   u1_unpin_q;
   logic   u1_pop_q;
   slot_t  u1_slot_q;
   queue_t u1_queue_q;
+  logic   u1_event_last_q;
+  logic   u1_event_prior_q;
+  logic   u1_unpin_last_q;
+  logic   u1_unpin_prior_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       u1_unpin_q <= 1'b0;
       u1_pop_q   <= 1'b0;
+      u1_event_last_q <= 1'b0;
+      u1_event_prior_q <= 1'b0;
+      u1_unpin_last_q <= 1'b0;
+      u1_unpin_prior_q <= 1'b0;
     end else begin
       u1_unpin_q <= u_unpin;
       u1_pop_q   <= u_pop;
+      u1_event_last_q <= u_event_last;
+      u1_event_prior_q <= u_event_prior;
+      u1_unpin_last_q <= u_unpin_last;
+      u1_unpin_prior_q <= u_unpin_prior;
     end
   end
 
@@ -173,17 +234,13 @@ module ppl_wbuf_ledger
     end
   end
 
-  // control halves
+  // Control halves. Each RAM is written from the register of its newest update, a cycle after
+  // the update, so that the wide write fan-out starts at a flop. A read therefore misses the
+  // newest two updates, and both are bypassed.
   ctrl_half_t event_half_for_event;
   ctrl_half_t event_half_for_unpin;
   ctrl_half_t unpin_half_for_event;
   ctrl_half_t unpin_half_for_unpin;
-  logic event_half_wr;
-  addr_t event_half_wr_addr;
-  ctrl_half_t event_half_wr_data;
-  logic unpin_half_wr;
-  addr_t unpin_half_wr_addr;
-  ctrl_half_t unpin_half_wr_data;
 
   ppl_wbuf_ram #(
       .WORDS (Cfg.slots),
@@ -194,9 +251,9 @@ module ppl_wbuf_ledger
       .rd_en(e_ctrl),
       .rd_addr(slot_addr(e_ctrl_slot)),
       .rd_data(event_half_for_event),
-      .wr_en(event_half_wr),
-      .wr_addr(event_half_wr_addr),
-      .wr_data(event_half_wr_data)
+      .wr_en(last_event_q),
+      .wr_addr(last_event_addr_q),
+      .wr_data(last_event_data_q)
   );
 
   ppl_wbuf_ram #(
@@ -208,9 +265,9 @@ module ppl_wbuf_ledger
       .rd_en(u_unpin || u_pop),
       .rd_addr(slot_addr(u_slot)),
       .rd_data(event_half_for_unpin),
-      .wr_en(event_half_wr),
-      .wr_addr(event_half_wr_addr),
-      .wr_data(event_half_wr_data)
+      .wr_en(last_event_q),
+      .wr_addr(last_event_addr_q),
+      .wr_data(last_event_data_q)
   );
 
   ppl_wbuf_ram #(
@@ -222,9 +279,9 @@ module ppl_wbuf_ledger
       .rd_en(e_ctrl),
       .rd_addr(slot_addr(e_ctrl_slot)),
       .rd_data(unpin_half_for_event),
-      .wr_en(unpin_half_wr),
-      .wr_addr(unpin_half_wr_addr),
-      .wr_data(unpin_half_wr_data)
+      .wr_en(last_unpin_q),
+      .wr_addr(last_unpin_addr_q),
+      .wr_data(last_unpin_data_q)
   );
 
   ppl_wbuf_ram #(
@@ -236,19 +293,12 @@ module ppl_wbuf_ledger
       .rd_en(u_unpin || u_pop),
       .rd_addr(slot_addr(u_slot)),
       .rd_data(unpin_half_for_unpin),
-      .wr_en(unpin_half_wr),
-      .wr_addr(unpin_half_wr_addr),
-      .wr_data(unpin_half_wr_data)
+      .wr_en(last_unpin_q),
+      .wr_addr(last_unpin_addr_q),
+      .wr_data(last_unpin_data_q)
   );
 
-  // last write of each half
-  logic last_event_q;
-  addr_t last_event_addr_q;
-  ctrl_half_t last_event_data_q;
-  logic last_unpin_q;
-  addr_t last_unpin_addr_q;
-  ctrl_half_t last_unpin_data_q;
-
+  // newest two writes of each half
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_event_q <= 1'b0;
@@ -268,6 +318,12 @@ module ppl_wbuf_ledger
       last_unpin_addr_q <= unpin_half_wr_addr;
       last_unpin_data_q <= unpin_half_wr_data;
     end
+    if (last_event_q) begin
+      prior_event_data_q <= last_event_data_q;
+    end
+    if (last_unpin_q) begin
+      prior_unpin_data_q <= last_unpin_data_q;
+    end
   end
 
   // event lane, update
@@ -281,12 +337,24 @@ module ppl_wbuf_ledger
   logic joint;
   logic e_release;
 
-  assign e_event_half = (last_event_q && (last_event_addr_q == slot_addr(
-      e1_ctrl_slot_q
-  ))) ? last_event_data_q : event_half_for_event;
-  assign e_unpin_half = (last_unpin_q && (last_unpin_addr_q == slot_addr(
-      e1_ctrl_slot_q
-  ))) ? last_unpin_data_q : unpin_half_for_event;
+  always_comb begin
+    if (e1_event_last_q) begin
+      e_event_half = last_event_data_q;
+    end else if (e1_event_prior_q) begin
+      e_event_half = prior_event_data_q;
+    end else begin
+      e_event_half = event_half_for_event;
+    end
+
+    if (e1_unpin_last_q) begin
+      e_unpin_half = last_unpin_data_q;
+    end else if (e1_unpin_prior_q) begin
+      e_unpin_half = prior_unpin_data_q;
+    end else begin
+      e_unpin_half = unpin_half_for_event;
+    end
+  end
+
   assign e_state = combine(e_event_half, e_unpin_half);
   assign joint = e1_ctrl_q && (u1_unpin_q || u1_pop_q) && (u1_slot_q == e1_ctrl_slot_q);
 
@@ -331,12 +399,23 @@ module ppl_wbuf_ledger
   logic u_drop;
   logic u_release;
 
-  assign u_event_half = (last_event_q && (last_event_addr_q == slot_addr(
-      u1_slot_q
-  ))) ? last_event_data_q : event_half_for_unpin;
-  assign u_unpin_half = (last_unpin_q && (last_unpin_addr_q == slot_addr(
-      u1_slot_q
-  ))) ? last_unpin_data_q : unpin_half_for_unpin;
+  always_comb begin
+    if (u1_event_last_q) begin
+      u_event_half = last_event_data_q;
+    end else if (u1_event_prior_q) begin
+      u_event_half = prior_event_data_q;
+    end else begin
+      u_event_half = event_half_for_unpin;
+    end
+
+    if (u1_unpin_last_q) begin
+      u_unpin_half = last_unpin_data_q;
+    end else if (u1_unpin_prior_q) begin
+      u_unpin_half = prior_unpin_data_q;
+    end else begin
+      u_unpin_half = unpin_half_for_unpin;
+    end
+  end
 
   // with both lanes on one slot the unpin lane starts from the state the event lane leaves
   assign u_state = joint ? e_after : combine(u_event_half, u_unpin_half);

@@ -93,16 +93,15 @@ module ppl_wbuf_queues
       && !(pop_valid && (pop_queue == requeue_queue));
   assign requeue = requeue_valid && requeue_ready;
 
+  // The address and data follow push_valid alone and not the requeue grant, which comes late
+  // through the pop arbiter, because the address drives the lane mask of every link macro.
   always_comb begin
-    link_wr = 1'b0;
-    link_wr_addr = '0;
-    link_wr_data = '0;
     if (push_valid) begin
       link_wr = push_length != '0;
       link_wr_addr = push_tail;
       link_wr_data = slot_addr(push_slot);
-    end else if (requeue) begin
-      link_wr = requeue_length != '0;
+    end else begin
+      link_wr = requeue && (requeue_length != '0);
       link_wr_addr = slot_addr(requeue_slot);
       link_wr_data = requeue_head;
     end

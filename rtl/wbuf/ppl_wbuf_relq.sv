@@ -50,37 +50,37 @@ module ppl_wbuf_relq
     second_slot_q <= second_slot;
   end
 
-  // bank writes
+  // Bank writes. Each bank keeps its own write row in a flop, because the row drives the lane
+  // mask of every macro of the bank and must not wait for the push count.
   logic [1:0] push_count;
   slot_t lead_slot;
-  logic [PTR_W-1:0] next_ptr;
   logic [1:0] bank_wr_en;
-  logic [1:0][ROW_W-1:0] bank_wr_row;
+  logic [1:0][ROW_W-1:0] bank_wr_row_q;
   slot_t bank_wr_slot[2];
   slot_t bank_rd_slot[2];
 
   assign push_count = 2'(first_valid_q) + 2'(second_valid_q);
   assign lead_slot = first_valid_q ? first_slot_q : second_slot_q;
-  assign next_ptr = wr_ptr_q + 1'b1;
   assign read = stored_q != '0;
 
-  always_comb begin
-    bank_wr_en = '0;
-    for (int b = 0; b < 2; b++) begin
-      bank_wr_row[b]  = '0;
-      bank_wr_slot[b] = '0;
+  for (genvar b = 0; b < 2; b++) begin : g_bank_write
+    logic lead_bank;
+
+    assign lead_bank = wr_ptr_q[0] == 1'(b);
+    assign bank_wr_en[b] = lead_bank ? (push_count != 2'd0) : (push_count == 2'd2);
+    assign bank_wr_slot[b] = lead_bank ? lead_slot : second_slot_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_wr_row_q[b] <= '0;
+      end else if (bank_wr_en[b]) begin
+        bank_wr_row_q[b] <= bank_wr_row_q[b] + 1'b1;
+      end
     end
 
-    if (push_count != 2'd0) begin
-      bank_wr_en[wr_ptr_q[0]]   = 1'b1;
-      bank_wr_row[wr_ptr_q[0]]  = wr_ptr_q[PTR_W-1:1];
-      bank_wr_slot[wr_ptr_q[0]] = lead_slot;
-    end
-    if (push_count == 2'd2) begin
-      bank_wr_en[next_ptr[0]]   = 1'b1;
-      bank_wr_row[next_ptr[0]]  = next_ptr[PTR_W-1:1];
-      bank_wr_slot[next_ptr[0]] = second_slot_q;
-    end
+    a_row_follows_pointer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_wr_en[b] |-> bank_wr_row_q[b] == ROW_W'((wr_ptr_q + PTR_W'(!lead_bank)) >> 1));
   end
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
@@ -94,7 +94,7 @@ module ppl_wbuf_relq
         .rd_addr(rd_ptr_q[PTR_W-1:1]),
         .rd_data(bank_rd_slot[b]),
         .wr_en(bank_wr_en[b]),
-        .wr_addr(bank_wr_row[b]),
+        .wr_addr(bank_wr_row_q[b]),
         .wr_data(bank_wr_slot[b])
     );
   end
