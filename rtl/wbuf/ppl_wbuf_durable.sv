@@ -143,18 +143,18 @@ module ppl_wbuf_durable
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      map_read_q <= 1'b0;
-      snap_read_q <= 1'b0;
-      map_last_q <= 1'b0;
-      map_prior_q <= 1'b0;
-      snap_last_q <= 1'b0;
+      map_read_q   <= 1'b0;
+      snap_read_q  <= 1'b0;
+      map_last_q   <= 1'b0;
+      map_prior_q  <= 1'b0;
+      snap_last_q  <= 1'b0;
       snap_prior_q <= 1'b0;
     end else begin
-      map_read_q <= dur_rd_valid;
-      snap_read_q <= snap_dur_rd_valid;
-      map_last_q <= dur_rd_valid && wr_valid && (wr_slot == dur_rd_slot);
-      map_prior_q <= dur_rd_valid && last_wr_q && (last_wr_slot_q == dur_rd_slot);
-      snap_last_q <= snap_dur_rd_valid && wr_valid && (wr_slot == snap_dur_rd_slot);
+      map_read_q   <= dur_rd_valid;
+      snap_read_q  <= snap_dur_rd_valid;
+      map_last_q   <= dur_rd_valid && wr_valid && (wr_slot == dur_rd_slot);
+      map_prior_q  <= dur_rd_valid && last_wr_q && (last_wr_slot_q == dur_rd_slot);
+      snap_last_q  <= snap_dur_rd_valid && wr_valid && (wr_slot == snap_dur_rd_slot);
       snap_prior_q <= snap_dur_rd_valid && last_wr_q && (last_wr_slot_q == snap_dur_rd_slot);
     end
   end

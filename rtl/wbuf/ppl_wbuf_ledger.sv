@@ -104,12 +104,12 @@ module ppl_wbuf_ledger
   ctrl_half_t prior_unpin_data_q;
 
   // event lane, stage 0
-  logic  e_install;
-  logic  e_inherit;
-  logic  e_pin;
-  logic  e_commit;
-  logic  e_trim;
-  logic  e_ctrl;
+  logic e_install;
+  logic e_inherit;
+  logic e_pin;
+  logic e_commit;
+  logic e_trim;
+  logic e_ctrl;
   slot_t e_ctrl_slot;
 
   assign e_install = sevt_valid && (sevt.kind == SEV_INSTALL);
@@ -126,9 +126,9 @@ module ppl_wbuf_ledger
   logic e_unpin_last;
   logic e_unpin_prior;
 
-  assign e_event_last = event_half_wr && (event_half_wr_addr == slot_addr(e_ctrl_slot));
+  assign e_event_last  = event_half_wr && (event_half_wr_addr == slot_addr(e_ctrl_slot));
   assign e_event_prior = last_event_q && (last_event_addr_q == slot_addr(e_ctrl_slot));
-  assign e_unpin_last = unpin_half_wr && (unpin_half_wr_addr == slot_addr(e_ctrl_slot));
+  assign e_unpin_last  = unpin_half_wr && (unpin_half_wr_addr == slot_addr(e_ctrl_slot));
   assign e_unpin_prior = last_unpin_q && (last_unpin_addr_q == slot_addr(e_ctrl_slot));
 
   // event lane, stage 1
@@ -194,9 +194,9 @@ module ppl_wbuf_ledger
   logic u_unpin_last;
   logic u_unpin_prior;
 
-  assign u_event_last = event_half_wr && (event_half_wr_addr == slot_addr(u_slot));
+  assign u_event_last  = event_half_wr && (event_half_wr_addr == slot_addr(u_slot));
   assign u_event_prior = last_event_q && (last_event_addr_q == slot_addr(u_slot));
-  assign u_unpin_last = unpin_half_wr && (unpin_half_wr_addr == slot_addr(u_slot));
+  assign u_unpin_last  = unpin_half_wr && (unpin_half_wr_addr == slot_addr(u_slot));
   assign u_unpin_prior = last_unpin_q && (last_unpin_addr_q == slot_addr(u_slot));
 
   // unpin lane, stage 1
@@ -212,14 +212,14 @@ module ppl_wbuf_ledger
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       u1_unpin_q <= 1'b0;
-      u1_pop_q   <= 1'b0;
+      u1_pop_q <= 1'b0;
       u1_event_last_q <= 1'b0;
       u1_event_prior_q <= 1'b0;
       u1_unpin_last_q <= 1'b0;
       u1_unpin_prior_q <= 1'b0;
     end else begin
       u1_unpin_q <= u_unpin;
-      u1_pop_q   <= u_pop;
+      u1_pop_q <= u_pop;
       u1_event_last_q <= u_event_last;
       u1_event_prior_q <= u_event_prior;
       u1_unpin_last_q <= u_unpin_last;
@@ -356,7 +356,7 @@ module ppl_wbuf_ledger
   end
 
   assign e_state = combine(e_event_half, e_unpin_half);
-  assign joint = e1_ctrl_q && (u1_unpin_q || u1_pop_q) && (u1_slot_q == e1_ctrl_slot_q);
+  assign joint   = e1_ctrl_q && (u1_unpin_q || u1_pop_q) && (u1_slot_q == e1_ctrl_slot_q);
 
   always_comb begin
     e_after = e_state;
@@ -419,7 +419,7 @@ module ppl_wbuf_ledger
 
   // with both lanes on one slot the unpin lane starts from the state the event lane leaves
   assign u_state = joint ? e_after : combine(u_event_half, u_unpin_half);
-  assign u_drop = u1_pop_q && u_state.superseded;
+  assign u_drop  = u1_pop_q && u_state.superseded;
 
   always_comb begin
     u_after = u_state;
