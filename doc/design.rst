@@ -835,6 +835,8 @@ A write address drives the lane mask of every macro of its table, so it comes
 from a register or from early decisions only. The control halves and the
 durable old entries are written a cycle after their update from the update's
 register, and the newest two writes of each table are forwarded to its reads.
+The stream, LPA and GC LPA tables take their writes from the ports through a
+register, and an install's stream read forwards the write of the cycle before.
 Each bank of the release queue keeps its write row in a register. The link
 write address follows the tail push alone, and a popped slot holds the stripe
 unit write port even when it turns out superseded, so GC units are written

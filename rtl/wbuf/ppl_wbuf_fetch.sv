@@ -118,6 +118,25 @@ module ppl_wbuf_fetch
       .wr_data(unit_wr_slot)
   );
 
+  // The gc lpa write is registered first, so that no port reaches a RAM write pin. Its data
+  // flops load every cycle, because a hold mux would hang on their wide fan-out.
+  logic gc_lpa_wr_q;
+  logic [GC_SLOT_W-1:0] gc_lpa_wr_slot_q;
+  lpa_t gc_lpa_wr_lpa_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gc_lpa_wr_q <= 1'b0;
+    end else begin
+      gc_lpa_wr_q <= gc_wr_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    gc_lpa_wr_slot_q <= gc_wr_slot;
+    gc_lpa_wr_lpa_q  <= gc_wr_lpa;
+  end
+
   ppl_wbuf_ram #(
       .WORDS (Cfg.gc_slots),
       .data_t(lpa_t)
@@ -127,9 +146,9 @@ module ppl_wbuf_fetch
       .rd_en(f2_valid_q && f2_gc_q),
       .rd_addr(gc_addr(f2_slot_q)),
       .rd_data(gc_lpa_rd),
-      .wr_en(gc_wr_valid),
-      .wr_addr(gc_addr_t'(gc_wr_slot)),
-      .wr_data(gc_wr_lpa)
+      .wr_en(gc_lpa_wr_q),
+      .wr_addr(gc_addr_t'(gc_lpa_wr_slot_q)),
+      .wr_data(gc_lpa_wr_lpa_q)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -211,6 +230,9 @@ module ppl_wbuf_fetch
   assert property (@(posedge clk) disable iff (!rst_n)
       (!gc_wr_valid || (32'(gc_wr_slot) < Cfg.gc_slots))
       && (!(f2_valid_q && f2_gc_q) || (32'(f2_slot_q) < Cfg.gc_slots)));
+  a_gc_lpa_before_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      f2_valid_q && f2_gc_q |-> !(gc_lpa_wr_q && (GC_SLOT_W'(f2_slot_q) == gc_lpa_wr_slot_q)));
   a_controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {req_valid, res_ready, unit_wr_valid, gc_wr_valid}

@@ -140,6 +140,7 @@ module ppl_wbuf_ledger
   logic   e1_supersede_q;
   slot_t  e1_ctrl_slot_q;
   slot_t  e1_new_slot_q;
+  lpa_t   e1_lpa_q;
   entry_t e1_durable_q;
   logic   e1_event_last_q;
   logic   e1_event_prior_q;
@@ -172,10 +173,12 @@ module ppl_wbuf_ledger
     end
   end
 
+  // the install's slot and lpa load every cycle, since they drive the lpa table's write pins
   always_ff @(posedge clk) begin
+    e1_new_slot_q <= sevt.slot;
+    e1_lpa_q <= sevt.lpa;
     if (sevt_valid) begin
       e1_ctrl_slot_q <= e_ctrl_slot;
-      e1_new_slot_q  <= sevt.slot;
       e1_durable_q   <= sevt.durable;
     end
   end
@@ -468,8 +471,33 @@ module ppl_wbuf_ledger
   assign pop_done_queue = u1_queue_q;
   assign pop_done_slot  = u1_slot_q;
 
-  // stream per slot
+  // Stream per slot. The ports' writes into the stream and lpa tables are registered first,
+  // so that no port reaches a RAM write pin. An install can follow its stream's write by one
+  // cycle, so that write is forwarded, and an lpa is read only long after its write.
   stream_t stream_rd;
+  stream_t install_stream;
+  logic stream_wr_q;
+  slot_t stream_wr_slot_q;
+  stream_t stream_wr_stream_q;
+  logic e1_stream_hit_q;
+  stream_t e1_stream_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_wr_q <= 1'b0;
+      e1_stream_hit_q <= 1'b0;
+    end else begin
+      stream_wr_q <= wq_valid;
+      e1_stream_hit_q <= stream_wr_q && (stream_wr_slot_q == sevt.slot);
+    end
+  end
+
+  // the write flops load every cycle, since a hold mux would hang on their wide fan-out
+  always_ff @(posedge clk) begin
+    stream_wr_slot_q   <= wq_slot;
+    stream_wr_stream_q <= wq_stream;
+    e1_stream_q        <= stream_wr_stream_q;
+  end
 
   ppl_wbuf_ram #(
       .WORDS (Cfg.slots),
@@ -480,14 +508,15 @@ module ppl_wbuf_ledger
       .rd_en(e_install),
       .rd_addr(slot_addr(sevt.slot)),
       .rd_data(stream_rd),
-      .wr_en(wq_valid),
-      .wr_addr(slot_addr(wq_slot)),
-      .wr_data(wq_stream)
+      .wr_en(stream_wr_q),
+      .wr_addr(slot_addr(stream_wr_slot_q)),
+      .wr_data(stream_wr_stream_q)
   );
 
   assign push_valid = e1_install_q;
-  assign push_queue = queue_of_stream(stream_rd, DUMP_QUEUE);
-  assign push_slot  = e1_new_slot_q;
+  assign install_stream = e1_stream_hit_q ? e1_stream_q : stream_rd;
+  assign push_queue = queue_of_stream(install_stream, DUMP_QUEUE);
+  assign push_slot = e1_new_slot_q;
 
   // spare lpa per slot
   ppl_wbuf_ram #(
@@ -499,9 +528,9 @@ module ppl_wbuf_ledger
       .rd_en(lpa_rd_valid),
       .rd_addr(slot_addr(lpa_rd_slot)),
       .rd_data(lpa_rd_data),
-      .wr_en(e_install),
-      .wr_addr(slot_addr(sevt.slot)),
-      .wr_data(sevt.lpa)
+      .wr_en(e1_install_q),
+      .wr_addr(slot_addr(e1_new_slot_q)),
+      .wr_data(e1_lpa_q)
   );
 
   // durable old entries
@@ -556,6 +585,9 @@ module ppl_wbuf_ledger
   a_stream_before_install :
   assert property (@(posedge clk) disable iff (!rst_n)
       e_install |-> !(wq_valid && (wq_slot == sevt.slot)));
+  a_lpa_before_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lpa_rd_valid |-> !(e1_install_q && (e1_new_slot_q == lpa_rd_slot)));
   a_inherit_other_slot :
   assert property (@(posedge clk) disable iff (!rst_n) e_inherit |-> sevt.superseded != sevt.slot);
   a_host_stream :
