@@ -187,25 +187,29 @@ module ppl_wbuf_assembler
     // The idle timeout pads only a stream with no admitted write still on its way to the queue.
     // Such a write stays in the stream's buffered count, so a stripe padded before it arrives would
     // leave that count's stripe in the debt and add the program cost on top.
-    logic announced;
+    // The announcement is registered before it is counted, since it comes late through the
+    // energy unit's admission, and the registered one already holds the pad.
+    logic announced_q;
     logic arrived;
 
-    assign announced = wq_valid && (queue_of_stream(wq_stream, DUMP_QUEUE) == queue_t'(q));
-    assign arrived   = push_valid && (push_queue == queue_t'(q));
+    assign arrived = push_valid && (push_queue == queue_t'(q));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        announced_q   <= 1'b0;
         arriving_q[q] <= '0;
       end else begin
-        arriving_q[q] <= arriving_q[q] + LENGTH_W'(announced) - LENGTH_W'(arrived && (arriving_q[q] != '0));
+        announced_q <= wq_valid && (queue_of_stream(wq_stream, DUMP_QUEUE) == queue_t'(q));
+        arriving_q[q] <= arriving_q[q] + LENGTH_W'(announced_q)
+            - LENGTH_W'(arrived && (arriving_q[q] != '0));
       end
     end
 
-    assign timed_out = timed_out_q[q] && (idle_q[q] != '0) && (arriving_q[q] == '0);
+    assign timed_out = timed_out_q[q] && (idle_q[q] != '0) && (arriving_q[q] == '0) && !announced_q;
 
     a_arrival_announced :
     assert property (@(posedge clk) disable iff (!rst_n)
-        arrived && (queue_t'(q) != DUMP_QUEUE) |-> (arriving_q[q] != '0) || announced);
+        arrived && (queue_t'(q) != DUMP_QUEUE) |-> (arriving_q[q] != '0) || announced_q);
 
     // A flush is kept until the queue holds no slot, because it can come as a one-cycle pulse and
     // a close serves one queue per cycle.

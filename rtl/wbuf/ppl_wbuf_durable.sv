@@ -42,19 +42,17 @@ module ppl_wbuf_durable
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_wr_q <= 1'b0;
-      last_wr_slot_q <= '0;
     end else begin
       last_wr_q <= wr_valid;
-      if (wr_valid) begin
-        last_wr_slot_q <= wr_slot;
-      end
     end
   end
 
+  // The write flops load every cycle and have no reset, because each lane bit of the slot drives
+  // several hundred mask pins and should have a plain flop at the root of its buffer tree. Both
+  // are read only while last_wr_q is set.
   always_ff @(posedge clk) begin
-    if (wr_valid) begin
-      last_wr_data_q <= wr_data;
-    end
+    last_wr_slot_q <= wr_slot;
+    last_wr_data_q <= wr_data;
     if (last_wr_q) begin
       prior_wr_data_q <= last_wr_data_q;
     end
