@@ -295,11 +295,10 @@ top-level ports are in :doc:`interface`.
      - out, push
      - ``ppl_nrg``
      - Slots leaving or returning to the buffered term of a stream
-   * - ``gcx_valid``, ``gcx_gc_slot``, ``gcx_last``
+   * - ``gcx_valid``, ``gcx_gc_slot``
      - out, push
      - ``ppl_gc``
-     - GC unit let go in a dump and never programmed, ``gcx_last`` on the
-       last unit of its stripe
+     - GC unit let go in a dump and never programmed
    * - ``nrg_gc_drop_valid``
      - out, push
      - ``ppl_nrg``
@@ -809,7 +808,7 @@ No GC stripe is handed to the scheduler in dump mode. A GC group still closes
 when its last unit arrives, and every GC stripe that has not reached the
 scheduler (closed, placed, or failed and waiting to be placed again) is let go
 instead. Each of its units goes back to ``ppl_gc`` on ``gcx_valid``, one per
-cycle, the last one with ``gcx_last``, and a placed stripe gives back its
+cycle, and a placed stripe gives back its
 pending count as a failed program does. Unless the stripe's program failed
 before, its admitted cost is still in the debt, and ``nrg_gc_drop_valid``
 takes it out. The data stays at the victim's PPA,
@@ -832,6 +831,17 @@ registers the releases it takes, and a stripe takes its unit address base
 (``SLOT_BASE`` or ``GC_BASE``) when it starts, so that neither the ledger's
 release decision nor a base register reaches a RAM pin or the request port in
 the same cycle.
+
+A write address drives the lane mask of every macro of its table, so it comes
+from a register or from early decisions only. The control halves and the
+durable old entries are written a cycle after their update from the update's
+register, and the newest two writes of each table are forwarded to its reads.
+The stream, LPA and GC LPA tables take their writes from the ports through a
+register, and an install's stream read forwards the write of the cycle before.
+Each bank of the release queue keeps its write row in a register. The link
+write address follows the tail push alone, and a popped slot holds the stripe
+unit write port even when it turns out superseded, so GC units are written
+only in a cycle in which no popped slot returns.
 
 Block manager
 -------------
