@@ -412,9 +412,11 @@ module ppl_gc_reloc
 
   // A dump waits for checks in the map, for the units still to be handed over and for the remaps
   // of programs that finished. The write buffer drops the units whose program is not yet at a
-  // sequencer, so those are not waited for.
-  assign drain_busy = (checks_q != '0) || (dump_q ? (remaps_q != '0) : (relocs_q != '0)) || (live_count != '0) ||
-      group_open_q || (program_pending && !dump_q) || cand_valid;
+  // sequencer, so those are not waited for. A remap counts from its program's status, because
+  // one may already wait in the table read or the map queue when the dump starts.
+  assign drain_busy = (checks_q != '0) || (dump_q ? (remaps_q != '0) : (relocs_q != '0)) ||
+      (live_count != '0) || group_open_q || gcu_push || (gcu_count != '0) ||
+      (program_pending && !dump_q) || cand_valid;
 
   assign wbuf_drop_free = gcx_valid;
   assign wbuf_drop_slot = gcx_gc_slot;
@@ -461,6 +463,8 @@ module ppl_gc_reloc
   assert property (@(posedge clk) disable iff (!rst_n) gcd_valid |-> relocs_q != '0);
   a_drop_expected :
   assert property (@(posedge clk) disable iff (!rst_n) gcx_valid |-> relocs_q != '0);
+  a_drained_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !drain_busy |-> !gq_valid && !gcu_valid);
   a_remaps_within_relocs :
   assert property (@(posedge clk) disable iff (!rst_n) remaps_q <= relocs_q);
   a_gc_ops_only :
