@@ -857,7 +857,13 @@ dump superblock.
    * - ``ppl_blk_bank``
      - Counts, pending count and write pointer of one open superblock
    * - ``ppl_blk_open``
-     - Two banks per stream, placement, open and close
+     - Two banks per stream and placement
+   * - ``ppl_blk_open_engine``
+     - Opening of a stream's next superblock or of the dump superblock,
+       with its table entry and log record
+   * - ``ppl_blk_close_engine``
+     - Closed records, count merge of a drained bank and release of an
+       empty one
    * - ``ppl_blk_release``
      - Release queue, release at the durable sequence, read drain
    * - ``ppl_blk_pools``

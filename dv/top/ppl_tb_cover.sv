@@ -613,7 +613,8 @@ module ppl_tb_cover #(
   // close phase 2 is the count merge, and a zero count goes on to the release
   cp38_close_empty :
   cover property (@(posedge clk) disable iff (!rst_n)
-      `PPL_DUT.u_blk.u_open.close_phase_q == 2'd2 && `PPL_DUT.u_blk.u_open.close_count == '0);
+      `PPL_DUT.u_blk.u_open.u_close_engine.close_phase_q == 2'd2 &&
+      `PPL_DUT.u_blk.u_open.u_close_engine.close_count == '0);
 
   // 39: a failed dump stripe programmed again at the next position of the dump superblock
   cp39_dump_retry_stripe :

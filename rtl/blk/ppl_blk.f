@@ -2,6 +2,8 @@ ppl_blk_pkg.sv
 ppl_blk_table.sv
 ppl_blk_count.sv
 ppl_blk_bank.sv
+ppl_blk_open_engine.sv
+ppl_blk_close_engine.sv
 ppl_blk_open.sv
 ppl_blk_erase.sv
 ppl_blk_release.sv

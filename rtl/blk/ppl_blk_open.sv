@@ -143,8 +143,8 @@ module ppl_blk_open
   vcount_t bases[BANKS];
   page_t position_pages[BANKS];
   die_t position_dies[BANKS];
-  sb_t open_sb_q;
-  logic open_dump_q;
+  sb_t open_sb;
+  logic open_slc;
   die_mask_t table_bad;
   logic table_bad_valid;
 
@@ -157,8 +157,8 @@ module ppl_blk_open
         .clk(clk),
         .rst_n(rst_n),
         .open_start(open_start[b]),
-        .open_sb(open_sb_q),
-        .open_slc(open_dump_q),
+        .open_sb(open_sb),
+        .open_slc(open_slc),
         .open_load(open_load[b]),
         .open_bad(table_bad),
         .open_base(table_rsp.entry.base),
@@ -310,300 +310,89 @@ module ppl_blk_open
     end
   end
 
-  // open engine
-  typedef enum logic [2:0] {
-    OPEN_IDLE,
-    OPEN_TABLE,
-    OPEN_LOAD,
-    OPEN_EVENT,
-    OPEN_WAIT
-  } open_phase_e;
+  // streams asking for a first superblock, and the state of their current banks
+  logic [SLOTS-2:0] place_asks;
+  logic [SLOTS-1:0] current_idle;
+  logic [BANKS-1:0] bank_draining;
+  logic [BANKS-1:0] bank_closing;
+  logic open_loaded;
 
-  open_phase_e open_phase_q;
-  bank_t open_bank_q;
-  slot_t open_slot_q;
-  ticket_t ticket_q;
-  logic [SLOTS-1:0] need;
-  logic dump_need;
-  logic take_dump;
-  logic take_erased;
-  slot_t pick_slot;
-  logic pick_current;
-  ticket_t since_ticket;
-
-  for (genvar s = 0; s < SLOTS; s++) begin : g_need
-    if (s == DUMP_SLOT) begin : g_dump
-      assign need[s] = 1'b0;
-    end else begin : g_data
-      logic requested;
-
-      assign requested = place_req_valid && request_known && request_slot == slot_t'(s);
-      assign need[s] = mounted && states[bank_of(
-          slot_t'(s), current_q[s]
-      )] == BANK_IDLE && (active_q[s] || requested);
-    end
+  for (genvar s = 0; s < SLOTS; s++) begin : g_idle
+    assign current_idle[s] = states[bank_of(slot_t'(s), current_q[s])] == BANK_IDLE;
   end
 
-  // gc goes first, because the space it frees is what the host streams wait for
-  always_comb begin
-    pick_slot = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (need[s]) begin
-        pick_slot = slot_t'(s);
-      end
-    end
-    if (need[GC_SLOT]) begin
-      pick_slot = slot_t'(GC_SLOT);
-    end
+  for (genvar s = 0; s < DUMP_SLOT; s++) begin : g_ask
+    assign place_asks[s] = place_req_valid && request_known && request_slot == slot_t'(s);
   end
 
-  always_comb begin
-    pick_current = 1'b0;
-    for (int s = 0; s < SLOTS; s++) begin
-      pick_current |= current_q[s] && pick_slot == slot_t'(s);
-    end
+  for (genvar b = 0; b < BANKS; b++) begin : g_state
+    assign bank_draining[b] = states[b] == BANK_DRAINING;
+    assign bank_closing[b]  = states[b] == BANK_CLOSING;
   end
 
-  assign dump_need = states[bank_of(slot_t'(DUMP_SLOT), current_q[DUMP_SLOT])] == BANK_IDLE;
-  assign take_dump = open_phase_q == OPEN_IDLE && dump_enable && dump_valid && dump_need;
-  assign take_erased = open_phase_q == OPEN_IDLE && !take_dump && erased_valid && need != '0;
-  assign dump_ready = take_dump;
-  assign erased_ready = take_erased;
-  assign since_ticket = evt_sent - ticket_q;
+  assign open_loaded = table_rsp_valid && table_rsp.src == TSRC_OPEN;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_phase_q <= OPEN_IDLE;
-      open_bank_q <= '0;
-      open_slot_q <= '0;
-      open_sb_q <= '0;
-      open_dump_q <= 1'b0;
-      ticket_q <= '0;
-    end else begin
-      case (open_phase_q)
-        OPEN_IDLE: begin
-          if (take_dump) begin
-            open_phase_q <= OPEN_TABLE;
-            open_slot_q <= slot_t'(DUMP_SLOT);
-            open_bank_q <= bank_of(slot_t'(DUMP_SLOT), current_q[DUMP_SLOT]);
-            open_sb_q <= dump_candidate;
-            open_dump_q <= 1'b1;
-          end else if (take_erased) begin
-            open_phase_q <= OPEN_TABLE;
-            open_slot_q <= pick_slot;
-            open_bank_q <= bank_of(pick_slot, pick_current);
-            open_sb_q <= erased_sb;
-            open_dump_q <= 1'b0;
-          end
-        end
-        OPEN_TABLE: begin
-          if (open_op_ready) begin
-            open_phase_q <= OPEN_LOAD;
-          end
-        end
-        OPEN_LOAD: begin
-          if (table_rsp_valid && table_rsp.src == TSRC_OPEN) begin
-            open_phase_q <= OPEN_EVENT;
-          end
-        end
-        OPEN_EVENT: begin
-          if (evt_ready) begin
-            open_phase_q <= OPEN_WAIT;
-            ticket_q <= evt_pushed;
-          end
-        end
-        OPEN_WAIT: begin
-          if (since_ticket != '0 && !since_ticket[TICKET_W-1]) begin
-            open_phase_q <= OPEN_IDLE;
-          end
-        end
-        default: begin
-          open_phase_q <= OPEN_IDLE;
-        end
-      endcase
-    end
-  end
+  ppl_blk_open_engine #(
+      .Cfg(Cfg),
+      .blk_evt_t(blk_evt_t)
+  ) u_open_engine (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mounted(mounted),
+      .place_asks(place_asks),
+      .active(active_q[SLOTS-2:0]),
+      .current(current_q),
+      .current_idle(current_idle),
+      .erased_valid(erased_valid),
+      .erased_ready(erased_ready),
+      .erased_sb(erased_sb),
+      .dump_enable(dump_enable),
+      .dump_valid(dump_valid),
+      .dump_ready(dump_ready),
+      .dump_candidate(dump_candidate),
+      .open_op_valid(open_op_valid),
+      .open_op_ready(open_op_ready),
+      .open_op(open_op),
+      .open_loaded(open_loaded),
+      .evt_valid(evt_valid),
+      .evt_ready(evt_ready),
+      .evt(evt),
+      .evt_pushed(evt_pushed),
+      .evt_sent(evt_sent),
+      .open_start(open_start),
+      .open_load(open_load),
+      .open_done(open_done),
+      .open_sb(open_sb),
+      .open_slc(open_slc),
+      .opened(opened),
+      .opened_sb(opened_sb)
+  );
 
-  // the bank is named in the cycle after the take, when the superblock number is registered
-  logic open_started_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_started_q <= 1'b0;
-    end else begin
-      open_started_q <= take_dump || take_erased;
-    end
-  end
-
-  always_comb begin
-    open_start = '0;
-    open_load = '0;
-    open_done = '0;
-    open_start[open_bank_q] = open_started_q;
-    open_load[open_bank_q] = open_phase_q == OPEN_LOAD && table_rsp_valid && table_rsp.src == TSRC_OPEN;
-    open_done[open_bank_q] = open_phase_q == OPEN_WAIT && since_ticket != '0 && !since_ticket[TICKET_W-1];
-  end
-
-  assign opened = take_dump || take_erased;
-  assign opened_sb = take_dump ? dump_candidate : erased_sb;
-
-  always_comb begin
-    open_op = '0;
-    open_op.kind = TOP_USE;
-    open_op.sb = open_sb_q;
-    open_op.state = open_dump_q ? ppl_pkg::SBS_RESERVED : ppl_pkg::SBS_OPEN;
-    open_op.stream = slot_stream(open_slot_q);
-    open_op.slc = open_dump_q;
-  end
-
-  assign open_op_valid = open_phase_q == OPEN_TABLE && !open_started_q;
-
-  always_comb begin
-    evt = '0;
-    evt.rtype = open_dump_q ? ppl_pkg::REC_DUMP_RESERVED : ppl_pkg::REC_SB_OPEN;
-    evt.sb = open_sb_q;
-    evt.stream = slot_stream(open_slot_q);
-    evt.slc = open_dump_q;
-  end
-
-  assign evt_valid = open_phase_q == OPEN_EVENT;
-
-  // close engine: a full superblock is logged closed at once and merges its counts when drained
-  typedef enum logic [1:0] {
-    CLOSE_IDLE,
-    CLOSE_LOG,
-    CLOSE_WRITE,
-    CLOSE_RELEASE
-  } close_phase_e;
-
-  close_phase_e close_phase_q;
-  bank_t close_bank_q;
-  ppl_pkg::seq_t close_seq_q;
-  logic [BANKS-1:0] logged_q;
-  logic [BANKS-1:0] need_log;
-  logic [BANKS-1:0] need_merge;
-  bank_t log_first;
-  bank_t merge_first;
-  logic merge_take;
-
-  for (genvar b = 0; b < BANKS; b++) begin : g_close
-    assign need_log[b]   = states[b] == BANK_DRAINING && !logged_q[b];
-    assign need_merge[b] = drained[b] && logged_q[b];
-  end
-
-  sb_t close_sb;
-  vcount_t close_count;
-  vcount_t close_base;
-  bank_state_e close_state;
-
-  always_comb begin
-    close_sb = '0;
-    close_count = '0;
-    close_base = '0;
-    close_state = BANK_IDLE;
-    for (int b = 0; b < BANKS; b++) begin
-      if (close_bank_q == bank_t'(b)) begin
-        close_sb = sbs[b];
-        close_count = valid_counts[b];
-        close_base = bases[b];
-        close_state = states[b];
-      end
-    end
-  end
-
-  always_comb begin
-    log_first   = '0;
-    merge_first = '0;
-    for (int b = BANKS - 1; b >= 0; b--) begin
-      if (need_log[b]) begin
-        log_first = bank_t'(b);
-      end
-      if (need_merge[b]) begin
-        merge_first = bank_t'(b);
-      end
-    end
-  end
-
-  assign merge_take = close_phase_q == CLOSE_IDLE && need_log == '0 && need_merge != '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      close_phase_q <= CLOSE_IDLE;
-      close_bank_q  <= '0;
-      close_seq_q   <= '0;
-    end else begin
-      case (close_phase_q)
-        CLOSE_IDLE: begin
-          if (need_log != '0) begin
-            close_phase_q <= CLOSE_LOG;
-            close_bank_q  <= log_first;
-            close_seq_q   <= cur_seq;
-          end else if (merge_take) begin
-            close_phase_q <= CLOSE_WRITE;
-            close_bank_q  <= merge_first;
-          end
-        end
-        CLOSE_LOG: begin
-          if (close_op_ready) begin
-            close_phase_q <= CLOSE_IDLE;
-          end
-        end
-        CLOSE_WRITE: begin
-          close_phase_q <= (close_count == '0) ? CLOSE_RELEASE : CLOSE_IDLE;
-          close_seq_q   <= cur_seq;
-        end
-        CLOSE_RELEASE: begin
-          if (release_ready) begin
-            close_phase_q <= CLOSE_IDLE;
-          end
-        end
-        default: begin
-          close_phase_q <= CLOSE_IDLE;
-        end
-      endcase
-    end
-  end
-
-  for (genvar b = 0; b < BANKS; b++) begin : g_logged
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        logged_q[b] <= 1'b0;
-      end else if (open_start[b]) begin
-        logged_q[b] <= 1'b0;
-      end else if (close_phase_q == CLOSE_LOG && close_op_ready && close_bank_q == bank_t'(b)) begin
-        logged_q[b] <= 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    close_op = '0;
-    close_op.kind = TOP_CLOSE;
-    close_op.sb = close_sb;
-    close_op.seq = close_seq_q;
-  end
-
-  assign close_op_valid = close_phase_q == CLOSE_LOG;
-
-  // The added count is written once the bank has stopped taking updates, so a decrement that
-  // follows reads it from the count memories with the write forwarded.
-  assign set_valid = close_phase_q == CLOSE_WRITE;
-  assign set_sb = close_sb;
-  assign set_added = close_base + close_count;
-
-  // a superblock that is empty when its last commit resolves is released at the newest sequence
-  assign release_valid = close_phase_q == CLOSE_RELEASE;
-  assign release_rec.sb = close_sb;
-  assign release_rec.seq = close_seq_q;
-  assign release_rec.base = close_base;
-
-  always_comb begin
-    close_start = '0;
-    close_done = '0;
-    close_start[merge_first] = merge_take;
-    close_done[close_bank_q] = (close_phase_q == CLOSE_WRITE && close_count != '0) ||
-        (close_phase_q == CLOSE_RELEASE && release_ready);
-  end
+  ppl_blk_close_engine #(
+      .Cfg(Cfg)
+  ) u_close_engine (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cur_seq(cur_seq),
+      .open_start(open_start),
+      .bank_draining(bank_draining),
+      .bank_closing(bank_closing),
+      .drained(drained),
+      .bank_sb(sbs),
+      .bank_count(valid_counts),
+      .bank_base(bases),
+      .close_start(close_start),
+      .close_done(close_done),
+      .close_op_valid(close_op_valid),
+      .close_op_ready(close_op_ready),
+      .close_op(close_op),
+      .set_valid(set_valid),
+      .set_sb(set_sb),
+      .set_added(set_added),
+      .release_valid(release_valid),
+      .release_ready(release_ready),
+      .release_rec(release_rec)
+  );
 
   // table read
   always_comb begin
@@ -626,14 +415,8 @@ module ppl_blk_open
   assign dump_sb   = sbs[DUMP_BANK+int'(current_q[DUMP_SLOT])];
 
   logic place_waiting;
-  logic open_waiting;
-  logic close_waiting;
-  logic release_waiting;
 
   assign place_waiting = place_req_valid && !place_req_ready;
-  assign open_waiting = open_op_valid && !open_op_ready;
-  assign close_waiting = close_op_valid && !close_op_ready;
-  assign release_waiting = release_valid && !release_ready;
 
   a_new_in_one_bank :
   assert property (@(posedge clk) disable iff (!rst_n) new_valid |-> $onehot(new_hits));
@@ -653,24 +436,6 @@ module ppl_blk_open
   assert property (@(posedge clk) disable iff (!rst_n) place_waiting |=> place_req_valid && $stable(
       place_req
   ));
-  a_open_op_held :
-  assert property (@(posedge clk) disable iff (!rst_n) open_waiting |=> open_op_valid && $stable(
-      open_op
-  ));
-  a_close_op_held :
-  assert property (@(posedge clk) disable iff (!rst_n) close_waiting |=> close_op_valid && $stable(
-      close_op
-  ));
-  a_evt_held :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_valid && !evt_ready |=> evt_valid && $stable(
-      evt
-  ));
-  a_release_held :
-  assert property (@(posedge clk) disable iff (!rst_n) release_waiting |=> release_valid && $stable(
-      release_rec
-  ));
-  a_set_after_member :
-  assert property (@(posedge clk) disable iff (!rst_n) set_valid |-> close_state == BANK_CLOSING);
 
   for (genvar first = 0; first < BANKS; first++) begin : g_distinct
     for (genvar second = first + 1; second < BANKS; second++) begin : g_pair

@@ -15,7 +15,7 @@ cover: depth 48
 smtbmc yices
 
 [script]
-read_slang --ignore-assertions ppl_pkg.sv ppl_handshake_check.sv ppl_fifo.sv ppl_ram_1p.sv ppl_ram_1r1w.sv ppl_rr_arb.sv ppl_blk_pkg.sv ppl_blk_table.sv ppl_blk_count.sv ppl_blk_bank.sv ppl_blk_open.sv ppl_blk_erase.sv ppl_blk_release.sv ppl_blk_events.sv ppl_blk_sweep.sv ppl_blk_mount.sv ppl_blk.sv ppl_blk_fv_dut.sv --top ppl_blk_fv_dut
+read_slang --ignore-assertions ppl_pkg.sv ppl_handshake_check.sv ppl_fifo.sv ppl_ram_1p.sv ppl_ram_1r1w.sv ppl_rr_arb.sv ppl_blk_pkg.sv ppl_blk_table.sv ppl_blk_count.sv ppl_blk_bank.sv ppl_blk_open_engine.sv ppl_blk_close_engine.sv ppl_blk_open.sv ppl_blk_erase.sv ppl_blk_release.sv ppl_blk_events.sv ppl_blk_sweep.sv ppl_blk_mount.sv ppl_blk_init.sv ppl_blk_updates.sv ppl_blk_pools.sv ppl_blk_check.sv ppl_blk.sv ppl_blk_fv_dut.sv --top ppl_blk_fv_dut
 read_slang -D FORMAL ppl_pkg.sv ppl_blk_pkg.sv ppl_blk_erase_props.sv ppl_blk_fv_top.sv --top ppl_blk_fv_top
 prep -top ppl_blk_fv_top
 flatten
@@ -31,12 +31,18 @@ flatten
 ../../../rtl/blk/ppl_blk_table.sv
 ../../../rtl/blk/ppl_blk_count.sv
 ../../../rtl/blk/ppl_blk_bank.sv
+../../../rtl/blk/ppl_blk_open_engine.sv
+../../../rtl/blk/ppl_blk_close_engine.sv
 ../../../rtl/blk/ppl_blk_open.sv
 ../../../rtl/blk/ppl_blk_erase.sv
 ../../../rtl/blk/ppl_blk_release.sv
 ../../../rtl/blk/ppl_blk_events.sv
 ../../../rtl/blk/ppl_blk_sweep.sv
 ../../../rtl/blk/ppl_blk_mount.sv
+../../../rtl/blk/ppl_blk_init.sv
+../../../rtl/blk/ppl_blk_updates.sv
+../../../rtl/blk/ppl_blk_pools.sv
+../../../rtl/blk/ppl_blk_check.sv
 ../../../rtl/blk/ppl_blk.sv
 ppl_blk_fv_dut.sv
 ppl_blk_erase_props.sv
