@@ -838,7 +838,8 @@ Block manager
 The table holds per superblock the state, mode, stream, erase count, close
 sequence, release sequence and bad-die mask in one RAM, read and written by
 one pipeline that takes one operation per cycle from its requesters in round
-robin. The superblock states are those of the summary entry. Reserved
+robin. The granted operation is registered before the RAM is read, and the
+entry written by the operation ahead is forwarded to the one behind it. The superblock states are those of the summary entry. Reserved
 superblocks are superblock 0 (anchors), the log superblocks and one erased
 dump superblock.
 
@@ -931,7 +932,8 @@ Sweep and victims
 ~~~~~~~~~~~~~~~~~
 
 A sweep read returns the table entry of one superblock with its valid count,
-which counts every delta numbered before the read was taken. Reads are
+which counts every delta that reached the block manager up to the cycle after
+the read was taken. Reads are
 answered in order and share the table pipeline with the other requesters.
 While a pass runs, the victim keeps its place at the head of the release
 queue, so a victim that empties in its pass is released only after the pass

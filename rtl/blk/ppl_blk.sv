@@ -225,7 +225,9 @@ module ppl_blk
   logic query_bank_closing;
   vcount_t query_bank_count;
   vcount_t query_bank_base;
+  logic query_valid_q;
   sb_t query_sb_q;
+  sb_t query_stage_sb_q;
   logic dec_valid;
   sb_t dec_sb;
   logic set_valid;
@@ -259,8 +261,8 @@ module ppl_blk
       .set_added(set_added),
       .clear_valid(walk_step),
       .clear_sb(walk_sb),
-      .query_valid(query_take),
-      .query_sb(query_sb),
+      .query_valid(query_valid_q),
+      .query_sb(query_sb_q),
       .query_bank_hit(query_hit_now),
       .query_bank_closing(query_bank_closing),
       .query_bank_count(query_bank_count),
@@ -442,7 +444,7 @@ module ppl_blk
       .release_ready(close_release_ready),
       .release_rec(close_release),
       .cur_seq(cur_seq),
-      .query_sb(query_sb_q),
+      .query_sb(query_stage_sb_q),
       .query_hit(query_hit_now),
       .query_closing(query_bank_closing),
       .query_count(query_bank_count),
@@ -562,11 +564,21 @@ module ppl_blk
     table_op[TSRC_SUMMARY].sb = tbl_rd_sb;
   end
 
+  // Count queries start a cycle after their table op, so that their answers meet behind the
+  // table's arbitration stage.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      query_valid_q <= 1'b0;
       query_sb_q <= '0;
-    end else if (query_take) begin
-      query_sb_q <= query_sb;
+      query_stage_sb_q <= '0;
+    end else begin
+      query_valid_q <= query_take;
+      if (query_take) begin
+        query_sb_q <= query_sb;
+      end
+      if (query_valid_q) begin
+        query_stage_sb_q <= query_sb_q;
+      end
     end
   end
 

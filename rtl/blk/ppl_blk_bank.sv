@@ -181,6 +181,25 @@ module ppl_blk_bank
   // accumulators
   vcount_t add_amount;
   vcount_t sub_amount;
+  vcount_t valid_up;
+  vcount_t valid_down;
+  vcount_t valid_next;
+
+  // A delta moves the count by one at most. Both neighbours are formed from the register alone
+  // and the hits only select, so the compares against the delta's superblocks stay off the carry.
+  assign valid_up   = valid_q + 1'b1;
+  assign valid_down = valid_q - 1'b1;
+
+  logic valid_rise;
+  logic valid_fall;
+  logic valid_hold;
+
+  // and-or select, which synthesis does not fold back into one adder with the hits as carry
+  assign valid_rise = new_hit && !old_hit;
+  assign valid_fall = old_hit && !new_hit;
+  assign valid_hold = !valid_rise && !valid_fall;
+  assign valid_next = (valid_up & {ppl_pkg::VCOUNT_W{valid_rise}}) |
+      (valid_down & {ppl_pkg::VCOUNT_W{valid_fall}}) | (valid_q & {ppl_pkg::VCOUNT_W{valid_hold}});
 
   assign add_amount = add_hit ? vcount_t'(add_count) : '0;
   assign sub_amount = sub_hit ? vcount_t'(sub_count) : '0;
@@ -195,7 +214,7 @@ module ppl_blk_bank
       pend_q  <= '0;
       adds_q  <= '0;
     end else begin
-      valid_q <= valid_q + vcount_t'(new_hit) - vcount_t'(old_hit);
+      valid_q <= valid_next;
       pend_q  <= pend_q + add_amount - sub_amount - vcount_t'(done_hit);
       adds_q  <= adds_q + adds_t'(place) - adds_t'(add_hit);
     end

@@ -48,21 +48,46 @@ module ppl_blk_table
     end
   end
 
+  // Arbitration stage. The memory address comes from this register, because every address bit
+  // drives each of the memory's macros and an arbiter in front of that load misses the clock.
+  logic arb_valid_q;
+  table_src_e arb_src_q;
+  table_op_t arb_op_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_valid_q <= 1'b0;
+      arb_src_q <= TSRC_INIT;
+      arb_op_q <= '0;
+    end else begin
+      arb_valid_q <= take;
+      if (take) begin
+        arb_src_q <= table_src_e'(grant_index);
+        arb_op_q  <= chosen;
+      end
+    end
+  end
+
   // read stage
   logic stage_valid_q;
   table_src_e stage_src_q;
   table_op_t stage_op_q;
+  logic forward_q;
 
+  // The memory reads first, so an op reads without the write of the op ahead of it, which is
+  // forwarded instead. The match is decided a stage early to keep it off the wide entry mux.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid_q <= 1'b0;
       stage_src_q <= TSRC_INIT;
       stage_op_q <= '0;
+      forward_q <= 1'b0;
     end else begin
-      stage_valid_q <= take;
-      if (take) begin
-        stage_src_q <= table_src_e'(grant_index);
-        stage_op_q  <= chosen;
+      stage_valid_q <= arb_valid_q;
+      forward_q <= arb_valid_q && stage_valid_q && (stage_op_q.sb == arb_op_q.sb);
+      if (arb_valid_q) begin
+        stage_src_q <= arb_src_q;
+        stage_op_q  <= arb_op_q;
       end
     end
   end
@@ -72,8 +97,7 @@ module ppl_blk_table
   table_entry_t current;
   table_entry_t updated;
   logic write;
-  logic last_valid_q;
-  sb_t last_sb_q;
+  logic retired;
   table_entry_t last_entry_q;
 
   ppl_ram_1r1w #(
@@ -83,8 +107,8 @@ module ppl_blk_table
   ) u_ram (
       .clk(clk),
       .rst_n(rst_n),
-      .rd_en(take),
-      .rd_addr(chosen.sb[ADDR_W-1:0]),
+      .rd_en(arb_valid_q),
+      .rd_addr(arb_op_q.sb[ADDR_W-1:0]),
       .rd_data(ram_rd_data),
       .wr_en(write),
       .wr_addr(stage_op_q.sb[ADDR_W-1:0]),
@@ -92,14 +116,15 @@ module ppl_blk_table
       .wr_mask(1'b1)
   );
 
-  // the memory reads first, so the word written in the cycle of the read comes from the last write
-  assign current = (last_valid_q && last_sb_q == stage_op_q.sb) ? last_entry_q : ram_rd_data;
+  assign current = forward_q ? last_entry_q : ram_rd_data;
+  assign retired = current.state == ppl_pkg::SBS_RETIRED;
 
   // superblock 0 and the log superblocks stay reserved through a mount
   logic stage_metadata;
 
   assign stage_metadata = (stage_op_q.sb == '0) || (stage_op_q.sb >= LOG_FIRST && stage_op_q.sb <= LOG_LAST);
 
+  // updated is the entry after the op even where nothing is written, so it can be forwarded
   always_comb begin
     updated = current;
     write   = stage_valid_q;
@@ -120,10 +145,12 @@ module ppl_blk_table
       end
       TOP_RELEASE: begin
         // a retired superblock keeps its state, and its releaser drops it on the response
-        write = stage_valid_q && (current.state != ppl_pkg::SBS_RETIRED);
-        updated.state = ppl_pkg::SBS_RELEASING;
-        updated.release_seq = stage_op_q.seq;
-        updated.base = stage_op_q.base;
+        write = stage_valid_q && !retired;
+        if (!retired) begin
+          updated.state = ppl_pkg::SBS_RELEASING;
+          updated.release_seq = stage_op_q.seq;
+          updated.base = stage_op_q.base;
+        end
       end
       TOP_ERASED: begin
         updated.state = stage_op_q.state;
@@ -161,15 +188,9 @@ module ppl_blk_table
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_valid_q <= 1'b0;
-      last_sb_q <= '0;
       last_entry_q <= '0;
-    end else begin
-      last_valid_q <= write;
-      if (write) begin
-        last_sb_q <= stage_op_q.sb;
-        last_entry_q <= updated;
-      end
+    end else if (stage_valid_q) begin
+      last_entry_q <= updated;
     end
   end
 
@@ -208,7 +229,7 @@ module ppl_blk_table
       write && stage_op_q.kind == TOP_ERASED |-> current.erase_count != '1);
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {op_valid, stage_valid_q, rsp_valid}
+      {op_valid, arb_valid_q, stage_valid_q, rsp_valid}
   ));
 
 endmodule

@@ -557,8 +557,8 @@ module tb_blk;
     return allowed;
   endfunction
 
-  // A sweep response shows the count of every delta before the edge that took the request. The
-  // other fields follow the block events and may trail a change of the model by TABLE_LAG cycles.
+  // A sweep response shows the count of every delta up to the edge after the one that took the
+  // request. The other fields follow the block events and may trail a change of the model by TABLE_LAG cycles.
   function automatic void check_sweep(sweep_t request, ppl_pkg::sweep_entry_t entry);
     int sb = request.sb;
     logic [7:0] allowed;
@@ -1120,9 +1120,13 @@ module tb_blk;
       event_fire = bevt_valid && bevt_ready;
       delta_fire = delta_valid;
 
-      // sweep reads, taken before this edge's delta is counted
+      // A sweep read counts the deltas up to the edge after the one that took it, because its
+      // count query waits a cycle behind the table's arbitration stage.
+      foreach (sweep_expect[i]) begin
+        if (sweep_expect[i].at == cycle - 1) sweep_expect[i].valid = mvalid[sweep_expect[i].sb];
+      end
       if (sweep_req_valid && sweep_req_ready) begin
-        sweep_expect.push_back('{int'(sweep_req_sb), cycle, mvalid[sweep_req_sb]});
+        sweep_expect.push_back('{int'(sweep_req_sb), cycle, -1});
       end
       if (sweep_rsp_valid) begin
         if (sweep_expect.size() == 0) fail("sweep response without a request");
