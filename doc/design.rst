@@ -849,7 +849,8 @@ Block manager
 The table holds per superblock the state, mode, stream, erase count, close
 sequence, release sequence and bad-die mask in one RAM, read and written by
 one pipeline that takes one operation per cycle from its requesters in round
-robin. The superblock states are those of the summary entry. Reserved
+robin. The granted operation is registered before the RAM is read, and the
+entry written by the operation ahead is forwarded to the one behind it. The superblock states are those of the summary entry. Reserved
 superblocks are superblock 0 (anchors), the log superblocks and one erased
 dump superblock.
 
@@ -868,7 +869,13 @@ dump superblock.
    * - ``ppl_blk_bank``
      - Counts, pending count and write pointer of one open superblock
    * - ``ppl_blk_open``
-     - Two banks per stream, placement, open and close
+     - Two banks per stream and placement
+   * - ``ppl_blk_open_engine``
+     - Opening of a stream's next superblock or of the dump superblock,
+       with its table entry and log record
+   * - ``ppl_blk_close_engine``
+     - Closed records, count merge of a drained bank and release of an
+       empty one
    * - ``ppl_blk_release``
      - Release queue, release at the durable sequence, read drain
    * - ``ppl_blk_pools``
@@ -936,7 +943,8 @@ Sweep and victims
 ~~~~~~~~~~~~~~~~~
 
 A sweep read returns the table entry of one superblock with its valid count,
-which counts every delta numbered before the read was taken. Reads are
+which counts every delta that reached the block manager up to the cycle after
+the read was taken. Reads are
 answered in order and share the table pipeline with the other requesters.
 While a pass runs, the victim keeps its place at the head of the release
 queue, so a victim that empties in its pass is released only after the pass
