@@ -343,12 +343,14 @@ so no further page could be written.
 with a snapshot every four records and ``LOG_RESERVE`` at 180 of the 256 log
 pages of the test configuration. The hold must come, the log must never fill,
 and the hold and the GC pass must both end. ``top_log_space_stops`` drives
-the third case for three stops, each a reset that tears a held log page
-shortly after the mount before it, with each mount checked against the
-testbench's replay and traffic taken after the last. In its runs no checkpoint
-completes between the stops, the newest anchor stays the format's, and each
-stop takes about ten log pages, so about twenty such stops would fill the
-log. The case of records counted by full pages needs a log filled by pages of
+the third case for four stops, each a reset that tears a held log page
+shortly after the mount before it, with ``LOG_RESERVE`` set 25 pages below
+the free pages after format. Each stop takes about ten log pages, so from the
+second stop on a mount finds the log at its reserve. Every mount must set
+``MOUNTED`` with ``LOG_FREE`` above the reserve and ``HOLD_LOG`` clear, at
+least one must have written a new anchor before ``MOUNTED``, each mount is
+checked against the testbench's replay once the log is quiet, and traffic is
+taken after the last. The case of records counted by full pages needs a log filled by pages of
 single records, which the design's page packing does not reach in a test of
 CI length, and is not written yet.
 

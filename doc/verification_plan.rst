@@ -258,9 +258,11 @@ initial state and with assertions on. Random tests run on fixed seeds.
        ``LOG_RESERVE`` at 180 pages. The hold comes, the log never fills,
        and the hold and the pass both end
    * - ``top_log_space_stops``
-     - Three resets in a row, each tearing a held log page shortly after the
-       mount before it. Each mount equals the testbench's replay, and
-       traffic is taken after the last
+     - Four resets in a row, each tearing a held log page shortly after the
+       mount before it, with ``LOG_RESERVE`` in reach. Every mount sets
+       ``MOUNTED`` above the reserve, one at least after writing a new
+       anchor, each equals the testbench's replay, and traffic is taken
+       after the last
    * - ``top_trim_range_dropped_early``
      - TRIM ranges each followed at once by a WRITE and a READ of an LPA
        inside them (protocol model rule 10)

@@ -510,6 +510,10 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
     lg->last_type = page->type;
     lg->last_mount = page->mount;
     next_seq = page->first_seq + page->record_count;
+    /* a page without records still shows every record before it durable */
+    if (next_seq > 0 && next_seq - 1 > lg->last_seq) {
+      lg->last_seq = next_seq - 1;
+    }
     last_position = page->position;
     last_mount = page->mount;
     lg->last_page_no = expected;

@@ -763,27 +763,44 @@ class ppl_test_log_space_gc_relocations extends ppl_test_messages;
   endtask
 endclass
 
-// stops without a dump that tear a log page each time, one after the other; each mount must find
-// the log up to the torn page, and traffic must go on after the last one
+// stops without a dump that tear a log page each time, one after the other; a mount that finds
+// the free log pages at the reserve must move the replay start before it sets MOUNTED
 class ppl_test_log_space_stops extends ppl_test_discarded_page_later_mount;
-  localparam int STOPS = 3;
+  localparam int STOPS = 4;
 
   function new(ppl_env env);
     super.new(env);
+  endfunction
+
+  function longint newest_anchor_number();
+    ppl_anchor_copy copies[$];
+    ppl_anchor_copy best;
+    read_anchors(copies);
+    best = newest(copies);
+    return best == null ? -1 : best.number;
   endfunction
 
   task body();
     bit [31:0] next_page;
     bit [31:0] free;
     bit [31:0] status;
+    bit [31:0] free_before;
+    int round_mounts = 0;
     longint start;
-    int free_after[$];
+    longint anchor_before;
+    longint anchor_after;
+    string text = "";
 
     cfg.snap_interval = 2;
     env.bring_up();
     start_protocol_watch();
+
+    // a reserve that the stops reach after one or two of them; every mount writes it again
+    env.reg_read(LOG_FREE, free);
+    cfg.log_reserve = int'(free) - 25;
+    env.reg_write(LOG_RESERVE, cfg.log_reserve);
     for (int stop = 0; stop < STOPS; stop++) begin
-      // a snapshot and a few records, the first page of them held and torn by the reset
+      // a few records, the first page of them held and torn by the reset
       env.reg_read(NEXT_PAGE_NO, next_page);
       env.nand_array.hold_log_page = longint'(next_page) - 1;
       for (int lpa = 0; lpa < 8; lpa++) begin
@@ -797,31 +814,39 @@ class ppl_test_log_space_stops extends ppl_test_discarded_page_later_mount;
       env.cycles(2000);
       tear_held();
       env.nand_array.hold_log_page = -1;
-      remount($sformatf("mount after stop %0d", stop + 1));
-      env.reg_read(LOG_FREE, free);
-      free_after.push_back(int'(free));
-    end
-    begin
-      string text = "";
-      foreach (free_after[i]) begin
-        text = {text, $sformatf(" %0d", free_after[i])};
-      end
-      ppl_tb_report::info($sformatf("LOG_FREE after each mount:%s", text));
-    end
 
-    // traffic must still be taken, and the log must get back above its reserve
-    host.random_traffic(300, 0, 512, 60, 30, 10);
-    host.wait_idle(400_000);
-    env.drain(1_000_000);
-    start = env.sys.cycle;
-    do begin
-      env.cycles(1000);
+      // a mount that completes a round writes an anchor before MOUNTED
+      watching = 0;
+      env.reg_read(LOG_FREE, free_before);
+      anchor_before = newest_anchor_number();
+      env.reset_dut(8, 0);
+      env.configure();
+      env.mount();
       env.reg_read(STATUS, status);
       env.reg_read(LOG_FREE, free);
-    end while ((status & STATUS_HOLD_LOG_MASK) != 0 && env.sys.cycle - start < 200_000);
-    ppl_tb_report::check((status & STATUS_HOLD_LOG_MASK) == 0 && free > cfg.log_reserve, $sformatf(
-                         "after %0d stops LOG_FREE %0d, LOG_RESERVE %0d, STATUS %h", STOPS, free,
-                         cfg.log_reserve, status));
+      anchor_after = newest_anchor_number();
+      round_mounts += anchor_after > anchor_before;
+      text = {text, $sformatf(" %0d to %0d (anchor %0d to %0d)", free_before, free, anchor_before,
+                              anchor_after)};
+      ppl_tb_report::check(int'(free) > cfg.log_reserve && (status & STATUS_HOLD_LOG_MASK) == 0,
+                           $sformatf(
+                           "mount after stop %0d set MOUNTED with LOG_FREE %0d at or below LOG_RESERVE %0d, STATUS %h",
+                           stop + 1, free, cfg.log_reserve, status));
+
+      // the round that the mount completed may still be writing its last pages
+      settle_log();
+      check_replay_equals_map($sformatf("mount after stop %0d", stop + 1));
+      watching = 1;
+    end
+    ppl_tb_report::info($sformatf("LOG_RESERVE %0d, LOG_FREE before each stop to LOG_FREE at MOUNTED:%s",
+                                  cfg.log_reserve, text));
+    ppl_tb_report::check(round_mounts > 0, $sformatf(
+                         "no mount of the %0d moved the replay start, so the stops never brought the log to its reserve",
+                         STOPS));
+
+    // traffic is taken after the last stop
+    host.random_traffic(300, 0, 512, 60, 30, 10);
+    host.wait_idle(400_000);
     finish_checks("after the stops", 0, 512);
   endtask
 endclass
