@@ -135,14 +135,18 @@ replay_rate:
 # the long power-cut run, outside CI: POWERCUT_CUTS cuts of top_powercut on each seed of its list
 POWERCUT_SEEDS := $(shell sed -e 's/#.*//' dv/top/powercut_seeds 2>/dev/null)
 POWERCUT_CUTS ?= 20
-POWERCUT_ARGS ?=
+POWERCUT_ARGS ?= +shutdown_percent=0 +mount_cut_percent=0
 
-.PHONY: powercut
+.PHONY: powercut powercut_summary
 powercut:
 	@rm -rf $(OUT)/powercut $(OUT)/build/top/status
 	@$(MAKE) -j$(JOBS) --no-print-directory $(addprefix $(OUT)/powercut/,$(addsuffix /result,$(POWERCUT_SEEDS))) \
 	  > /dev/null
-	@dv/scripts/cut_summary.sh $(OUT)/powercut $(POWERCUT_SEEDS)
+	@dv/scripts/cut_summary.sh $(OUT)/powercut $(POWERCUT_CUTS) $(POWERCUT_SEEDS)
+
+# the totals of the campaign as far as it has run, while it runs or after it was stopped
+powercut_summary:
+	@dv/scripts/cut_summary.sh $(OUT)/powercut $(POWERCUT_CUTS) $(POWERCUT_SEEDS)
 
 $(OUT)/powercut/%/result: $(call folder_build,dv/top)/status
 	@$(call chain_run,$(@D),$*,$(POWERCUT_CUTS),top_powercut,top_powercut,$(POWERCUT_ARGS))

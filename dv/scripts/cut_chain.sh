@@ -23,7 +23,7 @@ shift
 
 mkdir -p "$dir"
 cd "$dir" || exit 0
-rm -rf result runs cut*
+rm -rf result runs times cut*
 
 verdict() {
   echo "$1" > result
@@ -49,9 +49,11 @@ for ((k = 0; k < cuts; k++)); do
   else
     plusargs="$next +nand_load=../cut$((k - 1))/nand.txt +model_load=../cut$((k - 1))/model.txt"
   fi
+  began=$(date +%s)
   (cd $here && timeout "$limit" "${args[@]}" +seed=$run_seed $plusargs +nand_save=nand.txt \
     +model_save=model.txt > log 2>&1)
   rc=$?
+  echo "$k $(($(date +%s) - began))" >> times
   cycle=$(sed -n 's/.*\(power cut\|shutdown requested\) at cycle \([0-9]*\).*/\2/p' $here/log | tail -1)
   why=
   if [ $rc -eq 124 ]; then

@@ -1,27 +1,61 @@
 #!/bin/bash
 # totals of the power-cut chains in one folder, with the seed and cut cycle of every failure
+# usage: cut_summary.sh DIR CUTS SEED...
+# CUTS is the number of runs asked of each chain; the campaign passes only when every asked run
+# was made and passed, so a campaign that was stopped or is still running never prints as a pass
 out=$1
-shift
+cuts_asked=$2
+shift 2
 
-cuts=0
+asked=$((cuts_asked * $#))
+runs=0
 passed=0
 failed=0
+unfinished=0
+traffic_cuts=0
+traffic_passed=0
+mount_cuts=0
+shutdowns=0
+no_end=0
+seconds=0
+timed=0
 for seed in "$@"; do
-  runs=$out/$seed/runs
-  if [ -f "$runs" ]; then
+  list=$out/$seed/runs
+  if [ -f "$list" ]; then
     while read -r index run_seed cycle verdict why; do
-      cuts=$((cuts + 1))
+      runs=$((runs + 1))
+      log=$out/$seed/cut$index/log
+      if grep -q 'cycles into the mount' "$log" 2>/dev/null; then
+        mount_cuts=$((mount_cuts + 1))
+      elif grep -q 'shutdown requested at cycle' "$log" 2>/dev/null; then
+        shutdowns=$((shutdowns + 1))
+      elif grep -q 'power cut at cycle' "$log" 2>/dev/null; then
+        traffic_cuts=$((traffic_cuts + 1))
+        [ "$verdict" = PASS ] && traffic_passed=$((traffic_passed + 1))
+      else
+        no_end=$((no_end + 1))
+      fi
       if [ "$verdict" = PASS ]; then
         passed=$((passed + 1))
       else
         failed=$((failed + 1))
-        echo "FAIL  seed $seed cut $((index + 1)), run seed $run_seed, cut cycle $cycle: $why" \
-          "($out/$seed/cut$index/log)"
+        echo "FAIL  seed $seed cut $((index + 1)), run seed $run_seed, cut cycle $cycle: $why ($log)"
       fi
-    done < "$runs"
+    done < "$list"
   fi
-  result=$(cat "$out/$seed/result" 2>/dev/null || echo "FAIL no result")
-  if [ "$result" != PASS ] && ! grep -q FAIL "$runs" 2>/dev/null; then
+  if [ -f "$out/$seed/times" ]; then
+    while read -r index took; do
+      seconds=$((seconds + took))
+      timed=$((timed + 1))
+    done < "$out/$seed/times"
+  fi
+  result=$(cat "$out/$seed/result" 2>/dev/null)
+  if [ -z "$result" ]; then
+    unfinished=$((unfinished + 1))
+    made=0
+    [ -f "$list" ] && made=$(wc -l < "$list")
+    echo "UNFINISHED  seed $seed: $made of $cuts_asked runs made"
+  elif [ "$result" != PASS ] && ! grep -q FAIL "$list" 2>/dev/null; then
     failed=$((failed + 1))
     echo "FAIL  seed $seed: ${result#FAIL }"
   fi
@@ -29,7 +63,18 @@ done
 
 if [ $# -eq 0 ]; then
   echo "no seeds found"
-  failed=1
+  failed=$((failed + 1))
 fi
-echo "power cuts: $cuts run, $passed passed, $failed failed"
-[ $failed -eq 0 ]
+echo "power-cut runs: $runs of $asked asked ($# seeds of $cuts_asked runs), $passed passed, $failed failed," \
+  "$unfinished chains unfinished"
+echo "ends: $traffic_cuts cuts under traffic ($traffic_passed passed), $mount_cuts cuts during a mount," \
+  "$shutdowns shutdowns, $no_end runs with no cut or shutdown"
+if [ $timed -gt 0 ]; then
+  echo "wall time: $((seconds / timed)) s per run on average over $timed runs"
+fi
+if [ $failed -eq 0 ] && [ $unfinished -eq 0 ] && [ $runs -eq $asked ]; then
+  echo "power-cut campaign: PASS"
+  exit 0
+fi
+echo "power-cut campaign: FAIL ($runs of $asked runs made, $failed failed)"
+exit 1
