@@ -12,6 +12,7 @@ runs=0
 passed=0
 failed=0
 unfinished=0
+not_started=
 traffic_cuts=0
 traffic_passed=0
 mount_cuts=0
@@ -54,13 +55,20 @@ for seed in "$@"; do
     unfinished=$((unfinished + 1))
     made=0
     [ -f "$list" ] && made=$(wc -l < "$list")
-    echo "UNFINISHED  seed $seed: $made of $cuts_asked runs made"
+    if [ "$made" -gt 0 ]; then
+      echo "UNFINISHED  seed $seed: $made of $cuts_asked runs made"
+    else
+      not_started="$not_started $seed"
+    fi
   elif [ "$result" != PASS ] && ! grep -q FAIL "$list" 2>/dev/null; then
     failed=$((failed + 1))
     echo "FAIL  seed $seed: ${result#FAIL }"
   fi
 done
 
+if [ -n "$not_started" ]; then
+  echo "NOT STARTED  seeds$not_started"
+fi
 if [ $# -eq 0 ]; then
   echo "no seeds found"
   failed=$((failed + 1))
