@@ -15,6 +15,7 @@ unfinished=0
 not_started=
 traffic_cuts=0
 traffic_passed=0
+gc_cuts=0
 mount_cuts=0
 shutdowns=0
 no_end=0
@@ -32,6 +33,8 @@ for seed in "$@"; do
         shutdowns=$((shutdowns + 1))
       elif grep -q 'power cut at cycle' "$log" 2>/dev/null; then
         traffic_cuts=$((traffic_cuts + 1))
+        relocations=$(sed -n 's/.*GC victims, \([0-9]*\) GC relocations.*/\1/p' "$log" | tail -1)
+        [ "${relocations:-0}" -gt 0 ] && gc_cuts=$((gc_cuts + 1))
         [ "$verdict" = PASS ] && traffic_passed=$((traffic_passed + 1))
       else
         no_end=$((no_end + 1))
@@ -75,8 +78,8 @@ if [ $# -eq 0 ]; then
 fi
 echo "power-cut runs: $runs of $asked asked ($# seeds of $cuts_asked runs), $passed passed, $failed failed," \
   "$unfinished chains unfinished"
-echo "ends: $traffic_cuts cuts under traffic ($traffic_passed passed), $mount_cuts cuts during a mount," \
-  "$shutdowns shutdowns, $no_end runs with no cut or shutdown"
+echo "ends: $traffic_cuts cuts under traffic ($traffic_passed passed, $gc_cuts after GC relocations in the run)," \
+  "$mount_cuts cuts during a mount, $shutdowns shutdowns, $no_end runs with no cut or shutdown"
 if [ $timed -gt 0 ]; then
   echo "wall time: $((seconds / timed)) s per run on average over $timed runs"
 fi
