@@ -149,8 +149,7 @@ $(OUT)/powercut/%/result: $(call folder_build,dv/top)/status
 
 # line, branch and cover point coverage: the tests of COVERAGE_TESTS in the Verilator build with coverage,
 # their data merged, and the figures of the RTL without the SRAM macro models
-# the short steady-state run is left out, as it does not end within TEST_TIMEOUT
-COVERAGE_SKIP ?= top/top_steady_state_op7
+COVERAGE_SKIP ?=
 COVERAGE_TESTS ?= $(filter-out $(COVERAGE_SKIP),$(UNIT_TESTS) $(TOP_TESTS) $(CHAIN_TESTS))
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_TARGET := 90

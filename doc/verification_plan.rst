@@ -92,8 +92,13 @@ third of its TLC pages as in production, so the dump superblock holds 256
 units and the configuration has 64 slots, which keeps it above the slots
 plus one stripe per die. With 89 segments a checkpoint round takes about 90
 log pages, and 16 log superblocks (256 positions) hold two rounds, the dump's
-pages and ``LOG_RESERVE``. The 8 MiB dump test runs on
-``PPL_CFG_DUMP8M``. Both are in ``ppl_pkg``, and ``dv/top/configs`` names the
+pages and ``LOG_RESERVE``. The short steady-state run of ``make test`` runs
+on ``PPL_CFG_STEADY_SHORT``, the test configuration with 6 TLC and 2 SLC pages
+per block, 64 slots and 8 log superblocks. Its superblocks of 768 units close
+within a few thousand writes, so GC goes through several victims within
+6,000 writes, where the 2,048-unit superblocks of four host streams would
+need some 8,000 writes before the first one closes. The 8 MiB dump test runs on
+``PPL_CFG_DUMP8M``. All three are in ``ppl_pkg``, and ``dv/top/configs`` names the
 tests that are built with a configuration other than ``PPL_CFG_TEST``.
 
 Unit tests
@@ -412,9 +417,12 @@ initial state and with assertions on. Random tests run on fixed seeds.
        Staging occupancy is not visible at the ports or registers. ``make
        steady`` writes the whole logical space three times at the reset
        watermark. ``make test`` runs the same test as
-       ``top_steady_state_short`` on ``PPL_CFG_TEST``: 10,000 commands over
-       half the LPAs with the watermark raised so that GC starts early, with
-       the same checkpoints
+       ``top_steady_state_short`` on ``PPL_CFG_STEADY_SHORT``: 6,000 writes
+       over 3,072 LPAs, programs of 300 and erases of 1,200 cycles, and
+       ``GC_WATERMARK`` above the pool, so that GC runs without pause from the
+       first closed superblock, with the same checkpoints. Both runs must see
+       ``CNT_WRITES`` equal to the writes sent, and the short run at least 4
+       GC victims
    * - ``top_reset_mid_traffic``
      - Reset at random points of traffic, GC and the dump, with the
        sequencers and DRAM reset with it, then mount. Every LPA returns an

@@ -96,6 +96,27 @@ package ppl_pkg;
     rewrite_limit: 3
   };
 
+  // the test geometry with superblocks of 768 units, so the short steady-state run closes
+  // superblocks and runs GC within a few thousand writes; 64 slots fit the dump superblock of
+  // 2 SLC pages, and 8 log superblocks hold two checkpoint rounds, a dump and LOG_RESERVE
+  localparam ppl_cfg_t PPL_CFG_STEADY_SHORT = '{
+    channels: 8,
+    dies_per_channel: 1,
+    tlc_pages: 6,
+    slc_pages: 2,
+    superblocks: 32,
+    lpas: 12288,
+    slots: 64,
+    gc_slots: 32,
+    segment_entries: 1024,
+    host_streams: 4,
+    map_inflight: 64,
+    log_sb_first: 1,
+    log_sb_count: 8,
+    fop_queue_depth: 8,
+    rewrite_limit: 3
+  };
+
   // smallest geometry at which requests still collide, for proofs
   localparam ppl_cfg_t PPL_CFG_FORMAL = '{
     channels: 8,

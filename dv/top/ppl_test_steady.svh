@@ -1,17 +1,19 @@
 // seeded random writes at 7% overprovisioning until GC runs without pause, with the map and the
 // block states rebuilt from flash by the model at every checkpoint
 class ppl_test_steady_state_op7 extends ppl_gc_test;
-  // the short run of CI writes part of the LPAs with the watermark raised, so GC runs early;
-  // +steady_full runs the whole logical space at the reset watermark
+  // host writes; reads and trims come on top
   longint writes_total = 16000;
   int span = 16384;
-  int watermark_gap = 12;
+  int gc_watermark = -1;
   int checkpoints = 2;
   int trim_percent = 5;
   int read_percent = 10;
+  int min_victims = 1;
 
   int hold_log_samples;
   int status_samples;
+  int gc_active_samples;
+  int steady_samples;
   int log_free_low = -1;
   bit watching;
 
@@ -24,23 +26,32 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
   function new(ppl_env env);
     super.new(env);
     tally.keep = 0;
-    void'($value$plusargs("steady_writes=%d", writes_total));
-    void'($value$plusargs("steady_checkpoints=%d", checkpoints));
     if (!$test$plusargs("watchdog")) begin
       cfg.watchdog_cycles = 20_000_000;
     end
 
-    // the short run of CI, on the test geometry: half the LPAs, GC started once two superblocks
-    // beside the open ones are used
+    // the short run of CI, on superblocks of 768 units: four superblocks' worth of LPAs, short
+    // program and erase times, and a watermark above the whole pool, so GC runs without pause
+    // from the first closed superblock on
     if (cfg.test_name == "top_steady_state_short") begin
-      span = int'(cfg.geometry.lpas) / 2;
-      writes_total = 10000;
-      watermark_gap = int'(cfg.geometry.host_streams) + 2;
+      span = 4 * capacity();
+      writes_total = 6000;
+      gc_watermark = int'(cfg.geometry.superblocks);
+      min_victims = 4;
+      if (!$test$plusargs("t_prog_tlc")) begin
+        cfg.t_prog_tlc = 300;
+      end
+      if (!$test$plusargs("t_erase")) begin
+        cfg.t_erase = 1200;
+      end
     end
     if ($test$plusargs("steady_full")) begin
       span = int'(cfg.geometry.lpas);
-      watermark_gap = 0;
+      gc_watermark = -1;
     end
+    void'($value$plusargs("steady_writes=%d", writes_total));
+    void'($value$plusargs("steady_checkpoints=%d", checkpoints));
+    void'($value$plusargs("steady_min_victims=%d", min_victims));
   endfunction
 
   function int data_units();
@@ -59,6 +70,12 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
       status_samples++;
       if ((status & STATUS_HOLD_LOG_MASK) != 0) begin
         hold_log_samples++;
+      end
+      if (steady_start >= 0) begin
+        bit [31:0] gc_status;
+        env.reg_read(GC_STATUS, gc_status);
+        steady_samples++;
+        gc_active_samples += int'(gc_status[0]);
       end
       if (log_free_low < 0 || int'(log_free) < log_free_low) begin
         log_free_low = int'(log_free);
@@ -301,7 +318,8 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
 
   task traffic(longint count, bit with_trims);
     int lpas = span;
-    for (longint n = 0; n < count; n++) begin
+    longint written = 0;
+    while (written < count) begin
       int lpa = int'(ppl_tb_random::below(lpas));
       int pick = int'(ppl_tb_random::below(100));
       if (pick < read_percent) begin
@@ -311,6 +329,7 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
         host.trim(lpa, 1 + ppl_tb_random::below(room < 8 ? room : 8));
       end else begin
         write(lpa, int'(ppl_tb_random::below(cfg.geometry.host_streams)));
+        written++;
       end
     end
   endtask
@@ -352,16 +371,16 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
   task body();
     bit [31:0] status;
     bit [31:0] counted;
+    bit [31:0] victims;
+    bit [31:0] relocations;
     longint chunk;
 
     tally.attach();
     env.bring_up();
-    if (watermark_gap > 0) begin
-      bit [31:0] free_sb;
-      env.reg_read(FREE_SB, free_sb);
-      env.reg_write(GC_WATERMARK, int'(free_sb) - watermark_gap);
+    if (gc_watermark >= 0) begin
+      env.reg_write(GC_WATERMARK, gc_watermark);
     end
-    ppl_tb_report::info($sformatf("steady state: %0d writes, reads and trims over %0d of %0d LPAs",
+    ppl_tb_report::info($sformatf("steady state: %0d writes, with reads and trims, over %0d of %0d LPAs",
                                   writes_total, span, cfg.geometry.lpas));
     fork
       watch_log();
@@ -389,14 +408,32 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
     // figures over the part of the run in which GC was active
     figures("at the end");
     env.reg_read(CNT_WRITES, counted);
+    env.reg_read(CNT_GC_VICTIMS, victims);
+    env.reg_read(CNT_GC_RELOCATIONS, relocations);
     ppl_tb_report::info($sformatf(
-                        "steady state: %0d GC victims, %0d host writes in all, lowest LOG_FREE %0d, HOLD_LOG in %0d of %0d samples",
-                        tally.victims.size(),
+                        "steady state: %0d host writes over %0d LPAs, %0.2f passes over the logical space, %0d GC victims, %0d GC relocations",
                         counted,
+                        cfg.geometry.lpas,
+                        real'(counted) / real'(cfg.geometry.lpas),
+                        victims,
+                        relocations
+                        ));
+    ppl_tb_report::info($sformatf(
+                        "steady state: lowest LOG_FREE %0d, HOLD_LOG in %0d of %0d samples, GC active in %0d of %0d samples after the first victim",
                         log_free_low,
                         hold_log_samples,
-                        status_samples
+                        status_samples,
+                        gc_active_samples,
+                        steady_samples
                         ));
+    ppl_tb_report::check(counted == host.writes, $sformatf(
+                         "CNT_WRITES reads %0d, the test wrote %0d", counted, host.writes));
+    ppl_tb_report::check(int'(victims) >= min_victims && tally.victims.size() >= min_victims, $sformatf(
+                         "GC chose %0d victims (%0d seen at the flash), fewer than the %0d the run needs for a steady state",
+                         victims,
+                         tally.victims.size(),
+                         min_victims
+                         ));
     ppl_tb_report::check(hold_log_samples == 0, $sformatf(
                          "intake was held for log pages in %0d of %0d samples",
                          hold_log_samples,
