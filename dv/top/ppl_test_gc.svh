@@ -540,23 +540,75 @@ class ppl_test_idle_partial_stripe_gc extends ppl_gc_test;
     return -1;
   endfunction
 
-  // data superblocks whose first program since a cycle came after it, so they were opened then
-  function int opened_after(longint after);
-    int earlier[int];
-    int opened[int];
+  // stream of the rewrites that wait in a partial stripe, by LPA
+  int held_stream[int];
+
+  // stream of a data program: GC, the stream of the rewrites when every live unit is one of
+  // them, the background stream, else the stream of the fills
+  function int stream_of(ppl_flash_record record);
+    int held = 0;
+    int live = 0;
+    int lpa = -1;
+    if (record.kind == ppl_flash_tally::GC_PROGRAM) begin
+      return int'(cfg.geometry.host_streams);
+    end
+    foreach (record.unit_list[u]) begin
+      if (record.unit_list[u].spare_valid) begin
+        lpa = int'(record.unit_list[u].spare_lpa);
+        live++;
+        held += int'(held_stream.exists(lpa));
+      end
+    end
+    if (live > 0 && held == live) begin
+      return held_stream[lpa];
+    end
+    return lpa >= background_lpa(0) ? 1 : 0;
+  endfunction
+
+  // superblocks opened in a window. A stream opens its first superblock with its first stripe,
+  // and its next one as soon as the last fills, before anything is programmed there, so every
+  // fill in the window counts as an open and the first program of that next superblock does not
+  function int opened_between(longint from, longint to);
+    bit fresh[int];
+    int programs[int];
+    bit successor[int];
+    int opened = 0;
+    int full = cfg.dies * int'(cfg.geometry.tlc_pages);
     foreach (tally.records[i]) begin
       ppl_flash_record record = tally.records[i];
       int blk = int'(record.hdr.block);
-      if (!(record.kind inside {ppl_flash_tally::HOST_PROGRAM, ppl_flash_tally::GC_PROGRAM})) begin
+      int stream;
+      bit inside_window = record.requested > from;
+      if (record.requested > to) begin
+        break;
+      end
+      if (record.kind == ppl_flash_tally::ERASE) begin
+        fresh[blk] = 1;
+        programs[blk] = 0;
         continue;
       end
-      if (record.requested <= after) begin
-        earlier[blk] = 1;
-      end else if (!earlier.exists(blk)) begin
-        opened[blk] = 1;
+      if (!(record.kind inside {ppl_flash_tally::HOST_PROGRAM, ppl_flash_tally::GC_PROGRAM}) ||
+          !programs.exists(blk)) begin
+        continue;
+      end
+      stream = stream_of(record);
+      if (fresh[blk]) begin
+        fresh[blk] = 0;
+        if (successor.exists(stream) && successor[stream]) begin
+          successor[stream] = 0;
+        end else if (inside_window) begin
+          opened++;
+        end
+      end
+      programs[blk]++;
+      if (programs[blk] == full) begin
+        successor[stream] = 1;
+        if (inside_window) begin
+          opened++;
+        end
       end
     end
-    return opened.size();
+    return opened;
   endfunction
 
   int still_held;
@@ -569,6 +621,8 @@ class ppl_test_idle_partial_stripe_gc extends ppl_gc_test;
     longint flushed;
     bit [31:0] free_start;
     bit [31:0] free_end;
+    longint free_cycle;
+    int opened;
     int freed;
     int victims_before = tally.victims.size();
 
@@ -586,18 +640,23 @@ class ppl_test_idle_partial_stripe_gc extends ppl_gc_test;
       held.push_back(first + 2 * UNITS_PER_PAGE * (3 + 7 * k) + UNITS_PER_PAGE + k);
     end
     foreach (held[i]) begin
+      held_stream[held[i]] = stream;
       write(held[i], stream);
     end
     host.wait_idle(100_000);
     env.cycles(20000);
 
     env.reg_read(FREE_SB, free_start);
+    free_cycle = env.sys.cycle;
     start_gc();
     wait_victims(victims_before + 1, 1_000_000);
     if (tally.victims.size() <= victims_before) begin
       return;
     end
     started = tally.victim_started[victims_before];
+
+    // one pass only, so that no later victim opens or frees a superblock inside the count
+    stop_gc();
     ppl_tb_report::check(tally.victims[victims_before] == victim, $sformatf(
                          "victim %0d chosen, expected superblock %0d", tally.victims[
                          victims_before], victim));
@@ -615,7 +674,6 @@ class ppl_test_idle_partial_stripe_gc extends ppl_gc_test;
       flushed = flushed_after(held, started);
     end
     env.cycles(200_000);
-    stop_gc();
     ppl_tb_report::check(flushed > 0, $sformatf(
                          "the partial stripe of stream %0d holding the victim's LPAs was not padded and issued",
                          stream));
@@ -626,17 +684,16 @@ class ppl_test_idle_partial_stripe_gc extends ppl_gc_test;
                            idle_timeout
                            ));
     end
+    wait_gc_idle(1_000_000);
+    env.drain();
+
     // freed superblocks are erased only when needed, so FREE_SB shows the release: it must
     // count this victim, and an earlier one that was still held, beside those opened since
     env.reg_read(FREE_SB, free_end);
-    freed = int'(free_end) - int'(free_start) + opened_after(started - 20000);
+    opened = opened_between(free_cycle, env.sys.cycle);
+    freed = int'(free_end) - int'(free_start) + opened;
     ppl_tb_report::info($sformatf(
-                        "FREE_SB %0d before GC, %0d after, %0d superblocks opened since",
-                        free_start,
-                        free_end,
-                        opened_after(
-                            started - 20000
-                        )));
+                        "FREE_SB %0d before GC, %0d after, %0d superblocks opened since", free_start, free_end, opened));
     ppl_tb_report::check(freed == 1 + still_held, $sformatf(
                          "%0d superblocks freed while victim %0d and %0d held earlier should be",
                          freed,
@@ -644,8 +701,6 @@ class ppl_test_idle_partial_stripe_gc extends ppl_gc_test;
                          still_held
                          ));
     still_held = freed >= 1 + still_held ? 0 : 1 + still_held - freed;
-    wait_gc_idle(1_000_000);
-    env.drain();
     env.scan_map();
     ppl_tb_report::check(ppl_model_scan_valid_count(victim) == 0, $sformatf(
                          "victim %0d still holds %0d valid units",
