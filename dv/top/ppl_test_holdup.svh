@@ -71,6 +71,8 @@ virtual class ppl_holdup_test extends ppl_gc_test;
   int below_model;
   int ceiling_wrong;
   longint unsigned worst_debt;
+  real worst_share;
+  longint unsigned worst_share_ceiling;
 
   // the ceiling is only compared while the ADC is not forced and its windows have refilled
   longint ceiling_settle;
@@ -122,6 +124,10 @@ virtual class ppl_holdup_test extends ppl_gc_test;
       samples++;
       if (debt > worst_debt) begin
         worst_debt = debt;
+      end
+      if (ceiling > 0 && ceiling_steady() && real'(debt) / real'(ceiling) > worst_share) begin
+        worst_share = real'(debt) / real'(ceiling);
+        worst_share_ceiling = ceiling;
       end
       // a lower CAP can leave earlier grants above a new ceiling; the debt must then not rise,
       // since a grant leaves it within the ceiling, except by a block event's share of a log page
@@ -422,6 +428,11 @@ class ppl_test_admission_saturate_gc extends ppl_holdup_test;
                         worst_debt,
                         above_ceiling,
                         below_model
+                        ));
+    ppl_tb_report::info($sformatf(
+                        "admission: highest DEBT over ESTIMATE x HEADROOM (CEILING) %0.4f, at CEILING %0d, sampled every 0 to 20 cycles outside the forced estimate",
+                        worst_share,
+                        worst_share_ceiling
                         ));
     ppl_tb_report::check(tally.victims.size() > 0, "GC never ran under the saturating writes");
     env.read_back(0, 3 * size);
