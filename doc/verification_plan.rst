@@ -371,6 +371,12 @@ initial state and with assertions on. Random tests run on fixed seeds.
        mount equals the count after the mount before
    * - ``top_cut_gc_active``
      - Cut while GC relocates, then mount
+   * - ``top_gc_uncorrectable_cut``
+     - A GC victim retired by an uncorrectable read, later records durable,
+       then a cut. After the mount the log retires the superblock, its units
+       read back in place (the broken one with a media error), GC never
+       reads it, and trimming it empty frees nothing while an untouched
+       superblock trimmed the same way is freed. It is never erased
    * - ``top_cut_host_flood``
      - Cut while descriptors keep arriving at about one per cycle
    * - ``top_two_cuts_summary_skipped``

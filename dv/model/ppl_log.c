@@ -618,6 +618,8 @@ int ppl_log_sb_erase_count(int sb)
 
 int ppl_log_sb_open(int sb) { return sb >= 0 && sb < lg->superblocks ? lg->sb[sb].open : -1; }
 
+int ppl_log_sb_retired(int sb) { return sb >= 0 && sb < lg->superblocks ? lg->sb[sb].retired : -1; }
+
 int ppl_log_dump_sb(void) { return lg->dump_sb; }
 
 unsigned long long ppl_log_sb_bad_dies(int sb)

@@ -131,6 +131,7 @@ unsigned long long ppl_log_sb_bad_dies(int sb);
 int ppl_log_load_file(const char *path, int log_sb_first, int log_sb_count, int slc_pages);
 int ppl_log_anchor_found(void);
 int ppl_log_sb_open(int sb);
+int ppl_log_sb_retired(int sb);
 int ppl_log_dump_sb(void);
 int ppl_log_anchor(const uint32_t *words);
 unsigned ppl_log_anchor_start_page_no(void);

@@ -204,4 +204,5 @@ import "DPI-C" function real ppl_cap_measured(
   input real volts_low
 );
 import "DPI-C" function int ppl_log_sb_open(input int sb);
+import "DPI-C" function int ppl_log_sb_retired(input int sb);
 import "DPI-C" function int ppl_log_dump_sb();

@@ -612,3 +612,227 @@ class ppl_test_remount_unclean_reset extends ppl_test_cut;
     cut();
   endtask
 endclass
+
+// a GC victim retired by an uncorrectable read, its record made durable, then a cut; the mount
+// must keep the superblock retired with its units in place
+class ppl_test_gc_uncorrectable_cut extends ppl_test_cut;
+  ppl_flash_tally tally;
+
+  function new(ppl_env env);
+    super.new(env);
+    tally = new(env.cfg, env.nand_array, env.sys);
+    tally.keep = 1;
+    tally.attach();
+  endfunction
+
+  function int capacity();
+    return cfg.dies * int'(cfg.geometry.tlc_pages) * UNITS_PER_PAGE;
+  endfunction
+
+  // superblock of an LPA in the block's map, or -1 for a tag or an unmapped entry
+  function int sb_of(int lpa);
+    int unsigned entry = env.dram.read32(cfg.map_base + 4 * longint'(lpa));
+    ppa_t ppa = entry_ppa(entry);
+    return entry[ENTRY_TAG_BIT] ? -1 : int'(ppa.sb);
+  endfunction
+
+  task set_watermark(int value);
+    env.reg_write(GC_WATERMARK, value);
+  endtask
+
+  task wait_gc_idle(longint timeout);
+    bit [31:0] value;
+    longint start = env.sys.cycle;
+    forever begin
+      env.reg_read(GC_STATUS, value);
+      if (!value[0] && tally.outstanding[ppl_flash_tally::GC_READ] == 0 &&
+          tally.outstanding[ppl_flash_tally::GC_PROGRAM] == 0) begin
+        return;
+      end
+      if (env.sys.cycle - start > timeout) begin
+        ppl_tb_report::error($sformatf("GC still active after %0d cycles", timeout));
+        return;
+      end
+      env.cycles(256);
+    end
+  endtask
+
+  // durable sequence unchanged over eight reads 2,000 cycles apart
+  task settle();
+    longint unsigned durable;
+    longint unsigned last = 0;
+    int quiet = 0;
+    while (quiet < 8) begin
+      env.cycles(2000);
+      env.reg_read64(DURABLE_SEQ_LO, durable);
+      quiet = durable == last ? quiet + 1 : 0;
+      last = durable;
+    end
+  endtask
+
+  task retire_and_cut();
+    int size = capacity();
+    int victim;
+    int broken = size / 2 + UNITS_PER_PAGE + 3;
+    ppa_t ppa;
+    bit [31:0] free_sb;
+    longint start;
+
+    // one superblock of stream 0, every other stripe trimmed, one live unit uncorrectable
+    for (int k = 0; k < size; k++) begin
+      write(k, 0);
+      if (k == size - UNITS_PER_PAGE - 1) begin
+        env.drain(2_000_000);
+      end
+    end
+    env.drain(2_000_000);
+    victim = sb_of(0);
+    for (int k = 0; k < size; k++) begin
+      if (sb_of(k) != victim) begin
+        ppl_tb_report::error($sformatf("LPA %0d is in superblock %0d, not in %0d with LPA 0", k,
+                                       sb_of(k), victim));
+        return;
+      end
+    end
+    for (int k = 0; k < size; k += 2 * UNITS_PER_PAGE) begin
+      host.trim(k, UNITS_PER_PAGE);
+    end
+    env.drain();
+    ppa = entry_ppa(env.dram.read32(cfg.map_base + 4 * longint'(broken)));
+    env.nand_array.make_uncorrectable(int'(ppa.die), int'(ppa.sb), int'(ppa.page), int'(ppa.unit));
+
+    // the only closed superblock is the victim, and its pass ends at the uncorrectable unit
+    env.reg_read(FREE_SB, free_sb);
+    set_watermark(int'(free_sb) + 1);
+    start = env.sys.cycle;
+    while (tally.victims.size() == 0 && env.sys.cycle - start < 1_000_000) begin
+      env.cycles(256);
+    end
+    env.cycles(100_000);
+    set_watermark(0);
+    wait_gc_idle(1_000_000);
+    env.drain();
+    ppl_tb_report::check(tally.victims.size() == 1 && tally.victims[0] == victim, $sformatf(
+                         "%0d victims, the first %0d; expected superblock %0d only",
+                         tally.victims.size(),
+                         tally.victims.size() > 0 ? tally.victims[0] : -1,
+                         victim
+                         ));
+    ppl_tb_report::check(tally.uncorrectable_reads > 0, "no GC read met the uncorrectable unit");
+    env.scan_map();
+    ppl_tb_report::info($sformatf("superblock %0d retired with %0d valid units, LPA %0d uncorrectable",
+                                  victim, ppl_model_scan_valid_count(victim), broken));
+    ppl_tb_report::check(ppl_model_scan_valid_count(victim) > 0, $sformatf(
+                         "superblock %0d kept no unit after its uncorrectable read", victim));
+
+    // more records after the retirement, all durable before the cut
+    for (int k = 0; k < 64; k++) begin
+      write(2 * size + k, 1);
+    end
+    env.drain();
+    settle();
+    ppl_model_note_set("retired_sb", victim);
+    ppl_model_note_set("broken_lpa", broken);
+    cut();
+  endtask
+
+  task check_after_mount();
+    int size = capacity();
+    int retired = int'(ppl_model_note("retired_sb"));
+    int broken = int'(ppl_model_note("broken_lpa"));
+    int control;
+    string victims = "";
+    bit [31:0] free_before;
+    bit [31:0] free_after;
+    int trims = 0;
+
+    // the mount read every LPA back; the unit left in place fails, the others come from it
+    ppl_tb_report::check(ppl_log_sb_retired(retired) == 1 || ppl_log_summary_state(retired) == SBS_RETIRED,
+                         $sformatf("the log read at the mount does not retire superblock %0d", retired));
+    ppl_tb_report::check(ppl_model_scan_valid_count(retired) > 0, $sformatf(
+                         "superblock %0d holds no valid unit after the mount", retired));
+    ppl_tb_report::check(sb_of(broken) == retired && env.cpl.media_errors > 0, $sformatf(
+                         "LPA %0d maps to superblock %0d, %0d media errors on the read back",
+                         broken, sb_of(broken), env.cpl.media_errors));
+
+    // GC running long enough to take every other closed superblock never takes the retired one
+    env.reg_read(FREE_SB, free_before);
+    set_watermark(int'(free_before) + 1);
+    env.cycles(400_000);
+    set_watermark(0);
+    wait_gc_idle(1_000_000);
+    env.drain();
+    foreach (tally.victims[i]) begin
+      victims = {victims, $sformatf(" %0d", tally.victims[i])};
+    end
+    ppl_tb_report::info($sformatf("GC victims after the mount:%s", victims));
+    ppl_tb_report::check(tally.victims.size() > 0, "GC took no victim after the mount");
+    ppl_tb_report::check(!tally.gc_reads_of.exists(retired), $sformatf(
+                         "GC read the retired superblock %0d %0d times after the mount",
+                         retired, tally.gc_reads_of.exists(retired) ? tally.gc_reads_of[retired] : 0));
+
+    // a control superblock filled on a stream of its own, and a stream with room for the writes
+    // below, so nothing opens while the pool is counted
+    for (int k = 0; k < size; k++) begin
+      write(2 * size + k, 2);
+    end
+    env.drain(2_000_000);
+    control = sb_of(2 * size);
+    for (int k = 0; k < size; k++) begin
+      if (sb_of(2 * size + k) != control) begin
+        ppl_tb_report::error($sformatf("LPA %0d is in superblock %0d, not in the control superblock %0d",
+                                       2 * size + k, sb_of(2 * size + k), control));
+        return;
+      end
+    end
+    for (int k = 0; k < 64; k++) begin
+      write(3 * size + k, 1);
+    end
+    env.drain();
+    settle();
+    env.cycles(20_000);
+
+    // both emptied by trims: the control must be freed, and the retired one must not
+    env.reg_read(FREE_SB, free_before);
+    for (int k = 0; k < size; k += UNITS_PER_PAGE) begin
+      host.trim(2 * size + k, UNITS_PER_PAGE);
+    end
+    for (int lpa = 0; lpa < span; lpa++) begin
+      if (sb_of(lpa) == retired) begin
+        host.trim(lpa, 1);
+        trims++;
+      end
+    end
+    for (int k = 0; k < 64; k++) begin
+      write(3 * size + 64 + k, 1);
+    end
+    env.drain();
+    settle();
+    env.cycles(100_000);
+    env.reg_read(FREE_SB, free_after);
+    env.scan_map();
+    ppl_tb_report::info($sformatf(
+                        "%0d LPAs trimmed in the retired superblock %0d and %0d in the control %0d, FREE_SB %0d before, %0d after",
+                        trims, retired, size, control, free_before, free_after));
+    ppl_tb_report::check(ppl_model_scan_valid_count(retired) == 0 && ppl_model_scan_valid_count(control) == 0,
+                         $sformatf("after the trims superblock %0d holds %0d valid units and %0d holds %0d",
+                                   retired, ppl_model_scan_valid_count(retired), control,
+                                   ppl_model_scan_valid_count(control)));
+    ppl_tb_report::check(free_after == free_before + 1, $sformatf(
+                         "FREE_SB rose from %0d to %0d; only the control superblock %0d may be freed",
+                         free_before, free_after, control));
+    ppl_tb_report::check(!tally.last_erase_request.exists(retired), $sformatf(
+                         "the retired superblock %0d was erased after the mount", retired));
+    env.read_back(0, span);
+    env.finish();
+  endtask
+
+  task body();
+    start_run();
+    if (mounted_run) begin
+      check_after_mount();
+    end else begin
+      retire_and_cut();
+    end
+  endtask
+endclass

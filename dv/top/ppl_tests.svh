@@ -50,6 +50,7 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_gc_host_rewrite_cut gc_host_rewrite_cut;
   ppl_test_trim_buffered_cut trim_buffered_cut;
   ppl_test_steady_state_op7 steady_state_op7;
+  ppl_test_gc_uncorrectable_cut gc_uncorrectable_cut;
   ppl_test_dump_program_fail dump_program_fail;
   ppl_test_dump_program_fail_phase1 dump_program_fail_phase1;
   ppl_test_dump_log_fail dump_log_fail;
@@ -254,6 +255,10 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_steady_state_op7", "top_steady_state_short": begin
       steady_state_op7 = new(env);
       return steady_state_op7;
+    end
+    "top_gc_uncorrectable_cut": begin
+      gc_uncorrectable_cut = new(env);
+      return gc_uncorrectable_cut;
     end
     "top_dump_program_fail": begin
       dump_program_fail = new(env);
