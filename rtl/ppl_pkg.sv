@@ -97,8 +97,8 @@ package ppl_pkg;
   };
 
   // the test geometry with superblocks of 768 units, so the short steady-state run closes
-  // superblocks and runs GC within a few thousand writes; 64 slots fit the dump superblock of
-  // 2 SLC pages, and 8 log superblocks hold two checkpoint rounds, a dump and LOG_RESERVE
+  // superblocks and runs GC within a few thousand writes. 64 slots fit the dump superblock of
+  // 2 SLC pages, and 8 log superblocks hold two checkpoint rounds, a dump and LOG_RESERVE.
   localparam ppl_cfg_t PPL_CFG_STEADY_SHORT = '{
     channels: 8,
     dies_per_channel: 1,

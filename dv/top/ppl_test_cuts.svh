@@ -613,8 +613,8 @@ class ppl_test_remount_unclean_reset extends ppl_test_cut;
   endtask
 endclass
 
-// a GC victim retired by an uncorrectable read, its record made durable, then a cut; the mount
-// must keep the superblock retired with its units in place
+// a GC victim retired by an uncorrectable read, its record made durable, then a cut, after which
+// the mount must keep the superblock retired with its units in place
 class ppl_test_gc_uncorrectable_cut extends ppl_test_cut;
   ppl_flash_tally tally;
 
@@ -746,7 +746,7 @@ class ppl_test_gc_uncorrectable_cut extends ppl_test_cut;
     bit [31:0] free_after;
     int trims = 0;
 
-    // the mount read every LPA back; the unit left in place fails, the others come from it
+    // the mount read every LPA back, with a media error only for the broken unit left in place
     ppl_tb_report::check(ppl_log_sb_retired(retired) == 1 || ppl_log_summary_state(retired) == SBS_RETIRED,
                          $sformatf("the log read at the mount does not retire superblock %0d", retired));
     ppl_tb_report::check(ppl_model_scan_valid_count(retired) > 0, $sformatf(
@@ -792,7 +792,7 @@ class ppl_test_gc_uncorrectable_cut extends ppl_test_cut;
     settle();
     env.cycles(20_000);
 
-    // both emptied by trims: the control must be freed, and the retired one must not
+    // both emptied by trims, after which the control must be freed and the retired one must not
     env.reg_read(FREE_SB, free_before);
     for (int k = 0; k < size; k += UNITS_PER_PAGE) begin
       host.trim(2 * size + k, UNITS_PER_PAGE);

@@ -543,8 +543,8 @@ class ppl_test_idle_partial_stripe_gc extends ppl_gc_test;
   // stream of the rewrites that wait in a partial stripe, by LPA
   int held_stream[int];
 
-  // stream of a data program: GC, the stream of the rewrites when every live unit is one of
-  // them, the background stream, else the stream of the fills
+  // stream of a data program, which is GC, the stream of the rewrites when every live unit is
+  // one of them, the background stream, or else the stream of the fills
   function int stream_of(ppl_flash_record record);
     int held = 0;
     int live = 0;

@@ -1,7 +1,7 @@
 // seeded random writes at 7% overprovisioning until GC runs without pause, with the map and the
 // block states rebuilt from flash by the model at every checkpoint
 class ppl_test_steady_state_op7 extends ppl_gc_test;
-  // host writes; reads and trims come on top
+  // host writes, with reads and trims on top
   longint writes_total = 16000;
   int span = 16384;
   int gc_watermark = -1;
@@ -30,9 +30,9 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
       cfg.watchdog_cycles = 20_000_000;
     end
 
-    // the short run of CI, on superblocks of 768 units: four superblocks' worth of LPAs, short
-    // program and erase times, and a watermark above the whole pool, so GC runs without pause
-    // from the first closed superblock on
+    // the short run of CI, on superblocks of 768 units, writes four superblocks' worth of LPAs
+    // with short programs and erases and a watermark above the whole pool, so GC runs without
+    // pause from the first closed superblock on
     if (cfg.test_name == "top_steady_state_short") begin
       span = 4 * capacity();
       writes_total = 6000;
