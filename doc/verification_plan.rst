@@ -598,16 +598,16 @@ Targets
        flight
      - ``top_dump_energy_8mib``
      - ``test``, ``dump8m``
-     - 47.1% and 47.3% on seeds 1 and 2 with all 2,048 slots held and no
-       GC (``test``), and 35.9% and 35.2% with a GC victim relocating at the
+     - 46.7% and 47.0% on seeds 1 and 2 with all 2,048 slots held and no
+       GC (``test``), and 35.9% and 35.6% with a GC victim relocating at the
        cut (``dump8m``)
    * - Capacitance measurement
      - Within 1% from 20% to 100% of nominal, never high
      - ``nrg``, ``top_health_test_aged``
      - ``test``
-     - worst 0.29%, never high (``nrg``). Worst 0.39%, never high, over
-       the five capacitances of ``top_health_test_aged`` on both seeds,
-       which still fails on its debt check (see the known failures)
+     - worst 0.29%, never high (``nrg``). Worst 0.43% on seed 1 and 0.25%
+       on seed 2, never high, over the five capacitances of
+       ``top_health_test_aged``
    * - Power cuts
      - 2,000 seeded cuts, every acknowledged LPA reads back its last content
      - ``top_powercut`` (100 seeds)
@@ -619,8 +619,11 @@ Targets
      - 7% overprovisioning, map and block states match after every
        checkpoint
      - ``top_steady_state_op7``
-     - ``test``
-     - not yet measured
+     - ``test``, ``steady``
+     - ``top_steady_state_short`` passes on seeds 1 and 2 (``test``), with
+       6 and 7 GC victims, 1,835 and 2,114 relocations and write
+       amplification 1.97 and 2.07 from the first victim on. ``steady`` has
+       not completed
    * - Coverage
      - 90% of lines and branches, every cover point hit
      - all tests
