@@ -20,6 +20,11 @@ class ppl_dram_model;
   bit [AXI_DATA_W-1:0] mem[longint unsigned];
   longint unsigned background_seed;
 
+  // units read from flash, whose unwritten beats read as the background of the unit they were
+  // programmed from, so that a copy stores only the beats written before
+  longint unsigned origin_unit[longint unsigned];
+  longint unsigned origin_seed[longint unsigned];
+
   bit regions_set;
   int stall;
   int error_reads;
@@ -78,10 +83,27 @@ class ppl_dram_model;
 
   function bit [AXI_DATA_W-1:0] read_beat(longint unsigned addr);
     longint unsigned beat = addr >> 5;
+    longint unsigned unit = beat >> 7;
     if (mem.exists(beat)) begin
       return mem[beat];
     end
+    if (origin_unit.exists(unit)) begin
+      return background_of(origin_seed[unit], (origin_unit[unit] << 7) + (beat & 127));
+    end
     return background_of(background_seed, beat);
+  endfunction
+
+  // a unit as flash returns it: its written beats, and the background of its origin elsewhere
+  function void load_unit(longint unsigned unit_addr, bit [AXI_DATA_W-1:0] beats[int],
+                          longint unsigned source_unit, longint unsigned source_seed);
+    for (int b = 0; b < 128; b++) begin
+      mem.delete((unit_addr << 7) + longint'(b));
+    end
+    foreach (beats[b]) begin
+      mem[(unit_addr<<7)+longint'(b)] = beats[b];
+    end
+    origin_unit[unit_addr] = source_unit;
+    origin_seed[unit_addr] = source_seed;
   endfunction
 
   function void write_beat(longint unsigned addr, bit [AXI_DATA_W-1:0] data,
@@ -109,11 +131,15 @@ class ppl_dram_model;
     for (int b = 0; b < 128; b++) begin
       mem[(unit_addr<<7)+longint'(b)] = data;
     end
+    origin_unit.delete(unit_addr);
+    origin_seed.delete(unit_addr);
   endfunction
 
   // a power cut loses every write and changes the background
   function void discard();
     mem.delete();
+    origin_unit.delete();
+    origin_seed.delete();
     background_seed = ppl_tb_random::next();
   endfunction
 

@@ -191,6 +191,10 @@ class ppl_nand_array;
       unit.spare_lpa   = unit_list[u].spare_lpa;
       unit.source_unit = unit_list[u].addr;
       unit.source_seed = dram.background_seed;
+      if (dram.origin_unit.exists(unit.source_unit)) begin
+        unit.source_seed = dram.origin_seed[unit.source_unit];
+        unit.source_unit = dram.origin_unit[unit.source_unit];
+      end
       if (unit.spare_valid) begin
         block_of_lpa[int'(unit.spare_lpa)] = blk;
       end
@@ -310,11 +314,7 @@ class ppl_nand_array;
       ppl_nand_unit source = target.pages[page].unit_list[unit_index];
       result.spare_valid = source.spare_valid;
       result.spare_lpa   = source.spare_lpa;
-      for (int b = 0; b < BEATS_PER_UNIT; b++) begin
-        dram.mem[(dest<<7)+longint'(b)] = source.beats.exists(b) ? source.beats[b] :
-            ppl_dram_model::background_of(source.source_seed,
-                                          (source.source_unit << 7) + longint'(b));
-      end
+      dram.load_unit(dest, source.beats, source.source_unit, source.source_seed);
     end
     return result;
   endfunction
