@@ -92,8 +92,13 @@ third of its TLC pages as in production, so the dump superblock holds 256
 units and the configuration has 64 slots, which keeps it above the slots
 plus one stripe per die. With 89 segments a checkpoint round takes about 90
 log pages, and 16 log superblocks (256 positions) hold two rounds, the dump's
-pages and ``LOG_RESERVE``. The 8 MiB dump test runs on
-``PPL_CFG_DUMP8M``. Both are in ``ppl_pkg``, and ``dv/top/configs`` names the
+pages and ``LOG_RESERVE``. The short steady-state run of ``make test`` runs
+on ``PPL_CFG_STEADY_SHORT``, the test configuration with 6 TLC and 2 SLC pages
+per block, 64 slots and 8 log superblocks. Its superblocks of 768 units close
+within a few thousand writes, so GC goes through several victims within
+6,000 writes, where the 2,048-unit superblocks of four host streams would
+need some 8,000 writes before the first one closes. The 8 MiB dump test runs on
+``PPL_CFG_DUMP8M``. All three are in ``ppl_pkg``, and ``dv/top/configs`` names the
 tests that are built with a configuration other than ``PPL_CFG_TEST``.
 
 Unit tests
@@ -368,6 +373,12 @@ initial state and with assertions on. Random tests run on fixed seeds.
        mount equals the count after the mount before
    * - ``top_cut_gc_active``
      - Cut while GC relocates, then mount
+   * - ``top_gc_uncorrectable_cut``
+     - A GC victim retired by an uncorrectable read, later records durable,
+       then a cut. After the mount the log retires the superblock, its units
+       read back in place (the broken one with a media error), GC never
+       reads it, and trimming it empty frees nothing while an untouched
+       superblock trimmed the same way is freed. It is never erased
    * - ``top_cut_host_flood``
      - Cut while descriptors keep arriving at about one per cycle
    * - ``top_two_cuts_summary_skipped``
@@ -414,9 +425,12 @@ initial state and with assertions on. Random tests run on fixed seeds.
        Staging occupancy is not visible at the ports or registers. ``make
        steady`` writes the whole logical space three times at the reset
        watermark. ``make test`` runs the same test as
-       ``top_steady_state_short`` on ``PPL_CFG_TEST``: 10,000 commands over
-       half the LPAs with the watermark raised so that GC starts early, with
-       the same checkpoints
+       ``top_steady_state_short`` on ``PPL_CFG_STEADY_SHORT``: 6,000 writes
+       over 3,072 LPAs, programs of 300 and erases of 1,200 cycles, and
+       ``GC_WATERMARK`` above the pool, so that GC runs without pause from the
+       first closed superblock, with the same checkpoints. Both runs must see
+       ``CNT_WRITES`` equal to the writes sent, and the short run at least 4
+       GC victims
    * - ``top_reset_mid_traffic``
      - Reset at random points of traffic, GC and the dump, with the
        sequencers and DRAM reset with it, then mount. Every LPA returns an
@@ -586,16 +600,16 @@ Targets
        flight
      - ``top_dump_energy_8mib``
      - ``test``, ``dump8m``
-     - 47.1% and 47.3% on seeds 1 and 2 with all 2,048 slots held and no
-       GC (``test``), and 35.9% and 35.2% with a GC victim relocating at the
+     - 46.7% and 47.0% on seeds 1 and 2 with all 2,048 slots held and no
+       GC (``test``), and 35.9% and 35.6% with a GC victim relocating at the
        cut (``dump8m``)
    * - Capacitance measurement
      - Within 1% from 20% to 100% of nominal, never high
      - ``nrg``, ``top_health_test_aged``
      - ``test``
-     - worst 0.29%, never high (``nrg``). Worst 0.39%, never high, over
-       the five capacitances of ``top_health_test_aged`` on both seeds,
-       which still fails on its debt check (see the known failures)
+     - worst 0.29%, never high (``nrg``). Worst 0.43% on seed 1 and 0.25%
+       on seed 2, never high, over the five capacitances of
+       ``top_health_test_aged``
    * - Power cuts
      - 2,000 seeded cuts, every acknowledged LPA reads back its last content
      - ``top_powercut`` (100 seeds)
@@ -607,8 +621,11 @@ Targets
      - 7% overprovisioning, map and block states match after every
        checkpoint
      - ``top_steady_state_op7``
-     - ``test``
-     - not yet measured
+     - ``test``, ``steady``
+     - ``top_steady_state_short`` passes on seeds 1 and 2 (``test``), with
+       6 and 7 GC victims, 1,835 and 2,114 relocations and write
+       amplification 1.97 and 2.07 from the first victim on. ``steady`` has
+       not completed
    * - Coverage
      - 90% of lines and branches, every cover point hit
      - all tests
