@@ -50,6 +50,13 @@ Targets
        (``GATES_TEST``, ``top_smoke`` by default, on its first seed) on the
        netlist, from unknown state with the cell models of the kit. Outside
        CI
+   * - ``make formal``
+     - Every proof of ``FORMAL_PROOFS``, each in its own folder under
+       ``build/formal``, with a limit of ``FORMAL_TIMEOUT`` seconds (600) per
+       task. Prints one line per proof and fails if any proof fails. Outside
+       CI
+   * - ``make formal.NAME``
+     - The named proof only
    * - ``make model``
      - Every Murphi model in ``dv/murphi``, each with a limit of
        ``MODEL_TIMEOUT`` seconds (300); fails if there is none
@@ -127,6 +134,32 @@ variables are given a value before they are read.
 fails if any run failed that is not listed in ``dv/known_failures.txt``. That
 file holds one test name per line, followed by ``#`` and the reason. A listed
 test that fails counts as a known failure, not as failed.
+
+Formal proofs
+-------------
+
+A proof is a SymbiYosys file in ``dv/formal/<unit>/``, and ``FORMAL_PROOFS``
+lists them as ``name:file``. The unit is read first with its own assertions
+left out, because the prover takes only immediate assertions and clocked
+assertions of one expression. A small module (``*_fv_dut.sv``) sets
+``PPL_CFG_FORMAL`` and brings out internal signals that lemmas need. A
+second read adds the formal top (``*_fv_top.sv``) with the abstract
+environment and its assumptions, and the property checker. Constants of a run,
+such as the watched LPA, come from ``dv/formal/ppl_fv_anyconst.v``, which
+Yosys reads as Verilog.
+
+A proof file has a ``prove`` task, a ``bmc`` task, a ``cover`` task, or
+several of them. ``dv/formal/run_proof.sh`` runs the ``prove`` task, and the
+``bmc`` task when there is no ``prove`` task or induction does not close.
+Only after a pass it runs the ``cover`` task, whose cover statements must all
+be reached. A task that runs out of time, ends undecided or reaches no status
+fails the proof. The line printed gives the result, the method with its
+depth, the covers reached and the time, and for a failure the step reached
+and the folder of the counterexample.
+
+The property checkers also run in simulation. ``dv/formal/sim.f`` binds all
+three into the top-level testbench, and each unit folder has a ``bind.f``
+that the map, block manager and dump unit tests include.
 
 Synthesis and layout
 --------------------

@@ -644,9 +644,15 @@ in every simulation.
 Formal proofs
 -------------
 
-SymbiYosys proves three properties at ``PPL_CFG_FORMAL`` sizes. Each is stated
-as a clocked assertion of one expression for the proof and as concurrent SVA
-for simulation.
+SymbiYosys runs three proofs at ``PPL_CFG_FORMAL`` sizes. Each unit is read
+without its own assertions, inside a formal top that holds an abstract
+environment, the assumptions that state the interface rules, and a property
+checker. The prover takes immediate assertions and clocked assertions of one
+expression, so every proved property is written in that form. The checkers are
+also bound into the top-level testbench and the map, block manager and dump
+unit tests, where the same properties run again as implications in every
+simulation. ``make formal`` runs the proofs, and the build chapter describes
+the files.
 
 .. list-table::
    :header-rows: 1
@@ -675,7 +681,102 @@ for simulation.
        start
      - Bounded, depth 200
 
-``make formal`` runs the three proofs. None has been run yet.
+No stale overwrite
+~~~~~~~~~~~~~~~~~~
+
+The proof is split in two at the port between the units. The hazard proof
+shows on ``ppl_cmd_hazard``, the part of ``ppl_cmd`` that orders map
+operations, that at most one operation on the watched LPA is between its
+transfer to ``ppl_map`` and its retire. The map proof assumes exactly that
+and shows the entry rule on ``ppl_map``. Both use the same checker, so the
+assertion proved in the first is the assumption of the second.
+
+The watched LPA is any constant below ``lpas``, and the DRAM holds any
+constant entry for it at reset. The checker pairs the map's write addresses
+and data in order, as the memory does, keeps the entry as the writes have
+left it, and checks every write to the watched entry against the operation
+in flight on that LPA. An install must write its own tag, a trim unmapped, a
+replay its PPA, a commit its PPA over its own tag and a remap its PPA over
+the expected PPA. A lookup or a GC check must write nothing, and no
+operation writes twice.
+
+The abstract DRAM answers reads in order after any delay, with any response
+code. Writes are taken at any time, take effect in order at any later time,
+and are answered after they took effect, again with any code. Only the
+watched entry is stored, and every other word of a read beat returns one free
+value. Requests reach the map as the tracker's sources send them and are held
+until taken. Replays come only before the mount, the mount waits for the
+response of every replay write, and every other operation comes after it.
+Commits of the dump source come only after the dump started, and delta
+credits return only for deltas taken.
+
+The environment leaves out the following.
+
+* Intake, trim expansion and completions of ``ppl_cmd``. Host and trim
+  operations enter the tracker as free requests with their interface rules,
+  and the trim range is free within the LPA space.
+* Host read statuses. The flash read port takes requests and returns none.
+* Fields that only ride along (command id, destination, GC slot, last trim
+  operation) are zero. In the hazard proof every field but the operation,
+  source and LPA is zero. In the map proof entries are tags, unmapped, or
+  PPAs whose bits 30 to 4 are zero, which keeps every kind of match and
+  mismatch between tags, PPAs and unmapped.
+
+Seven lemmas make the hazard proof inductive. Every operation from the
+tracker's output register to the end of its retire owns a distinct valid
+entry that holds its LPA, no two valid entries hold one LPA, an operation in
+a source's issue stage has marked every entry of its LPA or sees it as the
+previous pick, the previous pick's entry is valid and holds its LPA, the
+abstract map's queue is consistent, and the checker's view of the watched
+operation matches the entries. With them k-induction closes at depth 3. The
+map proof has no such lemmas. They would have to follow an operation through
+the read, evaluate and retire queues of the pipeline, and induction does not
+close without them.
+
+No erase of referenced block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checker keeps its own count per superblock from the block manager's
+inputs: valid units from the deltas (old PPA minus one, new PPA plus one),
+pending units from the pending updates, the newest sequence one cycle after
+the last delta that moved a unit out, and the lookup count after the last
+host lookup that found a unit in it. An erase may be issued only for a
+superblock with no valid and no pending unit, whose last delta out is
+durable, and whose reads counted up to its last lookup have all been queued
+(``rd_queued_count``). The last delta out is the one whose sequence the
+release sequence must not be below, so this is the rule of the plan stated
+on the inputs rather than on the table.
+
+The abstract log writer numbers deltas and block events in arrival order and
+makes any prefix of them durable at any time. The abstract map delta stream
+moves a unit out of a superblock that holds one and into a superblock with a
+stripe pending, a pending count follows each placement one cycle later with
+1 to 16 units, as the write buffer sends it, and pending counts never fall
+below zero. A host lookup finds a unit only in a superblock that holds one,
+and read requests are queued at any time but never ahead of the lookups. The
+scheduler answers every erase in issue order at any time, with success or
+failure, and grants admission at any time to a request.
+
+The environment formats and leaves out the mount (summary import, block event
+replay and the close walk), program and erase failure reports from the
+scheduler, the GC sweep and victims with their relocation counts, and the
+summary export. Sequences stay below 256.
+
+Bounded dump progress
+~~~~~~~~~~~~~~~~~~~~~
+
+A phase has finished when its end condition of the design chapter holds:
+the drain and slot conditions as levels that must stay up, the log flush and
+summary as their done inputs, and a skipped summary at once. The checker
+counts the cycles for which the running phase has been finished and asserts
+that the next phase has started within 32, and counts the cycles from the
+start of the dump until ``jrnl_commit_req``. The units answer within 16
+cycles: from the 16th cycle of a phase its end condition holds. Power fail,
+shutdown, the filter setting, the mount state, the energy values and the map
+responses are free. The log keeps running and at most one DRAM error comes,
+because a stopped log or a second error ends the dump in phase 7 by design.
+In simulation the commit bound is checked only while the units have answered
+within 16 cycles, which the testbenches' flash and log models rarely do.
 
 Protocol models
 ---------------

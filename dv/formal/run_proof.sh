@@ -1,6 +1,5 @@
 #!/bin/bash
-# run one proof: its prove task if it has one, else or when induction stays open its bmc task,
-# then its cover task; print one line and exit 0 only when the proof and every cover passed
+# run one proof and its covers, print one line, and pass only if both passed
 name=$1
 sby_file=$2
 out=$3
@@ -41,6 +40,7 @@ run_task() {
   task_step=$(grep -o 'step [0-9]*' "$out/$task.log" | tail -1 | awk '{ print $2 }')
 }
 
+# the prove task first, and the bmc task where there is none or induction stays open
 total=0
 method=
 result=FAIL
@@ -83,8 +83,9 @@ if [ -z "$method" ]; then
   esac
 fi
 
+# the covers show that the environment reaches what the proof is about, so they run after a pass
 covers=
-if has_task cover; then
+if [ "$result" = PASS ] && has_task cover; then
   run_task cover
   total=$((total + task_time))
   reached=$(grep -c 'reached cover statement' "$out/cover.log")

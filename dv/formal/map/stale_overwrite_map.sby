@@ -20,6 +20,8 @@ read_slang --ignore-assertions ppl_pkg.sv ppl_ram_1r1w.sv ppl_fifo.sv ppl_map_pk
 read_slang -D FORMAL ppl_pkg.sv ppl_map_stale_props.sv ppl_map_fv_dram.sv ppl_map_fv_top.sv --top ppl_map_fv_top
 prep -top ppl_map_fv_top
 flatten
+memory_map
+opt -fast
 
 [files]
 ../ppl_fv_anyconst.v
