@@ -147,14 +147,39 @@ powercut:
 $(OUT)/powercut/%/result: $(call folder_build,dv/top)/status
 	@$(call chain_run,$(@D),$*,$(POWERCUT_CUTS),top_powercut,top_powercut,$(POWERCUT_ARGS))
 
+# line, branch and cover point coverage: the tests of COVERAGE_TESTS in the Verilator build with coverage,
+# their data merged, and the figures of the RTL without the SRAM macro models
+# the short steady-state run is left out, as it does not end within TEST_TIMEOUT
+COVERAGE_SKIP ?= top/top_steady_state_op7
+COVERAGE_TESTS ?= $(filter-out $(COVERAGE_SKIP),$(UNIT_TESTS) $(TOP_TESTS) $(CHAIN_TESTS))
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+COVERAGE_TARGET := 90
+
+.PHONY: coverage coverage_report
+coverage:
+	@$(MAKE) --no-print-directory coverage_report SIM=verilator_cov T="$(COVERAGE_TESTS)"
+
+coverage_report:
+	@$(MAKE) --no-print-directory test; rc=$$?; \
+	  data=$$(find $(addprefix $(OUT)/,$(RUNS)) -name coverage.dat 2>/dev/null); \
+	  echo "coverage: $$(echo $$data | wc -w) coverage files from $(words $(RUNS)) runs"; \
+	  rm -f $(OUT)/coverage.dat; \
+	  if [ -z "$$data" ] || ! $(call COVERAGE_MERGE,$(OUT)/coverage.dat,$$data) > $(OUT)/merge.log 2>&1; then \
+	    cat $(OUT)/merge.log 2>/dev/null; echo "coverage: no merged coverage data"; exit 1; fi; \
+	  python3 dv/scripts/coverage.py $(OUT)/coverage.dat --root . --skip rtl/prim/macro_models/ \
+	    --exclusions $(COVERAGE_EXCLUSIONS) --plan doc/verification_plan.rst --target $(COVERAGE_TARGET) \
+	    --missed $(OUT)/missed.txt || rc=1; \
+	  [ $$rc -eq 0 ] || echo "coverage: failed, see the test results and figures above"; exit $$rc
+
 .SECONDEXPANSION:
 $(OUT)/%/result: $(OUT)/build/$$(call build_key,$$(call run_test,$$*))/status
 	@dv/scripts/run_test.sh $(@D) $(TEST_TIMEOUT) $(abspath $<) -- $(call sim_run,$(call run_test,$*),$(call run_seed,$*))
 
-# the steady state over three writes of the logical space at 7% overprovisioning, outside CI; programs take
-# 600 cycles so that the run ends within hours
+# the steady state over three writes of the logical space at 7% overprovisioning, outside CI; programs and
+# erases are shortened so that the run ends within hours
 STEADY_WRITES ?= 2166189
-STEADY_PLUSARGS ?= +steady_full +steady_writes=$(STEADY_WRITES) +steady_checkpoints=6 +watchdog=400000000 +t_prog_tlc=600
+STEADY_PLUSARGS ?= +steady_full +steady_writes=$(STEADY_WRITES) +steady_checkpoints=12 +watchdog=1000000000 \
+  +t_prog_tlc=300 +t_erase=1200
 
 .PHONY: steady
 steady:
@@ -242,13 +267,17 @@ PNR_CFG ?= $(if $(filter $(PNR_UNIT),$(PNR_REDUCED)),PPL_CFG_LAYOUT,PPL_CFG_PROD
 PNR_DIR ?= $(BUILD)/pnr/$(PNR_CFG)/$(PNR_UNIT)
 PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
 
+PNR_LEF_DIR ?= $(BUILD)/pnr/lef
+
 PNR_FLOW = cd $(PNR_DIR) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   PNR_UNIT=$(PNR_UNIT) PPL_NETLIST=$(abspath $(SYN_DIR)/$(PNR_UNIT)/$(PNR_UNIT).v) OPENROAD_EXE=$(ROUTER_EXE) \
-  NUM_CORES=$(JOBS)
+  NUM_CORES=$(JOBS) PPL_LEF_DIR=$(abspath $(PNR_LEF_DIR))
 
 pnr: SYN_CFG = $(PNR_CFG)
 pnr: synth.$(PNR_UNIT)
-	@mkdir -p $(PNR_DIR)
+	@mkdir -p $(PNR_DIR) $(PNR_LEF_DIR)
+	@for macro in $(call layout_var,PPL_REGFILES); do awk -f syn/macro_lef.awk $(call \
+	  layout_var,PLATFORM_DIR)/lef/$$macro.lef > $(PNR_LEF_DIR)/$$macro.lef || exit 1; done
 	@echo "pnr $(PNR_UNIT)"
 	@$(PNR_FLOW) > $(abspath $(PNR_DIR))/flow.log 2>&1 || { tail -30 $(abspath $(PNR_DIR))/flow.log; exit 1; }
 	@$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl > $(abspath $(PNR_DIR))/report.log 2>&1 || \
@@ -263,15 +292,15 @@ pnr: synth.$(PNR_UNIT)
 
 # the synthesized top at the test configuration in one top-level test, from unknown state with the kit's cell models;
 # the testbench sets Cfg on its instance, so the netlist gets a parameter of that name that nothing reads
-GATES_CFG := PPL_CFG_TEST
 GATES_TEST ?= top_smoke
+GATES_CFG = $(or $(call test_config,top/$(GATES_TEST)),PPL_CFG_TEST)
 GATES_SEED ?= $(firstword $(call test_seeds,top/$(GATES_TEST)))
 GATES_TIMEOUT ?= 3600
 GATES_DIR ?= $(BUILD)/gates
 GATES_NETLIST = $(BUILD)/syn/$(GATES_CFG)/ppl_top/ppl_top.v
 CELL_MODELS = $(wildcard $(call layout_var,PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*.v)
-gates_sim = $(call SIM_GATES_$(SIM),$(abspath $(GATES_DIR)/files.f),tb,$(GATES_SEED),$(1),$(call \
-  c_sources,dv/top),$(CELL_MODELS))
+gates_sim = $(call SIM_GATES_$(SIM),$(abspath $(GATES_DIR)/files.f),tb,$(GATES_SEED),$(1) $(call \
+  test_define,top/$(GATES_TEST)),$(call c_sources,dv/top),$(CELL_MODELS))
 
 gates:
 	@$(MAKE) --no-print-directory synth.ppl_top SYN_CFG=$(GATES_CFG)
@@ -283,7 +312,7 @@ gates:
 	  -e '/^[-+]/!s|^|$(abspath dv/top)/|' dv/top/files.f; } > $(GATES_DIR)/files.f
 	@if $(call gates_sim,--lint-only) > $(GATES_DIR)/build.log 2>&1; then echo ok; else echo failed; fi > $(GATES_DIR)/status
 	@dv/scripts/run_test.sh $(GATES_DIR)/$(GATES_TEST)@$(GATES_SEED) $(GATES_TIMEOUT) $(abspath $(GATES_DIR)/status) -- \
-	  $(call gates_sim,+test=$(GATES_TEST))
+	  $(call gates_sim,+test=$(GATES_TEST) +seed=$(GATES_SEED))
 	@result=$$(cat $(GATES_DIR)/$(GATES_TEST)@$(GATES_SEED)/result); \
 	  echo "gates $(GATES_TEST) seed $(GATES_SEED): $$result"; [ "$$result" = PASS ]
 

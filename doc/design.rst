@@ -300,6 +300,16 @@ top-level ports are in :doc:`interface`.
      - ``ppl_gc``
      - GC unit let go in a dump and never programmed, ``gcx_last`` on the
        last unit of its stripe
+   * - ``nrg_gc_drop_valid``
+     - out, push
+     - ``ppl_nrg``
+     - GC program let go in a dump whose admitted cost is still in the debt
+   * - ``close_req_valid``, ``close_req_stream``, ``close_req_live``,
+       ``close_gnt``
+     - out, out, out, in
+     - ``ppl_nrg``
+     - Close of a host or dump stripe, taken out of the buffered count before
+       it happens; the fields hold until the grant
    * - ``stripe_valid``, ``stripe_live``
      - out, push
      - ``ppl_csr``
@@ -314,6 +324,25 @@ top-level ports are in :doc:`interface`.
      - Dir
      - Peer
      - Meaning
+   * - ``place_req_valid``, ``place_req_ready``, ``place_req``,
+       ``place_rsp_valid``, ``place_rsp``
+     - in, out
+     - ``ppl_wbuf``
+     - Next (page, die) of a stream's open superblock, and its mode. The
+       response comes in the cycle after the request transfers
+   * - ``delta_valid``, ``delta``
+     - in, push
+     - ``ppl_map``
+     - Map deltas in pipeline order, for the valid counts
+   * - ``pend_add_*``, ``pend_sub_*``, ``pend_dec_*``
+     - in, push
+     - ``ppl_wbuf``
+     - Pending count of a superblock: live units of a stripe placed in it,
+       units of a failed stripe taken back, one commit or remap retired
+   * - ``rd_lookup_count``, ``rd_queued_count``
+     - in
+     - ``ppl_map``
+     - Host reads that found a PPA, and those of them queued to their die
    * - ``ers_req_*``, ``ers_sts_*``
      - out, in
      - ``ppl_fop``
@@ -330,27 +359,65 @@ top-level ports are in :doc:`interface`.
      - out
      - ``ppl_jrnl``
      - Block events to log
-   * - ``durable_seq``, ``cur_seq``
+   * - ``durable_seq``, ``durable_valid``, ``cur_seq``
      - in
      - ``ppl_jrnl``
      - Durable sequence, sequence of the newest record numbered
    * - ``log_erase_valid``, ``log_erase_ready``, ``log_erase_sb``,
-       ``log_erase_done``
-     - in, out, in, out
+       ``log_erase_dies``, ``log_erase_done``, ``log_erase_failed``
+     - in, out, in, in, out, out
      - ``ppl_jrnl``
-     - Erase of a reclaimed log superblock or an anchor block pair
+     - Erase of a reclaimed log superblock or an anchor block pair, and the
+       dies that failed it
+   * - ``tbl_rd_valid``, ``tbl_rd_ready``, ``tbl_rd_sb``,
+       ``tbl_rd_rsp_valid``, ``tbl_rd_rsp``
+     - in, out
+     - ``ppl_jrnl``
+     - Table read for the summary export, one summary entry per request
+   * - ``dump_sb_valid``, ``dump_sb``
+     - out
+     - ``ppl_rcv``, ``ppl_jrnl``, ``ppl_csr``
+     - The reserved dump superblock
    * - ``hold_blk``, ``free_count``
      - out
      - ``ppl_cmd``, ``ppl_gc``, ``ppl_csr``
      - Free superblocks at or below ``HOST_RESERVE``, free count
-   * - ``sum_*``
-     - out, in
-     - ``ppl_jrnl``, ``ppl_rcv``
-     - Summary export to a log page buffer and import from staging
-   * - ``sweep_*``
-     - out
+   * - ``init_start``, ``init_done``
+     - in, out
+     - ``ppl_rcv``
+     - Table walk at format and mount. Every superblock becomes free except
+       superblock 0 and the log superblocks, which become reserved
+   * - ``sum_wr_valid``, ``sum_wr_ready``, ``sum_wr_sb``, ``sum_wr_entry``,
+       ``sum_wr_count_only``
+     - in, out
+     - ``ppl_rcv``
+     - Summary import at mount, and the valid counts of the map scan
+       (``sum_wr_count_only``)
+   * - ``bevt_apply_valid``, ``bevt_apply_ready``, ``bevt_apply``
+     - in, out
+     - ``ppl_rcv``
+     - Block events of the replayed log, applied without logging
+   * - ``close_start``, ``close_done``
+     - in, out
+     - ``ppl_rcv``
+     - Close walk at the end of replay. ``close_start`` is held until
+       ``close_done``
+   * - ``dump_log``
+     - in
+     - ``ppl_rcv``
+     - Reserve, erase and log the dump superblock, the last step of format
+       and mount
+   * - ``sweep_req_valid``, ``sweep_req_ready``, ``sweep_req_sb``,
+       ``sweep_rsp_valid``, ``sweep_rsp``
+     - in, out
      - ``ppl_gc``
-     - Table entries streamed for the victim sweep
+     - Table entry and valid count for the sweep, answered in request order
+   * - ``victim_valid``, ``victim_sb``, ``victim_done``, ``victim_retire``,
+       ``victim_relocs``
+     - in
+     - ``ppl_gc``
+     - Victim of a pass, its end, its retirement, and its relocations
+       outstanding
 
 .. list-table:: ``ppl_fop``
    :header-rows: 1
@@ -480,6 +547,10 @@ top-level ports are in :doc:`interface`.
      - in, push
      - ``ppl_wbuf``
      - GC unit programmed at a new PPA, to be remapped
+   * - ``gcx_valid``, ``gcx_gc_slot``
+     - in, push
+     - ``ppl_wbuf``
+     - GC unit dropped in a dump, never to be programmed
    * - ``flush_req``, ``flush_stream``
      - out
      - ``ppl_wbuf``
@@ -492,6 +563,22 @@ top-level ports are in :doc:`interface`.
      - out
      - ``ppl_blk``, ``ppl_csr``
      - Victim chosen, victim pass ended
+   * - ``victim_retire``
+     - out
+     - ``ppl_blk``
+     - With ``victim_done``, an uncorrectable read retires the victim
+   * - ``victim_relocs``
+     - out
+     - ``ppl_blk``
+     - Units of the victim from their GC check to the result of their remap
+   * - ``hold_relocation``
+     - in
+     - ``ppl_jrnl``
+     - No new pass or victim read while free log space is short
+   * - ``gc_busy``
+     - out
+     - ``ppl_dump``
+     - GC work that dump phase 1 waits for
 
 .. list-table:: ``ppl_dump``
    :header-rows: 1
@@ -686,8 +773,22 @@ superseded flag, the pin count and where the slot is (queued, in a stripe,
 committing). Each host stream, the GC stream (6) and the dump stream (7) has
 its own queue. A stripe takes the next 16 live slots of one stream. A stream
 whose queue holds 1 to 15 live slots and has taken none for ``IDLE_TIMEOUT``
-cycles is padded. Its live units take units 0 onward and the rest name
-``PAD_ADDR`` with ``spare_valid`` clear. ``flush_req`` pads at once, and each
+cycles is padded, unless an admitted write of that stream (announced on
+``wq_valid``) has not reached its queue yet. Such a write is still in the
+stream's buffered count, so padding before it arrives would add a program
+without taking a whole stripe out of the debt. The live units of a padded
+stripe take units 0 onward and the rest name ``PAD_ADDR`` with
+``spare_valid`` clear.
+
+Every stripe of a host stream or of the dump stream closes only after
+``ppl_nrg`` has taken it out of the buffered count. ``close_req_valid`` rises
+with the stream that counts its slots (``close_req_stream``) and its live
+units (``close_req_live``), the open stripe takes no slot until
+``close_gnt``, and the stripe closes after the grant. ``ppl_nrg`` then counts
+it as one closed stripe at a whole stripe cost until the scheduler takes its
+header, so a padded close that raises the debt waits for admission, while a
+full stripe or a close in a dump does not. GC stripes need no close request,
+since their program was admitted. ``flush_req`` pads at once, and each
 queue that ``flush_stream`` names keeps the request until it holds no slot, so
 a request of one cycle pads every stream it names.
 
@@ -708,7 +809,9 @@ when its last unit arrives, and every GC stripe that has not reached the
 scheduler (closed, placed, or failed and waiting to be placed again) is let go
 instead. Each of its units goes back to ``ppl_gc`` on ``gcx_valid``, one per
 cycle, the last one with ``gcx_last``, and a placed stripe gives back its
-pending count as a failed program does. The data stays at the victim's PPA,
+pending count as a failed program does. Unless the stripe's program failed
+before, its admitted cost is still in the debt, and ``nrg_gc_drop_valid``
+takes it out. The data stays at the victim's PPA,
 which the map still holds. A GC program that was already handed over finishes
 and is remapped as usual.
 
@@ -732,18 +835,62 @@ the same cycle.
 Block manager
 -------------
 
-The table holds per superblock the state, mode, stream, valid count, erase
-count, close sequence, release sequence, bad-die mask and pending count. The
-superblock states are those of the summary entry. Reserved superblocks are
-superblock 0 (anchors), the log superblocks and one erased dump superblock.
+The table holds per superblock the state, mode, stream, erase count, close
+sequence, release sequence and bad-die mask in one RAM, read and written by
+one pipeline that takes one operation per cycle from its requesters in round
+robin. The superblock states are those of the summary entry. Reserved
+superblocks are superblock 0 (anchors), the log superblocks and one erased
+dump superblock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Function
+   * - ``ppl_blk_table``
+     - Table RAM, requester arbiter, read-modify-write with the last write
+       forwarded
+   * - ``ppl_blk_count``
+     - Valid counts of closed superblocks as added minus removed, in two
+       memories and a copy of each for table reads, and the empty test
+   * - ``ppl_blk_bank``
+     - Counts, pending count and write pointer of one open superblock
+   * - ``ppl_blk_open``
+     - Two banks per stream, placement, open and close
+   * - ``ppl_blk_release``
+     - Release queue, release at the durable sequence, read drain
+   * - ``ppl_blk_pools``
+     - Free pool, erased pool, free count and ``hold_blk``
+   * - ``ppl_blk_erase``
+     - Erases, two superblocks at a time, with admission and statuses
+   * - ``ppl_blk_events``
+     - Bad-die reports and the block events to the log writer
+   * - ``ppl_blk_sweep``
+     - Sweep reads, the victim of a pass and its retirement
+   * - ``ppl_blk_init``, ``ppl_blk_mount``
+     - Format and mount sequence, summary import, replayed events, close
+       walk
+   * - ``ppl_blk_updates``
+     - Input registers of deltas and pending-count reports
+   * - ``ppl_blk_check``
+     - Reference counts for the assertions, in simulation only
 
 Placement serves one stream at a time and returns the next (page, die) of the
 stream's open superblock, skipping bad dies, die-major within a page row (dies
 0 to D−1 for page p, then page p+1), so consecutive stripes go to different
-channels. When a superblock is full it closes and records the current
+channels. Each stream has two banks, so the next superblock of a stream opens
+as soon as the last one fills, while the full one still waits for its commits.
+When a superblock is full it is logged closed and records the current
 sequence as its close sequence. The next superblock is the oldest erased one,
 and opening it logs ``REC_SB_OPEN``. Host streams and the GC stream use TLC
 mode, and the dump stream uses SLC mode in the dump superblock.
+
+A bank counts the valid units and the pending count of its open superblock in
+flops. Every new PPA of a delta points into an open superblock, so the count
+memories see only the old side of a delta. When a full superblock's pending
+count reaches zero, its bank writes the superblock's count into the count
+memories and is free again.
 
 Free superblocks wait in a FIFO, the free pool, in the order they were freed.
 Format and mount fill it by a walk in superblock order, and releases append to
@@ -763,26 +910,82 @@ relocations, from each GC check until its remap retires, hit or miss
 are outstanding takes ``cur_seq`` as its release sequence when they end, so a
 late remap can never find one of its PPAs reused. The superblock becomes
 free when ``durable_seq`` reaches its release sequence, and it is erased only
-after its read drain. The block manager captures ``rd_lookup_count`` at release and starts the
-erase only after ``rd_queued_count`` has passed that value, so every host read
-that found a PPA in it is already queued to its die. Each die erase is
-admitted on its own. When every good die's erase has succeeded, the block
-manager logs ``REC_SB_ERASED``, and only then may the superblock open. An
-erase failure marks the die bad and logs ``REC_DIE_BAD``. A superblock with
-no good die left is retired.
+after its read drain. The block manager captures ``rd_lookup_count`` at
+release and starts the erase only after ``rd_queued_count`` has passed that
+value, so every host read that found a PPA in it is already queued to its
+die. Each die erase is admitted on its own. When every good die's erase has
+succeeded, the block manager logs ``REC_SB_ERASED``, and only then may the
+superblock open. An erase failure marks the die bad and logs
+``REC_DIE_BAD``. A superblock with no good die left is retired.
 
 ``hold_blk`` is high while the free and erased data superblocks are at or
 below ``HOST_RESERVE``. GC and the dump may allocate below it.
+
+Sweep and victims
+~~~~~~~~~~~~~~~~~
+
+A sweep read returns the table entry of one superblock with its valid count,
+which counts every delta numbered before the read was taken. Reads are
+answered in order and share the table pipeline with the other requesters.
+While a pass runs, the victim keeps its place at the head of the release
+queue, so a victim that empties in its pass is released only after the pass
+has ended and a retire has reached the table. A retired victim is never
+released, and its retire is logged as ``REC_SB_RETIRED``.
+
+Format and mount
+~~~~~~~~~~~~~~~~
+
+``init_start`` starts a walk of the table that makes superblock 0 and the log
+superblocks reserved and every other superblock free, clears the count
+memories and fills the free pool. At format, recovery then erases superblock
+0 and the log superblocks itself and sends ``dump_log``.
+
+At mount, recovery then imports the newest summary (state, mode, stream, bad
+dies and erase count of every superblock) and applies the block events of the
+replayed log after it, with ``REC_DUMP_RESERVED`` setting the dump stream and
+SLC mode. The valid counts come last, from the summary or from the map scan
+(``sum_wr_count_only``). ``close_start`` empties the free pool and starts the
+close walk, which reads each superblock's count and sets its state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - State after replay
+     - State after the close walk
+   * - Open, closed, releasing
+     - Closed, or free if its valid count is zero
+   * - Reserved, other than superblock 0 and the log superblocks
+     - Closed, or free if its valid count is zero. It is the dump superblock
+       of an earlier mount
+   * - Erasing, erased, free
+     - Free
+   * - Reserved superblock 0 or log superblock, retired
+     - Unchanged
+
+Every free superblock enters the free pool in superblock order. A superblock
+that was open at the cut, or an earlier dump superblock that stays closed,
+takes the walk's sequence as its close sequence.
+``dump_log`` then reserves the superblock at the head of the free pool,
+erases it and logs ``REC_DUMP_RESERVED``. Nothing is erased or logged before
+``dump_log``.
 
 Metadata log
 ------------
 
 The log writer stages records in SRAM and assembles 64 KiB pages in the log
 page buffers in DRAM, from which the sequencers program them. Deltas and block
-events are numbered with one 64-bit sequence in arrival order. A page is
-closed when it is full, when a snapshot attaches to the next page, or on a
-flush. Its CRC-32C is computed as the page streams into the buffer, and the
-trailer goes at offset 65,472.
+events are numbered with one 64-bit sequence in arrival order. The open page
+takes its page number when a snapshot attaches to it or when it closes. It is
+closed when it is full, when a snapshot is due and cannot attach to it, on a
+flush, or after ``IDLE_CLOSE`` cycles (4,096) in which no record has arrived,
+so that the records of a quiet spell become durable. The idle close waits
+while the log is short (section Log space). The page's CRC-32C is computed as
+it streams into its buffer, and the trailer goes at offset 65,472.
+
+Two staging banks hold the open page and the page being assembled. A third
+lane assembles summary and commit pages, which carry no records. Up to 16 pages
+may hold numbers beyond the durable page, one per page buffer.
 
 Up to one log page per channel is programmed at a time, each on a different
 die, and positions follow the order given in :doc:`interface` (section Log
@@ -797,7 +1000,8 @@ Checkpoints
 ~~~~~~~~~~~
 
 Segments are snapshotted round robin, one each time ``SNAP_INTERVAL`` records
-have been staged since the last one started. A snapshot locks its segment in
+have been staged since the last one started, and back to back while
+``hold_log`` is high. A snapshot locks its segment in
 the hazard tracker, waits for the segment's operations in flight to retire,
 takes the next sequence as its snapshot sequence, streams the segment from the
 map through the ledger (a tag is written as its slot's durable value) into the
@@ -814,11 +1018,17 @@ numbered before the summary's ``first_seq`` are in it, and events numbered
 during the export may or may not be, which is harmless because they are
 applied again.
 
-The replay start is the lower of the position of the oldest of the latest
-snapshots of all segments (the format point while a segment has none) and the
-position of the newest summary. It is recorded in an anchor whenever it moves
-past a log superblock. A log superblock is erased for reuse only after an
-anchor whose start lies beyond it is durable on both mirrors.
+Every start of the log (a format or a mount) begins a round. The round's
+summary page comes first, then one snapshot of each segment in order, and the
+next round starts with the next snapshot that falls due. The replay start
+moves by rounds: when the page holding the last segment of a round becomes
+durable, the start becomes that round's summary page, with its position and
+its ``first_seq``. Every segment then has a snapshot after that page, and the
+summary covers every block event before it. Until the first round after a
+format is complete, the start is the format's first summary page. The start
+is recorded in an anchor whenever it moves into another log superblock. A log
+superblock is erased for reuse only after an anchor whose start lies beyond it
+is durable on both mirrors.
 
 Log space
 ~~~~~~~~~
@@ -874,6 +1084,57 @@ checkpoint round ends: one page per channel that a stop can leave torn or
 beyond the log end, and one round (a summary page and a page per segment).
 A log with room for less than two rounds can never move its replay start,
 because the start moves only at the end of a round, to that round's summary.
+Every configuration therefore gives the log superblocks at least two rounds
+of positions, plus a dump's pages and ``LOG_RESERVE``, and ``ppl_jrnl``
+refuses at elaboration a geometry without two rounds and a dump. Production
+has 12 log superblocks for this: 523,776 positions against 457,766 pages for
+two rounds of 228,882 segments and their summaries.
+
+Unclean stops that follow each other with no completed round between them
+all replay from the same start, and each one costs log space. Because a mount
+sets ``MOUNTED`` only once ``hold_log`` is low, the first mount that finds the
+free pages at or below ``LOG_RESERVE`` completes a round before the host gets
+in, and the run of stops ends there. The limits below use ``R`` for the pages
+of a round (the segments plus one), ``D`` for the dump's pages with nothing
+pending (the constant above plus the open page, summary and commit) and
+``T`` for the channels:
+
+* A round can complete from ``R + D + 1`` free pages, since its last page
+  must start above the snapshot hold.
+* A stop costs at most ``D + T + 1`` pages: the page of the mount's block
+  events, the dump's pages and one position per channel left torn or beyond
+  the log end.
+* Every mount that follows a stop after ``MOUNTED`` therefore finds room for
+  its round when ``LOG_RESERVE`` is at least ``R + 2D + T + 1``, and then no
+  number of such stops in a row exhausts the log.
+* A stop before ``MOUNTED``, while the mount is completing its round, costs
+  up to ``R - 1`` pages more. ``LOG_RESERVE`` covers ``k`` of them in a row
+  when it is at least ``R + 2D + T + 1 + k (R + D + T)``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Value
+     - Test configuration
+     - Production
+   * - ``R``, ``D``, ``T``
+     - 13, 6, 8
+     - 228,883, 8, 8
+   * - ``LOG_RESERVE`` for stops after ``MOUNTED``
+     - 34
+     - 228,908
+   * - Each stop before ``MOUNTED`` adds
+     - 27
+     - 228,899
+
+At its reset value of 32, ``LOG_RESERVE`` is 2 pages short of the first bound
+in the test configuration, so a run of stops is safe there only while each
+stop costs at most 13 pages, and no stop before ``MOUNTED`` is covered.
+In production the bound is close to one round. The log holds two rounds, the
+dump's margin and little more, so ``LOG_RESERVE`` cannot be set that high, and
+a run of stops that keeps the replay start from moving can end in a mount that
+cannot complete its round at any setting.
 
 Anchors
 ~~~~~~~
@@ -888,7 +1149,8 @@ was when the writer last entered that superblock after its erase. A die that
 goes bad inside a pass of the log reaches the anchor only with the next erase
 of its superblock, so recovery still reads the pages written on it before it
 failed. In the rows after, recovery counts one position more than the writer
-used, which the window absorbs.
+used, which the window absorbs. A new anchor is written when the writer enters a
+superblock whose mask has changed.
 Every erase, including those of log superblocks and anchor blocks, goes
 through the block manager and its admission.
 
@@ -983,6 +1245,9 @@ locked while mounted, so every cost leaves the debt exactly as it entered.
    * - GC stripe placed again after its program failed
      - ``ppl_fop``, when it takes the header
      - Program cost added again, since the failure removed it
+   * - GC stripe let go in a dump
+     - ``ppl_wbuf``
+     - Its program cost removed, unless its program failed before
    * - Superseded slot dropped from a queue
      - ``ppl_wbuf``
      - ``B_s`` and ``R`` fall by one
@@ -1159,11 +1424,22 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
    the first position after the last programmed position of the final window,
    searched down from ``W + 1`` positions after the page accepted last, and
    skipping dies that the anchor or a replayed record or summary marks bad.
+   Only superblocks in which a page numbered from the replay start on was
+   found count, because a superblock ahead of the writer can still hold pages
+   of the pass before the replay start until it is erased, and the writer
+   enters it only after that erase. Positions in the superblock of the replay
+   start that the walk reaches again after a full turn of the log are taken
+   as empty without a read, since that superblock is erased only after the
+   replay start has left it.
    The log writer takes that position, the next page number and sequence, the
    anchor's replay start, the pair and page for its next anchor, and the bad
    dies. The block manager then takes the next superblock of its free pool as
    the dump superblock, erases it and logs ``REC_DUMP_RESERVED``. Recovery
-   waits until every record numbered so far is durable and sets ``MOUNTED``.
+   waits until every record numbered so far is durable and the log writer's
+   ``hold_log`` is low, and then sets ``MOUNTED``. While ``hold_log`` is high
+   the writer takes snapshots back to back, so a mount that finds the log
+   short completes a checkpoint round, moves the replay start and frees log
+   superblocks before the host gets in (section Log space).
 
 A power-fail or a DRAM error in steps 1 to 5 stops the mount. Recovery stops
 every step, waits until nothing is owed by DRAM, the flash or the map
@@ -1203,10 +1479,41 @@ zero is never a victim, because the release rule frees it, and neither is a
 full superblock (valid count equal to its capacity), because relocating it
 frees nothing, or a superblock that is open, reserved, retired or excluded.
 
+The sweep keeps up to four table reads outstanding on the block manager's
+sweep port and scores each entry in a pipeline: age and capacity from the
+good dies and the mode, then free units, then the benefit ``age × free``
+through a pipelined multiplier, then the cross multiplication against the
+best entry of one of eight lanes. When the walk ends, the lanes are reduced
+to one result. Before a pass starts, the chosen superblock is read again and
+must still be closed, not empty and not excluded, since the sweep result can
+be one walk old.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Function
+   * - ``ppl_gc_sweep``
+     - Table walk, scores, lanes and the verify read
+   * - ``ppl_gc_mul``
+     - Pipelined multiplier of the scores
+   * - ``ppl_gc_reads``
+     - Victim page reads, GC slot map and candidates from the statuses
+   * - ``ppl_gc_slots``
+     - GC slot free map and reservation for whole page reads
+   * - ``ppl_gc_reloc``
+     - Checks, live units, program groups, remaps and the relocation count
+   * - ``ppl_gc_hold``
+     - Victims excluded until the commits of their tag-held slots retire
+
 The victim's pages are read into GC slots, several dies at a time, each read
 admitted. Each unit with ``spare_valid`` becomes ``MOP_GC_CHECK`` with its PPA.
 A unit whose entry still holds that PPA goes to the GC stream. Each group of
 up to 16 such units is admitted as a GC program before it enters the stream.
+Live units that wait together leave in full groups. A group closes short
+only when its last unit is the only live unit and no read or check of the
+pass is in flight, or in a dump.
 When the program succeeds, each unit becomes ``MOP_REMAP`` from the old PPA to
 the new one, so a host write or trim in between wins.
 
@@ -1220,11 +1527,26 @@ victim from emptying. An uncorrectable GC read retires the victim with its
 remaining units in place, and the block manager logs ``REC_SB_RETIRED`` so
 that a mount finds it retired.
 
+While the log writer raises ``hold_relocation``, GC starts no pass and asks
+for no victim read, because each read leads to remap records. Candidates
+already read go on through their checks, programs and remaps.
+
+In a dump GC starts nothing. Checks not yet issued and live units not yet in
+a group are dropped with their GC slots, and the write buffer reports each GC
+unit it drops (``gcx_valid``), which frees its slot. ``gc_busy``, which dump
+phase 1 waits for, then counts only checks in the map, units still to be
+handed to the write buffer and the remaps of GC programs that finished.
+
 Flow control and deadlock rules
 -------------------------------
 
 * Intake holds WRITE and TRIM at the host reserve and the log reserve. GC,
   checkpoints, commits and log pages keep running, so both conditions clear.
+  The host reserve clears only if the data superblocks above
+  ``HOST_RESERVE`` can hold the live data in whole superblocks, an open
+  superblock for each stream in use and for GC, and at least one more
+  superblock for GC to gain space in. With less room GC moves data without
+  freeing superblocks, and intake stays held.
 * A stripe, a log page, a commit and a remap never wait for admission, so the
   debt can always fall. Only new host work, GC work and erases wait.
 * Each stream owns its queue and its room for results. A blocked source of

@@ -339,6 +339,19 @@ so no further page could be written.
   again. The torn pages and the pages after them fill the log before any
   snapshot becomes durable.
 
+``top_log_space_gc_relocations`` drives the first case: a GC pass relocates
+with a snapshot every four records and ``LOG_RESERVE`` at 180 of the 256 log
+pages of the test configuration. The hold must come, the log must never fill,
+and the hold and the GC pass must both end. ``top_log_space_stops`` drives
+the third case for three stops, each a reset that tears a held log page
+shortly after the mount before it, with each mount checked against the
+testbench's replay and traffic taken after the last. In its runs no checkpoint
+completes between the stops, the newest anchor stays the format's, and each
+stop takes about ten log pages, so about twenty such stops would fill the
+log. The case of records counted by full pages needs a log filled by pages of
+single records, which the design's page packing does not reach in a test of
+CI length, and is not written yet.
+
 Pipeline counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -185,6 +185,7 @@ module ppl_top
   logic map_rec_drop_valid;
   logic [15:0] map_rec_drop_count;
   logic read_skip_valid;
+  logic gc_drop_valid;
   logic map_fatal;
   logic [HZ_W:0] map_inflight;
   logic replay_written;
@@ -294,6 +295,7 @@ module ppl_top
   logic [PAGE_W-1:0] resume_anchor_page;
   logic [MAX_DIES-1:0] resume_anchor_bad;
   logic [LogSbs-1:0][MAX_DIES-1:0] resume_log_bad;
+  logic [LogSbs-1:0][MAX_DIES-1:0] resume_lap_bad;
   logic jrnl_running;
   logic anchor_durable;
   logic stage_en;
@@ -371,6 +373,9 @@ module ppl_top
   logic victim_done;
   logic victim_retire;
   logic [GC_SLOT_W+1:0] victim_relocs;
+  logic gcx_valid;
+  logic [GC_SLOT_W-1:0] gcx_gc_slot;
+  logic hold_relocation;
   logic gc_rec_drop_valid;
   logic [ppl_nrg_pkg::DROP_COUNT_W-1:0] gc_rec_drop_count;
   logic gc_flush_req;
@@ -824,9 +829,14 @@ module ppl_top
       .gcd_valid(gcd_valid),
       .gcd_gc_slot(gcd_gc_slot),
       .gcd_ppa(gcd_ppa),
-      .gcx_valid(),
-      .gcx_gc_slot(),
+      .gcx_valid(gcx_valid),
+      .gcx_gc_slot(gcx_gc_slot),
       .gcx_last(),
+      .nrg_gc_drop_valid(gc_drop_valid),
+      .close_req_valid(),
+      .close_req_stream(),
+      .close_req_live(),
+      .close_gnt(1'b1),
       .place_req_valid(place_req_valid),
       .place_req_ready(place_req_ready),
       .place_req(place_req),
@@ -1026,6 +1036,7 @@ module ppl_top
       .resume_anchor_page(resume_anchor_page),
       .resume_anchor_bad(resume_anchor_bad),
       .resume_log_bad(resume_log_bad),
+      .resume_lap_bad(resume_lap_bad),
       .running(jrnl_running),
       .anchor_durable(anchor_durable),
       .stage_en(stage_en),
@@ -1078,7 +1089,7 @@ module ppl_top
       .next_page_no(next_page_no),
       .mount_no(mount_no),
       .hold_log(hold_log),
-      .hold_relocation(),
+      .hold_relocation(hold_relocation),
       .log_free(log_free),
       .fatal(jrnl_fatal),
       .dump_active(dump_active),
@@ -1144,6 +1155,7 @@ module ppl_top
       .rec_drop_valid(rec_drop_valid),
       .rec_drop_count(rec_drop_count),
       .read_skip_valid(read_skip_valid),
+      .gc_drop_valid(gc_drop_valid),
       .ht_start(ht_start),
       .dump_active(dump_active),
       .pf_latched(pf_latched),
@@ -1288,11 +1300,12 @@ module ppl_top
       .resume_anchor_page(resume_anchor_page),
       .resume_anchor_bad(resume_anchor_bad),
       .resume_log_bad(resume_log_bad),
-      .resume_lap_bad(),
+      .resume_lap_bad(resume_lap_bad),
       .jrnl_running(jrnl_running),
       .durable_seq(durable_seq),
       .durable_valid(durable_valid),
       .cur_seq(cur_seq),
+      .hold_log(hold_log),
       .anchor_durable(anchor_durable)
   );
 
@@ -1306,6 +1319,7 @@ module ppl_top
       .rst_n(rst_n),
       .mounted(mounted),
       .dump_active(dump_active),
+      .hold_relocation(hold_relocation),
       .free_count(free_count),
       .gc_watermark(gc_watermark),
       .cur_seq(cur_seq),
@@ -1348,6 +1362,8 @@ module ppl_top
       .gcd_valid(gcd_valid),
       .gcd_gc_slot(gcd_gc_slot),
       .gcd_ppa(gcd_ppa),
+      .gcx_valid(gcx_valid),
+      .gcx_gc_slot(gcx_gc_slot),
       .flush_req(gc_flush_req),
       .flush_stream(gc_flush_stream),
       .gc_active(gc_active),

@@ -20,7 +20,7 @@
 
 enum { PG_LOG = 1, PG_SUMMARY = 2, PG_COMMIT = 3, PG_ANCHOR = 4 };
 enum { REC_PAD = 0, REC_MAP_DELTA = 1, REC_SB_OPEN = 2, REC_SB_ERASED = 3, REC_DIE_BAD = 4,
-       REC_DUMP_RESERVED = 5 };
+       REC_DUMP_RESERVED = 5, REC_SB_RETIRED = 6 };
 enum { FLAG_SEGMENT = 1 };
 
 typedef struct {
@@ -38,6 +38,7 @@ typedef struct {
 
 typedef struct {
   int open;
+  int retired;
   unsigned stream;
   unsigned mode;
   unsigned erase_count;
@@ -99,6 +100,8 @@ typedef struct {
   int records;
   int segment_pages;
   int log_pages;
+  int fewest_records;
+  int most_records;
   unsigned max_mount;
   unsigned last_type;
   unsigned last_mount;
@@ -339,6 +342,12 @@ static void apply_block_record(const unsigned char *record)
     }
   } else if (type == REC_DUMP_RESERVED) {
     lg->dump_sb = (int)sb;
+  } else if (type == REC_SB_RETIRED) {
+    lg->sb[sb].open = 0;
+    lg->sb[sb].retired = 1;
+  } else {
+    lg->history_errors++;
+    note("record of unknown type %u for superblock %u", type, sb);
   }
 }
 
@@ -456,6 +465,8 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
   lg->records = 0;
   lg->segment_pages = 0;
   lg->log_pages = 0;
+  lg->fewest_records = 0;
+  lg->most_records = 0;
   lg->max_mount = 0;
   lg->last_type = 0;
   lg->last_mount = 0;
@@ -480,6 +491,12 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
     lg->applied_count = applied + 1;
     if (page->type == PG_LOG) {
       apply_page(page, from_format);
+      if (!lg->log_pages || (int)page->record_count < lg->fewest_records) {
+        lg->fewest_records = (int)page->record_count;
+      }
+      if ((int)page->record_count > lg->most_records) {
+        lg->most_records = (int)page->record_count;
+      }
       lg->log_pages++;
     } else if (page->type == PG_SUMMARY) {
       apply_summary(page);
@@ -522,6 +539,10 @@ int ppl_log_records(void) { return lg->records; }
 int ppl_log_segment_pages(void) { return lg->segment_pages; }
 
 int ppl_log_log_pages(void) { return lg->log_pages; }
+
+int ppl_log_fewest_records(void) { return lg->fewest_records; }
+
+int ppl_log_most_records(void) { return lg->most_records; }
 
 unsigned ppl_log_max_mount(void) { return lg->max_mount; }
 

@@ -68,19 +68,29 @@ endclass
 
 // long erases and a tiny free pool, so an emptied superblock is reused at once
 class ppl_test_freed_superblock_reuse extends ppl_test;
+  localparam int FIRST_BAD = 12;
+
   function new(ppl_env env);
     super.new(env);
   endfunction
 
   task body();
-    bit [31:0] free_sb;
     int reused = 0;
+    int erased_again = 0;
     cfg.t_erase = 20000;
-    env.bring_up();
-    env.reg_read(FREE_SB, free_sb);
-    env.reg_write(HOST_RESERVE, free_sb > 3 ? free_sb - 3 : 0);
 
-    for (int pass = 0; pass < 5; pass++) begin
+    // superblocks from 12 on are bad on every die and retire at their first erase, so the pool
+    // keeps six data superblocks; HOST_RESERVE only holds intake, so it stays small
+    for (int sb = FIRST_BAD; sb < int'(cfg.geometry.superblocks); sb++) begin
+      for (int die = 0; die < cfg.dies; die++) begin
+        ppl_nand_block target = env.nand_array.block(die, sb);
+        target.factory_bad = 1;
+      end
+    end
+    cfg.host_reserve = 2;
+    env.bring_up();
+
+    for (int pass = 0; pass < 7; pass++) begin
       for (int lpa = 0; lpa < 2048; lpa++) begin
         write(lpa, 0);
         if (lpa % 16 == 0) begin
@@ -93,10 +103,16 @@ class ppl_test_freed_superblock_reuse extends ppl_test;
     env.scan_map();
     foreach (env.nand_array.blocks[k]) begin
       if (env.nand_array.blocks[k].erase_count >= 2) begin
-        reused++;
+        erased_again++;
+        if (env.nand_array.blocks[k].pages.size() > 0) begin
+          reused++;
+        end
       end
     end
-    ppl_tb_report::check(reused > 0, "no block was erased twice, so no superblock was reused");
+    ppl_tb_report::info($sformatf("%0d blocks erased twice or more, %0d of them programmed again",
+                                  erased_again, reused));
+    ppl_tb_report::check(reused > 0,
+                         "no block was erased twice and programmed again, so no superblock was reused");
   endtask
 endclass
 

@@ -29,6 +29,14 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
     if (!$test$plusargs("watchdog")) begin
       cfg.watchdog_cycles = 20_000_000;
     end
+
+    // the short run of CI, on the test geometry: half the LPAs, GC started once two superblocks
+    // beside the open ones are used
+    if (cfg.test_name == "top_steady_state_short") begin
+      span = int'(cfg.geometry.lpas) / 2;
+      writes_total = 10000;
+      watermark_gap = int'(cfg.geometry.host_streams) + 2;
+    end
     if ($test$plusargs("steady_full")) begin
       span = int'(cfg.geometry.lpas);
       watermark_gap = 0;
@@ -54,6 +62,14 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
       end
       if (log_free_low < 0 || int'(log_free) < log_free_low) begin
         log_free_low = int'(log_free);
+      end
+      if (status_samples % 4000 == 0) begin
+        bit [31:0] counted;
+        bit [31:0] free_sb;
+        env.reg_read(CNT_WRITES, counted);
+        env.reg_read(FREE_SB, free_sb);
+        ppl_tb_report::info($sformatf("steady state: %0d host writes, FREE_SB %0d, STATUS %h, %0d GC victims",
+                                      counted, free_sb, status, tally.victims.size()));
       end
       if (steady_start < 0 && tally.victims.size() > 0) begin
         bit [31:0] counted;
@@ -115,6 +131,25 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
     return tally.last_erase_request.exists(sb) && tally.last_erase_request[sb] > flush_cycle;
   endfunction
 
+  // start page of the anchor with the highest number in superblock 0, or -1
+  function longint newest_anchor();
+    longint start = -1;
+    longint number = -1;
+    for (int die = 0; die < cfg.dies; die++) begin
+      for (int page = 0; page < int'(cfg.geometry.slc_pages); page++) begin
+        ppl_nand_page held = env.nand_array.readable_page(die, 0, page);
+        if (held != null && ppl_log_anchor(
+                {env.nand_array.unit_beat(held.unit_list[0], 1),
+                 env.nand_array.unit_beat(held.unit_list[0], 0)}
+            ) != 0 && ppl_log_anchor_number() > number) begin
+          number = ppl_log_anchor_number();
+          start = longint'(ppl_log_anchor_start_page_no());
+        end
+      end
+    end
+    return start;
+  endfunction
+
   // the newest anchor, its replay start and the log from there, rebuilt by the model
   function bit replay_from_anchor();
     int window = int'(cfg.geometry.channels * (cfg.geometry.rewrite_limit + 2));
@@ -123,7 +158,7 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
     int position;
     int applied;
     pages = env.load_log();
-    start_page = env.newest_anchor();
+    start_page = newest_anchor();
     if (start_page < 0) begin
       ppl_tb_report::error("no valid anchor in superblock 0");
       return 0;
@@ -280,14 +315,44 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
     end
   endtask
 
+  // write amplification, host writes and log records per cycle since GC first chose a victim
+  task figures(string when);
+    bit [31:0] counted;
+    longint steady_cycles;
+    int steady_writes;
+    int steady_units;
+    env.reg_read(CNT_WRITES, counted);
+    if (steady_start < 0) begin
+      ppl_tb_report::info($sformatf("steady state %s: %0d host writes, GC has chosen no victim yet",
+                                    when, counted));
+      return;
+    end
+    steady_cycles = env.sys.cycle - steady_start;
+    steady_writes = int'(counted) - steady_writes_start;
+    steady_units = data_units() - steady_units_start;
+    ppl_tb_report::info($sformatf(
+                        "steady state %s: %0d host writes in %0d cycles, %0.5f writes per cycle, write amplification %0.3f (%0d units programmed, padding included)",
+                        when,
+                        steady_writes,
+                        steady_cycles,
+                        real'(steady_writes) / real'(steady_cycles),
+                        steady_writes > 0 ? real'(steady_units) / real'(steady_writes) : 0.0,
+                        steady_units
+                        ));
+    ppl_tb_report::info($sformatf(
+                        "steady state %s: %0d log records in %0d cycles, %0.5f records per cycle, %0d host writes in all",
+                        when,
+                        tally.log_records - steady_records_start,
+                        steady_cycles,
+                        real'(tally.log_records - steady_records_start) / real'(steady_cycles),
+                        counted
+                        ));
+  endtask
+
   task body();
     bit [31:0] status;
     bit [31:0] counted;
     longint chunk;
-    longint steady_cycles;
-    int steady_writes;
-    int steady_units;
-    real write_amplification;
 
     tally.attach();
     env.bring_up();
@@ -308,6 +373,7 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
       traffic(chunk, c >= checkpoints / 2);
       quiesce();
       checkpoint($sformatf("%0d of %0d", c + 1, checkpoints), 0);
+      figures($sformatf("at checkpoint %0d", c + 1));
       resume_gc();
     end
     watching = 0;
@@ -321,29 +387,8 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
     checkpoint("after the shutdown", 1);
 
     // figures over the part of the run in which GC was active
+    figures("at the end");
     env.reg_read(CNT_WRITES, counted);
-    if (steady_start < 0) begin
-      ppl_tb_report::info("steady state: GC never chose a victim, no steady figures");
-    end else begin
-      steady_cycles = env.sys.cycle - steady_start;
-      steady_writes = int'(counted) - steady_writes_start;
-      steady_units = data_units() - steady_units_start;
-      write_amplification = steady_writes > 0 ? real'(steady_units) / real'(steady_writes) : 0.0;
-      ppl_tb_report::info($sformatf(
-                          "steady state: %0d host writes in %0d cycles, %0.5f writes per cycle, write amplification %0.3f (%0d units programmed, padding included)",
-                          steady_writes,
-                          steady_cycles,
-                          real'(steady_writes) / real'(steady_cycles),
-                          write_amplification,
-                          steady_units
-                          ));
-      ppl_tb_report::info($sformatf(
-                          "steady state: %0d log records in %0d cycles, %0.5f records per cycle",
-                          tally.log_records - steady_records_start,
-                          steady_cycles,
-                          real'(tally.log_records - steady_records_start) / real'(steady_cycles)
-                          ));
-    end
     ppl_tb_report::info($sformatf(
                         "steady state: %0d GC victims, %0d host writes in all, lowest LOG_FREE %0d, HOLD_LOG in %0d of %0d samples",
                         tally.victims.size(),

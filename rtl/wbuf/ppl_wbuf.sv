@@ -57,6 +57,8 @@ module ppl_wbuf
     output logic gcx_valid,
     output logic [GC_SLOT_W-1:0] gcx_gc_slot,
     output logic gcx_last,
+    // a gc program let go in a dump whose admitted cost is still in the debt
+    output logic nrg_gc_drop_valid,
 
     output logic place_req_valid,
     input logic place_req_ready,
@@ -99,6 +101,12 @@ module ppl_wbuf
     output logic nrg_return_valid,
     output stream_t nrg_return_stream,
     output logic [UNIT_W:0] nrg_return_count,
+
+    // every close of a host or dump stripe, taken by ppl_nrg out of the buffered count first
+    output logic close_req_valid,
+    output stream_t close_req_stream,
+    output logic [UNIT_W:0] close_req_live,
+    input logic close_gnt,
 
     // every data program handed to the flash scheduler, with its live units
     output logic stripe_valid,
@@ -243,6 +251,10 @@ module ppl_wbuf
       .flush_stream(flush_stream),
       .dump_mode(dump_mode),
       .length(length),
+      .wq_valid(wq_valid),
+      .wq_stream(wq_stream),
+      .push_valid(push_valid),
+      .push_queue(push_queue),
       .head_pending(head_pending),
       .requeue_valid(requeue_valid),
       .requeue_queue(requeue_queue),
@@ -280,7 +292,11 @@ module ppl_wbuf
       .drop_placed(drop_placed),
       .pend_add_valid(pend_add_valid),
       .pend_add_sb(pend_add_sb),
-      .pend_add_count(pend_add_count)
+      .pend_add_count(pend_add_count),
+      .close_req_valid(close_req_valid),
+      .close_req_stream(close_req_stream),
+      .close_req_live(close_req_live),
+      .close_gnt(close_gnt)
   );
 
   ppl_wbuf_fetch #(
@@ -397,6 +413,7 @@ module ppl_wbuf
       .gcx_valid(gcx_valid),
       .gcx_gc_slot(gcx_gc_slot),
       .gcx_last(gcx_last),
+      .nrg_gc_drop_valid(nrg_gc_drop_valid),
       .pend_sub_valid(pend_sub_valid),
       .pend_sub_sb(pend_sub_sb),
       .pend_sub_count(pend_sub_count),
@@ -492,7 +509,10 @@ module ppl_wbuf
         nrg_drop_valid,
         nrg_return_valid,
         stripe_valid,
-        gcx_valid
+        gcx_valid,
+        nrg_gc_drop_valid,
+        close_req_valid,
+        close_gnt
       }
   ));
 

@@ -137,6 +137,7 @@ module tb_rcv_mount;
   seq_t durable_seq;
   logic durable_valid;
   seq_t cur_seq;
+  logic hold_log;
 
   ppl_rcv #(
       .Cfg(Cfg)
@@ -217,6 +218,7 @@ module tb_rcv_mount;
       .durable_seq(durable_seq),
       .durable_valid(durable_valid),
       .cur_seq(cur_seq),
+      .hold_log(hold_log),
       .anchor_durable(1'b0)
   );
 
@@ -466,7 +468,7 @@ module tb_rcv_mount;
   function automatic rec_t make_event(seq_t seq);
     rec_block_t r;
     r = '0;
-    r.rtype = 8'($urandom_range(2, 5));
+    r.rtype = 8'($urandom_range(REC_SB_OPEN, REC_SB_RETIRED));
     r.sb = 16'($urandom_range(0, SBS - 1));
     if (r.rtype == 8'(REC_DIE_BAD)) r.die = 8'($urandom_range(0, DIES - 1));
     if (r.rtype == 8'(REC_SB_OPEN)) begin
@@ -753,6 +755,9 @@ module tb_rcv_mount;
     bit first;
     bit rejected[int];
     int last_top;
+    int wrap_at;
+    bit left_start;
+    bit entered[LOG_SBS];
     wpos_t p;
     // walk from a window before the start
     rwalk.delete();
@@ -761,6 +766,16 @@ module tb_rcv_mount;
     for (int i = 0; i < 2000; i++) begin
       rwalk.push_back(p);
       p = wnext(p);
+    end
+    // after a full turn of the log, the superblock of the start holds no page of this log
+    wrap_at = rwalk.size();
+    left_start = 0;
+    for (int s = WINDOW; s < rwalk.size(); s++) begin
+      if (rwalk[s].index != start_pos.index) left_start = 1;
+      else if (left_start) begin
+        wrap_at = s;
+        break;
+      end
     end
     ref_accepted.delete();
     expected = start_page_no;
@@ -773,7 +788,8 @@ module tb_rcv_mount;
       best = -1;
       for (int s = (prev > WINDOW ? prev - WINDOW : 0); s <= prev + WINDOW + 1; s++) begin
         trailer_t t;
-        if (trailer_of(wkey(rwalk[s]), t) && t.page_no == expected && !rejected.exists(s)) begin
+        if (s < wrap_at && trailer_of(wkey(rwalk[s]), t) && t.page_no == expected &&
+            !rejected.exists(s)) begin
           if (best < 0 || t.mount >= bt.mount) begin
             best = s;
             bt   = t;
@@ -793,10 +809,16 @@ module tb_rcv_mount;
       first = 0;
     end
     ref_end_page = expected;
+    // superblocks the writer entered: those holding a page numbered from the replay start on
+    for (int i = 0; i < LOG_SBS; i++) entered[i] = 0;
+    for (int s = 0; s <= prev + WINDOW + 1 && s < wrap_at; s++) begin
+      trailer_t t;
+      if (trailer_of(wkey(rwalk[s]), t) && t.page_no >= start_page_no) entered[rwalk[s].index] = 1;
+    end
     // the log continues after the last programmed position of the final window
     last_top = prev;
     for (int s = prev + WINDOW + 1; s >= prev - WINDOW && s >= 0; s--) begin
-      if (programmed(wkey(rwalk[s]))) begin
+      if (s < wrap_at && entered[rwalk[s].index] && programmed(wkey(rwalk[s]))) begin
         last_top = s;
         break;
       end
@@ -806,7 +828,7 @@ module tb_rcv_mount;
     ref_mount = anchor_expect.mount;
     for (int s = 0; s <= prev + WINDOW + 2; s++) begin
       trailer_t t;
-      if (trailer_of(wkey(rwalk[s]), t) && t.mount > ref_mount) ref_mount = t.mount;
+      if (s < wrap_at && trailer_of(wkey(rwalk[s]), t) && t.mount > ref_mount) ref_mount = t.mount;
     end
     ref_mount++;
   endfunction
@@ -854,7 +876,7 @@ module tb_rcv_mount;
           if (d.rtype == 8'(REC_MAP_DELTA)) begin
             ref_map[d.lpa] = d.new_entry;
             ref_records++;
-          end else if (b.rtype >= 8'(REC_SB_OPEN) && b.rtype <= 8'(REC_DUMP_RESERVED)) begin
+          end else if (b.rtype >= 8'(REC_SB_OPEN) && b.rtype <= 8'(REC_SB_RETIRED)) begin
             blk_op_t op;
             op = '{default: 0};
             op.is_event = 1;
@@ -1438,6 +1460,8 @@ module tb_rcv_mount;
   int resumes;
   int resume_cycle;
   bit resume_checked;
+  int hold_cycles;
+  int hold_low_cycle;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1445,7 +1469,10 @@ module tb_rcv_mount;
       durable_seq <= '0;
       durable_valid <= 1'b0;
       cur_seq <= '0;
+      hold_log <= 1'b1;
       resume_cycle = -1;
+      hold_low_cycle = -1;
+      hold_cycles = ($urandom_range(0, 3) == 0) ? $urandom_range(500, 3000) : $urandom_range(0, 40);
     end else begin
       if (resume_valid && resume_cycle < 0) begin
         resume_cycle = cycle;
@@ -1460,6 +1487,21 @@ module tb_rcv_mount;
       end
       if (blk_dump_sb_valid && cur_seq == resume_seq - 1) cur_seq <= resume_seq;
       if (cur_seq == resume_seq && $urandom_range(0, 40) == 0) durable_seq <= resume_seq;
+
+      // log space held for a while after the log starts
+      if (jrnl_running && hold_log && int'(cycle) >= resume_cycle + 3 + hold_cycles) begin
+        hold_log <= 1'b0;
+        hold_low_cycle = cycle + 1;
+      end
+    end
+  end
+
+  // the testbench resets within a cycle of MOUNTED, so the check takes the edge itself
+  always @(posedge mounted) begin
+    if (rst_n) begin
+      expect_true(!hold_log && hold_low_cycle >= 0, $sformatf(
+                  "MOUNTED at cycle %0d while the log is held (held %0d cycles after it started)",
+                  cycle, hold_cycles));
     end
   end
 
@@ -1536,6 +1578,8 @@ module tb_rcv_mount;
     bit bad_log_dies;
     int anchor_mode;
     int bad_seq_at;
+    bit start_first;
+    bit stale_ahead;
   } knobs_t;
 
   function automatic void clear_flash();
@@ -1563,6 +1607,8 @@ module tb_rcv_mount;
     k.anchor_mode = 0;
     k.recent_window = 0;
     k.bad_seq_at = -1;
+    k.start_first = 0;
+    k.stale_ahead = 0;
     k.pages = 12;
     k.records_min = 20;
     k.records_max = 200;
@@ -1598,6 +1644,7 @@ module tb_rcv_mount;
         page: $urandom_range(0, SLC - 1),
         die: $urandom_range(0, DIES - 1)
     };
+    if (k.start_first) start_pos = '{index: start_pos.index, page: 0, die: 0};
     if (!wgood(start_pos)) start_pos = wnext(start_pos);
     wpos = start_pos;
     start_page_no = page_no_next;
@@ -1649,6 +1696,30 @@ module tb_rcv_mount;
       commit_desc(c, 0, 0);
       emit(c, 0, 0);
     end
+    // pages of the pass before the replay start, still in the superblocks ahead of the writer
+    if (k.stale_ahead) begin
+      wpos_t q;
+      int n;
+      q = wpos;
+      while (q.index == wpos.index) q = wnext(q);
+      n = 0;
+      while (q.index != start_pos.index) begin
+        page_desc_t d;
+        beat_t img[];
+        d.commit = '0;
+        d.ptype = 1;
+        d.page_no = start_page_no - 1000 + n;
+        d.mount = anchor_mount;
+        d.first_seq = 64'(n + 1);
+        d.segment = -1;
+        d.last_of_dump = 1'b0;
+        d.recs.delete();
+        build_page(d, img);
+        place(wkey(q), img, 1'b0, 1'b0);
+        q = wnext(q);
+        n++;
+      end
+    end
     // a later mount: the log went on after a recovery that ended at the torn page, or after a dump
     if (k.second_era) begin
       if (saved) begin
@@ -1697,6 +1768,26 @@ module tb_rcv_mount;
     reference_replay();
     reference_apply();
   endfunction
+
+  // Every scenario builds its history in this one process. The Verilator build copies a function
+  // into each call site, and with a call per scenario the builders took it past ten minutes.
+  knobs_t history_knobs;
+  bit history_wanted;
+
+  initial begin
+    history_wanted = 1'b0;
+    forever begin
+      wait (history_wanted);
+      build_history(history_knobs);
+      history_wanted = 1'b0;
+    end
+  end
+
+  task automatic make_history(input knobs_t k);
+    history_knobs  = k;
+    history_wanted = 1'b1;
+    wait (!history_wanted);
+  endtask
 
   task automatic reset_all(input int low_cycles);
     rst_n = 1'b0;
@@ -1835,7 +1926,7 @@ module tb_rcv_mount;
     int start_cycle;
     reset_all(3);
     setup_models(fast);
-    build_history(k);
+    make_history(k);
     expect_true(ref_accepted.size() > 0, "scenario without a recoverable log");
     pulse_mount();
     start_cycle = cycle;
@@ -1866,6 +1957,24 @@ module tb_rcv_mount;
     k.records_max = 20;
     k.seg_every = 7;
     run_mount("long log", k, 0);
+    // a log that nearly fills the ring from the first position of its superblock, so the final
+    // window reaches round into the log's own first pages, which must not end it
+    default_knobs(k);
+    k.pages = LOG_SBS * SLC * DIES - WINDOW / 2;
+    k.records_min = 1;
+    k.records_max = 4;
+    k.seg_every = 0;
+    k.start_first = 1;
+    run_mount("log round the ring", k, 0);
+    // the superblocks ahead of the writer still hold pages of the pass before the replay start
+    default_knobs(k);
+    k.pages = SLC * DIES - 12;
+    k.records_min = 1;
+    k.records_max = 8;
+    k.seg_every = 0;
+    k.start_first = 1;
+    k.stale_ahead = 1;
+    run_mount("pages of the last pass ahead", k, 0);
   endtask
 
   task automatic test_torn();
@@ -1986,7 +2095,7 @@ module tb_rcv_mount;
     reset_all(2);
     setup_models(0);
     default_knobs(k);
-    build_history(k);
+    make_history(k);
     for (int d = 0; d < DIES; d++) for (int p = 0; p < SLC; p++) nand_state.delete(fkey(0, p, d));
     pulse_mount();
     expect_failure("no valid anchor", ERROR_NO_ANCHOR);
@@ -1994,7 +2103,7 @@ module tb_rcv_mount;
     reset_all(2);
     setup_models(0);
     default_knobs(k);
-    build_history(k);
+    make_history(k);
     nand_state[wkey(start_pos)].uncorrectable = 1'b1;
     pulse_mount();
     expect_failure("replay start page not found", ERROR_START_PAGE);
@@ -2002,7 +2111,7 @@ module tb_rcv_mount;
     reset_all(2);
     setup_models(0);
     default_knobs(k);
-    build_history(k);
+    make_history(k);
     pulse_mount();
     // the error comes in the middle of replay, with pages checked and chosen ahead
     while (map_issued < 100) @(negedge clk);
@@ -2028,7 +2137,7 @@ module tb_rcv_mount;
     reset_all(2);
     setup_models(0);
     default_knobs(k);
-    build_history(k);
+    make_history(k);
     read_error_trailer = 1'b1;
     pulse_mount();
     expect_failure("DRAM read error on a trailer", ERROR_DRAM);
@@ -2038,7 +2147,7 @@ module tb_rcv_mount;
     setup_models(0);
     default_knobs(k);
     k.pages = 20;
-    build_history(k);
+    make_history(k);
     pulse_mount();
     while (map_issued < 300) @(negedge clk);
     pf_latched = 1'b1;
@@ -2056,7 +2165,7 @@ module tb_rcv_mount;
     k.pages = 16;
     k.torn_at = 12;
     k.torn_tail = 2;
-    build_history(k);
+    make_history(k);
     pulse_mount();
     stop_at = $urandom_range(50, 600);
     while (map_issued < stop_at) @(negedge clk);
@@ -2090,7 +2199,7 @@ module tb_rcv_mount;
     reset_all(2);
     setup_models(0);
     default_knobs(k);
-    build_history(k);
+    make_history(k);
     pulse_mount();
     while (flash_reads < 5) @(negedge clk);
     #3;
