@@ -163,6 +163,10 @@ coverage_report:
 	@$(MAKE) --no-print-directory test; rc=$$?; \
 	  data=$$(find $(addprefix $(OUT)/,$(RUNS)) -name coverage.dat 2>/dev/null); \
 	  echo "coverage: $$(echo $$data | wc -w) coverage files from $(words $(RUNS)) runs"; \
+	  for r in $(RUNS); do logs=$$(find $(OUT)/$$r -name log 2>/dev/null); \
+	    [ -n "$$logs" ] || { echo "coverage: run $$r did not start"; rc=1; }; \
+	    for l in $$logs; do [ -s $$(dirname $$l)/coverage.dat ] || { echo "coverage: no coverage file in $$(dirname $$l)"; \
+	      rc=1; }; done; done; \
 	  rm -f $(OUT)/coverage.dat; \
 	  if [ -z "$$data" ] || ! $(call COVERAGE_MERGE,$(OUT)/coverage.dat,$$data) > $(OUT)/merge.log 2>&1; then \
 	    cat $(OUT)/merge.log 2>/dev/null; echo "coverage: no merged coverage data"; exit 1; fi; \
