@@ -233,7 +233,7 @@ SBY ?= sby
 .PHONY: formal formal.%
 
 formal:
-	@$(MAKE) -k --no-print-directory $(foreach p,$(FORMAL_PROOFS),formal.$(call field,$(p),1))
+	@$(MAKE) -k -j$(JOBS) --no-print-directory $(foreach p,$(FORMAL_PROOFS),formal.$(call field,$(p),1))
 
 formal.%: ENTRY = $(call entry,$*,$(FORMAL_PROOFS))
 formal.%:

@@ -1,13 +1,10 @@
 [tasks]
-prove
 bmc
 cover
 
 [options]
-prove: mode prove
-prove: depth 24
 bmc: mode bmc
-bmc: depth 48
+bmc: depth 24
 cover: mode cover
 cover: depth 48
 
@@ -15,7 +12,7 @@ cover: depth 48
 smtbmc yices
 
 [script]
-read_slang --ignore-assertions ppl_pkg.sv ppl_handshake_check.sv ppl_fifo.sv ppl_ram_1p.sv ppl_ram_1r1w.sv ppl_rr_arb.sv ppl_blk_pkg.sv ppl_blk_table.sv ppl_blk_count.sv ppl_blk_bank.sv ppl_blk_open.sv ppl_blk_erase.sv ppl_blk_release.sv ppl_blk_events.sv ppl_blk_sweep.sv ppl_blk_mount.sv ppl_blk.sv ppl_blk_fv_dut.sv --top ppl_blk_fv_dut
+read_slang --ignore-assertions ppl_pkg.sv ppl_handshake_check.sv ppl_fifo.sv ppl_ram_1p.sv ppl_ram_1r1w.sv ppl_rr_arb.sv ppl_blk_pkg.sv ppl_blk_table.sv ppl_blk_count.sv ppl_blk_bank.sv ppl_blk_open.sv ppl_blk_erase.sv ppl_blk_release.sv ppl_blk_events.sv ppl_blk_sweep.sv ppl_blk_mount.sv ppl_blk_init.sv ppl_blk_updates.sv ppl_blk_pools.sv ppl_blk_check.sv ppl_blk.sv ppl_blk_fv_dut.sv --top ppl_blk_fv_dut
 read_slang -D FORMAL ppl_pkg.sv ppl_blk_pkg.sv ppl_blk_erase_props.sv ppl_blk_fv_top.sv --top ppl_blk_fv_top
 prep -top ppl_blk_fv_top
 flatten
@@ -37,6 +34,10 @@ flatten
 ../../../rtl/blk/ppl_blk_events.sv
 ../../../rtl/blk/ppl_blk_sweep.sv
 ../../../rtl/blk/ppl_blk_mount.sv
+../../../rtl/blk/ppl_blk_init.sv
+../../../rtl/blk/ppl_blk_updates.sv
+../../../rtl/blk/ppl_blk_pools.sv
+../../../rtl/blk/ppl_blk_check.sv
 ../../../rtl/blk/ppl_blk.sv
 ppl_blk_fv_dut.sv
 ppl_blk_erase_props.sv

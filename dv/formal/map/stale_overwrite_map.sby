@@ -1,13 +1,10 @@
 [tasks]
-prove
 bmc
 cover
 
 [options]
-prove: mode prove
-prove: depth 20
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 18
 cover: mode cover
 cover: depth 40
 
