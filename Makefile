@@ -26,16 +26,23 @@ lists = $(subst +, ,$(call field,$(1),2))
 .PHONY: ci check-tools lint elab test cmodel mutants synth pnr gates model clean lint.% elab.% model.% synth.%
 
 # every step runs, any failure fails the whole, and the tests go last so that their summary closes the output
-CI_TARGETS ?= lint elab cmodel mutants test
+CI_TARGETS ?= lint elab cmodel formal mutants coverage test
+CI_TIMES := $(BUILD)/ci_times.txt
 
+# the wall time and exit status of each target go to CI_TIMES, not to the output
 ci:
-	@rc=0; for t in $(CI_TARGETS); do $(MAKE) --no-print-directory $$t || rc=1; done; exit $$rc
+	@mkdir -p $(BUILD); : > $(CI_TIMES); rc=0; for t in $(CI_TARGETS); do start=$$(date +%s); \
+	  $(MAKE) --no-print-directory $$t; status=$$?; [ $$status -eq 0 ] || rc=1; \
+	  echo "$$t: $$(($$(date +%s) - start)) s, exit $$status" >> $(CI_TIMES); done; exit $$rc
 
 # self-test of the C reference model, without the simulator
 cmodel:
 	@mkdir -p $(BUILD)/cmodel
 	@$(CC) -std=c99 -O2 -Wall -Werror -o $(BUILD)/cmodel/test_model dv/model/*.c -lm
 	@$(BUILD)/cmodel/test_model | tail -1 | sed 's/^/cmodel: /'; test $${PIPESTATUS[0]} -eq 0
+
+# open tools of the coverage report, the proofs and the mutant equivalence proofs
+REQUIRED_TOOLS += python3 verilator_coverage sby yosys yices-smt2 eqy
 
 check-tools:
 	@rc=0; for t in $(REQUIRED_TOOLS); do command -v $$t > /dev/null || { echo "missing tool: $$t"; rc=1; }; done; exit $$rc

@@ -15,8 +15,10 @@ Targets
    * - Target
      - Action
    * - ``make ci``
-     - Runs every target of ``CI_TARGETS`` (``lint elab mutants test``), all
-       of them even after a failure, and fails if any failed
+     - Runs every target of ``CI_TARGETS`` (``lint elab cmodel formal
+       mutants coverage test``), all of them even after a failure, and fails
+       if any failed. The wall time and exit status of each target are
+       written to ``build/ci_times.txt``
    * - ``make lint``
      - Verilator with ``-Wall`` on each top, and slang, for every build of
        ``LINT_BUILDS``
@@ -63,8 +65,8 @@ Targets
    * - ``make formal``
      - Every proof of ``FORMAL_PROOFS``, each in its own folder under
        ``build/formal``, with a limit of ``FORMAL_TIMEOUT`` seconds (600) per
-       task. Prints one line per proof and fails if any proof fails. Outside
-       CI
+       task, up to ``JOBS`` at a time. Prints one line per proof and fails if
+       any proof fails
    * - ``make formal.NAME``
      - The named proof only
    * - ``make model``
