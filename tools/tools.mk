@@ -11,8 +11,10 @@ SIM_TIMESCALE := 1ns/1ps
 SIM_DEFINE = +define+$(1)
 
 SIM_BUILD_poppy = poppy sim --timescale $(SIM_TIMESCALE) -F $(1)/files.f $(4) $(6) --top $(2) --lint-only
+# an assertion that fails on every cycle would otherwise fill the log until the time limit, so the
+# hundredth error ends the run, which still exits 1
 SIM_RUN_poppy = poppy sim --timescale $(SIM_TIMESCALE) -F $(1)/files.f $(6) --top $(2) --seed $(3) \
-  --two-state=random:$(3) $(foreach s,$(5),--two-state-scope $(2).$(s)) $(4)
+  --stop-after-errors 100 --two-state=random:$(3) $(foreach s,$(5),--two-state-scope $(2).$(s)) $(4)
 
 SIM_BUILD_verilator = verilator --binary --timing --assert --timescale $(SIM_TIMESCALE) \
   -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique \
