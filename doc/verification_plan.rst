@@ -951,7 +951,11 @@ known failures as ``mutant/N`` is reported and does not fail the target,
 in the same way as a known test failure.
 
 Every unit's share has been drawn (30 rows, 15 control and 15 datapath). On
-the last run 21 were killed, 2 are waived and 7 survive:
+the last run of ``make mutants`` 26 were killed, 1 is proved equivalent, 2
+are waived and 1 survives. Row 23 was killed in a second run of its unit,
+because in the first its assertion failed on every cycle until the time
+limit, which is an error of the run and not a kill. Runs now end at the
+hundredth error.
 
 .. list-table::
    :header-rows: 1
@@ -979,21 +983,17 @@ the last run 21 were killed, 2 are waived and 7 survive:
        held in the first cycle, ``PPL_CFG_FORMAL``) with the CRC compared at
        its pins, by induction of depth 4. As a check of the configuration, a
        fault that loads zero into the space tracker in place of the index
-       was run through the same configuration and found not equivalent
-   * - 17, 18, 20, 24
-     - Reset or default values in ``ppl_nrg``, ``ppl_dump`` and ``ppl_blk``
-       set to all ones
-     - Survive. Each value is reloaded or qualified before it is used, so
-       each needs an equivalence proof or a test that reads it first
-   * - 26
-     - Spare LPA of a GC read unit set to all ones
-     - Survives, because the GC testbench does not check the spare fields of
-       a read request. The top-level flash model does, but no top-level test
-       runs GC yet
-   * - 27
-     - Sticky DRAM error flag of recovery's log reader never set
-     - Survives, because the mount testbench also sees the error through
-       another path. It needs a test that separates them
+       was run through the same configuration and found not equivalent. The
+       equivalence checker of the layout flow was run first on the
+       synthesized mutant and gave no answer, on the whole unit and on the
+       harness, so the open proof stands in (``tools/README.rst``)
+   * - 18
+     - Reset value of the code register at the head of the energy
+       estimate pipeline of ``ppl_nrg`` set to all ones
+     - Survives, and is listed as a known failure. The register is loaded
+       in the first cycle after reset and the estimate is held at zero until
+       the first window completes, so it needs an equivalence proof or a
+       test that reads the estimate in the first cycles
 
 Coverage
 --------
@@ -1009,10 +1009,11 @@ Every unit has its own test, and every unit runs at the top level. Of the
 top-level tests, 33 are written. The 13 tests of GC, the steady state, the
 holdup energy and the event counters are new. ``top_freed_superblock_reuse``
 fails because no superblock is reused in its run, and the known failures
-list the new tests that fail with the reason seen. All 30 mutants have been drawn and run: 21 are killed, 2 are waived as
-equivalent and 7 survive, each listed as a known failure. Coverage, the
-formal proofs and the full steady-state run have not been run, and the
-results above marked as not yet measured stand. The power-cut chains run in
+list the new tests that fail with the reason seen. All 30 mutants have been drawn and run, with the results
+given under Mutants. Three of the four proofs pass and the block manager's
+does not, as given under Formal proofs. Coverage and the full steady-state
+run have not been run to the end, and the results above marked as not yet
+measured stand. The power-cut chains run in
 ``make test``, and ``make powercut`` has been run in part, as the table of
 targets gives.
 
