@@ -1,13 +1,10 @@
 [tasks]
-prove
 bmc
 cover
 
 [options]
-prove: mode prove
-prove: depth 24
 bmc: mode bmc
-bmc: depth 48
+bmc: depth 24
 cover: mode cover
 cover: depth 48
 

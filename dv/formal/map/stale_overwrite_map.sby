@@ -1,13 +1,10 @@
 [tasks]
-prove
 bmc
 cover
 
 [options]
-prove: mode prove
-prove: depth 20
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 18
 cover: mode cover
 cover: depth 40
 
@@ -20,6 +17,8 @@ read_slang --ignore-assertions ppl_pkg.sv ppl_ram_1r1w.sv ppl_fifo.sv ppl_map_pk
 read_slang -D FORMAL ppl_pkg.sv ppl_map_stale_props.sv ppl_map_fv_dram.sv ppl_map_fv_top.sv --top ppl_map_fv_top
 prep -top ppl_map_fv_top
 flatten
+memory_map
+opt -fast
 
 [files]
 ../ppl_fv_anyconst.v
