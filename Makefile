@@ -243,7 +243,8 @@ SBY ?= sby
 .PHONY: formal formal.%
 
 formal:
-	@$(MAKE) -k -j$(JOBS) --no-print-directory $(foreach p,$(FORMAL_PROOFS),formal.$(call field,$(p),1))
+	@$(MAKE) -k -j$(JOBS) --no-print-directory $(foreach p,$(FORMAL_PROOFS),formal.$(call field,$(p),1)); \
+	  dv/formal/summary.sh $(FORMAL_DIR) dv/known_failures.txt $(foreach p,$(FORMAL_PROOFS),$(call field,$(p),1))
 
 formal.%: ENTRY = $(call entry,$*,$(FORMAL_PROOFS))
 formal.%:

@@ -65,8 +65,9 @@ Targets
    * - ``make formal``
      - Every proof of ``FORMAL_PROOFS``, each in its own folder under
        ``build/formal``, with a limit of ``FORMAL_TIMEOUT`` seconds (600) per
-       task, up to ``JOBS`` at a time. Prints one line per proof and fails if
-       any proof fails
+       task, up to ``JOBS`` at a time. Prints one line per proof and the
+       totals, and fails if a proof fails that ``dv/known_failures.txt``
+       does not list as ``formal/NAME``
    * - ``make formal.NAME``
      - The named proof only
    * - ``make model``
@@ -167,7 +168,9 @@ Only after a pass it runs the ``cover`` task, whose cover statements must all
 be reached. A task that runs out of time, ends undecided or reaches no status
 fails the proof. The line printed gives the result, the method with its
 depth, the covers reached and the time, and for a failure the step reached
-and the folder of the counterexample.
+and the folder of the counterexample. A proof that fails and is listed in
+the known failures is printed as ``XFAIL`` with its reason and still counts
+in the totals, so it stays in sight until it passes.
 
 The property checkers also run in simulation. ``dv/formal/sim.f`` binds all
 three into the top-level testbench, and each unit folder has a ``bind.f``

@@ -97,5 +97,7 @@ if [ "$result" = PASS ] && has_task cover; then
   fi
 fi
 
-echo "formal $name: $result, $method, ${covers:+$covers, }$total s${note:+ ($note)}"
+line="formal $name: $result, $method, ${covers:+$covers, }$total s${note:+ ($note)}"
+echo "$line"
+if [ "$result" = PASS ]; then echo PASS > "$out/result"; else echo "FAIL ${line#*: }" > "$out/result"; fi
 [ "$result" = PASS ]
