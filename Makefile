@@ -26,7 +26,7 @@ lists = $(subst +, ,$(call field,$(1),2))
 .PHONY: ci check-tools lint elab test cmodel mutants synth pnr gates model clean lint.% elab.% model.% synth.%
 
 # every step runs, any failure fails the whole, and the tests go last so that their summary closes the output
-CI_TARGETS ?= lint elab cmodel formal mutants coverage test
+CI_TARGETS ?= lint elab cmodel formal mutants test
 CI_TIMES := $(BUILD)/ci_times.txt
 
 # the wall time and exit status of each target go to CI_TIMES, not to the output

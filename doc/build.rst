@@ -16,8 +16,10 @@ Targets
      - Action
    * - ``make ci``
      - Runs every target of ``CI_TARGETS`` (``lint elab cmodel formal
-       mutants coverage test``), all of them even after a failure, and fails
-       if any failed. The wall time and exit status of each target are
+       mutants test``), all of them even after a failure, and fails
+       if any failed. ``make coverage`` runs every test a second time in
+       Verilator, which more than doubles the time of CI, so it stays
+       outside CI until the suite fits the half hour. The wall time and exit status of each target are
        written to ``build/ci_times.txt``
    * - ``make lint``
      - Verilator with ``-Wall`` on each top, and slang, for every build of
