@@ -1024,17 +1024,14 @@ every cover point above. Each exclusion is listed with its reason.
 Status
 ------
 
-Every unit has its own test, and every unit runs at the top level. Of the
-top-level tests, 33 are written. The 13 tests of GC, the steady state, the
-holdup energy and the event counters are new. ``top_freed_superblock_reuse``
-fails because no superblock is reused in its run, and the known failures
-list the new tests that fail with the reason seen. All 30 mutants have been drawn and run, with the results
-given under Mutants. Three of the four proofs pass and the block manager's
-does not, as given under Formal proofs. Coverage and the full steady-state
-run have not been run to the end, and the results above marked as not yet
-measured stand. The power-cut chains run in
-``make test``, and ``make powercut`` has been run in part, as the table of
-targets gives.
+Every unit has its own test, and every unit runs at the top level, where 48
+tests and 19 power-cut chains run in ``make test``. The known failures list
+each test, proof or mutant that does not pass, with the reason seen. All 30
+mutants have been drawn and run, with the results given under Mutants. Three
+of the four proofs pass and the block manager's does not, as given under
+Formal proofs. Coverage has been measured on the unit tests only, and the
+full steady-state run and ``make powercut`` have been run in part, as the
+README's results give.
 
 The dump energy test runs on 8 dies, where production has 64. Its 2,048
 slots become 128 SLC stripes, 16 per die instead of two, so phase 2 takes
