@@ -132,8 +132,8 @@ Every failing test, proof or mutant below is listed in
   value of 32 is 2 pages short of the bound that makes any number of such
   stops safe in the test configuration, and in production the bound (about
   one round, 228,908 pages) cannot be met by a log of 12 superblocks, which
-  holds two rounds. The rule and its numbers are in `doc/design.rst` (Log
-  space). A larger log or a replay start that follows segments rather than
+  holds two rounds. The rule and its numbers are in the design document,
+  section Log space. A larger log or a replay start that follows segments rather than
   rounds would close it.
 - Seed 2 of the power-cut chain at an anchor erase
   (`make test T=chain/top_anchor_rollover_cut`) fails: in a log superblock
@@ -165,5 +165,5 @@ Every failing test, proof or mutant below is listed in
 - Synthesis warns that some indexed reads can run past the end of their
   array (`ppl_csr`, the recovery reader and the 1R1W RAM wrapper). Each read
   is guarded by a range check, so none happens in operation.
-- `doc/design_review.rst` row 20 names a test of discarded pages across two
+- Row 20 of the design review table names a test of discarded pages across two
   later mounts, `top_discarded_pages_remount`, that is not yet written.
