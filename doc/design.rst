@@ -1415,15 +1415,22 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
    mount number is below that of the page chosen before it. Each chosen page
    is read whole into one of 24 fetch slots of staging, with at least eight
    such reads in flight on different channels, and streamed once from there
-   into one bank of the staging SRAM while its CRC-32C is computed. The check
-   also compares the streamed trailer with the probed one, requires each
-   record's ``seq_low`` to follow ``first_seq`` and the record count to fit
-   the page. A page that fails is rejected, and the choice is made again from
-   the page accepted last. Checked pages are applied from the other bank, one
-   while the next is checked. A segment is copied into the map with
-   full-strobe bursts, a map delta with an LPA in range becomes a
-   ``MOP_REPLAY`` of its new entry, and block events and summary entries go
-   to the block manager in log order.
+   while its CRC-32C is computed. The check also compares the streamed trailer
+   with the probed one, requires each record's ``seq_low`` to follow
+   ``first_seq`` and the record count to fit the page. A page that fails is
+   rejected, and the choice is made again from the page accepted last. The
+   beats that the apply stage reads (segment and records, the summary entries
+   or the commit record) are stored in the staging SRAM, whose two banks form
+   one ring of 4,096 beats. Each checked page follows the one checked before
+   it in the ring, and up to four checked pages wait there in log order. A
+   burst of the check is issued only when the beats it stores are free, that
+   is, when the apply stage has read them from the page that held them. Later
+   pages are therefore checked while a long page is applied, and a short page
+   needs almost no room. A bank takes one access per cycle, so the check's
+   writes wait in a four-beat queue while the apply stage reads the same bank.
+   A segment is copied into the map with full-strobe bursts, a map delta with
+   an LPA in range becomes a ``MOP_REPLAY`` of its new entry, and block events
+   and summary entries go to the block manager in log order.
 3. Log end. The log ends at the first page number that the window cannot
    supply. A torn page and every record after it are discarded, while a
    rewritten page is still found. The durable sequence is the last record

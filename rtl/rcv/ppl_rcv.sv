@@ -498,9 +498,10 @@ module ppl_rcv
   );
 
   // page check, from the staging region into the staging SRAM
-  logic page_bank;
   checked_page_t page;
   logic page_done;
+  logic hold_valid;
+  ring_pos_t hold_pos;
 
   ppl_rcv_check #(
       .Cfg(Cfg)
@@ -528,10 +529,13 @@ module ppl_rcv
       .stage_wr_bank(stage_bank),
       .stage_wr_addr(stage_addr),
       .stage_wr_data(stage_wr_data),
+      .stage_rd_en(stage_rd_en),
+      .stage_rd_bank(stage_rd_bank),
       .page_valid(page_valid),
-      .page_bank(page_bank),
       .page(page),
       .page_done(page_done),
+      .hold_valid(hold_valid),
+      .hold_pos(hold_pos),
       .dram_error(check_dram_error),
       .quiet(check_quiet)
   );
@@ -577,9 +581,10 @@ module ppl_rcv
       .map_base(map_base),
       .cycle(cycle_q),
       .page_valid(page_valid),
-      .page_bank(page_bank),
       .page(page),
       .page_done(page_done),
+      .hold_valid(hold_valid),
+      .hold_pos(hold_pos),
       .stage_rd_en(stage_rd_en),
       .stage_rd_bank(stage_rd_bank),
       .stage_rd_addr(stage_rd_addr),

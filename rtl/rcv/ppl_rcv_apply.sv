@@ -18,11 +18,12 @@ module ppl_rcv_apply
     input ppl_pkg::unit_addr_t map_base,
     input logic [31:0] cycle,
 
-    // checked pages
+    // checked pages, and the oldest beat still needed of the one being applied
     input logic page_valid,
-    input logic page_bank,
     input checked_page_t page,
     output logic page_done,
+    output logic hold_valid,
+    output ring_pos_t hold_pos,
 
     // staging SRAM, read side
     output logic stage_rd_en,
@@ -77,7 +78,6 @@ module ppl_rcv_apply
   localparam int unsigned SEG_BEATS = segment_beats(Cfg);
   localparam int unsigned SEG_ENTRIES = Cfg.segment_entries;
   localparam int unsigned SEG_SHIFT = $clog2(SEG_ENTRIES);
-  localparam int unsigned SUM_BEATS = summary_beats(Cfg);
   localparam int unsigned BURST_BEATS = 16;
   localparam int unsigned GATE_W = $clog2(GATE_ENTRIES);
   localparam int unsigned ISSUE_W = 16;
@@ -122,26 +122,26 @@ module ppl_rcv_apply
   /* verilator lint_off UNUSEDSIGNAL */
   checked_page_t page_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic bank_q;
+  ring_pos_t base_q;
   beat_count_t copy_beats_q;
   beat_count_t page_seg_beats_q;
   beat_count_t body_end_q;
   beat_count_t read_q;
   beat_count_t copy_read_q;
+  ring_pos_t read_pos_q;
+  ring_pos_t copy_pos_q;
   logic [RECORD_COUNT_W-1:0] item_limit_q;
 
   // page layout: entries past the last LPA are not copied
   logic [63:0] seg_first_lpa;
   logic [63:0] seg_left;
   beat_count_t seg_beats;
-  beat_count_t record_beats;
   beat_count_t body_first;
   beat_count_t body_end;
   logic [RECORD_COUNT_W-1:0] item_limit;
 
   assign seg_first_lpa = 64'(page.segment) << SEG_SHIFT;
   assign seg_left = LPAS - seg_first_lpa;
-  assign record_beats = BEAT_COUNT_W'(({1'b0, page.record_count} + 1'b1) >> 1);
 
   always_comb begin
     seg_beats = '0;
@@ -155,18 +155,18 @@ module ppl_rcv_apply
     end
     if (page.ptype == 2'(ppl_pkg::PG_SUMMARY)) begin
       body_first = '0;
-      body_end   = BEAT_COUNT_W'(SUM_BEATS);
       item_limit = RECORD_COUNT_W'(Cfg.superblocks);
     end else if (page.ptype == 2'(ppl_pkg::PG_COMMIT)) begin
       body_first = '0;
-      body_end   = BEAT_COUNT_W'(1);
       item_limit = '0;
     end else begin
       body_first = page.segment_valid ? BEAT_COUNT_W'(SEG_BEATS) : '0;
-      body_end   = body_first + record_beats;
       item_limit = page.record_count;
     end
   end
+
+  // the check stored exactly these beats of the page, from its base in the ring
+  assign body_end = used_beats(Cfg, page.ptype, page.segment_valid, page.record_count);
 
   // Replay writes issued, retired and answered, and the newest one of each class of segments.
   // The map retires a replay when its write is taken, before the response, so only the count of
@@ -206,8 +206,8 @@ module ppl_rcv_apply
   assign read_body = (state_q == AP_BODY) && !read_segment && (read_q != body_end_q) &&
       (32'(beat_count) + 32'(read_pending_q && !read_to_w_q) < BEAT_FIFO);
   assign stage_rd_en = read_segment || read_body;
-  assign stage_rd_bank = bank_q;
-  assign stage_rd_addr = PAGE_BEAT_W'(read_segment ? copy_read_q : read_q);
+  assign stage_rd_bank = read_segment ? copy_pos_q[PAGE_BEAT_W] : read_pos_q[PAGE_BEAT_W];
+  assign stage_rd_addr = read_segment ? copy_pos_q[PAGE_BEAT_W-1:0] : read_pos_q[PAGE_BEAT_W-1:0];
 
   // segment writes: addresses run ahead of the data
   logic aw_valid_q;
@@ -467,12 +467,14 @@ module ppl_rcv_apply
       state_q <= AP_IDLE;
       copy_q <= CP_IDLE;
       page_q <= '0;
-      bank_q <= 1'b0;
+      base_q <= '0;
       copy_beats_q <= '0;
       page_seg_beats_q <= '0;
       body_end_q <= '0;
       read_q <= '0;
       copy_read_q <= '0;
+      read_pos_q <= '0;
+      copy_pos_q <= '0;
       item_limit_q <= '0;
       read_pending_q <= 1'b0;
       read_to_w_q <= 1'b0;
@@ -513,9 +515,11 @@ module ppl_rcv_apply
       read_index_q <= copy_read_q;
       if (read_segment) begin
         copy_read_q <= copy_read_q + 1'b1;
+        copy_pos_q  <= copy_pos_q + 1'b1;
       end
       if (read_body) begin
         read_q <= read_q + 1'b1;
+        read_pos_q <= read_pos_q + 1'b1;
       end
 
       // segment copy: it waits for older replay writes of its class, then runs beside the records
@@ -612,11 +616,12 @@ module ppl_rcv_apply
             log_bad <= '0;
           end else if (page_start) begin
             page_q <= page;
-            bank_q <= page_bank;
+            base_q <= page.base;
             page_seg_beats_q <= seg_beats;
             body_end_q <= body_end;
             item_limit_q <= item_limit;
             read_q <= body_first;
+            read_pos_q <= page.base + ring_pos_t'(body_first);
             item_q <= '0;
             half_q <= 1'b0;
             next_seq <= page.first_seq + 64'(page.record_count);
@@ -638,6 +643,7 @@ module ppl_rcv_apply
             copy_q <= CP_GATE;
             copy_beats_q <= page_seg_beats_q;
             copy_read_q <= '0;
+            copy_pos_q <= base_q;
             aw_beat_q <= '0;
             w_beat_q <= '0;
             seg_owed_q <= 1'b1;
@@ -685,6 +691,14 @@ module ppl_rcv_apply
   end
 
   assign page_done = state_q == AP_FINISH;
+
+  // beats of the page below the reads still to come are free for the next pages
+  beat_count_t read_done;
+
+  assign read_done = (copy_read_q != copy_beats_q) ? copy_read_q : read_q;
+  assign hold_valid = state_q != AP_IDLE;
+  assign hold_pos = base_q + ((state_q == AP_FINISH) ? ring_pos_t'(body_end_q) :
+      (state_q == AP_BODY) ? ring_pos_t'(read_done) : '0);
   assign summary_counts = last_commit_q && (commit_q.summary_written != '0) && summary_seen_q &&
       (commit_q.summary_page_no == summary_page_q) && (commit_mount_q == summary_mount_q);
   assign dram_error = b_error_q;

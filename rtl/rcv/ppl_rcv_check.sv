@@ -2,7 +2,9 @@ module ppl_rcv_check
   import ppl_rcv_pkg::*;
 #(
     parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
-    parameter int unsigned BURSTS_IN_FLIGHT = 12
+    parameter int unsigned BURSTS_IN_FLIGHT = 12,
+    parameter int unsigned PAGES_HELD = 4,
+    parameter int unsigned WRITE_DEPTH = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,17 +31,20 @@ module ppl_rcv_check
     input logic r_last,
     input logic r_error,
 
-    // staging SRAM, write side
+    // staging SRAM, write side, yielding to the reads of the apply stage
     output logic stage_wr_en,
     output logic stage_wr_bank,
     output logic [PAGE_BEAT_W-1:0] stage_wr_addr,
     output logic [ppl_pkg::AXI_DATA_W-1:0] stage_wr_data,
+    input logic stage_rd_en,
+    input logic stage_rd_bank,
 
-    // checked pages, one per bank
+    // checked pages in log order, and the oldest beat the apply stage still needs
     output logic page_valid,
-    output logic page_bank,
     output checked_page_t page,
     input logic page_done,
+    input logic hold_valid,
+    input ring_pos_t hold_pos,
 
     output logic dram_error,
     output logic quiet
@@ -52,11 +57,27 @@ module ppl_rcv_check
   localparam int unsigned SEG_BEATS = segment_beats(Cfg);
   localparam int unsigned SEG_RECORDS = (TRAILER_BEAT - SEG_BEATS) * RECORDS_PER_BEAT;
   localparam int unsigned FULL_RECORDS = TRAILER_BEAT * RECORDS_PER_BEAT;
+  localparam int unsigned HELD_W = $clog2(PAGES_HELD);
+  localparam int unsigned HELD_COUNT_W = $clog2(PAGES_HELD + 1);
+  localparam ring_pos_t RING_BEATS = ring_pos_t'(2 * PAGE_BEATS);
+
+  if (PAGES_HELD != (1 << HELD_W)) begin : g_held_check
+    $error("the pages held must be a power of two");
+  end
+
+  typedef logic [PAGE_BEAT_W:0] used_t;
+
+  // a streamed beat on its way into the ring
+  typedef struct packed {
+    logic [RING_W-2:0] pos;
+    logic [ppl_pkg::AXI_DATA_W-1:0] data;
+  } stage_write_t;
 
   typedef enum logic [1:0] {
     CK_IDLE,
     CK_STREAM,
-    CK_CRC
+    CK_CRC,
+    CK_DRAIN
   } check_state_e;
 
   check_state_e state_q;
@@ -64,12 +85,22 @@ module ppl_rcv_check
   /* verilator lint_off UNUSEDSIGNAL */
   fetch_entry_t entry_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic write_bank_q;
-  logic read_bank_q;
-  logic [1:0] full_q;
-  checked_page_t info_q[2];
+  used_t used_q;
+  ring_pos_t write_pos_q;
 
-  // burst reads of the slot, a bounded number ahead of the data
+  // checked pages in the ring, oldest first
+  ring_pos_t tail_q;
+  logic [HELD_W-1:0] held_head_q;
+  logic [HELD_COUNT_W-1:0] held_count_q;
+  logic [HELD_W-1:0] held_tail;
+  checked_page_t info_q[PAGES_HELD];
+  ring_pos_t live_pos;
+
+  assign held_tail = held_head_q + HELD_W'(held_count_q);
+  assign live_pos = hold_valid ? hold_pos : (held_count_q != '0) ? info_q[held_head_q].base : tail_q;
+
+  // burst reads of the slot, a bounded number ahead of the data, each only once the beats it
+  // stores are free in the ring
   logic [BURST_W-1:0] issued_q;
   logic [FLIGHT_W-1:0] flight_q;
   logic ar_valid_q;
@@ -78,9 +109,14 @@ module ppl_rcv_check
   logic ar_fire;
   logic take;
   logic stopped_q;
+  used_t burst_first;
+  used_t burst_end;
+  used_t stored_end;
+  ring_pos_t burst_room;
+  logic burst_free;
 
   assign take = (state_q == CK_IDLE) && fetch_valid && !check_done && !stop && !clear &&
-      !full_q[write_bank_q];
+      (32'(held_count_q) < PAGES_HELD);
   assign ar_valid = ar_valid_q;
   assign ar_fire = ar_valid_q && ar_ready;
   assign ar_addr = {
@@ -88,8 +124,48 @@ module ppl_rcv_check
     12'b0
   } + ppl_pkg::AXI_ADDR_W'({issued_q, 9'b0});
   assign ar_len = 8'(BURST_BEATS - 1);
-  assign r_ready = state_q == CK_STREAM;
+
+  assign burst_first = used_t'({issued_q, 4'b0});
+  assign burst_end = burst_first + used_t'(BURST_BEATS);
+  assign stored_end = (burst_end < used_q) ? burst_end : used_q;
+  assign burst_room = tail_q + ring_pos_t'(stored_end) - live_pos;
+  assign burst_free = (burst_first >= used_q) || (burst_room <= RING_BEATS);
+
+  // beats past the part the apply stage reads are checked and dropped
+  logic write_in_ready;
+  logic write_valid;
+  logic write_pop;
+  logic store_beat;
+  stage_write_t write_in;
+  stage_write_t write_head;
+
+  assign store_beat = used_t'(beat_q) < used_q;
+  assign r_ready = (state_q == CK_STREAM) && write_in_ready;
   assign r_fire = r_valid && r_ready;
+  assign write_in = '{pos: write_pos_q[RING_W-2:0], data: r_data};
+
+  ppl_fifo #(
+      .DEPTH (WRITE_DEPTH),
+      .data_t(stage_write_t)
+  ) u_write (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(r_fire && store_beat),
+      .in_ready(write_in_ready),
+      .in_data(write_in),
+      .out_valid(write_valid),
+      .out_ready(write_pop),
+      .out_data(write_head),
+      .count()
+  );
+
+  // a bank takes one access a cycle, and the apply stage's read goes first
+  assign write_pop = write_valid &&
+      !(stage_rd_en && (stage_rd_bank == write_head.pos[PAGE_BEAT_W]));
+  assign stage_wr_en = write_pop;
+  assign stage_wr_bank = write_head.pos[PAGE_BEAT_W];
+  assign stage_wr_addr = write_head.pos[PAGE_BEAT_W-1:0];
+  assign stage_wr_data = write_head.data;
 
   // record sequence check: seq_low of record i is the low half of first_seq plus i
   logic [RECORD_COUNT_W-1:0] record_q;
@@ -119,6 +195,7 @@ module ppl_rcv_check
   logic last_beat;
   logic crc_valid;
   logic [31:0] crc;
+  logic [31:0] crc_q;
 
   assign last_beat = 32'(beat_q) == PAGE_BEATS - 1;
 
@@ -145,6 +222,7 @@ module ppl_rcv_check
   logic error_q;
   logic trailer_ok;
   logic pass;
+  logic finish;
 
   assign trailer_ok = (trailer_q.magic == ppl_pkg::PAGE_MAGIC) &&
       (trailer_q.version == PAGE_VERSION) && (trailer_q.ptype[7:2] == '0) &&
@@ -154,15 +232,20 @@ module ppl_rcv_check
       (trailer_q.record_count == entry_q.info.record_count) &&
       (trailer_q.flags[ppl_pkg::TRAILER_FLAG_SEGMENT] == entry_q.info.segment) &&
       (entry_q.info.record_count <= limit);
-  assign pass = !fields_bad_q && !error_q && trailer_ok && (crc == trailer_q.crc);
+  assign pass = !fields_bad_q && !error_q && trailer_ok && (crc_q == trailer_q.crc);
+
+  // a page is handed on once its last stored beat is in the SRAM
+  assign finish = (state_q == CK_DRAIN) && !write_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= CK_IDLE;
       entry_q <= '0;
-      write_bank_q <= 1'b0;
-      read_bank_q <= 1'b0;
-      full_q <= '0;
+      used_q <= '0;
+      write_pos_q <= '0;
+      tail_q <= '0;
+      held_head_q <= '0;
+      held_count_q <= '0;
       issued_q <= '0;
       flight_q <= '0;
       ar_valid_q <= 1'b0;
@@ -170,6 +253,7 @@ module ppl_rcv_check
       record_q <= '0;
       expect_q <= '0;
       trailer_q <= '0;
+      crc_q <= '0;
       fields_bad_q <= 1'b0;
       error_q <= 1'b0;
       stopped_q <= 1'b0;
@@ -184,13 +268,14 @@ module ppl_rcv_check
         ar_valid_q <= 1'b0;
         issued_q   <= issued_q + 1'b1;
       end else if ((state_q == CK_STREAM) && !ar_valid_q && !stop && !stopped_q &&
-                   (32'(issued_q) < BURSTS) && (32'(flight_q) < BURSTS_IN_FLIGHT)) begin
+                   (32'(issued_q) < BURSTS) && (32'(flight_q) < BURSTS_IN_FLIGHT) && burst_free) begin
         ar_valid_q <= 1'b1;
       end
       flight_q <= flight_q + FLIGHT_W'(ar_fire) - FLIGHT_W'(r_fire && r_last);
 
       if (r_fire) begin
         beat_q <= beat_q + 1'b1;
+        write_pos_q <= write_pos_q + 1'b1;
         if (in_records) begin
           record_q <= record_q + RECORD_COUNT_W'(RECORDS_PER_BEAT);
           expect_q <= expect_q + 16'(RECORDS_PER_BEAT);
@@ -210,28 +295,33 @@ module ppl_rcv_check
         end
       end
 
-      if (page_done && full_q[read_bank_q]) begin
-        full_q[read_bank_q] <= 1'b0;
-        read_bank_q <= !read_bank_q;
+      held_count_q <= held_count_q + HELD_COUNT_W'(finish && pass && !stop) -
+          HELD_COUNT_W'(page_done && (held_count_q != '0));
+      if (page_done && (held_count_q != '0)) begin
+        held_head_q <= held_head_q + 1'b1;
       end
 
       // checked pages are dropped by a stop, so none is applied after the mount ends
       if (stop) begin
-        full_q <= '0;
+        held_count_q <= '0;
       end
 
       case (state_q)
         CK_IDLE: begin
           if (clear) begin
-            write_bank_q <= 1'b0;
-            read_bank_q <= 1'b0;
-            full_q <= '0;
+            tail_q <= '0;
+            held_head_q <= '0;
+            held_count_q <= '0;
             dram_error <= 1'b0;
           end else if (take && !fetch_ok) begin
             check_done <= 1'b1;
           end else if (take) begin
             state_q <= CK_STREAM;
             entry_q <= fetch_entry;
+            used_q <= used_beats(
+                Cfg, fetch_entry.info.ptype, fetch_entry.info.segment, fetch_entry.info.record_count
+            );
+            write_pos_q <= tail_q;
             issued_q <= '0;
             beat_q <= '0;
             record_q <= '0;
@@ -248,20 +338,33 @@ module ppl_rcv_check
             stopped_q <= 1'b1;
           end
           if ((stop || stopped_q) && !ar_valid_q && (flight_q == '0)) begin
-            state_q <= CK_IDLE;
+            state_q   <= CK_DRAIN;
+            stopped_q <= 1'b1;
           end else if (r_fire && last_beat) begin
             state_q <= CK_CRC;
           end
         end
 
         CK_CRC: begin
+          if (stop) begin
+            stopped_q <= 1'b1;
+          end
           if (crc_valid) begin
+            state_q <= CK_DRAIN;
+            crc_q   <= crc;
+          end
+        end
+
+        CK_DRAIN: begin
+          if (stop) begin
+            stopped_q <= 1'b1;
+          end
+          if (finish) begin
             state_q <= CK_IDLE;
-            check_done <= !stop;
-            check_pass <= pass;
-            if (pass && !stop) begin
-              full_q[write_bank_q] <= 1'b1;
-              write_bank_q <= !write_bank_q;
+            check_done <= !stop && !stopped_q;
+            check_pass <= pass && !stop && !stopped_q;
+            if (pass && !stop && !stopped_q) begin
+              tail_q <= tail_q + ring_pos_t'(used_q);
             end
           end
         end
@@ -272,8 +375,9 @@ module ppl_rcv_check
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == CK_CRC && crc_valid && pass) begin
-      info_q[write_bank_q] <= '{
+    if (finish && pass && !stop && !stopped_q) begin
+      info_q[held_tail] <= '{
+          base: tail_q,
           ptype: trailer_q.ptype[1:0],
           segment_valid: trailer_q.flags[ppl_pkg::TRAILER_FLAG_SEGMENT],
           segment: trailer_q.segment,
@@ -285,33 +389,15 @@ module ppl_rcv_check
     end
   end
 
-  // staging writes, one register behind the data beats
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_wr_en <= 1'b0;
-    end else begin
-      stage_wr_en <= r_fire;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (r_fire) begin
-      stage_wr_bank <= write_bank_q;
-      stage_wr_addr <= beat_q;
-      stage_wr_data <= r_data;
-    end
-  end
-
-  assign page_valid = full_q[read_bank_q];
-  assign page_bank = read_bank_q;
-  assign page = info_q[read_bank_q];
-  assign quiet = (state_q == CK_IDLE) && !ar_valid_q && (flight_q == '0);
+  assign page_valid = held_count_q != '0;
+  assign page = info_q[held_head_q];
+  assign quiet = (state_q == CK_IDLE) && !ar_valid_q && (flight_q == '0) && !write_valid;
 
   // verilog_format: off
-  a_take_free_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> !full_q[write_bank_q]);
-  a_page_done_full :
-  assert property (@(posedge clk) disable iff (!rst_n) page_done && !stop |-> full_q[read_bank_q]);
+  a_take_room :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> 32'(held_count_q) < PAGES_HELD);
+  a_page_done_held :
+  assert property (@(posedge clk) disable iff (!rst_n) page_done && !stop |-> held_count_q != '0);
   a_beats_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> flight_q != '0);
   a_burst_end :
@@ -320,6 +406,14 @@ module ppl_rcv_check
   assert property (@(posedge clk) disable iff (!rst_n) check_done |-> $past(fetch_valid));
   a_crc_after_stream :
   assert property (@(posedge clk) disable iff (!rst_n) crc_valid |-> state_q == CK_CRC);
+  a_ring_holds_pages :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_q - live_pos <= RING_BEATS);
+  a_stored_beat_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_fire && store_beat |-> write_pos_q + 1'b1 - live_pos <= RING_BEATS);
+  a_write_beside_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_wr_en && stage_rd_en |-> stage_wr_bank != stage_rd_bank);
   // verilog_format: on
 
 endmodule

@@ -112,8 +112,14 @@ package ppl_rcv_pkg;
     probe_info_t info;
   } fetch_entry_t;
 
+  // the two staging banks as one ring of beats, with a lap bit
+  localparam int unsigned RING_W = PAGE_BEAT_W + 2;
+
+  typedef logic [RING_W-1:0] ring_pos_t;
+
   // a checked page, as the apply stage needs it
   typedef struct packed {
+    ring_pos_t base;
     logic [1:0] ptype;
     logic segment_valid;
     logic [31:0] segment;
@@ -165,6 +171,24 @@ package ppl_rcv_pkg;
 
   function automatic int unsigned summary_beats(ppl_pkg::ppl_cfg_t cfg);
     return (cfg.superblocks + SUMMARY_PER_BEAT - 1) / SUMMARY_PER_BEAT;
+  endfunction
+
+  // beats of a page that the apply stage reads: segment, records, summary or commit record
+  function automatic logic [PAGE_BEAT_W:0] used_beats(ppl_pkg::ppl_cfg_t cfg, logic [1:0] ptype,
+                                                      logic segment,
+                                                      logic [RECORD_COUNT_W-1:0] record_count);
+    logic [RECORD_COUNT_W:0] beats;
+    beats = ({1'b0, record_count} + 1'b1) >> 1;
+    if (segment) begin
+      beats = beats + (RECORD_COUNT_W + 1)'(segment_beats(cfg));
+    end
+    if (ptype == 2'(ppl_pkg::PG_SUMMARY)) begin
+      beats = (RECORD_COUNT_W + 1)'(summary_beats(cfg));
+    end else if (ptype == 2'(ppl_pkg::PG_COMMIT)) begin
+      beats = (RECORD_COUNT_W + 1)'(1);
+    end
+    return (beats > (RECORD_COUNT_W + 1)'(PAGE_BEATS)) ? (PAGE_BEAT_W + 1)'(PAGE_BEATS) :
+        (PAGE_BEAT_W + 1)'(beats);
   endfunction
 
   // anchor body, then two mask sets of the log superblocks, each followed by its crc
