@@ -692,13 +692,22 @@ module ppl_rcv_apply
 
   assign page_done = state_q == AP_FINISH;
 
-  // beats of the page below the reads still to come are free for the next pages
+  // Beats of the page below the reads still to come are free for the next pages. The position
+  // is registered, and one cycle old it can only be lower, which the check takes as less room.
   beat_count_t read_done;
 
   assign read_done = (copy_read_q != copy_beats_q) ? copy_read_q : read_q;
-  assign hold_valid = state_q != AP_IDLE;
-  assign hold_pos = base_q + ((state_q == AP_FINISH) ? ring_pos_t'(body_end_q) :
-      (state_q == AP_BODY) ? ring_pos_t'(read_done) : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid <= 1'b0;
+      hold_pos   <= '0;
+    end else begin
+      hold_valid <= state_q != AP_IDLE;
+      hold_pos   <= base_q + ((state_q == AP_FINISH) ? ring_pos_t'(body_end_q) :
+          (state_q == AP_BODY) ? ring_pos_t'(read_done) : '0);
+    end
+  end
   assign summary_counts = last_commit_q && (commit_q.summary_written != '0) && summary_seen_q &&
       (commit_q.summary_page_no == summary_page_q) && (commit_mount_q == summary_mount_q);
   assign dram_error = b_error_q;
