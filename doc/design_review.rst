@@ -137,8 +137,9 @@ fixed plan.
        per cycle
      - major
      - Each page is read once into the staging SRAM while its CRC is checked
-       and applied from there, double-buffered, with at least eight page
-       reads in flight. Replay writes free their hazard entries at issue
+       and applied from there, with at least eight page reads in flight.
+       The SRAM's two banks form one ring, so later pages are checked while
+       a page is applied. Replay writes free their hazard entries at issue
      - ``rcv_mount`` (replay rate with a segment in every page, 0.96
        deltas per cycle). ``top_replay_rate_segments`` (the same at the
        top level, ``make replay_rate``)
