@@ -223,6 +223,7 @@ module ppl_rcv_check
   logic trailer_ok;
   logic pass;
   logic finish;
+  logic accept;
 
   assign trailer_ok = (trailer_q.magic == ppl_pkg::PAGE_MAGIC) &&
       (trailer_q.version == PAGE_VERSION) && (trailer_q.ptype[7:2] == '0) &&
@@ -236,6 +237,7 @@ module ppl_rcv_check
 
   // a page is handed on once its last stored beat is in the SRAM
   assign finish = (state_q == CK_DRAIN) && !write_valid;
+  assign accept = finish && pass && !stop && !stopped_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -295,7 +297,7 @@ module ppl_rcv_check
         end
       end
 
-      held_count_q <= held_count_q + HELD_COUNT_W'(finish && pass && !stop) -
+      held_count_q <= held_count_q + HELD_COUNT_W'(accept) -
           HELD_COUNT_W'(page_done && (held_count_q != '0));
       if (page_done && (held_count_q != '0)) begin
         held_head_q <= held_head_q + 1'b1;
@@ -362,8 +364,8 @@ module ppl_rcv_check
           if (finish) begin
             state_q <= CK_IDLE;
             check_done <= !stop && !stopped_q;
-            check_pass <= pass && !stop && !stopped_q;
-            if (pass && !stop && !stopped_q) begin
+            check_pass <= accept;
+            if (accept) begin
               tail_q <= tail_q + ring_pos_t'(used_q);
             end
           end
@@ -375,7 +377,7 @@ module ppl_rcv_check
   end
 
   always_ff @(posedge clk) begin
-    if (finish && pass && !stop && !stopped_q) begin
+    if (accept) begin
       info_q[held_tail] <= '{
           base: tail_q,
           ptype: trailer_q.ptype[1:0],
