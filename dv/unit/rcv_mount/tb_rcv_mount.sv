@@ -1032,6 +1032,7 @@ module tb_rcv_mount;
   logic written_q;
   map_req_t rq_q[$];
   logic rq_ready_q;
+  int map_ready_percent;
   logic rsp_valid_q;
   map_rsp_t rsp_q;
   int map_issued;
@@ -1221,7 +1222,7 @@ module tb_rcv_mount;
           if (map_ops.size() > map_inflight_peak) map_inflight_peak = map_ops.size();
         end
       end
-      rq_ready_q <= rq_q.size() < 3;
+      rq_ready_q <= (rq_q.size() < 3) && ($urandom_range(0, 99) < map_ready_percent);
       // write data slot of the next cycle: the copies and the map take turns
       begin
         int waiting;
@@ -1620,6 +1621,7 @@ module tb_rcv_mount;
     int bad_seq_at;
     bit start_first;
     bit stale_ahead;
+    int map_ready_percent;
   } knobs_t;
 
   function automatic void clear_flash();
@@ -1650,6 +1652,7 @@ module tb_rcv_mount;
     k.bad_seq_at = -1;
     k.start_first = 0;
     k.stale_ahead = 0;
+    k.map_ready_percent = 100;
     k.pages = 12;
     k.records_min = 20;
     k.records_max = 200;
@@ -1973,6 +1976,7 @@ module tb_rcv_mount;
     int start_cycle;
     reset_all(3);
     setup_models(fast);
+    map_ready_percent = k.map_ready_percent;
     make_history(k);
     expect_true(ref_accepted.size() > 0, "scenario without a recoverable log");
     pulse_mount();
@@ -1985,6 +1989,7 @@ module tb_rcv_mount;
     $display("tb_rcv_mount: %s passed in %0d cycles, %0d pages, %0d records, end at page %0d%s",
              name, cycle - start_cycle, rcv_pages, rcv_records, ref_end_page,
              ref_summary_counts ? ", counts from the summary" : "");
+    map_ready_percent = 100;
   endtask
 
   // scenarios
@@ -2026,6 +2031,15 @@ module tb_rcv_mount;
     k.start_first = 1;
     k.stale_ahead = 1;
     run_mount("pages of the last pass ahead", k, 0);
+    // long pages among short ones, applied slower than they are checked, so that checked pages
+    // wait in the staging ring and later checks reuse the beats already applied
+    default_knobs(k);
+    k.pages = 16;
+    k.records_min = 1;
+    k.records_max = RECORDS_SEG;
+    k.seg_every = 2;
+    k.map_ready_percent = 25;
+    run_mount("checks ahead of a slow apply", k, 0);
   endtask
 
   task automatic test_torn();
@@ -2341,6 +2355,7 @@ module tb_rcv_mount;
     map_base = '0;
     stage_base = '0;
     ready_percent = 100;
+    map_ready_percent = 100;
     dram_latency_min = 1;
     dram_latency_max = 2;
     flash_latency_min = 10;
