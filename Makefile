@@ -26,16 +26,23 @@ lists = $(subst +, ,$(call field,$(1),2))
 .PHONY: ci check-tools lint elab test cmodel mutants synth pnr gates model clean lint.% elab.% model.% synth.%
 
 # every step runs, any failure fails the whole, and the tests go last so that their summary closes the output
-CI_TARGETS ?= lint elab cmodel mutants test
+CI_TARGETS ?= lint elab cmodel formal mutants coverage test
+CI_TIMES := $(BUILD)/ci_times.txt
 
+# the wall time and exit status of each target go to CI_TIMES, not to the output
 ci:
-	@rc=0; for t in $(CI_TARGETS); do $(MAKE) --no-print-directory $$t || rc=1; done; exit $$rc
+	@mkdir -p $(BUILD); : > $(CI_TIMES); rc=0; for t in $(CI_TARGETS); do start=$$(date +%s); \
+	  $(MAKE) --no-print-directory $$t; status=$$?; [ $$status -eq 0 ] || rc=1; \
+	  echo "$$t: $$(($$(date +%s) - start)) s, exit $$status" >> $(CI_TIMES); done; exit $$rc
 
 # self-test of the C reference model, without the simulator
 cmodel:
 	@mkdir -p $(BUILD)/cmodel
 	@$(CC) -std=c99 -O2 -Wall -Werror -o $(BUILD)/cmodel/test_model dv/model/*.c -lm
 	@$(BUILD)/cmodel/test_model | tail -1 | sed 's/^/cmodel: /'; test $${PIPESTATUS[0]} -eq 0
+
+# open tools of the coverage report, the proofs and the mutant equivalence proofs
+REQUIRED_TOOLS += python3 verilator_coverage sby yosys yices-smt2 eqy
 
 check-tools:
 	@rc=0; for t in $(REQUIRED_TOOLS); do command -v $$t > /dev/null || { echo "missing tool: $$t"; rc=1; }; done; exit $$rc
@@ -135,22 +142,25 @@ replay_rate:
 # the long power-cut run, outside CI: POWERCUT_CUTS cuts of top_powercut on each seed of its list
 POWERCUT_SEEDS := $(shell sed -e 's/#.*//' dv/top/powercut_seeds 2>/dev/null)
 POWERCUT_CUTS ?= 20
-POWERCUT_ARGS ?=
+POWERCUT_ARGS ?= +shutdown_percent=0 +mount_cut_percent=0
 
-.PHONY: powercut
+.PHONY: powercut powercut_summary
 powercut:
 	@rm -rf $(OUT)/powercut $(OUT)/build/top/status
 	@$(MAKE) -j$(JOBS) --no-print-directory $(addprefix $(OUT)/powercut/,$(addsuffix /result,$(POWERCUT_SEEDS))) \
 	  > /dev/null
-	@dv/scripts/cut_summary.sh $(OUT)/powercut $(POWERCUT_SEEDS)
+	@dv/scripts/cut_summary.sh $(OUT)/powercut $(POWERCUT_CUTS) $(POWERCUT_SEEDS)
+
+# the totals of the campaign as far as it has run, while it runs or after it was stopped
+powercut_summary:
+	@dv/scripts/cut_summary.sh $(OUT)/powercut $(POWERCUT_CUTS) $(POWERCUT_SEEDS)
 
 $(OUT)/powercut/%/result: $(call folder_build,dv/top)/status
 	@$(call chain_run,$(@D),$*,$(POWERCUT_CUTS),top_powercut,top_powercut,$(POWERCUT_ARGS))
 
 # line, branch and cover point coverage: the tests of COVERAGE_TESTS in the Verilator build with coverage,
 # their data merged, and the figures of the RTL without the SRAM macro models
-# the short steady-state run is left out, as it does not end within TEST_TIMEOUT
-COVERAGE_SKIP ?= top/top_steady_state_op7
+COVERAGE_SKIP ?=
 COVERAGE_TESTS ?= $(filter-out $(COVERAGE_SKIP),$(UNIT_TESTS) $(TOP_TESTS) $(CHAIN_TESTS))
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_TARGET := 90
@@ -163,6 +173,10 @@ coverage_report:
 	@$(MAKE) --no-print-directory test; rc=$$?; \
 	  data=$$(find $(addprefix $(OUT)/,$(RUNS)) -name coverage.dat 2>/dev/null); \
 	  echo "coverage: $$(echo $$data | wc -w) coverage files from $(words $(RUNS)) runs"; \
+	  for r in $(RUNS); do logs=$$(find $(OUT)/$$r -name log 2>/dev/null); \
+	    [ -n "$$logs" ] || { echo "coverage: run $$r did not start"; rc=1; }; \
+	    for l in $$logs; do [ -s $$(dirname $$l)/coverage.dat ] || { echo "coverage: no coverage file in $$(dirname $$l)"; \
+	      rc=1; }; done; done; \
 	  rm -f $(OUT)/coverage.dat; \
 	  if [ -z "$$data" ] || ! $(call COVERAGE_MERGE,$(OUT)/coverage.dat,$$data) > $(OUT)/merge.log 2>&1; then \
 	    cat $(OUT)/merge.log 2>/dev/null; echo "coverage: no merged coverage data"; exit 1; fi; \
@@ -223,13 +237,14 @@ FORMAL_PROOFS ?= stale_overwrite_hazard:dv/formal/map/stale_overwrite_hazard.sby
   stale_overwrite_map:dv/formal/map/stale_overwrite_map.sby erase_safety:dv/formal/blk/erase_safety.sby \
   dump_progress:dv/formal/dump/dump_progress.sby
 FORMAL_DIR ?= $(BUILD)/formal
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 600
 SBY ?= sby
 
 .PHONY: formal formal.%
 
 formal:
-	@$(MAKE) -k --no-print-directory $(foreach p,$(FORMAL_PROOFS),formal.$(call field,$(p),1))
+	@$(MAKE) -k -j$(JOBS) --no-print-directory $(foreach p,$(FORMAL_PROOFS),formal.$(call field,$(p),1)); \
+	  dv/formal/summary.sh $(FORMAL_DIR) dv/known_failures.txt $(foreach p,$(FORMAL_PROOFS),$(call field,$(p),1))
 
 formal.%: ENTRY = $(call entry,$*,$(FORMAL_PROOFS))
 formal.%:

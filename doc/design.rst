@@ -295,11 +295,10 @@ top-level ports are in :doc:`interface`.
      - out, push
      - ``ppl_nrg``
      - Slots leaving or returning to the buffered term of a stream
-   * - ``gcx_valid``, ``gcx_gc_slot``, ``gcx_last``
+   * - ``gcx_valid``, ``gcx_gc_slot``
      - out, push
      - ``ppl_gc``
-     - GC unit let go in a dump and never programmed, ``gcx_last`` on the
-       last unit of its stripe
+     - GC unit let go in a dump and never programmed
    * - ``nrg_gc_drop_valid``
      - out, push
      - ``ppl_nrg``
@@ -809,7 +808,7 @@ No GC stripe is handed to the scheduler in dump mode. A GC group still closes
 when its last unit arrives, and every GC stripe that has not reached the
 scheduler (closed, placed, or failed and waiting to be placed again) is let go
 instead. Each of its units goes back to ``ppl_gc`` on ``gcx_valid``, one per
-cycle, the last one with ``gcx_last``, and a placed stripe gives back its
+cycle, and a placed stripe gives back its
 pending count as a failed program does. Unless the stripe's program failed
 before, its admitted cost is still in the debt, and ``nrg_gc_drop_valid``
 takes it out. The data stays at the victim's PPA,
@@ -833,13 +832,25 @@ registers the releases it takes, and a stripe takes its unit address base
 release decision nor a base register reaches a RAM pin or the request port in
 the same cycle.
 
+A write address drives the lane mask of every macro of its table, so it comes
+from a register or from early decisions only. The control halves and the
+durable old entries are written a cycle after their update from the update's
+register, and the newest two writes of each table are forwarded to its reads.
+The stream, LPA and GC LPA tables take their writes from the ports through a
+register, and an install's stream read forwards the write of the cycle before.
+Each bank of the release queue keeps its write row in a register. The link
+write address follows the tail push alone, and a popped slot holds the stripe
+unit write port even when it turns out superseded, so GC units are written
+only in a cycle in which no popped slot returns.
+
 Block manager
 -------------
 
 The table holds per superblock the state, mode, stream, erase count, close
 sequence, release sequence and bad-die mask in one RAM, read and written by
 one pipeline that takes one operation per cycle from its requesters in round
-robin. The superblock states are those of the summary entry. Reserved
+robin. The granted operation is registered before the RAM is read, and the
+entry written by the operation ahead is forwarded to the one behind it. The superblock states are those of the summary entry. Reserved
 superblocks are superblock 0 (anchors), the log superblocks and one erased
 dump superblock.
 
@@ -858,7 +869,13 @@ dump superblock.
    * - ``ppl_blk_bank``
      - Counts, pending count and write pointer of one open superblock
    * - ``ppl_blk_open``
-     - Two banks per stream, placement, open and close
+     - Two banks per stream and placement
+   * - ``ppl_blk_open_engine``
+     - Opening of a stream's next superblock or of the dump superblock,
+       with its table entry and log record
+   * - ``ppl_blk_close_engine``
+     - Closed records, count merge of a drained bank and release of an
+       empty one
    * - ``ppl_blk_release``
      - Release queue, release at the durable sequence, read drain
    * - ``ppl_blk_pools``
@@ -926,7 +943,8 @@ Sweep and victims
 ~~~~~~~~~~~~~~~~~
 
 A sweep read returns the table entry of one superblock with its valid count,
-which counts every delta numbered before the read was taken. Reads are
+which counts every delta that reached the block manager up to the cycle after
+the read was taken. Reads are
 answered in order and share the table pipeline with the other requesters.
 While a pass runs, the victim keeps its place at the head of the release
 queue, so a victim that empties in its pass is released only after the pass
