@@ -1173,7 +1173,9 @@ goes bad inside a pass of the log reaches the anchor only with the next erase
 of its superblock, so recovery still reads the pages written on it before it
 failed. In the rows after, recovery counts one position more than the writer
 used, which the window absorbs. A new anchor is written when the writer enters a
-superblock whose mask has changed.
+superblock whose mask has changed. No anchor is started while a dump runs, so
+a superblock that a dump enters keeps the walk mask of the pass before until
+the writer enters it again after its next erase (section Mount, step 6).
 
 A second set of masks in the anchor names every die the writer knows to be
 bad, which is what the writer skips. It grows with failed log pages, block
@@ -1473,9 +1475,14 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
 6. New mount. The mount number becomes one more than the highest mount
    number seen in the anchor and in every trailer read. The log continues at
    the first position after the last programmed position of the final window,
-   searched down from ``W + 1`` positions after the page accepted last, and
-   skipping dies that the anchor's walk or known-bad masks, a replayed record
-   or a summary marks bad.
+   searched down from ``W + 1`` positions after the page accepted last once
+   every page is applied. The search and the continuation both skip dies that
+   the anchor's walk or known-bad masks, a replayed record or a summary marks
+   bad in that log superblock. Such a die is not erased with its superblock,
+   so it can still hold pages of an earlier pass above the log end. The walk
+   masks do not always name it, because no anchor is started during a dump,
+   and a dump that enters a superblock leaves the newest anchor with the walk
+   mask of the pass before.
    Only superblocks in which a page numbered from the replay start on was
    found count, because a superblock ahead of the writer can still hold pages
    of the pass before the replay start until it is erased, and the writer

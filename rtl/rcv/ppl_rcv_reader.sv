@@ -200,6 +200,10 @@ module ppl_rcv_reader
   logic [LOG_INDEX_W-1:0] probe_sb_q[TABLE];
   logic [LOG_SBS-1:0] entered_q;
 
+  // A die that a mask or record names bad in a log superblock is not erased with it, so it can
+  // hold pages of an earlier pass above the log end. The end search skips it, as the writer does.
+  logic [ppl_pkg::DIE_W-1:0] probe_die_q[TABLE];
+
   assign wrapped = left_start_q && (walk_q.index == start_index_q);
 
   // page fetch issue: all units into a staging slot
@@ -595,15 +599,17 @@ module ppl_rcv_reader
   ) : floor_seq;
   assign last_index = table_index(last_seq_q);
   assign last_found = done_q[last_index] && programmed_q[last_index] &&
-      entered_q[probe_sb_q[last_index]];
-  assign last_stop = last_found || (last_seq_q == last_low);
+      entered_q[probe_sb_q[last_index]] &&
+      !resume_bad[probe_sb_q[last_index]][probe_die_q[last_index]];
+  assign last_stop = applied && (last_found || (last_seq_q == last_low));
   assign end_index = LOG_INDEX_W'(end_pos_q.sb - LOG_FIRST);
   assign end_pos_good = !resume_bad[end_index][end_pos_q.die];
 
-  // superblock of each probed position, read only for positions whose probe is done
+  // superblock and die of each probed position, read only for positions whose probe is done
   always_ff @(posedge clk) begin
     if (probe_take) begin
-      probe_sb_q[table_index(next_seq_q)] <= walk_q.index;
+      probe_sb_q[table_index(next_seq_q)]  <= walk_q.index;
+      probe_die_q[table_index(next_seq_q)] <= walk_q.die;
     end
   end
 
@@ -810,11 +816,12 @@ module ppl_rcv_reader
             end
           end
 
-          // positions are read back from the top of the final window until one was programmed
+          // positions are read back from the top of the final window until one was programmed,
+          // once every page is applied and the bad dies are known
           RD_LAST: begin
             if (last_stop) begin
               state_q <= RD_POSITION;
-            end else begin
+            end else if (applied) begin
               last_seq_q <= last_seq_q - 1'b1;
             end
           end

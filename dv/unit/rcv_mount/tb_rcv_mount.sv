@@ -289,8 +289,12 @@ module tb_rcv_mount;
   mask_t known_mask[LOG_SBS];
   localparam int KNOWN_AT = 64 + 8 * LOG_SBS + 4;
 
+  // dies the writer of the history skips although the anchor's walk masks do not name them
+  mask_t skip_mask[LOG_SBS];
+  bit history_skip;
+
   function automatic bit wgood(wpos_t p);
-    return !log_mask[p.index][p.die];
+    return !log_mask[p.index][p.die] && !(history_skip && skip_mask[p.index][p.die]);
   endfunction
 
   function automatic wpos_t wnext(wpos_t p);
@@ -714,6 +718,9 @@ module tb_rcv_mount;
   wpos_t rwalk[$];
   int ref_accepted[$];
   int ref_end_page;
+  int ref_last_chosen;
+  int ref_wrap_at;
+  bit ref_entered[LOG_SBS];
   wpos_t ref_cont;
   seq_t ref_next_seq;
   int ref_mount;
@@ -780,7 +787,6 @@ module tb_rcv_mount;
     int prev_mount;
     bit first;
     bit rejected[int];
-    int last_top;
     int wrap_at;
     bit left_start;
     bit entered[LOG_SBS];
@@ -844,15 +850,9 @@ module tb_rcv_mount;
       trailer_t t;
       if (trailer_of(wkey(rwalk[s]), t) && t.page_no >= start_page_no) entered[rwalk[s].index] = 1;
     end
-    // the log continues after the last programmed position of the final window
-    last_top = prev;
-    for (int s = prev + WINDOW + 1; s >= prev - WINDOW && s >= 0; s--) begin
-      if (s < wrap_at && entered[rwalk[s].index] && programmed(wkey(rwalk[s]))) begin
-        last_top = s;
-        break;
-      end
-    end
-    ref_cont  = rwalk[last_top+1];
+    ref_last_chosen = prev;
+    ref_wrap_at = wrap_at;
+    ref_entered = entered;
     // mount numbers: the anchor, and every trailer up to the end of the final window
     ref_mount = anchor_expect.mount;
     for (int s = 0; s <= prev + WINDOW + 2; s++) begin
@@ -870,6 +870,7 @@ module tb_rcv_mount;
     bit last_commit;
     commit_rec_t commit;
     int commit_mount;
+    int last_top;
     foreach (ref_map[l]) ref_map[l] = 32'hFFFF_FFFF;
     ref_ops.delete();
     ref_records = 0;
@@ -955,8 +956,19 @@ module tb_rcv_mount;
         if (!ref_map[l][31] && int'(ref_map[l][30:21]) < SBS) ref_counts[ref_map[l][30:21]]++;
       end
     end
-    // the continuation skips dies marked bad since the anchor
+    // the log continues after the last programmed position of the final window on a die that no
+    // mask or record names bad, and skips those dies
     for (int s = 0; s < LOG_SBS; s++) ref_log_bad[s] |= log_mask[s] | known_mask[s];
+    last_top = ref_last_chosen;
+    for (int s = ref_last_chosen + WINDOW + 1; s >= ref_last_chosen - WINDOW && s >= 0; s--) begin
+      if (s < ref_wrap_at && ref_entered[rwalk[s].index] && programmed(
+              wkey(rwalk[s])
+          ) && !ref_log_bad[rwalk[s].index][rwalk[s].die]) begin
+        last_top = s;
+        break;
+      end
+    end
+    ref_cont = rwalk[last_top+1];
     while (ref_log_bad[ref_cont.index][ref_cont.die]) begin
       ref_cont.die++;
       if (ref_cont.die == DIES) begin
@@ -1621,6 +1633,7 @@ module tb_rcv_mount;
     int bad_seq_at;
     bit start_first;
     bit stale_ahead;
+    bit stale_known;
     int map_ready_percent;
   } knobs_t;
 
@@ -1652,6 +1665,7 @@ module tb_rcv_mount;
     k.bad_seq_at = -1;
     k.start_first = 0;
     k.stale_ahead = 0;
+    k.stale_known = 0;
     k.map_ready_percent = 100;
     k.pages = 12;
     k.records_min = 20;
@@ -1676,12 +1690,23 @@ module tb_rcv_mount;
       if (k.known_dies) begin
         repeat (3) known_mask[s][$urandom_range(0, DIES-1)] = 1'b1;
       end
+      // a die that went bad in the pass before, which the writer skipped since the erase
+      skip_mask[s] = '0;
+      if (k.stale_known) begin
+        int die;
+        die = $urandom_range(0, DIES - 1);
+        if (log_mask[s][die]) die = (die + 1) % DIES;
+        skip_mask[s][die]  = 1'b1;
+        known_mask[s][die] = 1'b1;
+      end
     end
+    history_skip = k.stale_known;
     // the map before the replay start holds data, which only the segments bring back
     foreach (wmap[l]) wmap[l] = ($urandom_range(0, 1) == 0) ? random_ppa() : 32'hFFFF_FFFF;
-    write_mount = $urandom_range(2, 40);
+    write_mount  = $urandom_range(2, 40);
     anchor_mount = $urandom_range(1, write_mount);
     page_no_next = $urandom_range(0, 100000);
+    if (k.stale_known) page_no_next += 10000;
     next_seq = 64'($urandom_range(1, 1 << 20)) + 64'h1_0000_0000;
     events_percent = k.events;
     recent_window = k.recent_window;
@@ -1767,6 +1792,34 @@ module tb_rcv_mount;
         place(wkey(q), img, 1'b0, 1'b0);
         q = wnext(q);
         n++;
+      end
+    end
+    // that die still holds the pages of the pass before, at every row, as it was not erased
+    history_skip = 0;
+    if (k.stale_known) begin
+      int n;
+      n = 0;
+      for (int s = 0; s < LOG_SBS; s++) begin
+        for (int row = 0; row < SLC; row++) begin
+          for (int die = 0; die < DIES; die++) begin
+            int key;
+            page_desc_t d;
+            beat_t img[];
+            key = fkey(LOG_FIRST + s, row, die);
+            if (!skip_mask[s][die] || programmed(key)) continue;
+            d.commit = '0;
+            d.ptype = 1;
+            d.page_no = start_page_no - 5000 + n;
+            d.mount = anchor_mount;
+            d.first_seq = 64'(n + 1);
+            d.segment = -1;
+            d.last_of_dump = 1'b0;
+            d.recs.delete();
+            build_page(d, img);
+            place(key, img, 1'b0, 1'b0);
+            n++;
+          end
+        end
       end
     end
     // a later mount: the log went on after a recovery that ended at the torn page, or after a dump
@@ -2031,6 +2084,16 @@ module tb_rcv_mount;
     k.start_first = 1;
     k.stale_ahead = 1;
     run_mount("pages of the last pass ahead", k, 0);
+    // the continuation superblock keeps pages of the pass before on a die that went bad in it,
+    // above the log end, and the anchor's walk masks predate that superblock's erase
+    default_knobs(k);
+    k.pages = 2 * DIES;
+    k.records_min = 1;
+    k.records_max = 8;
+    k.seg_every = 0;
+    k.start_first = 1;
+    k.stale_known = 1;
+    run_mount("pages of the last pass on a bad die above the end", k, 0);
     // long pages among short ones, applied slower than they are checked, so that checked pages
     // wait in the staging ring and later checks reuse the beats already applied
     default_knobs(k);
