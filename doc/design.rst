@@ -1173,7 +1173,9 @@ goes bad inside a pass of the log reaches the anchor only with the next erase
 of its superblock, so recovery still reads the pages written on it before it
 failed. In the rows after, recovery counts one position more than the writer
 used, which the window absorbs. A new anchor is written when the writer enters a
-superblock whose mask has changed.
+superblock whose mask has changed. No anchor is started while a dump runs, so
+a superblock that a dump enters keeps the walk mask of the pass before until
+the writer enters it again after its next erase (section Mount, step 6).
 
 A second set of masks in the anchor names every die the writer knows to be
 bad, which is what the writer skips. It grows with failed log pages, block
@@ -1433,15 +1435,22 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
    mount number is below that of the page chosen before it. Each chosen page
    is read whole into one of 24 fetch slots of staging, with at least eight
    such reads in flight on different channels, and streamed once from there
-   into one bank of the staging SRAM while its CRC-32C is computed. The check
-   also compares the streamed trailer with the probed one, requires each
-   record's ``seq_low`` to follow ``first_seq`` and the record count to fit
-   the page. A page that fails is rejected, and the choice is made again from
-   the page accepted last. Checked pages are applied from the other bank, one
-   while the next is checked. A segment is copied into the map with
-   full-strobe bursts, a map delta with an LPA in range becomes a
-   ``MOP_REPLAY`` of its new entry, and block events and summary entries go
-   to the block manager in log order.
+   while its CRC-32C is computed. The check also compares the streamed trailer
+   with the probed one, requires each record's ``seq_low`` to follow
+   ``first_seq`` and the record count to fit the page. A page that fails is
+   rejected, and the choice is made again from the page accepted last. The
+   beats that the apply stage reads (segment and records, the summary entries
+   or the commit record) are stored in the staging SRAM, whose two banks form
+   one ring of 4,096 beats. Each checked page follows the one checked before
+   it in the ring, and up to four checked pages wait there in log order. A
+   burst of the check is issued only when the beats it stores are free, that
+   is, when the apply stage has read them from the page that held them. Later
+   pages are therefore checked while a long page is applied, and a short page
+   needs almost no room. A bank takes one access per cycle, so the check's
+   writes wait in a four-beat queue while the apply stage reads the same bank.
+   A segment is copied into the map with full-strobe bursts, a map delta with
+   an LPA in range becomes a ``MOP_REPLAY`` of its new entry, and block events
+   and summary entries go to the block manager in log order.
 3. Log end. The log ends at the first page number that the window cannot
    supply. A torn page and every record after it are discarded, while a
    rewritten page is still found. The durable sequence is the last record
@@ -1466,9 +1475,14 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
 6. New mount. The mount number becomes one more than the highest mount
    number seen in the anchor and in every trailer read. The log continues at
    the first position after the last programmed position of the final window,
-   searched down from ``W + 1`` positions after the page accepted last, and
-   skipping dies that the anchor's walk or known-bad masks, a replayed record
-   or a summary marks bad.
+   searched down from ``W + 1`` positions after the page accepted last once
+   every page is applied. The search and the continuation both skip dies that
+   the anchor's walk or known-bad masks, a replayed record or a summary marks
+   bad in that log superblock. Such a die is not erased with its superblock,
+   so it can still hold pages of an earlier pass above the log end. The walk
+   masks do not always name it, because no anchor is started during a dump,
+   and a dump that enters a superblock leaves the newest anchor with the walk
+   mask of the pass before.
    Only superblocks in which a page numbered from the replay start on was
    found count, because a superblock ahead of the writer can still hold pages
    of the pass before the replay start until it is erased, and the writer
