@@ -820,7 +820,10 @@ RAM wrapper. A table of 32 bits or less packs 2 to 16 words into one row
 (``ppl_wbuf_ram``), as many as fit in the 64 bits of a macro. A write enables
 its lane through the wrapper's lane mask, and a read selects the lane by the
 registered low address bits, so the read latency stays one cycle. In the
-production configuration this takes the unit from 231 macros to 73.
+production configuration this takes the unit from 231 macros to 73. A table
+deeper than 128 rows is built in banks of 128 rows, one macro deep, and each
+bank's lane mask is gated with its bank select, so that a lane bit drives one
+gate per bank rather than the mask pins of every macro.
 
 The event lane (installs, pins, commits, trims) and the unpin lane (unpins and
 queue pops) each own one half of a slot's control word and write only that
