@@ -548,8 +548,10 @@ Targets
      - ``synth``, ``pnr``
      - ``ppl_map`` routed with no violation, setup and hold slack of 386
        and 46 ps at the slow corner and 1,157 and 9 ps at the fast one, and
-       proved equal to its RTL. ``ppl_wbuf`` does not route (21,749 router
-       violations left). Other units are synthesized only
+       proved equal to its RTL. ``ppl_wbuf`` routed with no violation,
+       setup and hold slack of 516 and 56 ps at the slow corner and 571 and
+       13 ps at the fast one, and proved equal to its RTL. Other units are
+       synthesized only
    * - Map operations in flight
      - 64
      - ``map``
