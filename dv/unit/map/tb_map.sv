@@ -219,7 +219,10 @@ module tb_map;
   always @(posedge clk) begin
     if (rst_n && replay_written) begin
       replay_writes_seen++;
-      if (!(dram_rsp.b_valid && dram_req.b_ready)) fail("replay write reported without a write response");
+      // after the fatal a dropped replay is reported without a write
+      if (!(dram_rsp.b_valid && dram_req.b_ready) && !fatal) begin
+        fail("replay write reported without a write response");
+      end
     end
   end
 
@@ -1459,8 +1462,11 @@ module tb_map;
     repeat (4 * LATENCY) @(posedge clk);
     // every replay write reports its response once, and nothing else does
     if (replays_sent - sent_before != 300 || replay_writes_seen - seen_before != 300) begin
-      fail($sformatf("%0d replays sent, %0d replay write responses reported", replays_sent - sent_before,
-                     replay_writes_seen - seen_before));
+      fail($sformatf(
+           "%0d replays sent, %0d replay write responses reported",
+           replays_sent - sent_before,
+           replay_writes_seen - seen_before
+           ));
     end
     // nothing reads the map while replay runs, so the reads come after it
     for (int i = 0; i < 100; i++) push_read(window_lpa());
@@ -1629,8 +1635,10 @@ module tb_map;
         if (!intake_idle) busy_cycles++;
       end
       if (busy_cycles != 0) begin
-        fail($sformatf("intake busy in %0d of 1000 cycles late in a dump with only refused descriptors arriving",
-                       busy_cycles));
+        fail($sformatf(
+             "intake busy in %0d of 1000 cycles late in a dump with refused descriptors only",
+             busy_cycles
+             ));
       end
     end
     gen_rate = 0;
@@ -1645,6 +1653,8 @@ module tb_map;
   // DRAM error response on a commit's read or write
   task automatic dram_error_test(err_mode_e mode);
     int unsigned start;
+    int unsigned sent_before;
+    int unsigned seen_before;
     phase = (mode == ERR_COMMIT_READ) ? "read error" : "write error";
     rough();
     p_media_error = 0;
@@ -1674,13 +1684,28 @@ module tb_map;
     wait_cycles(2000);
     if (!fatal) fail("no fatal after a DRAM error");
     gen_rate = 0;
+    // replays after the fatal are dropped, and each still reports once, so recovery's count meets
+    sent_before = replays_sent;
+    seen_before = replay_writes_seen;
+    replay_base = 11500;
+    for (int i = 0; i < 40; i++) generate_replay();
     drain(1'b0);
+    repeat (4 * LATENCY) @(posedge clk);
+    if (replays_sent - sent_before != 40 || replay_writes_seen - seen_before != 40) begin
+      fail($sformatf(
+           "%0d replays sent after the fatal, %0d reported",
+           replays_sent - sent_before,
+           replay_writes_seen - seen_before
+           ));
+    end
     if (model.dump_after_fatal == 0) fail("no dump commit ran after the fatal error");
     // a tag left in the map by an install reported as failed names a slot nobody will dump
     for (int unsigned l = 0; l < LPAS; l++) begin
-      if (entry_is_tag(dram[l]) && wb_install_failed[entry_slot(dram[l])]) begin
-        fail($sformatf("lpa %0d holds the tag of slot %0d, whose install was reported failed", l,
-                       entry_slot(dram[l])));
+      slot_t held_slot;
+      held_slot = entry_slot(dram[l]);
+      if (entry_is_tag(dram[l]) && wb_install_failed[held_slot]) begin
+        fail($sformatf(
+             "lpa %0d holds the tag of slot %0d, whose install was reported failed", l, held_slot));
       end
     end
     $display("  %0d ops retired by their own write after the fatal error",
