@@ -50,11 +50,11 @@ module ppl_map #(
     output delta_t delta,
     input  logic   delta_credit,
 
-    output logic [15:0] rd_lookup_count,
-    output logic [15:0] rd_queued_count,
+    output logic [ppl_map_pkg::RD_COUNT_W-1:0] rd_lookup_count,
+    output logic [ppl_map_pkg::RD_COUNT_W-1:0] rd_queued_count,
 
     output logic rec_drop_valid,
-    output logic [15:0] rec_drop_count,
+    output logic [ppl_map_pkg::DROP_COUNT_W-1:0] rec_drop_count,
     output logic read_skip_valid,
 
     output logic fatal,
@@ -350,18 +350,18 @@ module ppl_map #(
     dram_req = '0;
     dram_req.ar_valid = read_addr_valid;
     dram_req.ar.addr = {read_addr_head.beat, BEAT_SHIFT'(0)};
-    dram_req.ar.len = 8'd0;
+    dram_req.ar.len = '0;
     dram_req.ar.size = AXI_SIZE_32B;
     dram_req.ar.burst = AXI_BURST_INCR;
     dram_req.r_ready = active_q;
     dram_req.aw_valid = aw_valid;
     dram_req.aw.addr = {aw_beat, BEAT_SHIFT'(0)};
-    dram_req.aw.len = 8'd0;
+    dram_req.aw.len = '0;
     dram_req.aw.size = AXI_SIZE_32B;
     dram_req.aw.burst = AXI_BURST_INCR;
     dram_req.w_valid = w_valid;
     dram_req.w.data = {(AXI_DATA_W / ENTRY_W) {w_data.value}};
-    dram_req.w.strb = AXI_STRB_W'(4'hf) << {w_data.word, 2'b00};
+    dram_req.w.strb = AXI_STRB_W'({ENTRY_BYTES{1'b1}}) << {w_data.word, ENTRY_SHIFT'(0)};
     dram_req.w.last = 1'b1;
     dram_req.b_ready = active_q;
   end
@@ -437,8 +437,8 @@ module ppl_map #(
       if ((r_take && dram_rsp.r.resp != AXI_RESP_OKAY) || write_fault) begin
         fatal_q <= 1'b1;
       end
-      rd_lookup_count <= rd_lookup_count + 16'(frd_push);
-      rd_queued_count <= rd_queued_count + 16'(frd_queued);
+      rd_lookup_count <= rd_lookup_count + RD_COUNT_W'(frd_push);
+      rd_queued_count <= rd_queued_count + RD_COUNT_W'(frd_queued);
     end
   end
 
@@ -512,7 +512,7 @@ module ppl_map #(
   end
 
   // expected records not produced
-  assign rec_drop_count = 16'd1;
+  assign rec_drop_count = DROP_COUNT_W'(1);
   assign fatal = fatal_q;
   assign inflight_count = inflight_q;
 

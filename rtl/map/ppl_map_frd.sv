@@ -29,6 +29,9 @@ module ppl_map_frd #(
 );
 
   import ppl_pkg::*;
+  import ppl_map_pkg::UNIT_COUNT_W;
+
+  localparam int unsigned QUEUE_DEPTH = 2;
 
   typedef struct packed {
     fl_req_hdr_t  hdr;
@@ -50,7 +53,7 @@ module ppl_map_frd #(
     entry.hdr.block = in_ppa.sb;
     entry.hdr.page = in_ppa.page;
     entry.hdr.op_id = in_cmd_id;
-    entry.hdr.unit_count = 5'd1;
+    entry.hdr.unit_count = UNIT_COUNT_W'(1);
     entry.unit.addr = in_dest;
     entry.unit.unit = in_ppa.unit;
     entry.unit.spare_lpa = '0;
@@ -58,7 +61,7 @@ module ppl_map_frd #(
   end
 
   ppl_fifo #(
-      .DEPTH (2),
+      .DEPTH (QUEUE_DEPTH),
       .data_t(read_t)
   ) u_queue (
       .clk(clk),

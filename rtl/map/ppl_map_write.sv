@@ -18,7 +18,7 @@ module ppl_map_write #(
     input logic w_ready,
     output ppl_map_pkg::write_data_t w_data,
     input logic b_valid,
-    input logic [1:0] b_resp,
+    input logic [ppl_map_pkg::AXI_RESP_W-1:0] b_resp,
 
     output logic resp_valid,
     output logic resp_error,
