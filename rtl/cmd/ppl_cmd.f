@@ -1,3 +1,4 @@
+ppl_cmd_pkg.sv
 ppl_cmd_src.sv
 ppl_cmd_hazard.sv
 ppl_cmd_trim.sv

@@ -17,14 +17,14 @@ module ppl_cmd #(
     output logic [ppl_pkg::CPL_DATA_W-1:0] m_cpl_tdata,
 
     output logic adm_req_valid,
-    output logic [2:0] adm_req_kind,
-    output logic [15:0] adm_req_amount,
+    output logic [ppl_cmd_pkg::ADM_KIND_W-1:0] adm_req_kind,
+    output logic [ppl_cmd_pkg::ADM_AMOUNT_W-1:0] adm_req_amount,
     output logic [ppl_pkg::STREAM_W-1:0] adm_req_stream,
     input logic adm_gnt,
 
     input logic hold_blk,
     input logic hold_log,
-    input logic [15:0] trim_chunk,
+    input logic [ppl_cmd_pkg::CHUNK_W-1:0] trim_chunk,
 
     input logic cq_valid,
     output logic cq_ready,
@@ -77,6 +77,7 @@ module ppl_cmd #(
 );
 
   import ppl_pkg::*;
+  import ppl_cmd_pkg::*;
 
   // intake to completion
   logic credit_available;
@@ -89,11 +90,11 @@ module ppl_cmd #(
 
   // admission
   logic host_adm_valid;
-  logic [2:0] host_adm_kind;
-  logic [15:0] host_adm_amount;
+  logic [ADM_KIND_W-1:0] host_adm_kind;
+  logic [ADM_AMOUNT_W-1:0] host_adm_amount;
   logic host_adm_gnt;
   logic trim_adm_valid;
-  logic [15:0] trim_adm_amount;
+  logic [ADM_AMOUNT_W-1:0] trim_adm_amount;
   logic trim_adm_gnt;
 
   // host and trim sources

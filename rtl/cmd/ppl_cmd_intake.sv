@@ -27,8 +27,8 @@ module ppl_cmd_intake #(
     output cpl_t cpl,
 
     output logic adm_req_valid,
-    output logic [2:0] adm_req_kind,
-    output logic [15:0] adm_req_amount,
+    output logic [ppl_cmd_pkg::ADM_KIND_W-1:0] adm_req_kind,
+    output logic [ppl_cmd_pkg::ADM_AMOUNT_W-1:0] adm_req_amount,
     input logic adm_gnt,
 
     output logic wq_valid,
@@ -50,16 +50,17 @@ module ppl_cmd_intake #(
 );
 
   import ppl_pkg::*;
+  import ppl_cmd_pkg::*;
 
   localparam int unsigned SLOT_INDEX_W = (Cfg.slots > 1) ? $clog2(Cfg.slots) : 1;
   localparam int unsigned QUEUE_DEPTH = 4;
 
   typedef struct packed {
-    logic [3:0] opcode;
+    logic [OPCODE_W-1:0] opcode;
     logic [STREAM_W-1:0] stream;
     logic [CMD_ID_W-1:0] cmd_id;
     lpa_t lpa;
-    logic [31:0] operand;
+    logic [OPERAND_W-1:0] operand;
     logic [LPA_W:0] trim_end;
   } host_cmd_t;
 
@@ -226,7 +227,7 @@ module ppl_cmd_intake #(
   assign adm_req_valid = queue_valid && (head_write || head_read) && !dump_active &&
       (adm_pending_q || (!head_held && host_ready));
   assign adm_req_kind = head_write ? ADM_HOST_WRITE : ADM_HOST_READ;
-  assign adm_req_amount = 16'd1;
+  assign adm_req_amount = ADM_AMOUNT_W'(1);
   assign adm_take = adm_req_valid && adm_gnt;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -12,12 +12,12 @@ module ppl_cmd_trim #(
     input ppl_pkg::lpa_t start_lpa,
     input logic [ppl_pkg::LPA_W:0] start_end,
 
-    input logic [15:0] chunk_limit,
+    input logic [ppl_cmd_pkg::CHUNK_W-1:0] chunk_limit,
     input logic dump_active,
     input logic fatal,
 
     output logic adm_req_valid,
-    output logic [15:0] adm_req_amount,
+    output logic [ppl_cmd_pkg::ADM_AMOUNT_W-1:0] adm_req_amount,
     input logic adm_gnt,
 
     output logic op_valid,
@@ -41,9 +41,10 @@ module ppl_cmd_trim #(
 );
 
   import ppl_pkg::*;
+  import ppl_cmd_pkg::*;
 
   // records per log page without a segment
-  localparam logic [15:0] CHUNK_MAX = 16'((LOG_PAGE_BYTES - TRAILER_BYTES) / (RECORD_W / 8));
+  localparam logic [CHUNK_W-1:0] CHUNK_MAX = CHUNK_W'((LOG_PAGE_BYTES - TRAILER_BYTES) / (RECORD_W / 8));
   localparam int unsigned END_W = LPA_W + 1;
   localparam int unsigned OUTSTANDING_W = HZ_W + 4;
 
@@ -61,8 +62,8 @@ module ppl_cmd_trim #(
   logic [END_W-1:0] generate_q;
   logic [END_W-1:0] issue_q;
   logic [END_W-1:0] end_q;
-  logic [15:0] chunk_q;
-  logic [15:0] left_q;
+  logic [CHUNK_W-1:0] chunk_q;
+  logic [CHUNK_W-1:0] left_q;
   logic [OUTSTANDING_W-1:0] outstanding_q;
   logic range_q;
   logic stop_q;
@@ -74,14 +75,14 @@ module ppl_cmd_trim #(
   logic op_take;
   logic chunk_last;
   logic [END_W-1:0] remaining;
-  logic [15:0] limit;
+  logic [CHUNK_W-1:0] limit;
 
   // A fatal error stops the trim like a dump does, after its admitted chunk, because the
   // map would drop every later op anyway.
   assign halt = dump_active || fatal;
   assign own_rsp = map_rsp_valid && (map_rsp.src == MSRC_TRIM);
   assign op_take = op_valid && op_ready;
-  assign chunk_last = left_q == 16'd1;
+  assign chunk_last = left_q == CHUNK_W'(1);
   assign remaining = end_q - generate_q;
   assign limit = (chunk_limit == '0 || chunk_limit > CHUNK_MAX) ? CHUNK_MAX : chunk_limit;
 
@@ -107,7 +108,7 @@ module ppl_cmd_trim #(
           end
         end
         TRIM_SIZE: begin
-          chunk_q <= (remaining < END_W'(limit)) ? 16'(remaining) : limit;
+          chunk_q <= (remaining < END_W'(limit)) ? CHUNK_W'(remaining) : limit;
           state_q <= TRIM_ADMIT;
           if (halt) begin
             stop_q  <= 1'b1;
