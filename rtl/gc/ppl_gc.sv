@@ -20,7 +20,7 @@ module ppl_gc
     // free log space is short of what the remaps of a new relocation could need
     input logic hold_relocation,
     input logic [SB_W:0] free_count,
-    input logic [15:0] gc_watermark,
+    input logic [WATERMARK_W-1:0] gc_watermark,
     // the age of a superblock is taken modulo 2^32 records
     /* verilator lint_off UNUSEDSIGNAL */
     input seq_t cur_seq,
@@ -53,14 +53,14 @@ module ppl_gc
     input logic gc_req_ready,
     output logic [FL_DATA_W-1:0] gc_req_data,
     output logic gc_req_last,
-    output logic [2:0] gc_req_cls,
+    output logic [CLASS_W-1:0] gc_req_cls,
     input logic gc_sts_valid,
     input logic [FL_DATA_W-1:0] gc_sts_data,
     input logic gc_sts_last,
 
     // energy
     output logic adm_req_valid,
-    output logic [2:0] adm_req_kind,
+    output logic [ADM_KIND_W-1:0] adm_req_kind,
     output logic [ADM_AMOUNT_W-1:0] adm_req_amount,
     input logic adm_gnt,
     output logic rec_drop_valid,
@@ -175,7 +175,7 @@ module ppl_gc
 
   // passes
   assign trigger = (pass_q == PASS_IDLE) && run && !hold_relocation && result_valid && hold_ready && entry_free &&
-      (16'(free_count) < gc_watermark);
+      (WATERMARK_W'(free_count) < gc_watermark);
   assign verify_req = trigger;
 
   always_comb begin
@@ -283,7 +283,7 @@ module ppl_gc
   assign read_gnt = (adm_q == ADM_READ) && adm_gnt;
 
   assign adm_req_valid = adm_q != ADM_IDLE;
-  assign adm_req_kind = (adm_q == ADM_PROGRAM) ? 3'(ADM_GC_PROGRAM) : 3'(ADM_GC_READ);
+  assign adm_req_kind = (adm_q == ADM_PROGRAM) ? ADM_KIND_W'(ADM_GC_PROGRAM) : ADM_KIND_W'(ADM_GC_READ);
   assign adm_req_amount = (adm_q == ADM_PROGRAM) ? ADM_AMOUNT_W'(GROUP_UNITS) : ADM_AMOUNT_W'(1);
 
   ppl_gc_sweep #(
@@ -436,7 +436,7 @@ module ppl_gc
   );
 
   ppl_handshake_check #(
-      .payload_t(logic [2 + ADM_AMOUNT_W:0])
+      .payload_t(logic [ADM_KIND_W + ADM_AMOUNT_W - 1:0])
   ) u_adm_check (
       .clk(clk),
       .rst_n(rst_n),

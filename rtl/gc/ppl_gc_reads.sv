@@ -38,7 +38,7 @@ module ppl_gc_reads
     input logic gc_req_ready,
     output logic [FL_DATA_W-1:0] gc_req_data,
     output logic gc_req_last,
-    output logic [2:0] gc_req_cls,
+    output logic [CLASS_W-1:0] gc_req_cls,
     input logic gc_sts_valid,
     input logic [FL_DATA_W-1:0] gc_sts_data,
     input logic gc_sts_last,
@@ -250,7 +250,7 @@ module ppl_gc_reads
     header.block = victim_sb_q;
     header.page = tag_page_q[job_tag];
     header.op_id = OP_ID_W'(job_tag);
-    header.unit_count = 5'(READ_UNITS);
+    header.unit_count = UNIT_COUNT_W'(READ_UNITS);
     unit_entry = '0;
     unit_entry.addr = gc_base + unit_addr_t'(alloc_slot);
     unit_entry.unit = UNIT_W'(beat_q - 1'b1);
@@ -292,7 +292,7 @@ module ppl_gc_reads
 
   assign gc_req_data = out_beat.data;
   assign gc_req_last = out_beat.last;
-  assign gc_req_cls  = 3'(FCLS_GC);
+  assign gc_req_cls  = CLASS_W'(FCLS_GC);
 
   // unit of a read to its GC slot
   ppl_ram_1r1w #(
@@ -383,7 +383,7 @@ module ppl_gc_reads
   a_status_has_units :
   assert property (@(posedge clk) disable iff (!rst_n)
       gc_sts_valid && !in_units_q |-> !gc_sts_last &&
-      sts_header.unit_count == 5'(READ_UNITS));
+      sts_header.unit_count == UNIT_COUNT_W'(READ_UNITS));
   a_release_flying :
   assert property (@(posedge clk) disable iff (!rst_n) tag_release |-> flying_q != '0);
   a_job_room :
