@@ -16,8 +16,8 @@ module ppl_jrnl
     input logic rst_n,
 
     // registers
-    input logic [31:0] snap_interval,
-    input logic [23:0] log_reserve,
+    input logic [SNAP_INTERVAL_W-1:0] snap_interval,
+    input logic [LOG_PAGES_W-1:0] log_reserve,
     input logic [ppl_pkg::AXI_ADDR_W-1:0] map_base,
     input ppl_pkg::unit_addr_t log_base,
     input ppl_pkg::unit_addr_t pad_addr,
@@ -27,7 +27,7 @@ module ppl_jrnl
     input logic resume_format,
     input page_no_t resume_page_no,
     input ppl_pkg::seq_t resume_seq,
-    input logic [31:0] resume_mount,
+    input logic [MOUNT_W-1:0] resume_mount,
     input flash_pos_t resume_position,
     input page_no_t resume_start_page_no,
     input ppl_pkg::seq_t resume_start_seq,
@@ -69,7 +69,7 @@ module ppl_jrnl
     input logic fop_req_ready,
     output logic [DataW-1:0] fop_req_data,
     output logic fop_req_last,
-    output logic [2:0] fop_req_cls,
+    output logic [CLASS_W-1:0] fop_req_cls,
     input logic fop_sts_valid,
     input logic [DataW-1:0] fop_sts_data,
     input logic fop_sts_last,
@@ -104,10 +104,10 @@ module ppl_jrnl
     output logic durable_valid,
     output ppl_pkg::seq_t cur_seq,
     output page_no_t next_page_no,
-    output logic [31:0] mount_no,
+    output logic [MOUNT_W-1:0] mount_no,
     output logic hold_log,
     output logic hold_relocation,
-    output logic [23:0] log_free,
+    output logic [LOG_PAGES_W-1:0] log_free,
     output logic fatal,
 
     // dump
@@ -118,15 +118,15 @@ module ppl_jrnl
     output logic summary_done,
     input logic commit_req,
     input logic commit_summary,
-    input logic [7:0] commit_reason,
+    input logic [REASON_W-1:0] commit_reason,
     output logic commit_done,
 
     // energy and counters
     output logic nrg_rec_valid,
     output logic nrg_page_valid,
     output count_t nrg_page_records,
-    output logic [31:0] staged_records,
-    output logic [4:0] pages_in_flight,
+    output logic [STAGED_W-1:0] staged_records,
+    output logic [FLIGHT_W-1:0] pages_in_flight,
     output logic evt_page_ok,
     output logic evt_rewrite,
     output logic evt_snapshot
@@ -143,8 +143,8 @@ module ppl_jrnl
   end
 
   // register values, held in flops here so no path starts at the register block
-  logic [31:0] snap_interval_q;
-  logic [23:0] log_reserve_q;
+  logic [SNAP_INTERVAL_W-1:0] snap_interval_q;
+  logic [LOG_PAGES_W-1:0] log_reserve_q;
   logic [ppl_pkg::AXI_ADDR_W-1:0] map_base_q;
   ppl_pkg::unit_addr_t log_base_q;
   ppl_pkg::unit_addr_t pad_addr_q;
@@ -201,7 +201,7 @@ module ppl_jrnl
   ppl_pkg::seq_t seq_q;
   ppl_pkg::seq_t last_seq_q;
   logic borrow_q;
-  logic [31:0] mount_q;
+  logic [MOUNT_W-1:0] mount_q;
   log_pos_t pos_q;
   page_no_t replay_page_no_q;
   ppl_pkg::seq_t replay_seq_q;
@@ -253,11 +253,11 @@ module ppl_jrnl
         lap_bad_q <= resume_lap_bad;
       end
       if (start_pipe_q[0]) begin
-        last_seq_q[31:0] <= seq_q[31:0] - 1'b1;
-        borrow_q <= seq_q[31:0] == '0;
+        last_seq_q[SEQ_HALF_W-1:0] <= seq_q[SEQ_HALF_W-1:0] - 1'b1;
+        borrow_q <= seq_q[SEQ_HALF_W-1:0] == '0;
       end
       if (start_pipe_q[1]) begin
-        last_seq_q[63:32] <= seq_q[63:32] - 32'(borrow_q);
+        last_seq_q[ppl_pkg::SEQ_W-1:SEQ_HALF_W] <= seq_q[ppl_pkg::SEQ_W-1:SEQ_HALF_W] - SEQ_HALF_W'(borrow_q);
       end
       if (start) begin
         running_q <= 1'b1;
@@ -381,7 +381,7 @@ module ppl_jrnl
   logic [$clog2(LOG_BUFFERS + 1)-1:0] rewrites_waiting;
   logic open_unnumbered;
   logic snap_hold;
-  logic [23:0] dump_pages_q;
+  logic [LOG_PAGES_W-1:0] dump_pages_q;
 
   // pages a dump could still need: those numbered without a position, rewrites, the open page,
   // the pages of records still to come, the summary and the commit page
@@ -389,8 +389,8 @@ module ppl_jrnl
     if (!rst_n) begin
       dump_pages_q <= '0;
     end else begin
-      dump_pages_q <= 24'(next_page_no - issue_page_no) + 24'(rewrites_waiting) + 24'(open_unnumbered) +
-          24'(dump_record_pages(Cfg) + 2);
+      dump_pages_q <= LOG_PAGES_W'(next_page_no - issue_page_no) + LOG_PAGES_W'(rewrites_waiting) +
+          LOG_PAGES_W'(open_unnumbered) + LOG_PAGES_W'(dump_record_pages(Cfg) + 2);
     end
   end
 
@@ -855,7 +855,7 @@ module ppl_jrnl
   end
 
   // records staged and not yet handed to the scheduler, counted a cycle late to keep ports off the adder
-  logic [31:0] staged_q;
+  logic [STAGED_W-1:0] staged_q;
   logic taken_q;
   logic handed_q;
   count_t handed_records_q;
@@ -870,7 +870,7 @@ module ppl_jrnl
       taken_q <= rec_taken;
       handed_q <= nrg_page_valid;
       handed_records_q <= nrg_page_records;
-      staged_q <= staged_q + 32'(taken_q) - (handed_q ? 32'(handed_records_q) : '0);
+      staged_q <= staged_q + STAGED_W'(taken_q) - (handed_q ? STAGED_W'(handed_records_q) : '0);
     end
   end
 
@@ -915,7 +915,7 @@ module ppl_jrnl
   a_records_only_running :
   assert property (@(posedge clk) disable iff (!rst_n) delta_valid || (bevt_valid && bevt_ready) |-> running_q);
   a_staged_nonnegative :
-  assert property (@(posedge clk) disable iff (!rst_n) handed_q |-> staged_q + 32'(taken_q) >= 32'(handed_records_q));
+  assert property (@(posedge clk) disable iff (!rst_n) handed_q |-> staged_q + STAGED_W'(taken_q) >= STAGED_W'(handed_records_q));
   // recovery may hold resume_valid until it sees running, so one cycle of overlap is allowed
   a_resume_once :
   assert property (@(posedge clk) disable iff (!rst_n) resume_valid && running_q |-> !$past(

@@ -19,7 +19,7 @@ module ppl_jrnl_anchor
     input log_pos_t start_replay_pos,
 
     input ppl_pkg::unit_addr_t log_base,
-    input logic [31:0] mount,
+    input logic [MOUNT_W-1:0] mount,
     input logic [ppl_pkg::SB_W-1:0] dump_sb,
     input logic dump_active,
     input die_mask_t [LOG_SBS-1:0] log_bad,
@@ -155,7 +155,7 @@ module ppl_jrnl_anchor
   logic [CRC_BYTES_W-1:0] feed_bytes;
   logic feed_last;
   logic crc_out_valid;
-  logic [31:0] crc_out;
+  logic [CRC_W-1:0] crc_out;
   logic [1:0] crc_seen_q;
 
   always_comb begin

@@ -8,7 +8,7 @@ module ppl_jrnl_lane
     input logic clk,
     input logic rst_n,
     input ppl_pkg::unit_addr_t log_base,
-    input logic [31:0] mount,
+    input logic [MOUNT_W-1:0] mount,
 
     input logic seg_open_valid,
     input buf_t seg_open_buf,
@@ -73,7 +73,7 @@ module ppl_jrnl_lane
   logic [BEATS_W-1:0] beat_q;
   logic [BEATS_W-1:0] body_q;
   logic [BEATS_W-1:0] body_limit;
-  logic [31:0] crc_q;
+  logic [CRC_W-1:0] crc_q;
 
   // beat fifo towards the write arbiter
   logic fifo_in_valid;
@@ -109,7 +109,7 @@ module ppl_jrnl_lane
   assign space = (FIFO_COUNT_W + 1)'(fifo_count) + (FIFO_COUNT_W + 1)'(s1_valid_q) < (FIFO_COUNT_W + 1)'(FIFO_DEPTH);
 
   logic crc_out_valid;
-  logic [31:0] crc_out;
+  logic [CRC_W-1:0] crc_out;
 
   ppl_crc32c #(
       .DATA_W(ppl_pkg::AXI_DATA_W)

@@ -11,8 +11,8 @@ module ppl_jrnl_pager
     input logic start,
     input page_no_t start_page_no,
     input logic dump_active,
-    input logic [31:0] snap_interval,
-    input logic [31:0] mount,
+    input logic [SNAP_INTERVAL_W-1:0] snap_interval,
+    input logic [MOUNT_W-1:0] mount,
     input logic [ppl_pkg::SB_W-1:0] dump_sb,
     input logic log_short,
     input logic snap_hold,
@@ -61,7 +61,7 @@ module ppl_jrnl_pager
     output logic summary_done,
     input logic commit_req,
     input logic commit_summary,
-    input logic [7:0] commit_reason,
+    input logic [REASON_W-1:0] commit_reason,
     output logic commit_done
 );
 
@@ -94,8 +94,8 @@ module ppl_jrnl_pager
 
   // snapshot schedule
   logic [ppl_pkg::SEG_W-1:0] rr_q;
-  logic [31:0] since_snap_q;
-  logic [31:0] interval_q;
+  logic [SNAP_INTERVAL_W-1:0] since_snap_q;
+  logic [SNAP_INTERVAL_W-1:0] interval_q;
   logic round_summary_done_q;
   logic snap_due_q;
   logic snap_due;
@@ -113,7 +113,7 @@ module ppl_jrnl_pager
   logic commit_wait_q;
   page_no_t commit_page_q;
   logic commit_summary_q;
-  logic [7:0] commit_reason_q;
+  logic [REASON_W-1:0] commit_reason_q;
   logic flush_pending_q;
   logic [IDLE_W-1:0] idle_q;
 
@@ -328,10 +328,10 @@ module ppl_jrnl_pager
   // snapshot schedule and checkpoint rounds
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      interval_q <= 32'd1;
+      interval_q <= SNAP_INTERVAL_W'(1'b1);
       snap_due_q <= 1'b0;
     end else begin
-      interval_q <= (snap_interval == '0) ? 32'd1 : snap_interval;
+      interval_q <= (snap_interval == '0) ? SNAP_INTERVAL_W'(1'b1) : snap_interval;
       // a short log takes snapshots back to back, so that the replay start moves without records
       snap_due_q <= !do_attach && ((since_snap_q >= interval_q) || log_short);
     end

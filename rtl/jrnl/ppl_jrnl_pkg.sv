@@ -1,22 +1,24 @@
 package ppl_jrnl_pkg;
 
-  // page buffers in the log region; the one after the ring holds the anchor unit
+  // page buffers of the log region, with the anchor unit after the ring
   localparam int unsigned LOG_BUFFERS = 16;
-  localparam int unsigned BUF_W = 4;
+  localparam int unsigned BUF_W = $clog2(LOG_BUFFERS);
   localparam int unsigned ANCHOR_BUFFER = LOG_BUFFERS;
 
   // page layout in 32-byte beats
   localparam int unsigned PAGE_BEATS = ppl_pkg::LOG_PAGE_BYTES / ppl_pkg::BEAT_BYTES;
-  localparam int unsigned BEAT_IDX_W = 11;
+  localparam int unsigned BEAT_IDX_W = $clog2(PAGE_BEATS);
   localparam int unsigned BURST_BEATS = 16;
   localparam int unsigned BURST_BYTES = BURST_BEATS * ppl_pkg::BEAT_BYTES;
   localparam int unsigned PAGE_BURSTS = PAGE_BEATS / BURST_BEATS;
-  localparam int unsigned BURST_IDX_W = 7;
+  localparam int unsigned BURST_IDX_W = $clog2(PAGE_BURSTS);
   localparam int unsigned TRAILER_BEAT = PAGE_BEATS - 2;
   localparam int unsigned LAST_BEAT = PAGE_BEATS - 1;
-  localparam int unsigned CRC_LAST_BYTES = ppl_pkg::BEAT_BYTES - 4;
-  localparam int unsigned CRC_BYTES_W = 6;
-  localparam int unsigned UNIT_BEATS = 4096 / ppl_pkg::BEAT_BYTES;
+  localparam int unsigned CRC_W = 32;
+  localparam int unsigned CRC_LAST_BYTES = ppl_pkg::BEAT_BYTES - CRC_W / 8;
+  localparam int unsigned CRC_BYTES_W = $clog2(ppl_pkg::BEAT_BYTES + 1);
+  localparam int unsigned UNIT_BYTES = 4096;
+  localparam int unsigned UNIT_BEATS = UNIT_BYTES / ppl_pkg::BEAT_BYTES;
   localparam int unsigned UNIT_BURSTS = UNIT_BEATS / BURST_BEATS;
 
   // records
@@ -29,11 +31,11 @@ package ppl_jrnl_pkg;
   // staging: one bank per page, two records per word
   localparam int unsigned BANKS = 2;
   localparam int unsigned STAGE_WORDS = ppl_pkg::LOG_PAGE_BYTES / ppl_pkg::BEAT_BYTES;
-  localparam int unsigned STAGE_ADDR_W = 11;
+  localparam int unsigned STAGE_ADDR_W = $clog2(STAGE_WORDS);
 
   // assembly lanes: one per staging bank, one for summary and commit pages
   localparam int unsigned LANES = 3;
-  localparam int unsigned LANE_W = 2;
+  localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned SUMMARY_LANE = 2;
   localparam int unsigned WRITE_SOURCES = LANES + 1;
   localparam int unsigned ANCHOR_SOURCE = LANES;
@@ -43,6 +45,18 @@ package ppl_jrnl_pkg;
   localparam int unsigned PAIR_W = ppl_pkg::DIE_W - 1;
   localparam int unsigned REWRITE_W = 3;
 
+  // register and port widths
+  localparam int unsigned SNAP_INTERVAL_W = 32;
+  localparam int unsigned LOG_PAGES_W = 24;
+  localparam int unsigned MOUNT_W = 32;
+  localparam int unsigned REASON_W = 8;
+  localparam int unsigned STAGED_W = 32;
+  localparam int unsigned FLIGHT_W = 5;
+  localparam int unsigned SEQ_HALF_W = ppl_pkg::SEQ_W / 2;
+  localparam int unsigned CLASS_W = $bits(ppl_pkg::fop_class_e);
+  localparam int unsigned PAGE_TYPE_W = $bits(ppl_pkg::page_type_e);
+  localparam int unsigned UNIT_COUNT_W = ppl_pkg::UNIT_W + 1;
+
   typedef logic [BUF_W-1:0] buf_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [ppl_pkg::PAGENO_W-1:0] page_no_t;
@@ -50,7 +64,7 @@ package ppl_jrnl_pkg;
   typedef logic [ppl_pkg::AXI_DATA_W-1:0] beat_t;
   typedef logic [ppl_pkg::RECORD_W-1:0] record_t;
 
-  // a log position; index counts log superblocks from the first one
+  // a log position, with index counting log superblocks from the first one
   typedef struct packed {
     logic [ppl_pkg::SB_W-1:0]   index;
     logic [ppl_pkg::PAGE_W-1:0] page;
@@ -73,7 +87,7 @@ package ppl_jrnl_pkg;
   // everything the trailer and the program scheduler need to know of a page
   typedef struct packed {
     page_no_t page_no;
-    logic [7:0] ptype;
+    logic [PAGE_TYPE_W-1:0] ptype;
     logic last_of_dump;
     logic has_segment;
     logic [ppl_pkg::SEG_W-1:0] segment;
@@ -89,11 +103,11 @@ package ppl_jrnl_pkg;
   localparam int unsigned CTX_KIND_BIT = 15;
 
   function automatic logic [ppl_pkg::CTX_W-1:0] ctx_log(logic [ppl_pkg::CHAN_W-1:0] channel);
-    return {1'b0, 12'd0, channel};
+    return ppl_pkg::CTX_W'(channel);
   endfunction
 
   function automatic logic [ppl_pkg::CTX_W-1:0] ctx_anchor(logic mirror);
-    return {1'b1, 14'd0, mirror};
+    return {1'b1, (ppl_pkg::CTX_W - 2)'(0), mirror};
   endfunction
 
   // each helper reads only the sizes it needs from the configuration

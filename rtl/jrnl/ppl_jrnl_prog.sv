@@ -40,7 +40,7 @@ module ppl_jrnl_prog
     input logic fop_req_ready,
     output logic [DataW-1:0] fop_req_data,
     output logic fop_req_last,
-    output logic [2:0] fop_req_cls,
+    output logic [CLASS_W-1:0] fop_req_cls,
     input logic fop_sts_valid,
     input logic [DataW-1:0] fop_sts_data,
     input logic fop_sts_last,
@@ -60,7 +60,7 @@ module ppl_jrnl_prog
     output logic evt_rewrite,
     output logic nrg_page_valid,
     output count_t nrg_page_records,
-    output logic [4:0] pages_in_flight
+    output logic [FLIGHT_W-1:0] pages_in_flight
 );
 
   localparam int unsigned CHANNELS = ppl_pkg::CHANNELS;
@@ -196,7 +196,7 @@ module ppl_jrnl_prog
   assign fop_req_valid = ser_busy_q;
   assign fop_req_data  = (ser_beat_q == '0) ? DataW'(ser_hdr_q) : DataW'(unit);
   assign fop_req_last  = ser_beat_q == BEAT_W'(ppl_pkg::UNITS_PER_PAGE);
-  assign fop_req_cls   = 3'(ppl_pkg::FCLS_LOG);
+  assign fop_req_cls   = CLASS_W'(ppl_pkg::FCLS_LOG);
 
   req_hdr_t new_hdr;
 
@@ -204,7 +204,7 @@ module ppl_jrnl_prog
     new_hdr = '0;
     new_hdr.op = ppl_pkg::FOP_SLC_PROGRAM;
     new_hdr.slc = 1'b1;
-    new_hdr.unit_count = 5'(ppl_pkg::UNITS_PER_PAGE);
+    new_hdr.unit_count = UNIT_COUNT_W'(ppl_pkg::UNITS_PER_PAGE);
     if (pick_anchor) begin
       new_hdr.die   = anc_req_die;
       new_hdr.block = '0;
@@ -277,9 +277,9 @@ module ppl_jrnl_prog
   assign anc_sts_ok = sts_ok;
 
   always_comb begin
-    pages_in_flight = 5'(anchors_q);
+    pages_in_flight = FLIGHT_W'(anchors_q);
     for (int c = 0; c < CHANNELS; c++) begin
-      pages_in_flight = pages_in_flight + 5'(chan_busy_q[c]);
+      pages_in_flight = pages_in_flight + FLIGHT_W'(chan_busy_q[c]);
     end
   end
 

@@ -4,7 +4,7 @@ module ppl_jrnl_space
     parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
     localparam int unsigned LOG_SBS = Cfg.log_sb_count,
     localparam int unsigned INDEX_W = clog2_min1(LOG_SBS),
-    localparam int unsigned FREE_W = 24
+    localparam int unsigned FREE_W = LOG_PAGES_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -205,7 +205,7 @@ module ppl_jrnl_space
 
   // Dies bad when the writer entered each superblock, which anchors carry. Recovery walks the
   // positions with these, so a die that goes bad later in a pass must not hide the pages written on
-  // it before; the positions skipped after it are left empty.
+  // it before. The positions skipped after it are left empty.
   die_mask_t [LOG_SBS-1:0] lap_q;
   die_mask_t entry_bad;
 
