@@ -6,12 +6,12 @@ package ppl_blk_pkg;
   localparam int unsigned RD_COUNT_W = 16;
   localparam int unsigned PEND_COUNT_W = ppl_pkg::UNIT_W + 1;
   localparam int unsigned ADM_AMOUNT_W = 16;
-  localparam int unsigned ADM_KIND_W = 3;
-  localparam int unsigned FOP_DATA_W = 64;
+  localparam int unsigned ADM_KIND_W = $bits(ppl_pkg::adm_kind_e);
+  localparam int unsigned FOP_DATA_W = ppl_pkg::FL_DATA_W;
   localparam int unsigned ERASE_SLOTS = 2;
-  localparam int unsigned ERASE_SLOT_W = 1;
+  localparam int unsigned ERASE_SLOT_W = $clog2(ERASE_SLOTS);
   localparam int unsigned TABLE_SOURCES = 14;
-  localparam int unsigned TABLE_SOURCE_W = 4;
+  localparam int unsigned TABLE_SOURCE_W = $clog2(TABLE_SOURCES);
   localparam int unsigned RELOC_COUNT_W = ppl_pkg::GC_SLOT_W + 2;
 
   typedef logic [ppl_pkg::SB_W-1:0] sb_t;
