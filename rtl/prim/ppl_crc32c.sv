@@ -1,7 +1,8 @@
 module ppl_crc32c #(
     parameter int unsigned DATA_W = 256,
     localparam int unsigned BEAT_BYTES = DATA_W / 8,
-    localparam int unsigned BYTES_W = $clog2(BEAT_BYTES + 1)
+    localparam int unsigned BYTES_W = $clog2(BEAT_BYTES + 1),
+    localparam int unsigned CRC_W = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -11,10 +12,9 @@ module ppl_crc32c #(
     input logic [BYTES_W-1:0] in_bytes,
     input logic in_last,
     output logic out_valid,
-    output logic [31:0] out_crc
+    output logic [CRC_W-1:0] out_crc
 );
 
-  localparam int unsigned CRC_W = 32;
   localparam logic [CRC_W-1:0] POLY = 32'h82F6_3B78;
   localparam logic [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
   localparam logic [CRC_W-1:0] CRC_XOR_OUT = 32'hFFFF_FFFF;

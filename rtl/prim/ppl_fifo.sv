@@ -85,21 +85,25 @@ module ppl_fifo #(
     end
   end else begin : g_ram
     // reads run ahead into a two-entry output buffer, which hides the read latency
+    localparam int unsigned BUFFER_DEPTH = 2;
+    localparam int unsigned BUFFER_COUNT_W = $clog2(BUFFER_DEPTH + 1);
+    localparam int unsigned FILL_W = BUFFER_COUNT_W + 1;
+
     logic ram_read;
-    logic [2:0] buffer_fill;
+    logic [FILL_W-1:0] buffer_fill;
     logic [COUNT_W-1:0] stored_q;
     logic pending_q;
-    logic [1:0] buffered_q;
+    logic [BUFFER_COUNT_W-1:0] buffered_q;
     logic buffer_wr_q;
     logic buffer_rd_q;
-    data_t buffer_q[2];
+    data_t buffer_q[BUFFER_DEPTH];
     data_t ram_rd_data;
 
     assign pop = out_valid && out_ready;
-    assign out_valid = buffered_q != 2'd0;
+    assign out_valid = buffered_q != '0;
     assign out_data = buffer_q[buffer_rd_q];
-    assign buffer_fill = {1'b0, buffered_q} + {2'b00, pending_q} - {2'b00, pop};
-    assign ram_read = (stored_q != '0) && (buffer_fill < 3'd2);
+    assign buffer_fill = FILL_W'(buffered_q) + FILL_W'(pending_q) - FILL_W'(pop);
+    assign ram_read = (stored_q != '0) && (buffer_fill < FILL_W'(BUFFER_DEPTH));
 
     ppl_ram_1r1w #(
         .WORDS (DEPTH),
@@ -122,7 +126,7 @@ module ppl_fifo #(
         rd_ptr_q <= '0;
         stored_q <= '0;
         pending_q <= 1'b0;
-        buffered_q <= 2'd0;
+        buffered_q <= '0;
         buffer_wr_q <= 1'b0;
         buffer_rd_q <= 1'b0;
       end else begin
@@ -131,7 +135,7 @@ module ppl_fifo #(
         end
         stored_q <= stored_q + COUNT_W'(push) - COUNT_W'(ram_read);
         pending_q <= ram_read;
-        buffered_q <= buffered_q + 2'(pending_q) - 2'(pop);
+        buffered_q <= buffered_q + BUFFER_COUNT_W'(pending_q) - BUFFER_COUNT_W'(pop);
         buffer_wr_q <= buffer_wr_q ^ pending_q;
         buffer_rd_q <= buffer_rd_q ^ pop;
       end
@@ -145,7 +149,7 @@ module ppl_fifo #(
 
     a_buffer_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-        {1'b0, buffered_q} + {2'b00, pending_q} <= 3'd2);
+        FILL_W'(buffered_q) + FILL_W'(pending_q) <= FILL_W'(BUFFER_DEPTH));
     a_count_sum :
     assert property (@(posedge clk) disable iff (!rst_n)
         count_q == stored_q + COUNT_W'(pending_q) + COUNT_W'(buffered_q));
