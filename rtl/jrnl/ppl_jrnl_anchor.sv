@@ -66,8 +66,8 @@ module ppl_jrnl_anchor
 
   localparam int unsigned PAIRS = die_count(Cfg) / 2;
   localparam die_mask_t PRESENT = present_dies(Cfg);
-  localparam int unsigned MASK_BYTES = 8 * LOG_SBS;
-  localparam int unsigned KNOWN_OFFSET = MASK_BYTES + 4;
+  localparam int unsigned MASK_BYTES = LOG_SBS * DIE_MASK_W / 8;
+  localparam int unsigned KNOWN_OFFSET = MASK_BYTES + CRC_W / 8;
   localparam int unsigned AREA_BYTES = 2 * KNOWN_OFFSET;
   localparam int unsigned AREA_BEATS = (AREA_BYTES + ppl_pkg::BEAT_BYTES - 1) / ppl_pkg::BEAT_BYTES;
   localparam int unsigned MASK_BEATS = (MASK_BYTES + ppl_pkg::BEAT_BYTES - 1) / ppl_pkg::BEAT_BYTES;
@@ -206,7 +206,7 @@ module ppl_jrnl_anchor
   logic [ UNIT_BEAT_W-1:0] area_beat;
 
   assign burst_req = (state_q == ANC_WRITE) && (granted_q != UNIT_BURST_W'(UNIT_BURSTS));
-  assign burst_addr = {log_base, 12'd0} + ppl_pkg::AXI_ADDR_W'(ANCHOR_BUFFER * ppl_pkg::LOG_PAGE_BYTES) +
+  assign burst_addr = {log_base, UNIT_SHIFT'(0)} + ppl_pkg::AXI_ADDR_W'(ANCHOR_BUFFER * ppl_pkg::LOG_PAGE_BYTES) +
       (ppl_pkg::AXI_ADDR_W'(granted_q) << BURST_SHIFT);
   assign w_valid = (state_q == ANC_WRITE) && ((UNIT_BEAT_W + 1)'(sent_q) <
       ((UNIT_BEAT_W + 1)'(granted_q) << BEATS_SHIFT));
@@ -237,11 +237,11 @@ module ppl_jrnl_anchor
   assign pair_bad = (pair_dies(pair_q) & (bad0_q | ~PRESENT)) != '0;
 
   // requests for the two mirrors
-  logic [1:0] issued_q;
-  logic [1:0] returned_q;
-  logic [1:0] failed_q;
+  logic [MIRRORS-1:0] issued_q;
+  logic [MIRRORS-1:0] returned_q;
+  logic [MIRRORS-1:0] failed_q;
 
-  assign req_valid = (state_q == ANC_PROGRAM) && (issued_q != 2'b11) && !pair_bad;
+  assign req_valid = (state_q == ANC_PROGRAM) && (issued_q != '1) && !pair_bad;
   assign req_mirror = issued_q[0];
   assign req_die = {pair_q, req_mirror};
   assign req_page = page_q;
@@ -432,13 +432,13 @@ module ppl_jrnl_anchor
         end
         ANC_PROGRAM: begin
           // a die reported bad after the erase stops the pair before its remaining mirror is issued
-          if ((issued_q == 2'b11) || pair_bad) begin
+          if ((issued_q == '1) || pair_bad) begin
             state_q <= ANC_PROGRAM_WAIT;
           end
         end
         ANC_PROGRAM_WAIT: begin
           if (returned_q == issued_q) begin
-            if ((issued_q == 2'b11) && (failed_q == '0)) begin
+            if ((issued_q == '1) && (failed_q == '0)) begin
               state_q <= ANC_IDLE;
               page_q <= page_q + 1'b1;
               durable_pair_q <= pair_q;

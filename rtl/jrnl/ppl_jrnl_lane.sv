@@ -269,7 +269,7 @@ module ppl_jrnl_lane
   buf_t base_page;
 
   assign base_page = (state_q == LANE_IDLE && seg_open_valid) ? seg_open_buf : job_info.page_no[BUF_W-1:0];
-  assign base_for = {log_base, 12'd0} + (ppl_pkg::AXI_ADDR_W'(base_page) << 16);
+  assign base_for = {log_base, UNIT_SHIFT'(0)} + (ppl_pkg::AXI_ADDR_W'(base_page) << PAGE_SHIFT);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

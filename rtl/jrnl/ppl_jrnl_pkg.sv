@@ -9,6 +9,8 @@ package ppl_jrnl_pkg;
   localparam int unsigned PAGE_BEATS = ppl_pkg::LOG_PAGE_BYTES / ppl_pkg::BEAT_BYTES;
   localparam int unsigned BEAT_IDX_W = $clog2(PAGE_BEATS);
   localparam int unsigned BURST_BEATS = 16;
+  localparam int unsigned BURST_LEN_W = $clog2(BURST_BEATS + 1);
+  localparam int unsigned AXI_LEN_W = 8;
   localparam int unsigned BURST_BYTES = BURST_BEATS * ppl_pkg::BEAT_BYTES;
   localparam int unsigned PAGE_BURSTS = PAGE_BEATS / BURST_BEATS;
   localparam int unsigned BURST_IDX_W = $clog2(PAGE_BURSTS);
@@ -18,6 +20,8 @@ package ppl_jrnl_pkg;
   localparam int unsigned CRC_LAST_BYTES = ppl_pkg::BEAT_BYTES - CRC_W / 8;
   localparam int unsigned CRC_BYTES_W = $clog2(ppl_pkg::BEAT_BYTES + 1);
   localparam int unsigned UNIT_BYTES = 4096;
+  localparam int unsigned UNIT_SHIFT = $clog2(UNIT_BYTES);
+  localparam int unsigned PAGE_SHIFT = $clog2(ppl_pkg::LOG_PAGE_BYTES);
   localparam int unsigned UNIT_BEATS = UNIT_BYTES / ppl_pkg::BEAT_BYTES;
   localparam int unsigned UNIT_BURSTS = UNIT_BEATS / BURST_BEATS;
 
@@ -42,6 +46,8 @@ package ppl_jrnl_pkg;
 
   localparam int unsigned PAGE_VERSION = 1;
   localparam int unsigned DIE_MASK_W = ppl_pkg::MAX_DIES;
+  localparam int unsigned MIRRORS = 2;
+  localparam int unsigned ANCHOR_COUNT_W = $clog2(MIRRORS + 1);
   localparam int unsigned PAIR_W = ppl_pkg::DIE_W - 1;
   localparam int unsigned REWRITE_W = 3;
 

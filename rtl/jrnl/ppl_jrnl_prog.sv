@@ -249,7 +249,7 @@ module ppl_jrnl_prog
 
   // channels
   logic [ppl_pkg::CHAN_W-1:0] pick_channel;
-  logic [1:0] anchors_q;
+  logic [ ANCHOR_COUNT_W-1:0] anchors_q;
 
   assign pick_channel = ppl_pkg::die_channel(pos.die);
 
@@ -268,7 +268,7 @@ module ppl_jrnl_prog
         chan_buf_q[pick_channel]  <= pick_buf;
         chan_pos_q[pick_channel]  <= pos;
       end
-      anchors_q <= anchors_q + 2'(pick_anchor) - 2'(sts_anchor);
+      anchors_q <= anchors_q + ANCHOR_COUNT_W'(pick_anchor) - ANCHOR_COUNT_W'(sts_anchor);
     end
   end
 

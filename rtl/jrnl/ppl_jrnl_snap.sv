@@ -91,7 +91,7 @@ module ppl_jrnl_snap
   logic [SEG_BEAT_W-1:0] received_q;
   logic [READ_COUNT_W-1:0] reserved_q;
   logic [SEG_BEAT_W-1:0] remaining;
-  logic [4:0] burst_len;
+  logic [BURST_LEN_W-1:0] burst_len;
   logic ar_fire;
   logic r_fire;
   logic fifo_in_ready;
@@ -103,7 +103,7 @@ module ppl_jrnl_snap
   logic error_seen_q;
 
   assign remaining = real_beats - issued_q;
-  assign burst_len = (32'(remaining) >= BURST_BEATS) ? 5'(BURST_BEATS) : 5'(remaining);
+  assign burst_len = (32'(remaining) >= BURST_BEATS) ? BURST_LEN_W'(BURST_BEATS) : BURST_LEN_W'(remaining);
   assign ar_valid = (state_q == SNAP_READ) && !error_seen_q && (issued_q != real_beats) &&
       ((READ_COUNT_W + 1)'(reserved_q) + (READ_COUNT_W + 1)'(burst_len) <= (READ_COUNT_W + 1)'(READ_DEPTH));
   assign ar_fire = ar_valid && ar_ready;
@@ -113,7 +113,7 @@ module ppl_jrnl_snap
   always_comb begin
     ar = '0;
     ar.addr = read_addr_q;
-    ar.len = 8'(burst_len - 1'b1);
+    ar.len = AXI_LEN_W'(burst_len - 1'b1);
     ar.size = ppl_pkg::AXI_SIZE_32B;
     ar.burst = ppl_pkg::AXI_BURST_INCR;
   end
@@ -337,7 +337,7 @@ module ppl_jrnl_snap
   assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= reserved_q);
   a_burst_in_page :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ar_valid |-> (ar.addr[BURST_SHIFT-1:0] == '0) && (ar.len < 8'(BURST_BEATS)));
+      ar_valid |-> (ar.addr[BURST_SHIFT-1:0] == '0) && (ar.len < AXI_LEN_W'(BURST_BEATS)));
   a_ar_held :
   assert property (@(posedge clk) disable iff (!rst_n) ar_valid && !ar_ready |=> ar_valid && $stable(
       ar

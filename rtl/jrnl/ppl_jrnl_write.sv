@@ -70,7 +70,7 @@ module ppl_jrnl_write
       aw_valid <= 1'b1;
       aw <= '0;
       aw.addr <= burst_addr[grant_index];
-      aw.len <= 8'(BURST_BEATS - 1);
+      aw.len <= AXI_LEN_W'(BURST_BEATS - 1);
       aw.size <= ppl_pkg::AXI_SIZE_32B;
       aw.burst <= ppl_pkg::AXI_BURST_INCR;
     end else if (aw_ready) begin
