@@ -156,7 +156,16 @@ module ppl_cmd_trim #(
   end
 
   // The range is dropped once every generated op has been picked and either the whole
-  // range is done or the trim has stopped.
+  // range is done or the trim has stopped. Both outcomes of this cycle's pick are compared
+  // ahead, so the pick only selects and no adder sits on the grant's path.
+  logic [END_W-1:0] issue_next;
+  logic drop_now;
+  logic drop_after_issue;
+
+  assign issue_next = issue_q + 1'b1;
+  assign drop_now = (issue_q == end_q) || (stop_q && issue_q == generate_q);
+  assign drop_after_issue = (issue_next == end_q) || (stop_q && issue_next == generate_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_q <= '0;
@@ -166,10 +175,9 @@ module ppl_cmd_trim #(
       range_q <= start_valid;
     end else begin
       if (op_issue) begin
-        issue_q <= issue_q + 1'b1;
+        issue_q <= issue_next;
       end
-      if (range_q && (issue_q + END_W'(op_issue) == end_q ||
-                      (stop_q && issue_q + END_W'(op_issue) == generate_q))) begin
+      if (range_q && (op_issue ? drop_after_issue : drop_now)) begin
         range_q <= 1'b0;
       end
     end
