@@ -39,6 +39,7 @@ module ppl_blk_events
   localparam bit BAD_IN_RAM = BAD_DEPTH > 64;
   localparam int unsigned NOTE_DEPTH = 4;
   localparam int unsigned NOTE_COUNT_W = $clog2(NOTE_DEPTH + 1);
+  localparam int unsigned MARK_COUNT_W = $clog2(NOTE_DEPTH);
   localparam int unsigned EVT_DEPTH = 4;
   localparam int unsigned EVT_COUNT_W = $clog2(EVT_DEPTH + 1);
   localparam int unsigned SOURCES = 4;
@@ -49,7 +50,7 @@ module ppl_blk_events
   logic bad_head_valid;
   die_event_t bad_head;
   logic mark_issue;
-  logic [1:0] marks_inflight_q;
+  logic [MARK_COUNT_W-1:0] marks_inflight_q;
   logic note_in_valid;
   logic note_in_ready;
   die_event_t note_in;
@@ -98,7 +99,7 @@ module ppl_blk_events
     if (!rst_n) begin
       marks_inflight_q <= '0;
     end else begin
-      marks_inflight_q <= marks_inflight_q + 2'(mark_issue) - 2'(bad_applied);
+      marks_inflight_q <= marks_inflight_q + MARK_COUNT_W'(mark_issue) - MARK_COUNT_W'(bad_applied);
     end
   end
 
