@@ -64,7 +64,7 @@ module ppl_jrnl_prog
 );
 
   localparam int unsigned CHANNELS = ppl_pkg::CHANNELS;
-  localparam int unsigned BEAT_W = 5;
+  localparam int unsigned BEAT_W = $clog2(ppl_pkg::UNITS_PER_PAGE + 1);
   localparam logic [REWRITE_W-1:0] REWRITE_LIMIT = REWRITE_W'(Cfg.rewrite_limit);
   localparam int unsigned BUFFER_SHIFT = $clog2(ppl_pkg::UNITS_PER_PAGE);
   localparam int unsigned RW_COUNT_W = $clog2(LOG_BUFFERS + 1);
