@@ -623,6 +623,15 @@ class ppl_test_gc_uncorrectable_cut extends ppl_test_cut;
     tally = new(env.cfg, env.nand_array, env.sys);
     tally.keep = 1;
     tally.attach();
+
+    // the first run collects its log pages as they are programmed, so that the retirement can
+    // be found durable before the cut
+    if (cfg.nand_load == "") begin
+      tally.collect_log = 1;
+      ppl_log_reset(int'(cfg.geometry.lpas), int'(cfg.geometry.segment_entries),
+                    int'(cfg.geometry.superblocks),
+                    int'(cfg.geometry.log_sb_count * cfg.geometry.slc_pages) * cfg.dies);
+    end
   endfunction
 
   function int capacity();
@@ -731,6 +740,9 @@ class ppl_test_gc_uncorrectable_cut extends ppl_test_cut;
     end
     env.drain();
     settle();
+    ppl_tb_report::check(tally.replay_collected() > 0 && ppl_log_sb_retired(victim) == 1, $sformatf(
+                         "the log programmed before the cut does not retire superblock %0d: %s",
+                         victim, ppl_log_message()));
     ppl_model_note_set("retired_sb", victim);
     ppl_model_note_set("broken_lpa", broken);
     cut();
