@@ -83,10 +83,21 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
       if (status_samples % 4000 == 0) begin
         bit [31:0] counted;
         bit [31:0] free_sb;
+        bit [31:0] relocations;
         env.reg_read(CNT_WRITES, counted);
         env.reg_read(FREE_SB, free_sb);
-        ppl_tb_report::info($sformatf("steady state: %0d host writes, FREE_SB %0d, STATUS %h, %0d GC victims",
-                                      counted, free_sb, status, tally.victims.size()));
+        env.reg_read(CNT_GC_RELOCATIONS, relocations);
+        ppl_tb_report::info($sformatf(
+                            "steady state: %0d host writes (%0.2f passes), FREE_SB %0d, STATUS %h, %0d GC victims, %0d GC relocations, GC active in %0d of %0d samples",
+                            counted,
+                            real'(counted) / real'(cfg.geometry.lpas),
+                            free_sb,
+                            status,
+                            tally.victims.size(),
+                            relocations,
+                            gc_active_samples,
+                            steady_samples
+                            ));
       end
       if (steady_start < 0 && tally.victims.size() > 0) begin
         bit [31:0] counted;
