@@ -295,11 +295,10 @@ top-level ports are in :doc:`interface`.
      - out, push
      - ``ppl_nrg``
      - Slots leaving or returning to the buffered term of a stream
-   * - ``gcx_valid``, ``gcx_gc_slot``, ``gcx_last``
+   * - ``gcx_valid``, ``gcx_gc_slot``
      - out, push
      - ``ppl_gc``
-     - GC unit let go in a dump and never programmed, ``gcx_last`` on the
-       last unit of its stripe
+     - GC unit let go in a dump and never programmed
    * - ``nrg_gc_drop_valid``
      - out, push
      - ``ppl_nrg``
@@ -650,7 +649,8 @@ top-level ports are in :doc:`interface`.
      - in, push
      - ``ppl_map``
      - Write response of a replay. A replay retires when its write is taken,
-       before the response
+       before the response. After a fatal error a dropped replay gives a pulse
+       too
    * - ``stage_*``
      - out, in
      - ``ppl_jrnl``
@@ -808,7 +808,7 @@ No GC stripe is handed to the scheduler in dump mode. A GC group still closes
 when its last unit arrives, and every GC stripe that has not reached the
 scheduler (closed, placed, or failed and waiting to be placed again) is let go
 instead. Each of its units goes back to ``ppl_gc`` on ``gcx_valid``, one per
-cycle, the last one with ``gcx_last``, and a placed stripe gives back its
+cycle, and a placed stripe gives back its
 pending count as a failed program does. Unless the stripe's program failed
 before, its admitted cost is still in the debt, and ``nrg_gc_drop_valid``
 takes it out. The data stays at the victim's PPA,
@@ -832,13 +832,25 @@ registers the releases it takes, and a stripe takes its unit address base
 release decision nor a base register reaches a RAM pin or the request port in
 the same cycle.
 
+A write address drives the lane mask of every macro of its table, so it comes
+from a register or from early decisions only. The control halves and the
+durable old entries are written a cycle after their update from the update's
+register, and the newest two writes of each table are forwarded to its reads.
+The stream, LPA and GC LPA tables take their writes from the ports through a
+register, and an install's stream read forwards the write of the cycle before.
+Each bank of the release queue keeps its write row in a register. The link
+write address follows the tail push alone, and a popped slot holds the stripe
+unit write port even when it turns out superseded, so GC units are written
+only in a cycle in which no popped slot returns.
+
 Block manager
 -------------
 
 The table holds per superblock the state, mode, stream, erase count, close
 sequence, release sequence and bad-die mask in one RAM, read and written by
 one pipeline that takes one operation per cycle from its requesters in round
-robin. The superblock states are those of the summary entry. Reserved
+robin. The granted operation is registered before the RAM is read, and the
+entry written by the operation ahead is forwarded to the one behind it. The superblock states are those of the summary entry. Reserved
 superblocks are superblock 0 (anchors), the log superblocks and one erased
 dump superblock.
 
@@ -857,7 +869,13 @@ dump superblock.
    * - ``ppl_blk_bank``
      - Counts, pending count and write pointer of one open superblock
    * - ``ppl_blk_open``
-     - Two banks per stream, placement, open and close
+     - Two banks per stream and placement
+   * - ``ppl_blk_open_engine``
+     - Opening of a stream's next superblock or of the dump superblock,
+       with its table entry and log record
+   * - ``ppl_blk_close_engine``
+     - Closed records, count merge of a drained bank and release of an
+       empty one
    * - ``ppl_blk_release``
      - Release queue, release at the durable sequence, read drain
    * - ``ppl_blk_pools``
@@ -925,7 +943,8 @@ Sweep and victims
 ~~~~~~~~~~~~~~~~~
 
 A sweep read returns the table entry of one superblock with its valid count,
-which counts every delta numbered before the read was taken. Reads are
+which counts every delta that reached the block manager up to the cycle after
+the read was taken. Reads are
 answered in order and share the table pipeline with the other requesters.
 While a pass runs, the victim keeps its place at the head of the release
 queue, so a victim that empties in its pass is released only after the pass
@@ -977,9 +996,10 @@ The log writer stages records in SRAM and assembles 64 KiB pages in the log
 page buffers in DRAM, from which the sequencers program them. Deltas and block
 events are numbered with one 64-bit sequence in arrival order. The open page
 takes its page number when a snapshot attaches to it or when it closes. It is
-closed when it is full, when a snapshot is due and cannot attach to it, on a
-flush, or after ``IDLE_CLOSE`` cycles (4,096) in which no record has arrived,
-so that the records of a quiet spell become durable. The idle close waits
+closed when it is full, when a snapshot is due and cannot attach to it, when
+a summary or commit page is due while it already holds a number, on a flush,
+or after ``IDLE_CLOSE`` cycles (4,096) in which no record has arrived, so that
+the records of a quiet spell become durable. The idle close waits
 while the log is short (section Log space). The page's CRC-32C is computed as
 it streams into its buffer, and the trailer goes at offset 65,472.
 
@@ -994,7 +1014,7 @@ last record of the longest run of pages, in page number order, whose programs
 have all succeeded. A failed page is rewritten with the same content (same
 page number, records and mount number) at the next free position. When the
 last allowed rewrite of a page also fails (the third in production), the
-writer stops and the block becomes fatal.
+writer programs no further log page and the block becomes fatal.
 
 Checkpoints
 ~~~~~~~~~~~
@@ -1035,7 +1055,8 @@ Log space
 
 Free log space (``LOG_FREE``) is counted in positions, one page each: the rest
 of the write position's superblock and every other log superblock outside the
-ring from the replay start to the writer that has been erased. A superblock
+ring from the newest durable anchor's replay start to the writer that has been
+erased. A superblock
 still waiting for its erase is not counted, because a dump erases nothing.
 The count is summed over the log superblocks one per cycle, so it lags the
 write position by up to one page.
@@ -1142,8 +1163,10 @@ Anchors
 Anchors are written in SLC mode to superblock 0, each to the same page of a
 mirror pair of dies (dies 2k and 2k+1, which sit on different channels). When
 a pair's blocks are full, the next good pair is erased and used. A block that
-holds the newest durable anchor is never erased. A failure in superblock 0
-marks the die bad there and the next good die not in a pair takes its place.
+holds the newest durable anchor is never erased. A failed anchor program
+marks its die bad in superblock 0, and the anchor is written again on the
+next pair whose dies are both good, which is erased first. When no such pair
+is left, the block becomes fatal.
 Each anchor also carries the bad-die masks of the log superblocks, each as it
 was when the writer last entered that superblock after its erase. A die that
 goes bad inside a pass of the log reaches the anchor only with the next erase
@@ -1151,6 +1174,15 @@ of its superblock, so recovery still reads the pages written on it before it
 failed. In the rows after, recovery counts one position more than the writer
 used, which the window absorbs. A new anchor is written when the writer enters a
 superblock whose mask has changed.
+
+A second set of masks in the anchor names every die the writer knows to be
+bad, which is what the writer skips. It grows with failed log pages, block
+events of the log superblocks and failed erases, and a new anchor is written
+whenever it grows. A page that fails at the rewrite limit takes the records of
+its failures with it, so this set is the only durable trace of those dies,
+and the writer still writes anchors after the rewrite-limit fatal for that
+reason. A mount hands the writer the union of these masks, the walk masks and
+the dies of replayed records and summaries.
 Every erase, including those of log superblocks and anchor blocks, goes
 through the block manager and its admission.
 
@@ -1223,8 +1255,9 @@ Debt bookkeeping
 ``ppl_nrg`` keeps the debt of :doc:`interface` (section Debt and admission) in
 a register that events add to and subtract from. It keeps the counts ``B_s``
 and ``R`` with their remainders modulo 16 and 4,092, so the ceiling terms
-change only when a remainder wraps. The internal sum is wide enough never to
-overflow, and ``DEBT`` shows it saturated to 48 bits. Cost registers are
+change only when a remainder wraps, and the count ``C`` of closed stripes.
+The internal sum is wide enough never to overflow, and ``DEBT`` shows it
+saturated to 48 bits. Cost registers are
 locked while mounted, so every cost leaves the debt exactly as it entered.
 
 .. list-table::
@@ -1238,10 +1271,14 @@ locked while mounted, so every cost leaves the debt exactly as it entered.
        die erase
      - ``ppl_nrg``
      - Its cost, in the grant cycle
+   * - Stripe of a host or dump stream closed
+     - ``ppl_wbuf``, as a request that ``ppl_nrg`` grants
+     - ``B_s`` falls by the live units and ``C`` rises by one, in the grant
+       cycle
    * - Stripe of a host or dump stream handed to the scheduler
      - ``ppl_wbuf`` and ``ppl_fop``, both when the scheduler takes the header
-     - ``B_s`` falls by the live units, program cost added. A GC stripe adds
-       nothing here, since its program was admitted
+     - ``C`` falls by one, program cost added. A GC stripe adds nothing here,
+       since its program was admitted
    * - GC stripe placed again after its program failed
      - ``ppl_fop``, when it takes the header
      - Program cost added again, since the failure removed it
@@ -1253,7 +1290,8 @@ locked while mounted, so every cost leaves the debt exactly as it entered.
      - ``B_s`` and ``R`` fall by one
    * - Failed program
      - ``ppl_wbuf``, ``ppl_fop``
-     - Program cost removed, ``B_s`` rises by the live units
+     - Program cost removed, ``B_s`` rises by the live units, which a new
+       close takes out again before the stripe is placed again
    * - Host lookup without a PPA
      - ``ppl_map``
      - ``COST_READ`` removed
@@ -1273,7 +1311,13 @@ locked while mounted, so every cost leaves the debt exactly as it entered.
 Admission serves ``ppl_cmd``, ``ppl_gc`` and ``ppl_blk`` round robin with at
 most one grant per cycle, and adds the cost in the grant cycle. Erases need
 ``ERASE_MARGIN`` more room, so they are the first steps held as the debt
-rises.
+rises. A stripe close from ``ppl_wbuf`` (``close_req_valid``, its stream and
+live units, held until ``close_gnt``) is decided from the stream's remainder
+before the cycle's events. It is granted ahead of the other requests when it
+costs nothing, during a dump, or when ``STRIPE`` more fits under the ceiling,
+and no other request is granted in that cycle. A close also waits while the
+units of a failed program are still on their way into ``B_s`` (up to six
+cycles), since the close may hold them and the count must not go below zero.
 
 Health test
 ~~~~~~~~~~~
@@ -1365,7 +1409,7 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
 
 1. Anchor search, map fill and table layout, side by side. Recovery reads the
    first unit of page 0 of superblock 0 on every die into staging and checks
-   each anchor's magic, CRC and mask CRC. The pair whose page 0 anchor has the
+   each anchor's magic and CRC and the CRC of each of its two mask sets. The pair whose page 0 anchor has the
    highest ``anchor_no`` was started last. Recovery finds the last programmed
    page of that pair by a binary search on the erased flag of both mirrors,
    reads both mirrors of that page and of the page before it, and takes the
@@ -1423,7 +1467,8 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
    number seen in the anchor and in every trailer read. The log continues at
    the first position after the last programmed position of the final window,
    searched down from ``W + 1`` positions after the page accepted last, and
-   skipping dies that the anchor or a replayed record or summary marks bad.
+   skipping dies that the anchor's walk or known-bad masks, a replayed record
+   or a summary marks bad.
    Only superblocks in which a page numbered from the replay start on was
    found count, because a superblock ahead of the writer can still hold pages
    of the pass before the replay start until it is erased, and the writer
@@ -1441,11 +1486,14 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
    short completes a checkpoint round, moves the replay start and frees log
    superblocks before the host gets in (section Log space).
 
-A power-fail or a DRAM error in steps 1 to 5 stops the mount. Recovery stops
-every step, waits until nothing is owed by DRAM, the flash or the map
-(including the responses of replay writes), and then sets
-``STATUS.MOUNT_FAILED`` with the reason. A power-fail in step 6 ends the mount
-at once, since the log writer is already running.
+A power-fail, a DRAM error or a fatal fault of another unit in steps 1 to 5
+stops the mount. Recovery stops every step, waits until nothing is owed by
+DRAM, the flash or the map (including the responses of replay writes), and
+then sets ``STATUS.MOUNT_FAILED`` with the reason. A power-fail or a fatal
+fault in step 6 ends the mount at once, since the log writer is already
+running. A mount requested while the block is fatal fails at once with
+``RERR_FATAL`` and touches nothing, because the map drops the replay writes
+of a fatal block.
 
 Recovery writes nothing to flash before step 6, so a cut during replay leaves
 the state that the next mount finds. Each mount raises the mount number, and
@@ -1567,7 +1615,15 @@ Errors and reset
 A DRAM error response on any client sets ``fatal``. The map operation that saw
 it writes nothing, emits ``SEV_ERROR`` and no delta, and releases no slot.
 Every later map operation except those of the dump source is dropped with
-``error`` set, so the hazard entries still free. A slot whose commit was
+``error`` set, so the hazard entries still free. An operation whose map write
+was issued before ``fatal`` set retires by its own write response instead,
+with its slot event, delta and completion as usual. Its entry has changed, and
+dropping it would leave a tag in the map for a slot the write buffer never
+holds. A replay retires when its write is taken, so one taken before
+``fatal`` set retires normally. A replay dropped after it writes nothing, and
+``ppl_map`` still gives its ``replay_written`` pulse, in a cycle with no write
+response, so that recovery's count of replays issued and answered meets and
+the mount can end. A slot whose commit was
 dropped stays live and is written again by the dump. A log page that exceeds
 the rewrite limit also sets ``fatal``.
 

@@ -740,6 +740,7 @@ log page. Then::
                  + N_read × COST_READ + N_erase × COST_ERASE
                  + N_log × COST_LOG_PAGE
                  + Σ over streams s of ceil(B_s / 16) × STRIPE
+                 + C × STRIPE
                  + ceil(R / RPP) × COST_LOG_PAGE )
 
 .. list-table::
@@ -766,9 +767,13 @@ log page. Then::
      - Log, summary, commit and anchor pages handed to the flash scheduler
        whose status has not returned
    * - ``B_s``
-     - Admitted writes of stream ``s`` whose slot is neither in a stripe
-       handed to the flash scheduler nor dropped as superseded, plus units
-       returned to the stream by a failed program
+     - Admitted writes of stream ``s`` whose slot is neither in a closed
+       stripe nor dropped as superseded, plus units returned to the stream by
+       a failed program
+   * - ``C``
+     - Stripes of host and dump streams that the write buffer has closed
+       (full, padded or closed by a dump) and not yet handed to the flash
+       scheduler
    * - ``R``
      - Records staged and not yet in a page handed to the flash scheduler,
        plus expected records: one per admitted write not yet committed or
@@ -776,11 +781,15 @@ log page. Then::
        not retired, and one per unit of an admitted GC program not yet
        remapped
 
-Because a write is charged its share of the dearer of an SLC and a TLC stripe,
-rounded up to whole stripes per stream, handing a stripe to the flash
-scheduler never raises the debt. A stripe is therefore issued without
-admission, and so are log pages, summary, commit and anchor pages, commits and
-remaps. Only these steps raise the debt and pass admission:
+A write is charged its share of the dearer of an SLC and a TLC stripe, rounded
+up to whole stripes per stream. Closing a stripe moves its live units out of
+``B_s`` and adds one to ``C``. A full stripe always takes ``ceil(B_s / 16)``
+down by one, so its close costs nothing, but a padded stripe raises the debt
+by ``STRIPE`` unless ``ceil(B_s / 16)`` falls with it.
+Handing a closed stripe to the flash scheduler moves it from ``C`` to the
+program counts and never raises the debt. Stripes are therefore handed over
+without admission, and so are log pages, summary, commit and anchor pages,
+commits and remaps. Only these steps raise the debt and pass admission:
 
 .. list-table::
    :header-rows: 1
@@ -804,18 +813,23 @@ remaps. Only these steps raise the debt and pass admission:
        ``COST_LOG_PAGE`` for 16 records
    * - Erase of one die's block
      - ``COST_ERASE``
+   * - Stripe close
+     - ``STRIPE``, unless ``ceil(B_s / 16)`` falls with the close
 
 The admission ceiling is ``floor(ESTIMATE × HEADROOM / 2^16)``, or during a
 health test the smaller of that and ``E_low − 256 × HT_MARGIN`` (zero if
 negative), where ``E_low`` is the estimate formula at code
 ``HT_THRESH_LOW``. A step is granted in a cycle only if
 ``DEBT + 256 × cost ≤ ceiling``, and an erase only if
-``DEBT + 256 × (cost + ERASE_MARGIN) ≤ ceiling``. This holds for every step,
-including a host write whose cost is zero. At most one step is granted per
-cycle, and its cost enters ``DEBT`` in that cycle, so every comparison sees
-every earlier grant. Requests from intake, GC and the block manager are
-served round robin. A request waits until it is granted, and
-``CNT_ADMIT_HELD`` counts the requests that waited at least one cycle.
+``DEBT + 256 × (cost + ERASE_MARGIN) ≤ ceiling``. This holds for every step
+but a stripe close, including a host write whose cost is zero. A close that
+costs nothing is granted whatever the debt, and during a dump every close is
+granted at once, because the dump's fixed part pays for its padding. At most
+one step is granted per cycle, and its cost enters ``DEBT`` in that cycle, so
+every comparison sees every earlier grant. A close that can be granted goes
+first, and requests from intake, GC and the block manager are served round
+robin. A request waits until it is granted, and ``CNT_ADMIT_HELD`` counts the
+requests of intake, GC and the block manager that waited at least one cycle.
 
 The cost registers are upper bounds set by firmware and are locked while
 mounted, so a cost leaves the debt exactly as it entered. The sum is kept
@@ -1166,15 +1180,27 @@ Anchors
 ~~~~~~~
 
 An anchor page holds the anchor (``anchor_t``) in bytes 0 to 63. Bytes 64
-onward hold one 64-bit bad-die mask per log superblock, in log superblock
-order, followed by the CRC-32C of those mask bytes. The rest of the page is
-zero. The page is written in SLC mode to superblock 0, at the same page of two
-dies (a mirror pair), and recovery reads only its first unit. Recovery takes
-the log position order from these masks (section Log positions). The mask of a
-log superblock names the dies that were bad when the writer last entered it
-after its erase. A die marked bad while the writer is inside that superblock
-enters its mask only when the superblock is erased again, since the pages
-already written on that die in earlier rows still belong to the log.
+onward hold two sets of bad-die masks, each with one 64-bit mask per log
+superblock in log superblock order and followed by the CRC-32C of its mask
+bytes. With ``L`` log superblocks the walk masks take bytes 64 to
+``63 + 8L`` and their CRC the next 4 bytes, and the known-bad masks take the
+``8L`` bytes after that, followed by their CRC. The rest of the page is zero.
+The page is written in SLC mode to superblock 0, at the same page of two dies
+(a mirror pair), and recovery reads only its first unit.
+
+Recovery takes the log position order from the walk masks (section Log
+positions). The walk mask of a log superblock names the dies that were bad
+when the writer last entered it after its erase. A die marked bad while the
+writer is inside that superblock enters its walk mask only when the
+superblock is erased again, since the pages already written on that die in
+earlier rows still belong to the log.
+
+The known-bad masks name every die the log writer knew to be bad when it
+wrote the anchor, including dies that failed a log page in the current pass.
+The records of such a failure can be lost with the pages after it, so the
+writer writes a new anchor whenever a die is added to these masks, and a
+mount continues the log skipping them as well as the dies of the walk masks
+and of the replayed records and summaries.
 
 .. list-table:: Anchor
    :header-rows: 1
@@ -1277,7 +1303,10 @@ The new mount number is one more than the highest mount
 number recovery saw. The rules that choose the recovered log are given in
 :doc:`design`, section Recovery. A mount that fails sets
 ``STATUS.MOUNT_FAILED`` with the reason in ``RCV_STATUS``. Until replay has
-ended it changes nothing in flash. A power-fail in the last step, after the
+ended it changes nothing in flash. A fatal fault (``STATUS.FATAL``) during a
+mount ends it with ``STATUS.MOUNT_FAILED``, and a mount requested while the
+block is fatal fails at once, so a mount never stays in ``MOUNTING`` after a
+fatal fault. A power-fail in the last step, after the
 log has started again, can leave the new dump superblock erased and its
 reservation record written, which the next mount replays like any other
 record.
@@ -1322,7 +1351,10 @@ the counters.
 A DRAM response other than OKAY is fatal. ``STATUS.FATAL`` and
 ``IRQ_STATUS.FATAL`` set, and the fatal state is cleared only by reset. The
 map operation that saw the error writes nothing, commits nothing and releases
-no slot, and every later map operation is dropped except those of a dump. The
+no slot, and every later map operation is dropped except those of a dump. An
+operation whose map write was already issued when the error arrived is not
+dropped. It completes by its own write response, because its entry has
+changed. The
 block stops acknowledging writes. Descriptors in flight whose map operation is
 dropped, and every later descriptor, complete with ``ST_FATAL``. Reads whose
 flash read was already issued complete normally. The block then waits for
@@ -1339,7 +1371,8 @@ durable. A dump then ends at once without a commit page
 (``DUMP_STATUS.PHASE`` = 7), and the next mount recovers the log as it was
 durable before the error. A log page that fails more than the rewrite limit
 (3 in production) times in a row is also fatal, and no later log page is
-written. ``CTRL.SHUTDOWN`` and a power-fail are still accepted after either
+written. Anchors that are due are still written, so the dies that failed
+reach the known-bad masks (section Anchors). ``CTRL.SHUTDOWN`` and a power-fail are still accepted after either
 fault. The dump then runs no phase, ``DUMP_STATUS.PHASE`` goes to 7 in its
 first cycle and no commit page is written, so acknowledged writes that were
 not durable at the fault are lost.

@@ -135,7 +135,10 @@ module ppl_jrnl
   localparam int unsigned INDEX_W = clog2_min1(LOG_SBS);
 
   // the replay start moves only at the end of a round, so the log must hold two rounds and a dump
-  if (log_positions(Cfg) < 2 * round_pages(Cfg) + dump_record_pages(Cfg) + 2) begin : g_log_too_short
+  localparam int unsigned LOG_ROOM = log_positions(Cfg);
+  localparam int unsigned LOG_NEED = 2 * round_pages(Cfg) + dump_record_pages(Cfg) + 2;
+
+  if (LOG_ROOM < LOG_NEED) begin : g_log_too_short
     $error("the log superblocks hold fewer positions than two checkpoint rounds and a dump");
   end
 
@@ -643,6 +646,8 @@ module ppl_jrnl
   /* verilator lint_on UNUSEDSIGNAL */
   die_mask_t [LOG_SBS-1:0] log_bad;
   logic log_bad_changed;
+  die_mask_t [LOG_SBS-1:0] known_bad;
+  logic known_bad_grew;
   logic anchored_valid;
   logic [INDEX_W-1:0] anchored_index;
   logic space_erase_valid;
@@ -673,6 +678,8 @@ module ppl_jrnl
       .evt_bad_die(evt_bad_die),
       .lap_dies(log_bad),
       .lap_changed(log_bad_changed),
+      .bad_dies(known_bad),
+      .bad_grew(known_bad_grew),
       .anchored_valid(anchored_valid),
       .anchored_index(anchored_index),
       .erase_valid(space_erase_valid),
@@ -784,6 +791,8 @@ module ppl_jrnl
       .dump_active(dump_active),
       .log_bad(log_bad),
       .log_bad_changed(log_bad_changed),
+      .known_bad(known_bad),
+      .known_bad_grew(known_bad_grew),
       .evt_bad_valid(evt_bad_valid),
       .evt_bad_sb(evt_bad_sb),
       .evt_bad_die(evt_bad_die),

@@ -18,6 +18,7 @@ module ppl_rcv
     input logic format_req,
     input logic mount_req,
     input logic pf_latched,
+    input logic fatal,
     input ppl_pkg::unit_addr_t map_base,
     input ppl_pkg::unit_addr_t stage_base,
     output logic mounted,
@@ -328,8 +329,9 @@ module ppl_rcv
   ) u_mount (
       .clk(clk),
       .rst_n(rst_n),
-      .start(mount_start && !pf_latched),
+      .start(mount_start && !pf_latched && !fatal),
       .pf_latched(pf_latched),
+      .fatal(fatal),
       .done(mount_done),
       .failed(mount_failed_pulse),
       .error(mount_error),
@@ -387,6 +389,7 @@ module ppl_rcv
   ppl_pkg::anchor_t anchor;
   /* verilator lint_on UNUSEDSIGNAL */
   die_mask_t [LOG_SBS-1:0] anchor_log_bad;
+  die_mask_t [LOG_SBS-1:0] anchor_known_bad;
   logic [PAIR_W-1:0] anchor_pair;
   logic [ppl_pkg::PAGE_W-1:0] anchor_next_page;
 
@@ -420,6 +423,7 @@ module ppl_rcv
       .dram_error(anchor_dram_error),
       .anchor(anchor),
       .log_bad(anchor_log_bad),
+      .known_bad(anchor_known_bad),
       .pair(anchor_pair),
       .next_page(anchor_next_page),
       .busy(anchor_busy)
@@ -447,7 +451,7 @@ module ppl_rcv
           page: ppl_pkg::PAGE_W'(anchor.start_page),
           die: ppl_pkg::DIE_W'(anchor.start_die)
       };
-  assign merged_bad = anchor_log_bad | seen_bad;
+  assign merged_bad = anchor_log_bad | anchor_known_bad | seen_bad;
 
   ppl_rcv_reader #(
       .Cfg(Cfg)
@@ -701,9 +705,20 @@ module ppl_rcv
   end
 
   // log writer: the format start, or where the recovered log continues
+  // The new mount number is registered, since its compare and increment would otherwise run into
+  // the log writer. Both inputs are final long before the log resumes.
   logic [31:0] mount_base;
+  logic [31:0] new_mount_q;
 
   assign mount_base = (anchor.mount > max_mount) ? anchor.mount : max_mount;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      new_mount_q <= '0;
+    end else begin
+      new_mount_q <= mount_base + 1'b1;
+    end
+  end
 
   always_comb begin
     resume_valid = format_resume_valid;
@@ -726,7 +741,7 @@ module ppl_rcv
       resume_format = 1'b0;
       resume_page_no = end_page_no;
       resume_seq = resume_seq_mount;
-      resume_mount = mount_base + 1'b1;
+      resume_mount = new_mount_q;
       resume_position = end_position;
       resume_start_page_no = anchor.start_page_no;
       resume_start_seq = anchor.start_seq;
@@ -760,9 +775,9 @@ module ppl_rcv
         error_q <= RERR_NONE;
         failed_q <= 1'b0;
         mount_mode_q <= 1'b0;
-      end else if (mount_start && pf_latched) begin
+      end else if (mount_start && (pf_latched || fatal)) begin
         state_q <= RCV_FAILED;
-        error_q <= RERR_POWER_FAIL;
+        error_q <= pf_latched ? RERR_POWER_FAIL : RERR_FATAL;
         failed_q <= 1'b1;
         mount_mode_q <= 1'b1;
       end else if (mount_start) begin
@@ -805,6 +820,9 @@ module ppl_rcv
   assign dram_error = dram_error_q;
 
   // verilog_format: off
+  a_mount_number_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resume_valid && mount_mode_q |-> new_mount_q == mount_base + 1'b1);
   a_mounted_stays :
   assert property (@(posedge clk) disable iff (!rst_n) mounted |=> mounted);
   a_command_only_when_idle :

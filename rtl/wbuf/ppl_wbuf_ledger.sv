@@ -87,13 +87,29 @@ module ppl_wbuf_ledger
   assign ready = !init_q;
   assign pop_ready = ready && !unpin_valid;
 
+  // half writes, the newest two
+  logic event_half_wr;
+  addr_t event_half_wr_addr;
+  ctrl_half_t event_half_wr_data;
+  logic unpin_half_wr;
+  addr_t unpin_half_wr_addr;
+  ctrl_half_t unpin_half_wr_data;
+  logic last_event_q;
+  addr_t last_event_addr_q;
+  ctrl_half_t last_event_data_q;
+  logic last_unpin_q;
+  addr_t last_unpin_addr_q;
+  ctrl_half_t last_unpin_data_q;
+  ctrl_half_t prior_event_data_q;
+  ctrl_half_t prior_unpin_data_q;
+
   // event lane, stage 0
-  logic  e_install;
-  logic  e_inherit;
-  logic  e_pin;
-  logic  e_commit;
-  logic  e_trim;
-  logic  e_ctrl;
+  logic e_install;
+  logic e_inherit;
+  logic e_pin;
+  logic e_commit;
+  logic e_trim;
+  logic e_ctrl;
   slot_t e_ctrl_slot;
 
   assign e_install = sevt_valid && (sevt.kind == SEV_INSTALL);
@@ -104,6 +120,17 @@ module ppl_wbuf_ledger
   assign e_ctrl = e_inherit || e_pin || e_commit || e_trim;
   assign e_ctrl_slot = e_install ? sevt.superseded : sevt.slot;
 
+  // bypass hits for the read in flight, compared a cycle early
+  logic e_event_last;
+  logic e_event_prior;
+  logic e_unpin_last;
+  logic e_unpin_prior;
+
+  assign e_event_last  = event_half_wr && (event_half_wr_addr == slot_addr(e_ctrl_slot));
+  assign e_event_prior = last_event_q && (last_event_addr_q == slot_addr(e_ctrl_slot));
+  assign e_unpin_last  = unpin_half_wr && (unpin_half_wr_addr == slot_addr(e_ctrl_slot));
+  assign e_unpin_prior = last_unpin_q && (last_unpin_addr_q == slot_addr(e_ctrl_slot));
+
   // event lane, stage 1
   logic   e1_ctrl_q;
   logic   e1_install_q;
@@ -113,7 +140,12 @@ module ppl_wbuf_ledger
   logic   e1_supersede_q;
   slot_t  e1_ctrl_slot_q;
   slot_t  e1_new_slot_q;
+  lpa_t   e1_lpa_q;
   entry_t e1_durable_q;
+  logic   e1_event_last_q;
+  logic   e1_event_prior_q;
+  logic   e1_unpin_last_q;
+  logic   e1_unpin_prior_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -123,6 +155,10 @@ module ppl_wbuf_ledger
       e1_pin_q <= 1'b0;
       e1_commit_q <= 1'b0;
       e1_supersede_q <= 1'b0;
+      e1_event_last_q <= 1'b0;
+      e1_event_prior_q <= 1'b0;
+      e1_unpin_last_q <= 1'b0;
+      e1_unpin_prior_q <= 1'b0;
     end else begin
       e1_ctrl_q <= e_ctrl;
       e1_install_q <= e_install;
@@ -130,13 +166,19 @@ module ppl_wbuf_ledger
       e1_pin_q <= e_pin;
       e1_commit_q <= e_commit;
       e1_supersede_q <= e_inherit || e_trim;
+      e1_event_last_q <= e_event_last;
+      e1_event_prior_q <= e_event_prior;
+      e1_unpin_last_q <= e_unpin_last;
+      e1_unpin_prior_q <= e_unpin_prior;
     end
   end
 
+  // the install's slot and lpa load every cycle, since they drive the lpa table's write pins
   always_ff @(posedge clk) begin
+    e1_new_slot_q <= sevt.slot;
+    e1_lpa_q <= sevt.lpa;
     if (sevt_valid) begin
       e1_ctrl_slot_q <= e_ctrl_slot;
-      e1_new_slot_q  <= sevt.slot;
       e1_durable_q   <= sevt.durable;
     end
   end
@@ -150,19 +192,41 @@ module ppl_wbuf_ledger
   assign u_pop   = pop_valid && pop_ready;
   assign u_slot  = u_unpin ? unpin_slot : pop_slot;
 
+  logic u_event_last;
+  logic u_event_prior;
+  logic u_unpin_last;
+  logic u_unpin_prior;
+
+  assign u_event_last  = event_half_wr && (event_half_wr_addr == slot_addr(u_slot));
+  assign u_event_prior = last_event_q && (last_event_addr_q == slot_addr(u_slot));
+  assign u_unpin_last  = unpin_half_wr && (unpin_half_wr_addr == slot_addr(u_slot));
+  assign u_unpin_prior = last_unpin_q && (last_unpin_addr_q == slot_addr(u_slot));
+
   // unpin lane, stage 1
   logic   u1_unpin_q;
   logic   u1_pop_q;
   slot_t  u1_slot_q;
   queue_t u1_queue_q;
+  logic   u1_event_last_q;
+  logic   u1_event_prior_q;
+  logic   u1_unpin_last_q;
+  logic   u1_unpin_prior_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       u1_unpin_q <= 1'b0;
-      u1_pop_q   <= 1'b0;
+      u1_pop_q <= 1'b0;
+      u1_event_last_q <= 1'b0;
+      u1_event_prior_q <= 1'b0;
+      u1_unpin_last_q <= 1'b0;
+      u1_unpin_prior_q <= 1'b0;
     end else begin
       u1_unpin_q <= u_unpin;
-      u1_pop_q   <= u_pop;
+      u1_pop_q <= u_pop;
+      u1_event_last_q <= u_event_last;
+      u1_event_prior_q <= u_event_prior;
+      u1_unpin_last_q <= u_unpin_last;
+      u1_unpin_prior_q <= u_unpin_prior;
     end
   end
 
@@ -173,17 +237,13 @@ module ppl_wbuf_ledger
     end
   end
 
-  // control halves
+  // Control halves. Each RAM is written from the register of its newest update, a cycle after
+  // the update, so that the wide write fan-out starts at a flop. A read therefore misses the
+  // newest two updates, and both are bypassed.
   ctrl_half_t event_half_for_event;
   ctrl_half_t event_half_for_unpin;
   ctrl_half_t unpin_half_for_event;
   ctrl_half_t unpin_half_for_unpin;
-  logic event_half_wr;
-  addr_t event_half_wr_addr;
-  ctrl_half_t event_half_wr_data;
-  logic unpin_half_wr;
-  addr_t unpin_half_wr_addr;
-  ctrl_half_t unpin_half_wr_data;
 
   ppl_wbuf_ram #(
       .WORDS (Cfg.slots),
@@ -194,9 +254,9 @@ module ppl_wbuf_ledger
       .rd_en(e_ctrl),
       .rd_addr(slot_addr(e_ctrl_slot)),
       .rd_data(event_half_for_event),
-      .wr_en(event_half_wr),
-      .wr_addr(event_half_wr_addr),
-      .wr_data(event_half_wr_data)
+      .wr_en(last_event_q),
+      .wr_addr(last_event_addr_q),
+      .wr_data(last_event_data_q)
   );
 
   ppl_wbuf_ram #(
@@ -208,9 +268,9 @@ module ppl_wbuf_ledger
       .rd_en(u_unpin || u_pop),
       .rd_addr(slot_addr(u_slot)),
       .rd_data(event_half_for_unpin),
-      .wr_en(event_half_wr),
-      .wr_addr(event_half_wr_addr),
-      .wr_data(event_half_wr_data)
+      .wr_en(last_event_q),
+      .wr_addr(last_event_addr_q),
+      .wr_data(last_event_data_q)
   );
 
   ppl_wbuf_ram #(
@@ -222,9 +282,9 @@ module ppl_wbuf_ledger
       .rd_en(e_ctrl),
       .rd_addr(slot_addr(e_ctrl_slot)),
       .rd_data(unpin_half_for_event),
-      .wr_en(unpin_half_wr),
-      .wr_addr(unpin_half_wr_addr),
-      .wr_data(unpin_half_wr_data)
+      .wr_en(last_unpin_q),
+      .wr_addr(last_unpin_addr_q),
+      .wr_data(last_unpin_data_q)
   );
 
   ppl_wbuf_ram #(
@@ -236,19 +296,12 @@ module ppl_wbuf_ledger
       .rd_en(u_unpin || u_pop),
       .rd_addr(slot_addr(u_slot)),
       .rd_data(unpin_half_for_unpin),
-      .wr_en(unpin_half_wr),
-      .wr_addr(unpin_half_wr_addr),
-      .wr_data(unpin_half_wr_data)
+      .wr_en(last_unpin_q),
+      .wr_addr(last_unpin_addr_q),
+      .wr_data(last_unpin_data_q)
   );
 
-  // last write of each half
-  logic last_event_q;
-  addr_t last_event_addr_q;
-  ctrl_half_t last_event_data_q;
-  logic last_unpin_q;
-  addr_t last_unpin_addr_q;
-  ctrl_half_t last_unpin_data_q;
-
+  // newest two writes of each half
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_event_q <= 1'b0;
@@ -268,6 +321,12 @@ module ppl_wbuf_ledger
       last_unpin_addr_q <= unpin_half_wr_addr;
       last_unpin_data_q <= unpin_half_wr_data;
     end
+    if (last_event_q) begin
+      prior_event_data_q <= last_event_data_q;
+    end
+    if (last_unpin_q) begin
+      prior_unpin_data_q <= last_unpin_data_q;
+    end
   end
 
   // event lane, update
@@ -281,14 +340,26 @@ module ppl_wbuf_ledger
   logic joint;
   logic e_release;
 
-  assign e_event_half = (last_event_q && (last_event_addr_q == slot_addr(
-      e1_ctrl_slot_q
-  ))) ? last_event_data_q : event_half_for_event;
-  assign e_unpin_half = (last_unpin_q && (last_unpin_addr_q == slot_addr(
-      e1_ctrl_slot_q
-  ))) ? last_unpin_data_q : unpin_half_for_event;
+  always_comb begin
+    if (e1_event_last_q) begin
+      e_event_half = last_event_data_q;
+    end else if (e1_event_prior_q) begin
+      e_event_half = prior_event_data_q;
+    end else begin
+      e_event_half = event_half_for_event;
+    end
+
+    if (e1_unpin_last_q) begin
+      e_unpin_half = last_unpin_data_q;
+    end else if (e1_unpin_prior_q) begin
+      e_unpin_half = prior_unpin_data_q;
+    end else begin
+      e_unpin_half = unpin_half_for_event;
+    end
+  end
+
   assign e_state = combine(e_event_half, e_unpin_half);
-  assign joint = e1_ctrl_q && (u1_unpin_q || u1_pop_q) && (u1_slot_q == e1_ctrl_slot_q);
+  assign joint   = e1_ctrl_q && (u1_unpin_q || u1_pop_q) && (u1_slot_q == e1_ctrl_slot_q);
 
   always_comb begin
     e_after = e_state;
@@ -331,16 +402,27 @@ module ppl_wbuf_ledger
   logic u_drop;
   logic u_release;
 
-  assign u_event_half = (last_event_q && (last_event_addr_q == slot_addr(
-      u1_slot_q
-  ))) ? last_event_data_q : event_half_for_unpin;
-  assign u_unpin_half = (last_unpin_q && (last_unpin_addr_q == slot_addr(
-      u1_slot_q
-  ))) ? last_unpin_data_q : unpin_half_for_unpin;
+  always_comb begin
+    if (u1_event_last_q) begin
+      u_event_half = last_event_data_q;
+    end else if (u1_event_prior_q) begin
+      u_event_half = prior_event_data_q;
+    end else begin
+      u_event_half = event_half_for_unpin;
+    end
+
+    if (u1_unpin_last_q) begin
+      u_unpin_half = last_unpin_data_q;
+    end else if (u1_unpin_prior_q) begin
+      u_unpin_half = prior_unpin_data_q;
+    end else begin
+      u_unpin_half = unpin_half_for_unpin;
+    end
+  end
 
   // with both lanes on one slot the unpin lane starts from the state the event lane leaves
   assign u_state = joint ? e_after : combine(u_event_half, u_unpin_half);
-  assign u_drop = u1_pop_q && u_state.superseded;
+  assign u_drop  = u1_pop_q && u_state.superseded;
 
   always_comb begin
     u_after = u_state;
@@ -389,8 +471,33 @@ module ppl_wbuf_ledger
   assign pop_done_queue = u1_queue_q;
   assign pop_done_slot  = u1_slot_q;
 
-  // stream per slot
+  // Stream per slot. The ports' writes into the stream and lpa tables are registered first,
+  // so that no port reaches a RAM write pin. An install can follow its stream's write by one
+  // cycle, so that write is forwarded, and an lpa is read only long after its write.
   stream_t stream_rd;
+  stream_t install_stream;
+  logic stream_wr_q;
+  slot_t stream_wr_slot_q;
+  stream_t stream_wr_stream_q;
+  logic e1_stream_hit_q;
+  stream_t e1_stream_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_wr_q <= 1'b0;
+      e1_stream_hit_q <= 1'b0;
+    end else begin
+      stream_wr_q <= wq_valid;
+      e1_stream_hit_q <= stream_wr_q && (stream_wr_slot_q == sevt.slot);
+    end
+  end
+
+  // the write flops load every cycle, since a hold mux would hang on their wide fan-out
+  always_ff @(posedge clk) begin
+    stream_wr_slot_q   <= wq_slot;
+    stream_wr_stream_q <= wq_stream;
+    e1_stream_q        <= stream_wr_stream_q;
+  end
 
   ppl_wbuf_ram #(
       .WORDS (Cfg.slots),
@@ -401,14 +508,15 @@ module ppl_wbuf_ledger
       .rd_en(e_install),
       .rd_addr(slot_addr(sevt.slot)),
       .rd_data(stream_rd),
-      .wr_en(wq_valid),
-      .wr_addr(slot_addr(wq_slot)),
-      .wr_data(wq_stream)
+      .wr_en(stream_wr_q),
+      .wr_addr(slot_addr(stream_wr_slot_q)),
+      .wr_data(stream_wr_stream_q)
   );
 
   assign push_valid = e1_install_q;
-  assign push_queue = queue_of_stream(stream_rd, DUMP_QUEUE);
-  assign push_slot  = e1_new_slot_q;
+  assign install_stream = e1_stream_hit_q ? e1_stream_q : stream_rd;
+  assign push_queue = queue_of_stream(install_stream, DUMP_QUEUE);
+  assign push_slot = e1_new_slot_q;
 
   // spare lpa per slot
   ppl_wbuf_ram #(
@@ -420,9 +528,9 @@ module ppl_wbuf_ledger
       .rd_en(lpa_rd_valid),
       .rd_addr(slot_addr(lpa_rd_slot)),
       .rd_data(lpa_rd_data),
-      .wr_en(e_install),
-      .wr_addr(slot_addr(sevt.slot)),
-      .wr_data(sevt.lpa)
+      .wr_en(e1_install_q),
+      .wr_addr(slot_addr(e1_new_slot_q)),
+      .wr_data(e1_lpa_q)
   );
 
   // durable old entries
@@ -477,6 +585,9 @@ module ppl_wbuf_ledger
   a_stream_before_install :
   assert property (@(posedge clk) disable iff (!rst_n)
       e_install |-> !(wq_valid && (wq_slot == sevt.slot)));
+  a_lpa_before_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lpa_rd_valid |-> !(e1_install_q && (e1_new_slot_q == lpa_rd_slot)));
   a_inherit_other_slot :
   assert property (@(posedge clk) disable iff (!rst_n) e_inherit |-> sevt.superseded != sevt.slot);
   a_host_stream :

@@ -74,6 +74,10 @@ module tb_nrg;
   logic return_valid;
   logic [STREAM_W-1:0] return_stream;
   logic [LIVE_W-1:0] return_count;
+  logic close_req_valid;
+  logic [STREAM_W-1:0] close_req_stream;
+  logic [LIVE_W-1:0] close_req_live;
+  logic close_gnt;
   logic [FLASH_LANES-1:0] issue_valid;
   logic [FLASH_LANES-1:0][CLASS_W-1:0] issue_class;
   logic [FLASH_LANES-1:0] done_valid;
@@ -132,6 +136,10 @@ module tb_nrg;
       .nrg_return_valid(return_valid),
       .nrg_return_stream(return_stream),
       .nrg_return_count(return_count),
+      .close_req_valid(close_req_valid),
+      .close_req_stream(close_req_stream),
+      .close_req_live(close_req_live),
+      .close_gnt(close_gnt),
       .nrg_issue_valid(issue_valid),
       .nrg_issue_class(issue_class),
       .nrg_done_valid(done_valid),
@@ -186,6 +194,7 @@ module tb_nrg;
   typedef struct {
     longint ops[CLASSES];
     longint buffered[BUFFER_STREAMS];
+    longint closed;
     longint records;
   } counts_t;
 
@@ -195,6 +204,8 @@ module tb_nrg;
     longint ops_remove[CLASSES];
     longint buffered_add[BUFFER_STREAMS];
     longint buffered_remove[BUFFER_STREAMS];
+    longint closed_add;
+    longint closed_remove;
     longint records_add;
     longint records_remove;
   } change_t;
@@ -217,6 +228,11 @@ module tb_nrg;
     endcase
   endfunction
 
+  function automatic longint stripe_cost();
+    return (regs.cost_tlc_prog > regs.cost_slc_prog) ? longint'(regs.cost_tlc_prog)
+        : longint'(regs.cost_slc_prog);
+  endfunction
+
   // DEBT / 256, in units of 2^-32 J
   function automatic longint debt_units(counts_t c);
     longint stripe;
@@ -230,6 +246,7 @@ module tb_nrg;
     for (int s = 0; s < BUFFER_STREAMS; s++) begin
       total += ceil_div(c.buffered[s], 16) * stripe;
     end
+    total += c.closed * stripe;
     total += ceil_div(c.records, PAGE_RECORDS) * longint'(regs.cost_log_page);
     return total;
   endfunction
@@ -244,6 +261,7 @@ module tb_nrg;
   function automatic void clear_counts(ref counts_t c);
     for (int k = 0; k < CLASSES; k++) c.ops[k] = 0;
     for (int s = 0; s < BUFFER_STREAMS; s++) c.buffered[s] = 0;
+    c.closed  = 0;
     c.records = 0;
   endfunction
 
@@ -257,6 +275,8 @@ module tb_nrg;
       c.buffered_add[s] = 0;
       c.buffered_remove[s] = 0;
     end
+    c.closed_add = 0;
+    c.closed_remove = 0;
     c.records_add = 0;
     c.records_remove = 0;
   endfunction
@@ -265,6 +285,7 @@ module tb_nrg;
     for (int k = 0; k < CLASSES; k++) c.ops[k] += d.ops_add[k] - d.ops_remove[k];
     for (int s = 0; s < BUFFER_STREAMS; s++)
     c.buffered[s] += d.buffered_add[s] - d.buffered_remove[s];
+    c.closed += d.closed_add - d.closed_remove;
     c.records += d.records_add - d.records_remove;
   endfunction
 
@@ -288,6 +309,15 @@ module tb_nrg;
     return d;
   endfunction
 
+  // a stripe close takes its live units out of the stream and counts one closed stripe
+  function automatic change_t close_change(int stream, int live);
+    change_t d;
+    clear_change(d);
+    d.buffered_remove[stream] = live;
+    d.closed_add = 1;
+    return d;
+  endfunction
+
   // requesters
   typedef struct {
     bit active;
@@ -298,6 +328,19 @@ module tb_nrg;
   } request_t;
 
   request_t requests[REQUESTERS];
+
+  // stripe close requests of the write buffer, and the closed stripes whose header may follow
+  bit close_active = 1'b0;
+  int close_stream = 0;
+  int close_live = 0;
+  bit close_granted = 1'b0;
+  longint headers_owed = 0;
+  longint close_grants = 0;
+  longint close_raising_grants = 0;
+  longint close_dump_grants = 0;
+  longint close_held_cycles = 0;
+  longint last_return = -100;
+  longint close_return_waits = 0;
   int rr_next = 0;
   bit alive = 1'b0;
   int granted = -1;
@@ -373,6 +416,8 @@ module tb_nrg;
 
   // history of outputs for the delayed checks
   longint estimate_history[8];
+  longint exact_history[16];
+  int reset_samples = 0;
   bit busy_history[8];
   longint debt_model_before = 0;
 
@@ -401,6 +446,9 @@ module tb_nrg;
     return_valid = 1'b0;
     return_stream = '0;
     return_count = '0;
+    close_req_valid = 1'b0;
+    close_req_stream = '0;
+    close_req_live = '0;
     issue_valid = '0;
     issue_class = '0;
     done_valid = '0;
@@ -438,6 +486,27 @@ module tb_nrg;
                   "estimate %0d, exact %0d at code %0d", estimate, exact, code_now));
     end
 
+    // With the registers steady, the estimate is never above the exact value of a code it may
+    // still show, those of the last twelve cycles. After reset the code is 0 until a window
+    // completes, so the estimate is zero from the first cycle.
+    exact_history[cycle%16] =
+        longint'(ppl_energy_units(regs.cap, regs.adc_lsb, int'(regs.vmin), code_now));
+    if (cycle - regs_changed >= 12) begin
+      longint bound;
+      bound = 0;
+      for (int back = 0; back < 12; back++) begin
+        int slot;
+        slot = int'(((cycle - back) % 16 + 16) % 16);
+        if (exact_history[slot] > bound) bound = exact_history[slot];
+      end
+      expect_true(longint'(estimate) <= bound, $sformatf(
+                  "estimate %0d above every exact value of the last 12 cycles (%0d), %0d after reset",
+                  estimate,
+                  bound,
+                  cycle - reset_released
+                  ));
+    end
+
     // debt one cycle after the counts
     if (cycle - regs_changed >= 6 && cycle - reset_released >= 6) begin
       expect_true(longint'(debt) == debt_register(debt_model_before), $sformatf(
@@ -447,17 +516,22 @@ module tb_nrg;
     // right after reset the debt rises from zero to the value of the registers, never above it
     if (cycle - reset_released < 6 && regs_changed < reset_released) begin
       expect_true(longint'(debt) <= debt_register(debt_model_before), $sformatf(
-                  "debt %0d above its reference %0d %0d cycles after reset", debt,
-                  debt_register(debt_model_before), cycle - reset_released));
+                  "debt %0d above its reference %0d %0d cycles after reset",
+                  debt,
+                  debt_register(
+                      debt_model_before
+                  ),
+                  cycle - reset_released
+                  ));
     end
 
-    // ceiling four cycles after the estimate
-    if (cycle - regs_changed >= 16 && cycle - reset_released >= 8) begin
+    // ceiling five cycles after the estimate
+    if (cycle - regs_changed >= 16 && cycle - reset_released >= 9) begin
       longint past_estimate;
       longint expected_ceiling;
-      past_estimate = estimate_history[(cycle-4)%8];
+      past_estimate = estimate_history[(cycle-5)%8];
       expected_ceiling = (past_estimate * longint'(regs.headroom)) >> 16;
-      if (busy_history[(cycle-4)%8]) begin
+      if (busy_history[(cycle-5)%8]) begin
         longint low_energy;
         longint bound;
         low_energy = longint
@@ -494,11 +568,38 @@ module tb_nrg;
         eligible[r] = debt_now + cost + margin <= ceiling_units;
       end
     end
+    // a close that raises the debt passes admission outside a dump, and goes ahead of the others
+    close_granted = 1'b0;
+    if (close_active && close_req_valid && alive) begin
+      counts_t after;
+      longint  cost;
+      after = applied;
+      apply_change(after, close_change(close_stream, close_live));
+      cost = debt_units(after) - debt_now;
+      expect_true(cost == 0 || cost == stripe_cost(), $sformatf(
+                  "a close costs %0d, neither nothing nor a stripe", cost));
+      // returned units still on their way in hold the close, since it may take them
+      close_granted = (cycle - last_return >= EVENT_LATENCY) &&
+          (dump_active || cost == 0 || (!hold && debt_now + cost <= ceiling_units));
+      if (cycle - last_return < EVENT_LATENCY) close_return_waits++;
+      if (close_granted && cost != 0 && !dump_active) close_raising_grants++;
+      if (close_granted && dump_active) close_dump_grants++;
+    end
+    expect_true(close_gnt == close_granted, $sformatf(
+                "close grant %0d, rule gives %0d (debt %0d, ceiling %0d, stream %0d, live %0d)",
+                close_gnt,
+                close_granted,
+                debt_now,
+                ceiling_units,
+                close_stream,
+                close_live
+                ));
+    if (close_active && !close_granted) close_held_cycles++;
     expected = '0;
     for (int i = 0; i < REQUESTERS; i++) begin
       int r;
       r = (rr_next + i) % REQUESTERS;
-      if (expected == '0 && eligible[r]) expected[r] = 1'b1;
+      if (expected == '0 && eligible[r] && !close_granted) expected[r] = 1'b1;
     end
     expect_true(req_gnt == expected, $sformatf(
                 "grants %b, rule gives %b (debt %0d, ceiling %0d, hold %0d, requests %b)",
@@ -536,6 +637,13 @@ module tb_nrg;
   // model update at a clock edge, for the cycle that just ended
   function automatic void update_model();
     debt_model_before = debt_units(applied);
+    if (close_granted) begin
+      apply_change(applied, close_change(close_stream, close_live));
+      close_active  = 1'b0;
+      close_granted = 1'b0;
+      headers_owed++;
+      close_grants++;
+    end
     if (granted >= 0) begin
       apply_change(applied, step_change(
                    requests[granted].kind, requests[granted].amount, requests[granted].stream));
@@ -565,6 +673,16 @@ module tb_nrg;
   endfunction
 
   function automatic void start_requests();
+    if (!close_active && chance(falling_percent * 2 / 3)) begin
+      int s;
+      s = pick(0, BUFFER_STREAMS - 1);
+      if (promised.buffered[s] > 0) begin
+        close_active = 1'b1;
+        close_stream = s;
+        close_live   = pick(1, (promised.buffered[s] < 16) ? int'(promised.buffered[s]) : 16);
+        promised.buffered[s] -= close_live;
+      end
+    end
     for (int r = 0; r < REQUESTERS; r++) begin
       if (!requests[r].active && chance(request_percent)) begin
         requests[r].active = 1'b1;
@@ -605,6 +723,9 @@ module tb_nrg;
       req_amount[r] = AMOUNT_W'(requests[r].amount);
     end
     cmd_stream = STREAM_W'(requests[REQ_CMD].stream);
+    close_req_valid = close_active;
+    close_req_stream = close_active ? STREAM_W'(close_stream) : '0;
+    close_req_live = close_active ? LIVE_W'(close_live) : '0;
   endfunction
 
   function automatic void drive_events();
@@ -652,19 +773,13 @@ module tb_nrg;
       promised.ops[NCOST_TLC_PROG]--;
     end
 
-    // buffered units
-    if (chance(falling_percent * 2 / 3)) begin
-      int s;
-      s = pick(0, BUFFER_STREAMS - 1);
-      if (promised.buffered[s] > 0) begin
-        int live;
-        live = pick(1, (promised.buffered[s] < 16) ? int'(promised.buffered[s]) : 16);
-        stripe_valid = 1'b1;
-        stripe_stream = STREAM_W'(s);
-        stripe_live = LIVE_W'(live);
-        d.buffered_remove[s] += live;
-        promised.buffered[s] -= live;
-      end
+    // buffered units, and the headers of closed stripes
+    if (chance(falling_percent * 2 / 3) && headers_owed > 0) begin
+      stripe_valid = 1'b1;
+      stripe_stream = STREAM_W'(pick(0, Cfg.host_streams - 1));
+      stripe_live = LIVE_W'(pick(1, 16));
+      d.closed_remove = 1;
+      headers_owed--;
     end
     if (chance(falling_percent / 3)) begin
       int s;
@@ -684,6 +799,7 @@ module tb_nrg;
       s = pick(0, BUFFER_STREAMS - 1);
       count = pick(1, 16);
       return_valid = 1'b1;
+      last_return = cycle;
       return_stream = STREAM_W'(s);
       return_count = LIVE_W'(count);
       d.buffered_add[s] += count;
@@ -782,7 +898,8 @@ module tb_nrg;
     end
     load_before  = holdup_load_en;
     sample_valid = adc_valid && rst_n;
-    sample_code  = int'(adc_code);
+    if (sample_valid) reset_samples++;
+    sample_code = int'(adc_code);
     @(posedge clk);
     cycle++;
 
@@ -815,10 +932,15 @@ module tb_nrg;
         clear_counts(applied);
         clear_counts(promised);
         pending.delete();
+        headers_owed = 0;
+        last_return = -100;
+        close_granted = 1'b0;
+        close_active = 1'b0;
         rr_next = 0;
         granted = -1;
         window_reset();
         code_changed = cycle;
+        for (int i = 0; i < 16; i++) exact_history[i] = 0;
         if (!keep_requests) begin
           for (int r = 0; r < REQUESTERS; r++) requests[r].active = 1'b0;
         end
@@ -1287,6 +1409,7 @@ module tb_nrg;
       estimate_history[i] = 0;
       busy_history[i] = 1'b0;
     end
+    for (int i = 0; i < 16; i++) exact_history[i] = 0;
 
     // requests waiting through reset are not granted at the first edge
     requests[REQ_CMD] = '{active: 1'b1, kind: ADM_HOST_WRITE, amount: 1, stream: 0, since: 0};
@@ -1301,6 +1424,21 @@ module tb_nrg;
     expect_true(grants[REQ_CMD] == 1 && grants[REQ_BLK] == 1,
                 "requests held through reset were not granted after the estimate settled");
     keep_requests = 1'b0;
+
+    // no sample for the first 60 cycles after a reset: the estimate stays at zero from the first
+    // cycle, whatever the code before the reset
+    reset_cycles  = 2;
+    run(2);
+    gap_left = 62;
+    forced_gap = 62;
+    reset_samples = 0;
+    run(50);
+    expect_true(reset_samples == 0 && estimate == '0, $sformatf(
+                "%0d samples and estimate %0d in the 50 cycles after reset", reset_samples, estimate
+                ));
+    forced_gap = 1;
+    gap_left   = 0;
+    run(20);
 
     // window minimum over several samples
     value = regs;
@@ -1350,8 +1488,10 @@ module tb_nrg;
     raising_events = 1'b1;
     for (int block = 0; block < 40; block++) begin
       forced_code = pick(3000, 4095);
+      dump_active = (block % 8 == 7);
       run(1000);
     end
+    dump_active = 1'b0;
 
     // the estimate falls below the debt, and every step waits until it recovers
     begin
@@ -1388,7 +1528,7 @@ module tb_nrg;
     traffic = 1'b0;
     for (
         int i = 0;
-        i < 20000 && (requests[0].active || requests[1].active || requests[2].active);
+        i < 20000 && (requests[0].active || requests[1].active || requests[2].active || close_active);
         i++
     ) begin
       run(1);
@@ -1397,6 +1537,21 @@ module tb_nrg;
       expect_true(grants[r] > 50, $sformatf("requester %0d granted only %0d times", r, grants[r]));
     end
     expect_true(held_cycles > 1000, $sformatf("only %0d held request cycles", held_cycles));
+    expect_true(
+        close_grants > 50 && close_raising_grants > 10 && close_dump_grants > 10 &&
+                    close_held_cycles > 100 && close_return_waits > 10,
+        $sformatf(
+        "closes: %0d granted, %0d raising the debt, %0d in a dump, %0d held cycles, %0d behind a return",
+        close_grants,
+        close_raising_grants,
+        close_dump_grants,
+        close_held_cycles,
+        close_return_waits
+        ));
+    $display(
+        "closes: %0d granted, %0d raising the debt, %0d in a dump, %0d held cycles, %0d behind a return",
+        close_grants, close_raising_grants, close_dump_grants, close_held_cycles,
+        close_return_waits);
     $display(
         "admission: grants cmd %0d gc %0d blk %0d, held request cycles %0d, held events %0d, low cycles %0d",
         grants[0], grants[1], grants[2], held_cycles, held_events, low_cycles);
