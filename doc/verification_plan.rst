@@ -625,7 +625,10 @@ Targets
      - ``top_steady_state_short`` passes on seeds 1 and 2 (``test``), with
        6 and 7 GC victims, 1,835 and 2,114 relocations and write
        amplification 1.97 and 2.07 from the first victim on. ``steady`` has
-       not completed
+       not completed. A run of seed 1 was stopped after 63.4 million cycles
+       at 983,962 host writes (1.36 passes over the LPAs) and 1,981 GC
+       victims, with checkpoints 1 to 5 matching and write amplification
+       3.40 from the first victim to checkpoint 5
    * - Coverage
      - 90% of lines and branches, every cover point hit
      - all tests
