@@ -239,4 +239,6 @@ fixed plan.
        mount number is below its predecessor's is rejected
      - ``rcv_mount`` (stale pages of an earlier mount rejected),
        ``top_discarded_page_later_mount`` (a page torn by a reset, then two
-       mounts). ``top_discarded_pages_remount`` not yet written
+       mounts), ``top_discarded_pages_remount`` (a discarded page numbered
+       past the new log end, which its runs do not reach, see the known
+       failures)

@@ -317,7 +317,15 @@ discarded pages keep numbers that the new log also uses, and the test checks
 that the map after the second mount equals the testbench's replay, which
 takes the page of the higher mount number, and that every LPA reads what it
 read before the reset. A discarded page numbered past the new log end, as in
-the sequence above, did not arise in its runs.
+the sequence above, did not arise in its runs. ``top_discarded_pages_remount``
+aims at it. It lets the writer number as many pages past the held one as it
+may, resets, and checks after the first mount that a discarded page carries
+the number right after the new log end. A second reset then follows with the
+log quiet, and the testbench's replay must reject that page by its mount
+number, as the design's must. The case does not arise in its runs either. A
+held page leaves at most three later pages, because the next position on its
+channel waits behind it, while the mount writes seven pages, six of them with
+a single block-event record.
 
 Log space
 ~~~~~~~~~

@@ -316,6 +316,11 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_log_rewrite_limit_shutdown``
      - The same, then ``CTRL.SHUTDOWN``, whose dump must end at once with
        ``DUMP_STATUS.PHASE`` 7 and no log page
+   * - ``top_log_rewrite_limit_mount``
+     - The same, then the first pages of the mount fail past the rewrite
+       limit. The mount must end with ``MOUNT_FAILED``, ``FATAL`` and
+       ``RCV_STATUS`` STATE 8 and ERROR 7, never set ``MOUNTED``, and hand
+       out no log page after the fault
    * - ``top_dram_error``
      - DRAM error responses on R and B of each client during commits, then
        ``ST_FATAL`` completions, shutdown, reset, mount and readback
@@ -388,8 +393,13 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - Shutdown with a summary, mount, traffic, reset without a dump, mount.
        Valid counts must come from the scan
    * - ``top_discarded_pages_remount``
-     - Cut with log pages in flight after a torn page, mount, new traffic,
-       cut, mount. Pages discarded by the first recovery are never replayed
+     - A log page held and torn by a reset while later pages complete, then
+       a mount whose own pages end the log just below the number of a
+       discarded page, and a second reset and mount with the log quiet. The
+       discarded page must be rejected by its lower mount number, the map
+       must equal the testbench's replay, and every LPA must read what it
+       read before the resets. The test fails when no discarded page is
+       numbered past the new log end
    * - ``top_anchor_rollover``
      - Anchor pairs fill and roll over with a factory-bad block in
        superblock 0, helped by log page failures that each bring an anchor.

@@ -558,6 +558,7 @@ endclass
 // one failure more than the rewrite limit stops the writer and makes the block fatal
 class ppl_test_log_rewrite_limit extends ppl_test_log;
   bit shutdown_after_fatal;
+  bit fail_in_mount;
 
   function new(ppl_env env);
     super.new(env);
@@ -668,6 +669,10 @@ class ppl_test_log_rewrite_limit extends ppl_test_log;
     watching = 0;
     env.reset_dut(8);
     env.configure();
+    if (fail_in_mount) begin
+      mount_ends_fatal();
+      return;
+    end
     env.mount();
     check_replay_equals_map("after the mount");
     env.read_back(0, 2048);
@@ -676,6 +681,64 @@ class ppl_test_log_rewrite_limit extends ppl_test_log;
     env.read_back(0, 2048);
     env.scan_map();
   endtask
+
+  // the first pages that the mount writes fail past the rewrite limit, so the block turns fatal
+  // while the mount runs; the mount must then fail and never set MOUNTED
+  task mount_ends_fatal();
+    int limit = int'(cfg.geometry.rewrite_limit);
+    ppl_anchor_copy copies[$];
+    ppl_anchor_copy best;
+    longint first;
+    int position;
+    bit [31:0] status;
+    bit [31:0] rcv_status;
+    longint start;
+
+    read_anchors(copies);
+    best = newest(copies);
+    void'(load_log_masked(best));
+    position = ppl_log_position_of(best.start_page_no);
+    void'(ppl_log_replay(best.start_page_no, position, window(), best.start_page_no == 0));
+    first = longint'(ppl_log_last_page_no()) + 1;
+    for (longint page_no = first; page_no < first + 4; page_no++) begin
+      env.nand_array.log_fail_page[page_no] = limit + 1;
+    end
+    fatal_cycle = -1;
+    log_programs_after = 0;
+    watch_fatal();
+    watching = 1;
+
+    env.reg_write(CTRL, CTRL_MOUNT_MASK);
+    start = env.sys.cycle;
+    do begin
+      env.cycles(64);
+      env.reg_read(STATUS, status);
+    end while ((status & (STATUS_MOUNTED_MASK | STATUS_MOUNT_FAILED_MASK)) == 0 &&
+               env.sys.cycle - start < 2_000_000);
+    env.reg_read(RCV_STATUS, rcv_status);
+    ppl_tb_report::info($sformatf(
+                        "mount with pages %0d to %0d failing: STATUS %h, RCV_STATUS %h after %0d cycles",
+                        first, first + 3, status, rcv_status, env.sys.cycle - start));
+    ppl_tb_report::check(fatal_cycle >= 0, $sformatf(
+                         "no page from %0d failed past the rewrite limit during the mount, nothing tested",
+                         first));
+    ppl_tb_report::check((status & STATUS_MOUNT_FAILED_MASK) != 0 &&
+                             (status & STATUS_MOUNTED_MASK) == 0 &&
+                             (status & STATUS_FATAL_MASK) != 0, $sformatf(
+                         "STATUS %h after a fatal during the mount, MOUNT_FAILED and FATAL expected without MOUNTED",
+                         status));
+    ppl_tb_report::check(rcv_status[3:0] == 4'd8 && rcv_status[11:8] == 4'd7, $sformatf(
+                         "RCV_STATUS %h after a fatal during the mount, STATE 8 and ERROR 7 expected",
+                         rcv_status));
+    env.cycles(30_000);
+    env.reg_read(STATUS, status);
+    ppl_tb_report::check((status & STATUS_MOUNTED_MASK) == 0, $sformatf(
+                         "STATUS %h, MOUNTED set after the mount failed", status));
+    ppl_tb_report::check(log_programs_after == 0, $sformatf(
+                         "%0d log pages handed to a sequencer after the block turned fatal in the mount",
+                         log_programs_after));
+    watching = 0;
+  endtask
 endclass
 
 // the same, then a shutdown whose dump must end at once
@@ -683,6 +746,14 @@ class ppl_test_log_rewrite_limit_shutdown extends ppl_test_log_rewrite_limit;
   function new(ppl_env env);
     super.new(env);
     shutdown_after_fatal = 1;
+  endfunction
+endclass
+
+// the same, with the first pages of the mount failing past the rewrite limit
+class ppl_test_log_rewrite_limit_mount extends ppl_test_log_rewrite_limit;
+  function new(ppl_env env);
+    super.new(env);
+    fail_in_mount = 1;
   endfunction
 endclass
 

@@ -850,3 +850,86 @@ class ppl_test_log_space_stops extends ppl_test_discarded_page_later_mount;
     finish_checks("after the stops", 0, 512);
   endtask
 endclass
+
+// pages discarded behind a torn page, then a mount whose own pages end the log just below one of
+// their numbers; the next mount must reject that page by its older mount number
+class ppl_test_discarded_pages_remount extends ppl_test_discarded_page_later_mount;
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  // readable log pages of one mount number with exactly this page number
+  function int pages_numbered(int unsigned mount, longint page_no);
+    return pages_of_mount(mount, page_no) - pages_of_mount(mount, page_no + 1);
+  endfunction
+
+  task body();
+    bit [31:0] next_page;
+    longint torn_page;
+    longint last_page;
+    longint start;
+    int stale;
+    int following;
+
+    cfg.snap_interval = 2;
+    env.bring_up();
+    start_protocol_watch();
+    for (int lpa = 0; lpa < 256; lpa++) begin
+      write(lpa, 0);
+    end
+    env.drain(1_000_000);
+    settle_log();
+
+    // as many pages as the writer may number past the held one
+    env.reg_read(NEXT_PAGE_NO, next_page);
+    torn_page = longint'(next_page) - 1;
+    env.nand_array.hold_log_page = torn_page;
+    for (int lpa = 0; lpa < 256; lpa++) begin
+      write(lpa, 1);
+    end
+    host.wait_idle(400_000);
+    start = env.sys.cycle;
+    do begin
+      env.cycles(500);
+      stale = pages_of_mount(1, torn_page + 1);
+    end while ((held_programs() == 0 || stale < 12) && env.sys.cycle - start < 200_000);
+    ppl_tb_report::check(held_programs() > 0, $sformatf("log page %0d was never programmed",
+                                                        torn_page));
+    tear_held();
+    env.nand_array.hold_log_page = -1;
+
+    // the first mount ends the log before the torn page and writes its own pages from there; with
+    // snapshots rare again they stay fewer than the discarded pages
+    cfg.snap_interval = 1024;
+    watching = 0;
+    env.reset_dut(8, 0);
+    env.configure();
+    env.mount();
+    settle_log();
+    check_replay_equals_map("mount after the torn page");
+    last_page = ppl_log_last_page_no();
+    following = pages_numbered(1, last_page + 1);
+    ppl_tb_report::info($sformatf(
+                        "page %0d torn with %0d later pages of mount 1; the new log ends at page %0d, and %0d page(s) of mount 1 carry number %0d",
+                        torn_page, stale, last_page, following, last_page + 1));
+    if (following == 0) begin
+      show_log_pages();
+    end
+    ppl_tb_report::check(following > 0, $sformatf(
+                         "no discarded page carries the number after the new log end %0d, nothing tested",
+                         last_page));
+    env.read_back(0, 256);
+    watching = 1;
+
+    // a reset with the log quiet; the discarded page must end the next log, not extend it
+    watching = 0;
+    env.reset_dut(8, 0);
+    env.configure();
+    env.mount();
+    settle_log();
+    check_replay_equals_map("mount after the second reset");
+    ppl_tb_report::check(ppl_log_rejected() > 0, "the testbench's replay rejected no page of mount 1");
+    watching = 1;
+    finish_checks("after the second mount", 0, 256);
+  endtask
+endclass

@@ -45,6 +45,8 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_discarded_page_later_mount discarded_page_later_mount;
   ppl_test_log_space_gc_relocations log_space_gc_relocations;
   ppl_test_log_space_stops log_space_stops;
+  ppl_test_discarded_pages_remount discarded_pages_remount;
+  ppl_test_log_rewrite_limit_mount log_rewrite_limit_mount;
   ppl_test_snapshot_collisions snapshot_collisions;
   ppl_test_powercut powercut;
   ppl_test_gc_host_rewrite_cut gc_host_rewrite_cut;
@@ -315,6 +317,14 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_log_space_stops": begin
       log_space_stops = new(env);
       return log_space_stops;
+    end
+    "top_discarded_pages_remount": begin
+      discarded_pages_remount = new(env);
+      return discarded_pages_remount;
+    end
+    "top_log_rewrite_limit_mount": begin
+      log_rewrite_limit_mount = new(env);
+      return log_rewrite_limit_mount;
     end
     default: return null;
   endcase
