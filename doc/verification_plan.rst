@@ -423,6 +423,9 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - Recovery of a log in which every page carries a segment and 512 LPAs
        repeat, against 120-cycle DRAM. Reports deltas per cycle measured at
        the ports, with the deltas counted by the model's log parser
+   * - ``top_replay_rate_dense``
+     - The same recovery with a quarter of the writes on 8 hot LPAs, so
+       that replay meets the same LPA every few deltas
    * - ``top_steady_state_op7``
      - On ``PPL_CFG_STEADY``: seeded random writes and reads, with trims in
        the second half. At each checkpoint traffic and GC stop and the log
@@ -590,16 +593,19 @@ Targets
    * - Replay rate
      - At least 0.5 deltas per cycle against 120-cycle DRAM, every page with
        a segment
-     - ``rcv_mount``, ``top_replay_rate_segments``
+     - ``rcv_mount``, ``top_replay_rate_segments``,
+       ``top_replay_rate_dense``
      - ``test``, ``replay_rate``
      - 0.96 with random LPAs over the test configuration's 12,288 LPAs
        and with no LPA repeated within 256 deltas (88,228 deltas in about
        91,750 cycles, ``rcv_mount``, whose map model retires a replay when
-       its write is taken, as ``ppl_map`` does). At the top level 0.420 in
-       the replay step with 20% DRAM backpressure and 0.487 without, and
-       0.331 from the ``CTRL.MOUNT`` write to ``MOUNTED``, over 23,078
-       deltas of 512 LPAs in 8 log pages of up to 3,836 records, 6 with a
-       segment. Below the target
+       its write is taken, as ``ppl_map`` does). At the top level, with 20%
+       DRAM backpressure, 0.489 in the replay step and 0.375 from the
+       ``CTRL.MOUNT`` write to ``MOUNTED`` over 23,841 deltas of 512 LPAs in
+       8 log pages of up to 3,836 records, 6 with a segment
+       (``top_replay_rate_segments``), and 0.467 and 0.340 over 18,386
+       deltas in 6 log pages, 4 with a segment, with a quarter of the writes
+       on 8 hot LPAs (``top_replay_rate_dense``). Below the target
    * - Energy estimate
      - Within 0.25% of the double model and never above it, every code
      - ``nrg``, ``top_energy_estimate``
