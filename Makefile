@@ -234,7 +234,7 @@ FORMAL_PROOFS ?= stale_overwrite_hazard:dv/formal/map/stale_overwrite_hazard.sby
   stale_overwrite_map:dv/formal/map/stale_overwrite_map.sby erase_safety:dv/formal/blk/erase_safety.sby \
   dump_progress:dv/formal/dump/dump_progress.sby
 FORMAL_DIR ?= $(BUILD)/formal
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 900
 SBY ?= sby
 
 .PHONY: formal formal.%

@@ -64,7 +64,7 @@ Targets
        Outside CI
    * - ``make formal``
      - Every proof of ``FORMAL_PROOFS``, each in its own folder under
-       ``build/formal``, with a limit of ``FORMAL_TIMEOUT`` seconds (600) per
+       ``build/formal``, with a limit of ``FORMAL_TIMEOUT`` seconds (900) per
        task, up to ``JOBS`` at a time. Prints one line per proof and fails if
        any proof fails
    * - ``make formal.NAME``

@@ -687,7 +687,7 @@ the files.
        by an install, a trim, a commit whose slot's tag it holds, a remap that
        finds its expected PPA, or a replay
      - The ordering part on ``ppl_cmd``: k-induction, depth 3. The entry
-       rule on ``ppl_map``: bounded, depth 18
+       rule on ``ppl_map``: bounded, depth 19
    * - No erase of referenced block
      - On ``ppl_blk`` with an abstract log writer and map delta stream, no
        erase is issued to a superblock whose valid or pending count is
@@ -801,10 +801,12 @@ within 16 cycles, which the testbenches' flash and log models rarely do.
 Results
 ~~~~~~~
 
-The figures are from ``make formal`` with ``FORMAL_TIMEOUT`` at 600 seconds a
-task, run on the shared machine under a load of about 35 on its eight cores.
-A proof passes only when its assertions hold to the depth given and every
-cover statement of its environment is reached afterwards.
+The figures are from ``make formal`` runs on the shared machine under a load
+of 30 to 50 on its eight cores. A proof passes only when its assertions hold
+to the depth given and every cover statement of its environment is reached
+afterwards within the same depth. ``FORMAL_TIMEOUT`` is 900 seconds a task,
+because the dump proof ran past 600 seconds when the proofs ran two at a
+time under that load.
 
 .. list-table::
    :header-rows: 1
@@ -822,14 +824,14 @@ cover statement of its environment is reached afterwards.
      - 270 s
    * - ``stale_overwrite_map``
      - Pass
-     - Bounded, depth 18
+     - Bounded, depth 19
      - 4 of 4, at steps 14 to 18
-     - 363 s
+     - 420 s
    * - ``erase_safety``
      - Fail
      - Bounded, depth 24, no failure
-     - 0 of 2 by step 21
-     - 979 s
+     - 0 of 2 within depth 24
+     - 707 s
    * - ``dump_progress``
      - Pass
      - Bounded, depth 200
@@ -838,18 +840,19 @@ cover statement of its environment is reached afterwards.
 
 The map proof was first set to k-induction of depth 20 and, failing that,
 bounded to depth 40. Induction fails at once without lemmas. The bounded
-proof takes under a minute to step 17, about five minutes for step 18 and
-more for each step after it, so it stops at depth 18, where all four cover
-statements are reached. A deeper proof needs the lemmas described above or
-a longer limit.
+proof takes under a minute to step 17 and several minutes for step 18 under
+that load, and each step after it takes longer, so it stops at depth 19,
+the first depth at which all four cover statements are reached (the last
+ones at step 18). A deeper proof needs the lemmas described above or a
+longer limit.
 
 The block manager's proof does not stand. k-induction of depth 24 did not
-end within 600 seconds, and the bounded proof reaches step 26 in that time.
-Neither cover statement is reached by step 21, because the format alone
-takes about 45 cycles before the first erase, and a superblock must fill,
-close, empty and become durable before it can be released. The bounded pass
-to depth 24 therefore holds no erase at all, and ``make formal`` fails on
-this proof. Closing it needs lemmas that tie the checker's counts to the
+end within 600 seconds, and a bounded proof to depth 48 reaches step 26 in
+that time. Neither cover statement is reached within depth 24, because the
+format alone takes about 45 cycles before the first erase, and a superblock
+must fill, close, empty and become durable before it can be released. The
+bounded pass to depth 24 therefore holds no erase at all, and ``make
+formal`` fails on this proof. Closing it needs lemmas that tie the checker's counts to the
 block table, as the hazard proof does for its tracker.
 
 Protocol models
@@ -1000,7 +1003,16 @@ Coverage
 
 ``make coverage`` runs every test in Verilator with line, branch and
 functional coverage, and requires 90% of the RTL's lines and branches and
-every cover point above. Each exclusion is listed with its reason.
+every cover point above. Each exclusion is listed with its reason. The
+target also fails when a run, or a run of a power-cut chain, leaves no
+coverage file.
+
+Verilator puts line points on procedural blocks and their statements, and
+branch points on ``if``, ``case`` and conditional operators inside them.
+Continuous assignments carry no point. A module made only of assignments
+and instances, such as ``ppl_fop_chan``, is therefore absent from the
+figures, and the many assignments of ``ppl_top`` and of the other units are
+not measured by this target.
 
 Status
 ------

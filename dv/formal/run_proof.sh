@@ -88,7 +88,7 @@ covers=
 if [ "$result" = PASS ] && has_task cover; then
   run_task cover
   total=$((total + task_time))
-  reached=$(grep -c 'reached cover statement' "$out/cover.log")
+  reached=$(grep -c 'summary: *reached cover statement' "$out/cover.log")
   if [ "$task_status" = PASS ]; then
     covers="covers $reached reached"
   else

@@ -6,7 +6,7 @@ cover
 bmc: mode bmc
 bmc: depth 24
 cover: mode cover
-cover: depth 48
+cover: depth 24
 
 [engines]
 smtbmc yices

@@ -4,9 +4,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 18
+bmc: depth 19
 cover: mode cover
-cover: depth 40
+cover: depth 19
 
 [engines]
 smtbmc yices
