@@ -611,7 +611,9 @@ Targets
      - 90% of lines and branches, every cover point hit
      - all tests
      - ``coverage``
-     - not yet measured
+     - Run in part. The unit tests alone reach 97.1% of lines and 96.5%
+       of branches. The top-level tests, which hold every cover point, have
+       not been run in the coverage build
 
 ``make test`` runs the ``top_powercut`` chain for 2 cuts on each of 2 seeds
 to stay within the CI time, and the directed chains once. The directed cut
@@ -1013,6 +1015,79 @@ Continuous assignments carry no point. A module made only of assignments
 and instances, such as ``ppl_fop_chan``, is therefore absent from the
 figures, and the many assignments of ``ppl_top`` and of the other units are
 not measured by this target.
+
+The full target has not been run to the end. Its Verilator builds took from 8
+to over 40 minutes each for the unit tests on the shared machine under load, and
+each of the two top-level builds (the test configuration and
+``PPL_CFG_DUMP8M``) compiles 355 C++ files, which did not finish there. The
+unit tests alone were run with ``make coverage_report SIM=verilator_cov
+T="blk csr dump fop gc jrnl map nrg prim_axi_arb prim_crc32c prim_fifo
+prim_ram prim_ram_macros prim_rr_arb prim_sync rcv rcv_mount wbuf"``, which
+fails as it must, because no cover point is hit and five runs failed (the
+known failures ``rcv``, ``jrnl`` and ``blk``) and left no coverage file. The
+figures of the 58 runs that passed are below. No unit test reads
+``ppl_top``, so it is missing from these figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Folder
+     - Lines
+     - Branches
+     - Exclusions
+   * - ``blk``
+     - 897 of 911 (98.5%)
+     - 293 of 302 (97.0%)
+     - none
+   * - ``cmd``
+     - 334 of 338 (98.8%)
+     - 131 of 132 (99.2%)
+     - none
+   * - ``csr``
+     - 297 of 297 (100%)
+     - 38 of 38 (100%)
+     - none
+   * - ``dump``
+     - 77 of 77 (100%)
+     - 34 of 34 (100%)
+     - none
+   * - ``fop``
+     - 409 of 409 (100%)
+     - 142 of 142 (100%)
+     - none
+   * - ``gc``
+     - 567 of 572 (99.1%)
+     - 188 of 190 (98.9%)
+     - none
+   * - ``jrnl``
+     - 1,281 of 1,301 (98.5%)
+     - 379 of 394 (96.2%)
+     - none
+   * - ``map``
+     - 255 of 255 (100%)
+     - 62 of 62 (100%)
+     - none
+   * - ``nrg``
+     - 619 of 624 (99.2%)
+     - 168 of 178 (94.4%)
+     - none
+   * - ``prim``
+     - 220 of 249 (88.4%)
+     - 74 of 74 (100%)
+     - none
+   * - ``rcv``
+     - 1,309 of 1,444 (90.7%)
+     - 413 of 456 (90.6%)
+     - none
+   * - ``wbuf``
+     - 753 of 753 (100%)
+     - 289 of 290 (99.7%)
+     - none
+   * - All
+     - 7,018 of 7,230 (97.1%)
+     - 2,211 of 2,292 (96.5%)
+     - none
 
 Status
 ------
