@@ -651,7 +651,9 @@ Targets
      - 90% of lines and branches, every cover point hit
      - all tests
      - ``coverage``
-     - not yet measured
+     - Run in part. The unit tests alone reach 97.1% of lines and 96.5%
+       of branches. The top-level tests, which hold every cover point, have
+       not been run in the coverage build
 
 ``make test`` runs the ``top_powercut`` chain for 2 cuts on each of 2 seeds
 to stay within the CI time, and the directed chains once. The directed cut
@@ -727,7 +729,7 @@ the files.
        by an install, a trim, a commit whose slot's tag it holds, a remap that
        finds its expected PPA, or a replay
      - The ordering part on ``ppl_cmd``: k-induction, depth 3. The entry
-       rule on ``ppl_map``: bounded, depth 18
+       rule on ``ppl_map``: bounded, depth 19
    * - No erase of referenced block
      - On ``ppl_blk`` with an abstract log writer and map delta stream, no
        erase is issued to a superblock whose valid or pending count is
@@ -841,10 +843,12 @@ within 16 cycles, which the testbenches' flash and log models rarely do.
 Results
 ~~~~~~~
 
-The figures are from ``make formal`` with ``FORMAL_TIMEOUT`` at 600 seconds a
-task, run on the shared machine under a load of about 35 on its eight cores.
-A proof passes only when its assertions hold to the depth given and every
-cover statement of its environment is reached afterwards.
+The figures are from ``make formal`` runs on the shared machine under a load
+of 30 to 50 on its eight cores. A proof passes only when its assertions hold
+to the depth given and every cover statement of its environment is reached
+afterwards within the same depth. ``FORMAL_TIMEOUT`` is 900 seconds a task,
+because the dump proof ran past 600 seconds when the proofs ran two at a
+time under that load.
 
 .. list-table::
    :header-rows: 1
@@ -862,14 +866,14 @@ cover statement of its environment is reached afterwards.
      - 270 s
    * - ``stale_overwrite_map``
      - Pass
-     - Bounded, depth 18
+     - Bounded, depth 19
      - 4 of 4, at steps 14 to 18
-     - 363 s
+     - 420 s
    * - ``erase_safety``
      - Fail
      - Bounded, depth 24, no failure
-     - 0 of 2 by step 21
-     - 979 s
+     - 0 of 2 within depth 24
+     - 707 s
    * - ``dump_progress``
      - Pass
      - Bounded, depth 200
@@ -878,18 +882,19 @@ cover statement of its environment is reached afterwards.
 
 The map proof was first set to k-induction of depth 20 and, failing that,
 bounded to depth 40. Induction fails at once without lemmas. The bounded
-proof takes under a minute to step 17, about five minutes for step 18 and
-more for each step after it, so it stops at depth 18, where all four cover
-statements are reached. A deeper proof needs the lemmas described above or
-a longer limit.
+proof takes under a minute to step 17 and several minutes for step 18 under
+that load, and each step after it takes longer, so it stops at depth 19,
+the first depth at which all four cover statements are reached (the last
+ones at step 18). A deeper proof needs the lemmas described above or a
+longer limit.
 
 The block manager's proof does not stand. k-induction of depth 24 did not
-end within 600 seconds, and the bounded proof reaches step 26 in that time.
-Neither cover statement is reached by step 21, because the format alone
-takes about 45 cycles before the first erase, and a superblock must fill,
-close, empty and become durable before it can be released. The bounded pass
-to depth 24 therefore holds no erase at all, and ``make formal`` fails on
-this proof. Closing it needs lemmas that tie the checker's counts to the
+end within 600 seconds, and a bounded proof to depth 48 reaches step 26 in
+that time. Neither cover statement is reached within depth 24, because the
+format alone takes about 45 cycles before the first erase, and a superblock
+must fill, close, empty and become durable before it can be released. The
+bounded pass to depth 24 therefore holds no erase at all, and ``make
+formal`` fails on this proof. Closing it needs lemmas that tie the checker's counts to the
 block table, as the hazard proof does for its tracker.
 
 Protocol models
@@ -1040,7 +1045,89 @@ Coverage
 
 ``make coverage`` runs every test in Verilator with line, branch and
 functional coverage, and requires 90% of the RTL's lines and branches and
-every cover point above. Each exclusion is listed with its reason.
+every cover point above. Each exclusion is listed with its reason. The
+target also fails when a run, or a run of a power-cut chain, leaves no
+coverage file.
+
+Verilator puts line points on procedural blocks and their statements, and
+branch points on ``if``, ``case`` and conditional operators inside them.
+Continuous assignments carry no point. A module made only of assignments
+and instances, such as ``ppl_fop_chan``, is therefore absent from the
+figures, and the many assignments of ``ppl_top`` and of the other units are
+not measured by this target.
+
+The full target has not been run to the end. Its Verilator builds took from 8
+to over 40 minutes each for the unit tests on the shared machine under load, and
+each of the two top-level builds (the test configuration and
+``PPL_CFG_DUMP8M``) compiles 355 C++ files, which did not finish there. The
+unit tests alone were run with ``make coverage_report SIM=verilator_cov
+T="blk csr dump fop gc jrnl map nrg prim_axi_arb prim_crc32c prim_fifo
+prim_ram prim_ram_macros prim_rr_arb prim_sync rcv rcv_mount wbuf"``, which
+fails as it must, because no cover point is hit and five runs failed (the
+known failures ``rcv``, ``jrnl`` and ``blk``) and left no coverage file. The
+figures of the 58 runs that passed are below. No unit test reads
+``ppl_top``, so it is missing from these figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Folder
+     - Lines
+     - Branches
+     - Exclusions
+   * - ``blk``
+     - 897 of 911 (98.5%)
+     - 293 of 302 (97.0%)
+     - none
+   * - ``cmd``
+     - 334 of 338 (98.8%)
+     - 131 of 132 (99.2%)
+     - none
+   * - ``csr``
+     - 297 of 297 (100%)
+     - 38 of 38 (100%)
+     - none
+   * - ``dump``
+     - 77 of 77 (100%)
+     - 34 of 34 (100%)
+     - none
+   * - ``fop``
+     - 409 of 409 (100%)
+     - 142 of 142 (100%)
+     - none
+   * - ``gc``
+     - 567 of 572 (99.1%)
+     - 188 of 190 (98.9%)
+     - none
+   * - ``jrnl``
+     - 1,281 of 1,301 (98.5%)
+     - 379 of 394 (96.2%)
+     - none
+   * - ``map``
+     - 255 of 255 (100%)
+     - 62 of 62 (100%)
+     - none
+   * - ``nrg``
+     - 619 of 624 (99.2%)
+     - 168 of 178 (94.4%)
+     - none
+   * - ``prim``
+     - 220 of 249 (88.4%)
+     - 74 of 74 (100%)
+     - none
+   * - ``rcv``
+     - 1,309 of 1,444 (90.7%)
+     - 413 of 456 (90.6%)
+     - none
+   * - ``wbuf``
+     - 753 of 753 (100%)
+     - 289 of 290 (99.7%)
+     - none
+   * - All
+     - 7,018 of 7,230 (97.1%)
+     - 2,211 of 2,292 (96.5%)
+     - none
 
 Status
 ------
