@@ -233,68 +233,70 @@ the 8 channels and reduces the geometry to one die per channel, 256
 superblocks and 512 write-buffer slots. ``PNR_REDUCED`` lists these units,
 and ``make pnr`` takes the configuration from it.
 
-The GC unit and the write buffer stay at production size although they
-exceed 40,000 cells. At the reduced sizes their slot tables fall to 4,096
-bits or less, so the RAM wrappers build them from registers and both units
-grow. Most cells of the log writer are its CRC engines on the 256-bit beat, and
-of recovery its read queues and CRC engines, none of which depend on the
-geometry, so these two shrink little.
+The GC unit stays at production size although it exceeds 40,000 cells.
+At the reduced size its slot tables fall to 4,096 bits or less, so the RAM
+wrappers build them from registers and the unit grows. Most cells of the log
+writer are its CRC engines on the 256-bit beat, and of recovery its read
+queues and CRC engines, none of which depend on the geometry, so these two
+shrink little.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 20 40
+   :widths: 20 22 22 36
 
    * - Unit
-     - Cells, production
-     - Cells, layout size
+     - Cells in ``ppl_top``, production
+     - Cells as laid out
      - Laid out at
    * - ``ppl_blk``
-     - 44,811
-     - 32,170
+     - 48,362
+     - 33,927
      - layout size
    * - ``ppl_cmd``
-     - 44,431
-     - 37,295
+     - 47,262
+     - 37,564
      - layout size
    * - ``ppl_csr``
-     - 5,969
-     - not measured
+     - 6,545
+     - 5,960
      - production
    * - ``ppl_dump``
-     - 455
-     - not measured
+     - 518
+     - 461
      - production
    * - ``ppl_fop``
-     - 129,019
-     - 46,987
+     - 138,237
+     - 46,988
      - layout size
    * - ``ppl_gc``
-     - 46,479
-     - 54,090
+     - 49,236
+     - 46,602
      - production
    * - ``ppl_jrnl``
-     - 78,937
-     - 75,265
+     - 92,433
+     - 81,032
      - layout size
    * - ``ppl_map``
-     - 28,407
-     - not measured
+     - 29,661
+     - 29,320
      - production
    * - ``ppl_nrg``
-     - 26,627
-     - not measured
+     - 27,355
+     - 26,720
      - production
    * - ``ppl_rcv``
-     - 85,710
-     - 75,662
+     - 105,513
+     - 84,131
      - layout size
    * - ``ppl_wbuf``
-     - 40,699
-     - 68,109
+     - 36,996
+     - 35,264
      - production
 
-Cells are counted by ``make synth SYN_TOPS=ppl_<unit>`` and ``make synth
-SYN_CFG=PPL_CFG_LAYOUT SYN_TOPS=ppl_<unit>``, each unit as its own top.
+The cells in ``ppl_top`` are those of the unit table of ``make synth``. The
+cells as laid out are those of the synthesis that ``make pnr
+PNR_UNIT=ppl_<unit>`` runs, with the unit as its own top at the size it is
+laid out at.
 
 Gate-level test
 ---------------
