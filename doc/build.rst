@@ -226,8 +226,11 @@ fakeram abstracts have it. ``macro_lef.awk`` makes them from the platform's
 files into ``build/pnr/lef`` at each ``make pnr``. Macros are also placed
 with a halo of 10 um, and ``pdn.tcl`` builds the power grid with its straps
 and via stacks kept 6 um from every macro, with the standard-cell rows cut
-as far. The tool behind each step is named in the README of the tools
-folder.
+as far. Hold repair of the log writer aims 20 ps above zero
+(``HOLD_SLACK_MARGIN``), because its register-file macros are clocked about
+270 ps ahead of the flops that take their read data, and a repair to zero
+left one such path 1 ps short at the slow corner. The tool behind each step
+is named in the README of the tools folder.
 
 Layout sizes
 ------------
