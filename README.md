@@ -106,64 +106,104 @@ unless the row says otherwise.
 | map operations in flight | 64 | 64 | `make test T=map` |
 | map lookups per cycle, 120-cycle DRAM | none stated | 0.48 | `make test T=map` |
 | map read-modify-write operations per cycle | none stated | 0.256 | `make test T=map` |
-| replay in the mount unit test, deltas per cycle | at least 0.5 | 0.96, and 0.96 when LPAs repeat densely | `make test T=rcv_mount` |
-| replay at the top level, deltas per cycle, 120-cycle DRAM, a segment in most pages | at least 0.5 | 0.478 | `make test T=chain/top_replay_rate_segments` |
+| replay in the mount unit test, deltas per cycle | at least 0.5 | 0.96, and 0.96 with every LPA repeating | `make test T=rcv_mount` |
+| replay at the top level, deltas per cycle, 120-cycle DRAM with backpressure, full pages with segments | at least 0.5 | 0.542 | `make test T=chain/top_replay_rate_segments` |
+| replay at the top level with a quarter of the writes on 8 hot LPAs | at least 0.5 | 0.467, measured before recovery's staging ring and not repeated since | `make test T=chain/top_replay_rate_dense` |
 | energy estimate against the double model, every ADC code | within 0.25%, never above | 0.0087%, never above | `make test T=nrg` |
-| capacitance measurement, 20% to 100% of nominal | within 1% | 0.23% | `make test T=nrg` |
-| `make test` runs (unit tests, 48 top-level tests and 19 power-cut chains, on their seeds) | all pass | on this version before it was merged: all 63 unit-test runs and 86 of the 96 top-level runs passed and none failed; the rest and the chains had not finished on the loaded machine | `make test` |
-| power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | a first run of the campaign, on the RTL before the last merges, has made 157 cuts over 8 seeds, all passing; the campaign has not finished | `make powercut` |
+| capacitance measurement, 20% to 100% of nominal | within 1% | 0.23% in the unit test, 0.43% at the top under saturating writes | `make test T=nrg`, `make test T=top/top_health_test_aged` |
+| dump energy used of the energy granted at the cut, 8 MiB of acknowledged data | at most 85% | 46.7% and 47.0% (two seeds); 35.9% and 35.6% with a GC victim relocating at the cut | `make test T=top/top_dump_energy_8mib`, `make dump8m` |
+| highest debt against the estimate times the headroom, saturating writes with GC and reads, sampled every 0 to 20 cycles | at most 1 | 0.880 | `make test T=top/top_admission_saturate_gc` |
+TESTROW
+| power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 241 cuts made, all passed: 157 on the RTL of two merges before this version and 84 on the previous version; the campaign has not finished (at about 92 s of wall time per cut, 2,000 cuts take some 51 hours of one core) | `make powercut` |
+| steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint | three passes over the logical space | stopped after 983,962 host writes (1.36 passes over 722,063 LPAs), 1,981 GC victims, write amplification 3.40; checkpoints 1 to 5 all matched | `make steady` |
 | mutants | every one killed | 26 killed, 1 proved equivalent (row 15), 1 survives (row 18), 2 waived, of 30 rows | `make mutants` |
-| formal proofs | all proved | 3 of 4: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 18), dump progress bounded (depth 200); the block manager's erase safety is not proved | `make formal` |
-| synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: worst slack `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_nrg` +24 ps, `ppl_rcv` +58 ps, `ppl_wbuf` +85 ps, `ppl_cmd` +184 ps, `ppl_jrnl` +244 ps, `ppl_gc` +351 ps, `ppl_fop` +368 ps, `ppl_csr` +490 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
-| layout of `ppl_blk` alone, reduced configuration, both corners | 320 MHz, no violation | routed with no violation, setup +115 ps and +383 ps, hold +73 ps and +16 ps, equivalence proved | `make pnr PNR_UNIT=ppl_blk` |
+| formal proofs | all proved | 3 of 4: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200); the block manager's erase safety is not proved | `make formal` |
+| line and branch coverage of the RTL | 90% each | 97.7% of lines and 97.4% of branches from the unit tests and 23 of the 48 top-level tests, 16 of 40 cover points; the full run has not completed | `make coverage` |
+| synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: worst slack `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_nrg` +24 ps, `ppl_rcv` +53 ps (before its last end-search change), `ppl_wbuf` +85 ps, `ppl_cmd` +306 ps, `ppl_jrnl` +244 ps, `ppl_gc` +351 ps, `ppl_fop` +368 ps, `ppl_csr` +490 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
+| synthesis of `ppl_top`, production configuration, slow corner, bare netlist, before the last write buffer, command and recovery changes | 320 MHz | 589,367 cells, 282 macros, 203,717 um2; missed in `ppl_nrg` (-356 ps, the debt register), `ppl_cmd` (-211 ps) and `ppl_rcv` (-86 ps), met in the other units | `make synth` |
+
+Layout of each unit alone (`make pnr PNR_UNIT=ppl_<unit>`). Every unit
+routed with no router violation and its routed netlist was proved equal to
+its RTL. Slacks are in ps at the slow (WC) and fast (BC) corners. Units over
+40,000 cells are laid out at the reduced size described in `doc/build.rst`.
+
+| unit | size | cells | macros | setup WC / BC | hold WC / BC |
+|---|---|---|---|---|---|
+| `ppl_blk` | reduced | 33,927 | 20 | +115 / +383 | +73 / +16 |
+| `ppl_cmd` | reduced | 37,564 | 8 | +293 / +475 | +68 / +14 |
+| `ppl_csr` | production | 5,960 | 0 | +592 / +1,124 | +88 / +37 |
+| `ppl_dump` | production | 461 | 0 | +620 / +1,102 | +68 / +32 |
+| `ppl_fop` | reduced | 46,988 | 24 | +872 / +1,253 | +72 / +12 |
+| `ppl_gc` | production | 46,602 | 5 | +755 / +1,178 | +51 / +4 |
+| `ppl_jrnl` | reduced | 81,032 | 33 | +399 / +511 | +16 / +24 |
+| `ppl_map` | production | 29,320 | 9 | +276 / +538 | +39 / +11 |
+| `ppl_nrg` | production | 26,720 | 0 | +107 / +368 | +56 / +22 |
+| `ppl_rcv` | reduced | 84,131 | 8 | +120 / +382 | +65 / +28 |
+| `ppl_wbuf` | production | 35,264 | 73 | +516 / +571 | +56 / +13 |
 
 ## Known issues
 
 Every failing test, proof or mutant below is listed in
 `dv/known_failures.txt`, which keeps it in the run without failing CI.
 
-- Replay at the top level runs at 0.478 deltas per cycle
-  (`make test T=chain/top_replay_rate_segments`), below the 0.5 target. The
-  mount unit test, whose map answers at once, reaches 0.96. At the top the
-  step is bound by the DRAM's acceptance of map writes and by gaps in
-  recovery's supply of replays between pages.
+- Timing of the whole top: the full-size synthesis, run before the last
+  write buffer, command and recovery changes, misses 320 MHz in the energy
+  unit's debt register (-356 ps), the command unit (-211 ps) and recovery
+  (-86 ps), although each unit alone meets it. The command unit alone is now
+  at +306 ps; the top has not been synthesized again. The layouts above ran
+  on RTL a little older than this version (recovery's staging ring and end
+  search, and the command unit's last change, are not in them), and a
+  reduced-size layout does not show that the unit meets timing at full size.
+  `ppl_blk` at production size still has 47 router violations.
+- The equivalence checks of ten units treat x values of the RTL reference as
+  free, so they do not prove behaviour where the RTL reads past an array's
+  end. Synthesis warns of such reads in `ppl_csr`, the recovery reader and
+  the 1R1W RAM wrapper. Each is guarded by a range check, so none happens in
+  operation.
+- Replay with densely repeating LPAs was measured at 0.467 deltas per cycle
+  (`make test T=chain/top_replay_rate_dense`, outside CI), before recovery's
+  staging ring, and has not been measured since.
 - A run of unclean stops, each before a checkpoint round completes, costs log
   space that only a completed round gives back. `LOG_RESERVE` at its reset
   value of 32 is 2 pages short of the bound that makes any number of such
   stops safe in the test configuration, and in production the bound (about
   one round, 228,908 pages) cannot be met by a log of 12 superblocks, which
   holds two rounds. The rule and its numbers are in the design document,
-  section Log space. A larger log or a replay start that follows segments rather than
-  rounds would close it.
-- Seed 2 of the power-cut chain at an anchor erase
-  (`make test T=chain/top_anchor_rollover_cut`) fails: in a log superblock
-  whose pass saw six dies fail, the writer left the other two dies unwritten
-  after the first row, nothing durable names them, and the mount continues
-  the log on one of them out of page order. The recovery rules have no case
-  for a die whose earlier pages of the pass are unwritten.
+  section Log space. A larger log or a replay start that follows segments
+  rather than rounds would close it.
+- When a dump enters a log superblock, the anchors keep that superblock's
+  older die mask for the rest of its pass. Recovery copes with this (its end
+  search skips every die named bad), but the writer does not correct the mask.
+- `top_discarded_pages_remount`, the test of design review row 20, fails
+  because its case does not arise: a torn log page leaves at most three later
+  pages, and the mount then writes seven, so no discarded page is numbered
+  past the new log end. The rule it would check is covered in the mount unit
+  test only.
 - The block manager's erase-safety proof is not proved: induction does not
   end in the time limit and the bounded pass reaches no erase. The map proof
-  and the dump-progress proof are bounded (depths 18 and 200), not complete.
+  and the dump-progress proof are bounded, not complete.
 - Mutant row 18 (reset value of the estimator's code register) survives. No
   port shows it, and the equivalence checker gave no answer on it.
-- Coverage (`make coverage`) is outside CI: it runs every test a second time
-  in Verilator, and CI with it takes more than twice its half-hour aim.
-- CI takes longer than its half-hour aim on a loaded machine.
-- `make coverage` has completed for the unit tests only, before the last
-  timing changes: 97.1% of lines and 96.5% of branches of the RTL. Its
-  top-level part, which holds the plan's cover points, has not completed.
-- The 2,000-cut campaign (`make powercut`) has not finished. The cuts made
-  so far all pass (table above).
-- The long steady-state run (`make steady`) has not finished. At 971,073 of
-  its 2,166,189 host writes (1.3 passes over the 722,063 LPAs), with GC
-  running without pause (1,673 victims) and a write amplification of 3.4,
-  every checkpoint's rebuild of the map and superblock states matched the
-  block. The short run in `make test` covers the same checks.
-- Synthesis of `ppl_top` at full size has not been repeated on this version.
-  Each unit alone meets the clock (table above). The layout of `ppl_blk`
-  runs on this version; the layouts of the other units ran on earlier RTL.
-- Synthesis warns that some indexed reads can run past the end of their
-  array (`ppl_csr`, the recovery reader and the 1R1W RAM wrapper). Each read
-  is guarded by a range check, so none happens in operation.
-- Row 20 of the design review table names a test of discarded pages across two
-  later mounts, `top_discarded_pages_remount`, that is not yet written.
+- Three unit tests fail only in the Verilator build, which `make coverage`
+  uses: `rcv` on every seed (assertion `a_response_after_retire` of the apply
+  stage in the fourth cycle), `jrnl` seed 3 (`a_dump_finds_room`) and `blk`
+  seed 3 (the testbench's sweep check). They pass in the simulator that
+  `make test` uses, and have not been analysed yet.
+- Coverage (`make coverage`) is outside CI, because it runs every test a
+  second time in Verilator, and its full run has not completed (table above).
+  CI without it still takes longer than its half-hour aim.
+- The 2,000-cut campaign (`make powercut`) has not been run to its end. The
+  241 cuts made so far all passed (table above); the target reports such a
+  partial run as failed.
+- The long steady-state run (`make steady`) cannot complete in a working
+  session: under GC the host reaches about 5,000 writes in 2 million cycles,
+  so three passes take many hours. The short run in `make test` makes the
+  same checks on a small configuration.
+- Event counter wrap at 2^32 is not reached in simulation, and
+  `CNT_ADMIT_HELD` is only checked to rise.
+- `ppl_pkg.sv` and `ppl_top.sv` are not yet Verible-formatted, and
+  `ppl_pkg` still gives some record fields bare widths that the log writer's
+  record casts repeat. Four unit outputs are left open in `ppl_top`
+  (`staged_records` and `pages_in_flight` of the log writer, the scheduler's
+  per-class counts and the energy unit's low-energy event): the unit tests
+  read them, no unit does.
