@@ -1132,7 +1132,7 @@ figures of the 58 runs that passed are below. No unit test reads
 Status
 ------
 
-Every unit has its own test, and every unit runs at the top level, where 48
+Every unit has its own test, and every unit runs at the top level, where 50
 tests and 19 power-cut chains run in ``make test``. The known failures list
 each test, proof or mutant that does not pass, with the reason seen. All 30
 mutants have been drawn and run, with the results given under Mutants. Three
