@@ -630,9 +630,13 @@ Targets
      - 2,000 seeded cuts, every acknowledged LPA reads back its last content
      - ``top_powercut`` (100 seeds)
      - ``powercut``
-     - Run in part: 53 cuts on seeds 1 to 20, 35 passed and 18 failed,
-       each failure a dump held in phase 1 by a GC relocation at the cut or
-       shutdown. Every chain of seeds 1 to 18 stopped at such a failure
+     - Run in part, twice, with every run a cut under traffic. First 157
+       cuts (seeds 1 to 6 whole, 18 of seed 7 and 19 of seed 8), then, on a
+       later design, 95 cuts (seeds 1 to 4 whole and 15 of seed 5). All 252
+       passed, and 192 of them followed GC relocations in their run. A run
+       took 92 s of wall time at two runs at a time and 28 s at one. After
+       about five cuts a chain finds the pool at the host reserve, and 182
+       of the 252 runs made fewer than 50 writes before their cut
    * - Steady state
      - 7% overprovisioning, map and block states match after every
        checkpoint
