@@ -114,7 +114,7 @@ unless the row says otherwise.
 | dump energy used of the energy granted at the cut, 8 MiB of acknowledged data | at most 85% | 46.7% and 47.0% (two seeds); 35.9% and 35.6% with a GC victim relocating at the cut | `make test T=top/top_dump_energy_8mib`, `make dump8m` |
 | highest debt against the estimate times the headroom, saturating writes with GC and reads, sampled every 0 to 20 cycles | at most 1 | 0.880 | `make test T=top/top_admission_saturate_gc` |
 TESTROW
-| power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 241 cuts made, all passed: 157 on the RTL of two merges before this version and 84 on the previous version; the campaign has not finished (at about 92 s of wall time per cut, 2,000 cuts take some 51 hours of one core) | `make powercut` |
+| power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 252 cuts made, all passed: 157 on the RTL of two merges before this version (92 s per cut at two jobs) and 95 on the previous version (28 s per cut at one job); the campaign has not been run to its end | `make powercut` |
 | steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint | three passes over the logical space | stopped after 983,962 host writes (1.36 passes over 722,063 LPAs), 1,981 GC victims, write amplification 3.40; checkpoints 1 to 5 all matched | `make steady` |
 | mutants | every one killed | 26 killed, 1 proved equivalent (row 15), 1 survives (row 18), 2 waived, of 30 rows | `make mutants` |
 | formal proofs | all proved | 3 of 4: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200); the block manager's erase safety is not proved | `make formal` |
@@ -193,8 +193,10 @@ Every failing test, proof or mutant below is listed in
   second time in Verilator, and its full run has not completed (table above).
   CI without it still takes longer than its half-hour aim.
 - The 2,000-cut campaign (`make powercut`) has not been run to its end. The
-  241 cuts made so far all passed (table above); the target reports such a
-  partial run as failed.
+  252 cuts made so far all passed (table above); the target reports such a
+  partial run as failed. After about five cuts a chain's free pool sits at
+  the host reserve, so most later runs write little before their cut (182 of
+  the 252 made fewer than 50 writes), which weakens the campaign as a test.
 - The long steady-state run (`make steady`) cannot complete in a working
   session: under GC the host reaches about 5,000 writes in 2 million cycles,
   so three passes take many hours. The short run in `make test` makes the
@@ -207,3 +209,5 @@ Every failing test, proof or mutant below is listed in
   (`staged_records` and `pages_in_flight` of the log writer, the scheduler's
   per-class counts and the energy unit's low-energy event): the unit tests
   read them, no unit does.
+- One of the protocol models' counterexamples, records counted by full pages,
+  has no top-level test yet. It needs a log filled with single-record pages.
