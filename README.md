@@ -113,7 +113,7 @@ unless the row says otherwise.
 | capacitance measurement, 20% to 100% of nominal | within 1% | 0.23% in the unit test, 0.43% at the top under saturating writes | `make test T=nrg`, `make test T=top/top_health_test_aged` |
 | dump energy used of the energy granted at the cut, 8 MiB of acknowledged data | at most 85% | 46.7% and 47.0% (two seeds); 35.9% and 35.6% with a GC victim relocating at the cut | `make test T=top/top_dump_energy_8mib`, `make dump8m` |
 | highest debt against the estimate times the headroom, saturating writes with GC and reads, sampled every 0 to 20 cycles | at most 1 | 0.880 | `make test T=top/top_admission_saturate_gc` |
-TESTROW
+| `make test` runs (unit tests, 50 top-level tests and 19 power-cut chains, on their seeds) | all pass | 193 of 195 pass; the other 2 are the listed known failure `top_discarded_pages_remount` | `make test` |
 | power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 252 cuts made, all passed: 157 on the RTL of two merges before this version (92 s per cut at two jobs) and 95 on the previous version (28 s per cut at one job); the campaign has not been run to its end | `make powercut` |
 | steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint | three passes over the logical space | stopped after 983,962 host writes (1.36 passes over 722,063 LPAs), 1,981 GC victims, write amplification 3.40; checkpoints 1 to 5 all matched | `make steady` |
 | mutants | every one killed | 26 killed, 1 proved equivalent (row 15), 1 survives (row 18), 2 waived, of 30 rows | `make mutants` |
