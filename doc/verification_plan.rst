@@ -364,10 +364,13 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - Shutdown, reset, mount with valid counts from the summary
    * - ``top_powercut``
      - Chain of seeded cuts under mixed random writes, reads, trims and GC
-       on every stream, one simulator run per cut. Each mount is checked
+       on two to four streams, one simulator run per cut. Each mount is checked
        against the log replayed by the model, ``FREE_SB``, ``MOUNT_NO`` and
        ``RCV_STATUS``, and every LPA is read back. 15% of the runs end with
-       a shutdown, whose mount must take its counts from the summary
+       a shutdown, whose mount must take its counts from the summary. A run
+       cuts only once a drawn number of writes (32 to 480) has been
+       acknowledged, and most runs set a snapshot interval of 4 to 24
+       records so that checkpoint rounds complete within a run
    * - ``top_mount_cuts``
      - A second cut at each step of the mount (anchor search, map fill, log
        page reads, replay, count rebuild, dump reservation), chosen from

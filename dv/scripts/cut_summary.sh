@@ -21,6 +21,10 @@ shutdowns=0
 no_end=0
 seconds=0
 timed=0
+writes_list=
+trims_total=0
+victim_cuts=0
+phases=
 for seed in "$@"; do
   list=$out/$seed/runs
   if [ -f "$list" ]; then
@@ -36,6 +40,18 @@ for seed in "$@"; do
         relocations=$(sed -n 's/.*GC victims, \([0-9]*\) GC relocations.*/\1/p' "$log" | tail -1)
         [ "${relocations:-0}" -gt 0 ] && gc_cuts=$((gc_cuts + 1))
         [ "$verdict" = PASS ] && traffic_passed=$((traffic_passed + 1))
+        line=$(grep -m1 'cut summary:' "$log")
+        if [ -n "$line" ]; then
+          read -r writes trims victims phase < <(echo "$line" | sed -n \
+            's/.*cut summary: \([0-9]*\) writes and \([0-9]*\) trims .*, \([0-9]*\) GC victims, dump phase \([0-9]*\).*/\1 \2 \3 \4/p')
+          writes_list="$writes_list ${writes:-none}"
+          trims_total=$((trims_total + ${trims:-0}))
+          [ "${victims:-0}" -gt 0 ] && victim_cuts=$((victim_cuts + 1))
+          phases="$phases ${phase:-none}"
+        else
+          writes_list="$writes_list none"
+          phases="$phases none"
+        fi
       else
         no_end=$((no_end + 1))
       fi
@@ -80,6 +96,22 @@ echo "power-cut runs: $runs of $asked asked ($# seeds of $cuts_asked runs), $pas
   "$unfinished chains unfinished"
 echo "ends: $traffic_cuts cuts under traffic ($traffic_passed passed, $gc_cuts after GC relocations in the run)," \
   "$mount_cuts cuts during a mount, $shutdowns shutdowns, $no_end runs with no cut or shutdown"
+if [ -n "$writes_list" ]; then
+  missing=$(echo $writes_list | tr ' ' '\n' | grep -c none)
+  echo $writes_list | tr ' ' '\n' | grep -v none | sort -n | awk -v trims=$trims_total -v victims=$victim_cuts \
+    -v missing=$missing '
+    { w[++n] = $1; sum += $1
+      if ($1 == 0) b0++; else if ($1 < 50) b1++; else if ($1 < 200) b2++; else if ($1 < 500) b3++; else b4++ }
+    END {
+      printf "writes acknowledged before the cut, cuts under traffic: 0: %d, 1 to 49: %d, 50 to 199: %d, 200 to 499: %d, 500 or more: %d", b0, b1, b2, b3, b4
+      if (missing > 0) printf ", no cut summary line: %d", missing
+      printf "\n"
+      if (n > 0) {
+        printf "writes per cut: min %d, median %d, mean %d, max %d; trims per cut: mean %d; cuts with a GC victim in the run: %d\n", w[1], w[int((n + 1) / 2)], sum / n, w[n], trims / n, victims
+      }
+    }'
+  echo "dump phase at power-off:$(echo $phases | tr ' ' '\n' | sort | uniq -c | awk '{ printf " %s in %d cuts,", $2, $1 }' | sed 's/,$//')"
+fi
 if [ $timed -gt 0 ]; then
   echo "wall time: $((seconds / timed)) s per run on average over $timed runs"
 fi

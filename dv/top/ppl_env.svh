@@ -23,6 +23,8 @@ class ppl_env;
   longint unsigned debt_at_cut;
   bit [31:0] dump_status;
   bit [31:0] dump_units;
+  int writes_at_cut;
+  int trims_at_cut;
   ppl_test test;
   bit [11:0] report_regs[] = '{
       STATUS, DUMP_STATUS, MAP_INFLIGHT, GC_STATUS, FREE_SB, LOG_FREE, NEXT_PAGE_NO,
@@ -127,6 +129,8 @@ class ppl_env;
 
   // power cut, after which the dump runs on the capacitor
   function void cut_power();
+    writes_at_cut = host.acked_writes;
+    trims_at_cut = host.acked_trims;
     cap.cut_supply();
     power.power_fail <= 1;
     ppl_model_power_fail(sys.cycle);
@@ -138,6 +142,8 @@ class ppl_env;
 
   // a planned stop: the dump runs on the supply, which is switched off when it has ended
   task shutdown();
+    writes_at_cut = host.acked_writes;
+    trims_at_cut = host.acked_trims;
     reg_write(CTRL, CTRL_SHUTDOWN_MASK);
     ppl_model_power_fail(sys.cycle);
     ppl_tb_report::info($sformatf("shutdown requested at cycle %0d", sys.cycle));

@@ -29,6 +29,11 @@ class ppl_host;
   int refused;
   int limit;
 
+  // writes and trims answered with ST_OK, by the opcode each command id was sent with
+  bit [3:0] opcode_of[CMD_IDS];
+  int acked_writes;
+  int acked_trims;
+
   function new(ppl_tb_config cfg, ppl_dram_model dram, ppl_cmd_driver driver,
                virtual ppl_sys_if sys);
     this.cfg = cfg;
@@ -188,6 +193,7 @@ class ppl_host;
 
   function void submit(ppl_cmd_item item);
     last_id = item.cmd_id;
+    opcode_of[item.cmd_id] = 4'(item.opcode);
     in_flight++;
     driver.pending.push_back(item);
   endfunction
@@ -219,6 +225,10 @@ class ppl_host;
     in_flight--;
     if (status != ST_OK) begin
       refused++;
+    end else if (opcode_of[cmd_id] == HOP_WRITE) begin
+      acked_writes++;
+    end else if (opcode_of[cmd_id] == HOP_TRIM) begin
+      acked_trims++;
     end
     if (keep_status) begin
       status_of[cmd_id] = status;

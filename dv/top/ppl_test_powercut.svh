@@ -15,6 +15,9 @@ class ppl_test_powercut extends ppl_test;
   // how long writes may stay held at a reserve after a mount before the run fails
   localparam longint INTAKE_LIMIT = 1_500_000;
 
+  // how long a run may take to reach its drawn number of acknowledged writes
+  localparam longint WRITES_LIMIT = 2_000_000;
+
   int span = 3072;
   int runs;
   bit mounted_run;
@@ -44,6 +47,9 @@ class ppl_test_powercut extends ppl_test;
   string cut_on = "";
   bit shutdown;
   int mount_cut_delay;
+  int cut_writes_min = 32;
+  int cut_writes_max = 480;
+  int cut_writes;
 
   function new(ppl_env env);
     super.new(env);
@@ -69,6 +75,8 @@ class ppl_test_powercut extends ppl_test;
     void'($value$plusargs("cut_with_gc=%d", cut_with_gc));
     void'($value$plusargs("shutdown_percent=%d", shutdown_percent));
     void'($value$plusargs("cut_on=%s", cut_on));
+    void'($value$plusargs("cut_writes_min=%d", cut_writes_min));
+    void'($value$plusargs("cut_writes_max=%d", cut_writes_max));
   endfunction
 
   function int data_superblocks();
@@ -102,6 +110,11 @@ class ppl_test_powercut extends ppl_test;
     foreach (hot[i]) begin
       hot[i] = int'(ppl_tb_random::below(span));
     end
+
+    // every mount closes the open superblock of each stream in use, so runs draw how many
+    if (!$test$plusargs("stream_count=")) begin
+      stream_count = ppl_tb_random::range(2, int'(cfg.geometry.host_streams));
+    end
     while (!host.stop_traffic && (traffic_after_cut || !env.cap.supply_lost)) begin
       if (env.cap.supply_lost && gap_after_cut >= 0) begin
         env.cmd.gap = gap_after_cut;
@@ -132,12 +145,13 @@ class ppl_test_powercut extends ppl_test;
     end
   endtask
 
-  // GC runs once the free pool falls a little below where this run found it, and always above
-  // the host reserve so that held writes can never stop it
-  task start_gc(int free_sb);
-    int watermark = free_sb - 2;
-    if (watermark < cfg.host_reserve + 6) begin
-      watermark = cfg.host_reserve + 6;
+  // GC runs once the free pool falls a little below where this run found it, and well above the
+  // host reserve, because every mount closes the open superblocks and GC must win them back; a
+  // run that cuts only after a victim starts GC at once
+  task start_gc(int free_sb, bit at_once = 0);
+    int watermark = at_once ? free_sb + 1 : free_sb - 2;
+    if (watermark < cfg.host_reserve + 12) begin
+      watermark = cfg.host_reserve + 12;
     end
     void'($value$plusargs("gc_watermark=%d", watermark));
     env.reg_write(GC_WATERMARK, watermark);
@@ -462,8 +476,15 @@ class ppl_test_powercut extends ppl_test;
     env.cycles(4);
     env.check_identity();
     env.configure();
+    // every mount starts a checkpoint round, so with the reset interval a chain of short runs
+    // never completes one and each mount replays the log from the format; most runs draw an
+    // interval short enough to finish a round and move the replay start
+    if (!$test$plusargs("snap_interval=") && ppl_tb_random::chance(75)) begin
+      snap_interval = ppl_tb_random::range(4, 24);
+    end
     if (snap_interval > 0) begin
       env.reg_write(SNAP_INTERVAL, snap_interval);
+      ppl_tb_report::info($sformatf("SNAP_INTERVAL %0d", snap_interval));
     end
     if (mounted_run) begin
       choose_mount_cut();
@@ -518,7 +539,9 @@ class ppl_test_powercut extends ppl_test;
       env.cycles(int'(cfg.watchdog_cycles));
     end
 
-    start_gc(int'(free_at_mount));
+    // after format no superblock has closed yet, while every mount closes the open ones
+    wait_for_gc = mounted_run && ppl_tb_random::chance(80);
+    start_gc(int'(free_at_mount), wait_for_gc);
     traffic_start = env.sys.cycle;
     fork
       traffic();
@@ -532,8 +555,6 @@ class ppl_test_powercut extends ppl_test;
       // the cycle was given, and the testbench cuts there
       env.cycles(int'(cfg.watchdog_cycles));
     end
-    // after format no superblock has closed yet, while every mount closes the open ones
-    wait_for_gc = mounted_run && ppl_tb_random::chance(80);
     if (mounted_run) begin
       wait_intake();
     end
@@ -542,11 +563,12 @@ class ppl_test_powercut extends ppl_test;
     end else if (mounted_run && cut_on == "gc_active") begin
       wait_gc_active();
       shutdown_percent = 0;
-    end else if (wait_for_gc) begin
-      wait_gc();
-      env.cycles(ppl_tb_random::range(0, 40_000));
     end else begin
-      env.cycles(ppl_tb_random::range(2_000, 60_000));
+      wait_writes();
+      if (wait_for_gc) begin
+        wait_gc();
+      end
+      env.cycles(ppl_tb_random::range(0, 4_000));
     end
     if (!cut_with_gc) begin
       stop_gc();
@@ -593,6 +615,27 @@ class ppl_test_powercut extends ppl_test;
       ppl_tb_report::info($sformatf("writes held for %0d cycles after the mount, FREE_SB %0d",
                                     env.sys.cycle - start, free_sb));
     end
+  endtask
+
+  // a drawn number of writes acknowledged in this run before the cut is timed
+  task wait_writes();
+    bit [31:0] status;
+    bit [31:0] free_sb;
+    longint start = env.sys.cycle;
+    cut_writes = ppl_tb_random::range(cut_writes_min, cut_writes_max);
+    while (host.acked_writes < cut_writes && env.sys.cycle - start < WRITES_LIMIT) begin
+      env.cycles(256);
+    end
+    env.reg_read(STATUS, status);
+    env.reg_read(FREE_SB, free_sb);
+    ppl_tb_report::check(host.acked_writes >= cut_writes, $sformatf(
+                         "%0d of %0d writes acknowledged in %0d cycles of traffic, STATUS %h, FREE_SB %0d",
+                         host.acked_writes,
+                         cut_writes,
+                         env.sys.cycle - start,
+                         status,
+                         free_sb
+                         ));
   endtask
 
   // the pool, the log and GC every few cycles of traffic
@@ -673,6 +716,13 @@ class ppl_test_powercut extends ppl_test;
     env.reg_read(CNT_WRITES, writes);
     env.reg_read(FREE_SB, free_sb);
     ppl_model_note_set("summary_written", env.dump_status[4]);
+    ppl_tb_report::info($sformatf(
+                        "cut summary: %0d writes and %0d trims acknowledged before the dump, %0d GC victims, dump phase %0d",
+                        env.writes_at_cut,
+                        env.trims_at_cut,
+                        victims,
+                        env.dump_status[2:0]
+                        ));
     ppl_tb_report::info($sformatf(
                         "run %0d: %0d writes, %0d GC victims, %0d GC relocations, FREE_SB %0d at the end of the dump",
                         runs,
