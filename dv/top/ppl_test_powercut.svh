@@ -476,6 +476,10 @@ class ppl_test_powercut extends ppl_test;
     env.cycles(4);
     env.check_identity();
     env.configure();
+    if (mounted_run) begin
+      choose_mount_cut();
+    end
+
     // every mount starts a checkpoint round, so with the reset interval a chain of short runs
     // never completes one and each mount replays the log from the format; most runs draw an
     // interval short enough to finish a round and move the replay start
@@ -487,7 +491,6 @@ class ppl_test_powercut extends ppl_test;
       ppl_tb_report::info($sformatf("SNAP_INTERVAL %0d", snap_interval));
     end
     if (mounted_run) begin
-      choose_mount_cut();
       mount_and_check();
     end else begin
       env.format();
