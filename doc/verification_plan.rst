@@ -605,12 +605,13 @@ Targets
        and with no LPA repeated within 256 deltas (88,228 deltas in about
        91,750 cycles, ``rcv_mount``, whose map model retires a replay when
        its write is taken, as ``ppl_map`` does). At the top level, with 20%
-       DRAM backpressure, 0.489 in the replay step and 0.375 from the
+       DRAM backpressure, 0.542 in the replay step and 0.407 from the
        ``CTRL.MOUNT`` write to ``MOUNTED`` over 23,841 deltas of 512 LPAs in
        8 log pages of up to 3,836 records, 6 with a segment
-       (``top_replay_rate_segments``), and 0.467 and 0.340 over 18,386
+       (``top_replay_rate_segments``), and 0.506 and 0.361 over 18,386
        deltas in 6 log pages, 4 with a segment, with a quarter of the writes
-       on 8 hot LPAs (``top_replay_rate_dense``). Below the target
+       on 8 hot LPAs (``top_replay_rate_dense``), each on seed 1 with
+       ``make test T=chain/NAME``. Both meet the target in the replay step
    * - Energy estimate
      - Within 0.25% of the double model and never above it, every code
      - ``nrg``, ``top_energy_estimate``
