@@ -358,9 +358,20 @@ second stop on a mount finds the log at its reserve. Every mount must set
 ``MOUNTED`` with ``LOG_FREE`` above the reserve and ``HOLD_LOG`` clear, at
 least one must have written a new anchor before ``MOUNTED``, each mount is
 checked against the testbench's replay once the log is quiet, and traffic is
-taken after the last. The case of records counted by full pages needs a log filled by pages of
-single records, which the design's page packing does not reach in a test of
-CI length, and is not written yet.
+taken after the last. ``top_log_space_single_records`` drives the second
+case as a chain. After a cut and a mount, with ``LOG_RESERVE`` at 34, each
+write waits until the page timer has closed the page of its commit, so the
+log fills with pages of single records until intake holds. Writes on other
+streams with a long pad timeout are taken just before the hold, so that
+their commits are still to come in it. The hold must come at the reserve,
+the log must never fill, and every write held at intake must complete once
+pages free. In a second approach the writes taken near the reserve are left
+buffered with no pad timeout, and single trims, one page each, bring the log
+to its reserve. The cut comes in that hold, once the free pages are within a
+few of the snapshot hold, so the dump must program and commit those writes
+(``DUMP_UNITS`` counts them exactly) and still end with its commit page as
+the newest page of that mount. The next mount must read every acknowledged
+LPA back.
 
 Pipeline counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~

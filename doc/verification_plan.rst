@@ -268,6 +268,19 @@ initial state and with assertions on. Random tests run on fixed seeds.
        ``MOUNTED`` above the reserve, one at least after writing a new
        anchor, each equals the testbench's replay, and traffic is taken
        after the last
+   * - ``top_log_space_single_records``
+     - A chain of three runs. After a cut and a mount, with ``LOG_RESERVE``
+       at 34, single writes each wait until their commit's page has closed
+       on the page timer, until intake holds. The hold must come at the
+       reserve, no write may complete while it lasts, and every held write
+       must complete once pages free. In a second approach, up to nine writes
+       taken near the reserve stay buffered (``IDLE_TIMEOUT`` 0) while
+       single trims take a page each, and the cut comes once the free pages
+       fall to a seeded value from 10 to 12 in the hold, or when the hold
+       ends if they do not. One of the two holds must reach 12, the dump
+       must commit exactly the buffered writes (``DUMP_UNITS``), and the
+       newest log page of that mount must be the dump's commit page. The
+       last run mounts and reads every LPA back
    * - ``top_trim_range_dropped_early``
      - TRIM ranges each followed at once by a WRITE and a READ of an LPA
        inside them (protocol model rule 10)
@@ -1137,7 +1150,7 @@ Status
 ------
 
 Every unit has its own test, and every unit runs at the top level, where 50
-tests and 19 power-cut chains run in ``make test``. The known failures list
+tests and 20 power-cut chains run in ``make test``. The known failures list
 each test, proof or mutant that does not pass, with the reason seen. All 30
 mutants have been drawn and run, with the results given under Mutants. Three
 of the four proofs pass and the block manager's does not, as given under

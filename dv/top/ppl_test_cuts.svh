@@ -848,3 +848,245 @@ class ppl_test_gc_uncorrectable_cut extends ppl_test_cut;
     end
   endtask
 endclass
+
+// records counted by full pages: after a cut and a mount, writes whose commits each close a log
+// page of their own bring the free pages down to the reserve; intake must hold there, the held
+// writes must complete once pages free, and a cut during a second hold must find room for the
+// dump's pages, its commit page last
+class ppl_test_log_space_single_records extends ppl_test_cut;
+  // R + 2D + T + 1 of the test configuration (design, section Log space)
+  localparam int RESERVE = 34;
+  localparam int HELD_WRITES = 16;
+  localparam longint HOLD_LIMIT = 1_500_000;
+  localparam logic [7:0] PAGE_COMMIT = 8'd3;
+  // D, the dump's pages with nothing pending in the test configuration
+  localparam int DUMP_PAGES = 6;
+
+  // late writes take LPAs of their own, above those written and trimmed one at a time
+  localparam int LATE_WRITES = 9;
+  localparam int LATE_FIRST = 3000;
+
+  int lowest_free = 1 << 30;
+  int lowest_in_holds = 1 << 30;
+  int written[$];
+  int late_before;
+  int late_acknowledged = -1;
+  longint unsigned page_at_cut;
+  int unsigned mount_no;
+
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  task sample_free(output bit [31:0] free, output bit [31:0] status);
+    env.reg_read(LOG_FREE, free);
+    env.reg_read(STATUS, status);
+    if (int'(free) < lowest_free) begin
+      lowest_free = int'(free);
+    end
+    ppl_tb_report::check(free > 0, "the log filled up");
+    ppl_tb_report::check((status & STATUS_HOLD_LOG_MASK) != 0 || int'(free) >= RESERVE - 1,
+                         $sformatf("LOG_FREE %0d below LOG_RESERVE %0d without HOLD_LOG, STATUS %h",
+                                   free, RESERVE, status));
+  endtask
+
+  // one write at a time, each waiting until the page its commit went to has closed on the page
+  // timer. Near the reserve, writes on the other streams follow: with a long pad timeout their
+  // commits come in the hold, and with none they stay buffered for the dump, while single trims
+  // of written LPAs, one page each, bring the log the rest of the way
+  task approach_reserve(string when, bit keep_buffered);
+    bit [31:0] free;
+    bit [31:0] status;
+    bit [31:0] next_page;
+    bit [31:0] closed;
+    longint start = env.sys.cycle;
+    longint waited;
+    int pages = 0;
+    int late = 0;
+    env.reg_write(IDLE_TIMEOUT, 64);
+    forever begin
+      sample_free(free, status);
+      if ((status & STATUS_HOLD_LOG_MASK) != 0) begin
+        break;
+      end
+      if (env.sys.cycle - start > 3_000_000) begin
+        ppl_tb_report::error($sformatf("%s: LOG_FREE %0d after %0d cycles, the reserve %0d not reached",
+                                       when, free, env.sys.cycle - start, RESERVE));
+        return;
+      end
+      env.reg_read(NEXT_PAGE_NO, next_page);
+      if (int'(free) <= RESERVE + 3 && late < LATE_WRITES) begin
+        if (late == 0) begin
+          env.reg_write(IDLE_TIMEOUT, keep_buffered ? 0 : 12_000);
+          late_before = env.cpl.ok_of.exists(HOP_WRITE) ? env.cpl.ok_of[HOP_WRITE] : 0;
+        end
+        write(LATE_FIRST + late, 1 + late % 3);
+        late++;
+        if (!keep_buffered) begin
+          env.cycles(5000);
+          continue;
+        end
+      end
+      if (late > 0 && keep_buffered) begin
+        host.trim(written.pop_front(), 1);
+      end else begin
+        written.push_back(int'(ppl_tb_random::below(LATE_FIRST)));
+        write(written[$], 0);
+      end
+      waited = env.sys.cycle;
+      do begin
+        env.cycles(200);
+        env.reg_read(NEXT_PAGE_NO, closed);
+        env.reg_read(STATUS, status);
+      end while (closed == next_page && (status & STATUS_HOLD_LOG_MASK) == 0 &&
+                 env.sys.cycle - waited < 40_000);
+      pages++;
+    end
+    ppl_tb_report::info($sformatf(
+                        "%s: HOLD_LOG at LOG_FREE %0d after %0d single-record pages and %0d late writes, %0d cycles",
+                        when, free, pages, late, env.sys.cycle - start));
+    ppl_tb_report::check(int'(free) <= RESERVE + 1, $sformatf(
+                         "%s: intake held at LOG_FREE %0d, above LOG_RESERVE %0d and its one page of lag",
+                         when, free, RESERVE));
+    ppl_tb_report::check(late > 0, $sformatf("%s: no write was sent near the reserve", when));
+  endtask
+
+  // writes sent into the hold; none may complete while it lasts
+  task send_held(output bit [31:0] writes_held, output int outstanding);
+    for (int k = 0; k < HELD_WRITES; k++) begin
+      write(int'(ppl_tb_random::below(span)), k % 4);
+    end
+    env.cycles(2000);
+    env.reg_read(CNT_WRITES, writes_held);
+    outstanding = host.in_flight;
+  endtask
+
+  task hold_and_release();
+    bit [31:0] free;
+    bit [31:0] status;
+    bit [31:0] writes_held;
+    bit [31:0] writes;
+    int outstanding;
+    longint start = env.sys.cycle;
+    send_held(writes_held, outstanding);
+    lowest_free = 1 << 30;
+    do begin
+      env.reg_read(CNT_WRITES, writes);
+      sample_free(free, status);
+      if ((status & STATUS_HOLD_LOG_MASK) != 0) begin
+        ppl_tb_report::check(writes == writes_held, $sformatf(
+                             "CNT_WRITES rose from %0d to %0d while HOLD_LOG stayed high",
+                             writes_held, writes));
+      end
+      env.cycles(200);
+    end while ((status & STATUS_HOLD_LOG_MASK) != 0 && env.sys.cycle - start < HOLD_LIMIT);
+    lowest_in_holds = lowest_free;
+    ppl_tb_report::check((status & STATUS_HOLD_LOG_MASK) == 0, $sformatf(
+                         "HOLD_LOG still high %0d cycles after it rose, LOG_FREE %0d",
+                         HOLD_LIMIT, free));
+    host.wait_idle(400_000);
+    env.reg_read(CNT_WRITES, writes);
+    ppl_tb_report::check(outstanding >= HELD_WRITES && writes == writes_held + outstanding,
+                         $sformatf("CNT_WRITES %0d after the hold, %0d before it and %0d writes held",
+                                   writes, writes_held, outstanding));
+    ppl_tb_report::info($sformatf(
+                        "hold lasted %0d cycles, LOG_FREE fell to %0d in it and reads %0d after it",
+                        env.sys.cycle - start, lowest_in_holds, free));
+  endtask
+
+  // a cut while the hold lasts, once the free pages are within a few of the snapshot hold (the
+  // dump's pages plus two), where the records still to come must not take a page each
+  task hold_and_cut();
+    bit [31:0] free;
+    bit [31:0] status;
+    bit [31:0] writes_held;
+    bit [31:0] next_page;
+    int outstanding;
+    longint start = env.sys.cycle;
+    int threshold = ppl_tb_random::range(2 * DUMP_PAGES - 2, 2 * DUMP_PAGES);
+    send_held(writes_held, outstanding);
+    lowest_free = 1 << 30;
+    do begin
+      sample_free(free, status);
+      env.cycles(50);
+    end while ((status & STATUS_HOLD_LOG_MASK) != 0 && int'(free) > threshold &&
+               env.sys.cycle - start < HOLD_LIMIT);
+    env.cycles(ppl_tb_random::range(0, 400));
+    env.reg_read(NEXT_PAGE_NO, next_page);
+    page_at_cut = next_page;
+    late_acknowledged = (env.cpl.ok_of.exists(HOP_WRITE) ? env.cpl.ok_of[HOP_WRITE] : 0) - late_before;
+    ppl_tb_report::info($sformatf(
+                        "cut %0d cycles into the hold, LOG_FREE %0d (lowest %0d, aimed at %0d), STATUS %h, NEXT_PAGE_NO %0d",
+                        env.sys.cycle - start, free, lowest_free, threshold, status, next_page));
+    if ((status & STATUS_HOLD_LOG_MASK) == 0) begin
+      ppl_tb_report::info($sformatf("the hold ended before LOG_FREE reached %0d", threshold));
+    end
+    ppl_tb_report::check(lowest_in_holds <= 2 * DUMP_PAGES || lowest_free <= 2 * DUMP_PAGES,
+                         $sformatf(
+                         "LOG_FREE fell only to %0d and %0d in the two holds, never within %0d pages of the log's end",
+                         lowest_in_holds, lowest_free, 2 * DUMP_PAGES));
+    cut();
+  endtask
+
+  // the newest log page of this mount must be the dump's commit page
+  task dump_ended();
+    bit [31:0] free;
+    longint newest = -1;
+    bit [7:0] newest_type = 0;
+    int commits = 0;
+    env.reg_read(MOUNT_NO, mount_no);
+    for (int sb = int'(cfg.geometry.log_sb_first); sb < int'(cfg.geometry.log_sb_first + cfg.geometry.log_sb_count); sb++) begin
+      for (int page = 0; page < int'(cfg.geometry.slc_pages); page++) begin
+        for (int die = 0; die < cfg.dies; die++) begin
+          ppl_nand_page held = env.nand_array.readable_page(die, sb, page);
+          if (held != null && held.unit_list[UNITS_PER_PAGE-1] != null) begin
+            bit [AXI_DATA_W-1:0] trailer = env.nand_array.unit_beat(
+                held.unit_list[UNITS_PER_PAGE-1], 126
+            );
+            if (trailer[31:0] == 32'h474c_5050 && trailer[95:64] == mount_no) begin
+              if (longint'(trailer[127:96]) > newest) begin
+                newest = longint'(trailer[127:96]);
+                newest_type = trailer[39:32];
+              end
+              if (trailer[39:32] == PAGE_COMMIT && longint'(trailer[127:96]) + 1 >= page_at_cut) begin
+                commits++;
+              end
+            end
+          end
+        end
+      end
+    end
+    env.reg_read(LOG_FREE, free);
+    ppl_tb_report::info($sformatf(
+                        "dump ended with LOG_FREE %0d, newest page %0d of mount %0d has type %0d",
+                        free, newest, mount_no, newest_type));
+    ppl_tb_report::check(commits == 1 && newest_type == PAGE_COMMIT, $sformatf(
+                         "%0d commit pages of the dump in flash, the newest page of mount %0d (%0d) has type %0d",
+                         commits, mount_no, newest, newest_type));
+    ppl_tb_report::check(free > 0, "the dump left no free log page");
+    if (late_acknowledged >= 0) begin
+      ppl_tb_report::check(late_acknowledged > 0 && env.dump_units == late_acknowledged, $sformatf(
+                           "DUMP_UNITS %0d, %0d writes were acknowledged and left buffered for the dump",
+                           env.dump_units, late_acknowledged));
+    end
+  endtask
+
+  task body();
+    runs = int'(ppl_model_note("runs"));
+    if (runs >= 2) begin
+      super.body();
+      return;
+    end
+    start_run();
+    if (!mounted_run) begin
+      writes(200, 0, 4);
+      host.wait_idle(400_000);
+      cut();
+    end
+    env.reg_write(LOG_RESERVE, RESERVE);
+    approach_reserve("first approach", 0);
+    hold_and_release();
+    approach_reserve("second approach", 1);
+    hold_and_cut();
+  endtask
+endclass

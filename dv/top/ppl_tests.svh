@@ -64,6 +64,7 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_anchor_rollover_cut anchor_rollover_cut;
   ppl_test_two_cuts_summary_skipped two_cuts_summary_skipped;
   ppl_test_remount_unclean_reset remount_unclean_reset;
+  ppl_test_log_space_single_records log_space_single_records;
 
   case (name)
     "top_smoke": begin
@@ -305,6 +306,10 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_remount_unclean_reset": begin
       remount_unclean_reset = new(env);
       return remount_unclean_reset;
+    end
+    "top_log_space_single_records": begin
+      log_space_single_records = new(env);
+      return log_space_single_records;
     end
     "top_discarded_page_later_mount": begin
       discarded_page_later_mount = new(env);
