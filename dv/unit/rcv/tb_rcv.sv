@@ -163,6 +163,7 @@ module tb_rcv;
       .rq_req(rq_req),
       .map_rsp_valid(1'b0),
       .map_rsp('0),
+      .replay_written(1'b0),
       .blk_init_start(blk_init_start),
       .blk_init_done(blk_init_done),
       .blk_dump_log(blk_dump_log),
