@@ -923,6 +923,10 @@ Event counters
 Every counter is 32 bits, counts from zero after reset and wraps. Host
 completion counters count beats transferred on the completion port.
 
+A write to a counter loads the written value at the edge that completes the
+transfer, so firmware can clear or preload it. Events that the counter takes
+at that edge are added to the written value, so none is lost.
+
 .. list-table::
    :header-rows: 1
    :widths: 9 22 7 12 9 41
@@ -935,110 +939,110 @@ completion counters count beats transferred on the completion port.
      - Description
    * - 0x300
      - ``CNT_WRITES``
-     - RO
+     - RW
      - 0x00000000
      -
      - WRITE completions with ST_OK
    * - 0x304
      - ``CNT_READS``
-     - RO
+     - RW
      - 0x00000000
      -
      - READ completions with ST_OK
    * - 0x308
      - ``CNT_BUFFER_HITS``
-     - RO
+     - RW
      - 0x00000000
      -
      - READ completions with buffer_hit
    * - 0x30C
      - ``CNT_TRIMS``
-     - RO
+     - RW
      - 0x00000000
      -
      - TRIM completions with ST_OK
    * - 0x310
      - ``CNT_ERRORS``
-     - RO
+     - RW
      - 0x00000000
      -
      - Host completions with any other status
    * - 0x314
      - ``CNT_RELEASES``
-     - RO
+     - RW
      - 0x00000000
      -
      - Slot release beats
    * - 0x318
      - ``CNT_STRIPES``
-     - RO
+     - RW
      - 0x00000000
      -
      - Data programs handed to the flash scheduler
    * - 0x31C
      - ``CNT_PAD_UNITS``
-     - RO
+     - RW
      - 0x00000000
      -
      - Padding units in data programs
    * - 0x320
      - ``CNT_PROG_FAILS``
-     - RO
+     - RW
      - 0x00000000
      -
      - Data program failures
    * - 0x324
      - ``CNT_ERASE_FAILS``
-     - RO
+     - RW
      - 0x00000000
      -
      - Erase failures
    * - 0x328
      - ``CNT_READ_UNCORR``
-     - RO
+     - RW
      - 0x00000000
      -
      - Host reads that complete with a media error. GC and recovery reads are
        not counted
    * - 0x32C
      - ``CNT_LOG_PAGES``
-     - RO
+     - RW
      - 0x00000000
      -
      - Log, summary and commit pages programmed successfully
    * - 0x330
      - ``CNT_LOG_REWRITES``
-     - RO
+     - RW
      - 0x00000000
      -
      - Log page rewrites
    * - 0x334
      - ``CNT_SNAPSHOTS``
-     - RO
+     - RW
      - 0x00000000
      -
      - Segment snapshots
    * - 0x338
      - ``CNT_GC_VICTIMS``
-     - RO
+     - RW
      - 0x00000000
      -
      - GC victims chosen
    * - 0x33C
      - ``CNT_GC_RELOCATIONS``
-     - RO
+     - RW
      - 0x00000000
      -
      - GC remaps that hit
    * - 0x340
      - ``CNT_ERASES``
-     - RO
+     - RW
      - 0x00000000
      -
      - Die erases completed successfully
    * - 0x344
      - ``CNT_ADMIT_HELD``
-     - RO
+     - RW
      - 0x00000000
      -
      - Admission requests not granted in the cycle they were first raised,

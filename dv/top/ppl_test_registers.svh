@@ -88,8 +88,9 @@ class ppl_test_registers extends ppl_test;
     add(RCV_CYCLES, RO, 0);
     add(GC_STATUS, RO, 0);
     add(MAP_INFLIGHT, RO, 0);
+    // counters are loaded by a write, and nothing counts before the format
     for (bit [11:0] counter = CNT_WRITES; counter <= CNT_ADMIT_HELD; counter += 4) begin
-      add(counter, RO, 0);
+      add(counter, RW, 0);
     end
   endfunction
 

@@ -589,12 +589,21 @@ module ppl_csr
     increment[CNT_ADMIT_HELD] = INCREMENT_W'($countones(admit_held_q));
   end
 
+  // a write to a counter loads it
+  logic counter_load;
+
+  assign counter_load = commit && (word_q >= W_CNT_FIRST) &&
+      (word_q < W_CNT_FIRST + word_t'(COUNTERS));
+
   ppl_csr_counters #(
       .COUNT(COUNTERS)
   ) u_counters (
       .clk(clk),
       .rst_n(rst_n),
       .increment(increment),
+      .load_valid(counter_load),
+      .load_index(word_q[COUNTER_INDEX_W-1:0]),
+      .load_value(apb_pwdata),
       .count(count)
   );
 

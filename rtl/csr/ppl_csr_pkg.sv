@@ -222,7 +222,7 @@ package ppl_csr_pkg;
       end
       default: begin
         attr.mapped = (word >= W_CNT_FIRST) && (word < W_CNT_FIRST + word_t'(COUNTERS));
-        attr.access = ACC_RO;
+        attr.access = ACC_RW;
       end
     endcase
     return attr;

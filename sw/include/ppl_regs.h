@@ -275,7 +275,7 @@
 #define PPL_MAP_INFLIGHT_PEAK_SHIFT                  8u
 #define PPL_MAP_INFLIGHT_PEAK_MASK                   0x0000FF00u
 
-/* event counters */
+/* event counters, loaded by a write */
 #define PPL_CNT_WRITES                               0x300u
 #define PPL_CNT_READS                                0x304u
 #define PPL_CNT_BUFFER_HITS                          0x308u

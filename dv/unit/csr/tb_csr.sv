@@ -482,6 +482,16 @@ module tb_csr;
   // IRQ_STATUS as the random traffic expects it
   logic [7:0] irq_status_model;
 
+  // a write to a counter loads it; the tests that write around events add those themselves
+  function automatic int counter_of(input logic [11:0] addr);
+    if (addr < 12'h300 || addr >= 12'h300 + 12'(4 * EVENTS) || addr[1:0] != 2'b00) return -1;
+    return int'(addr - 12'h300) / 4;
+  endfunction
+
+  function automatic void note_counter_write(input logic [11:0] addr, input logic [31:0] data);
+    if (counter_of(addr) >= 0) expected_count[counter_of(addr)] = data;
+  endfunction
+
   // apb master: setup at a falling edge, then the access phase; values sampled at falling edges
   int last_complete_cycle;
 
@@ -503,6 +513,7 @@ module tb_csr;
     rdata = prdata;
     error = pslverr;
     last_complete_cycle = cycle;
+    if (write && !error) note_counter_write(addr, data);
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
@@ -1062,6 +1073,77 @@ module tb_csr;
     check_counters();
   endtask
 
+  // the increments that the counters take at the next rising edge, for events driven now
+  function automatic void drive_counted_events(bit active, ref logic [31:0] increment[EVENTS]);
+    if (active) begin
+      event_pulse = EVENTS'({$urandom, $urandom}) & EVENTS'({$urandom, $urandom});
+      event_pulse[EV_PAD_UNITS] = 1'b0;
+      event_pulse[EV_ADMIT_HELD] = 1'b0;
+      pad_units = ($urandom_range(0, 1) == 0) ? 5'($urandom_range(1, 15)) : 5'd0;
+    end else begin
+      event_pulse = '0;
+      pad_units   = '0;
+    end
+    for (int e = 0; e < EVENTS; e++) increment[e] = 32'(event_pulse[e]);
+    increment[EV_PAD_UNITS] = 32'(pad_units);
+    // held admissions are registered once before they are counted
+    increment[EV_ADMIT_HELD] = 32'($countones(admit_held));
+    admit_held = active ? 3'($urandom) : 3'd0;
+  endfunction
+
+  // A write to each counter, with events at every edge around it. The counter takes the written
+  // value plus the events of the edge that completes the transfer, and counts on from there.
+  task automatic test_counter_loads();
+    logic [31:0] increment[EVENTS];
+    for (int round = 0; round < 4 * EVENTS; round++) begin
+      int target;
+      logic [31:0] value;
+      target = round % EVENTS;
+      case (round / EVENTS)
+        0: value = '0;
+        1: value = 32'hFFFF_FFFF - 32'($urandom_range(0, 20));
+        default: value = $urandom;
+      endcase
+      idle(3);
+      // setup phase, access phase, completion edge, then one edge more
+      for (int edge_index = 0; edge_index < 5; edge_index++) begin
+        case (edge_index)
+          0: begin
+            psel = 1'b1;
+            penable = 1'b0;
+            pwrite = 1'b1;
+            paddr = 12'h300 + 12'(4 * target);
+            pwdata = value;
+            pstrb = 4'hF;
+          end
+          1: penable = 1'b1;
+          2: begin
+            if (pready !== 1'b1 || pslverr !== 1'b0)
+              fail("counter write not completed without error");
+          end
+          3: begin
+            psel = 1'b0;
+            penable = 1'b0;
+            pwrite = 1'b0;
+          end
+          default: ;
+        endcase
+        drive_counted_events(edge_index < 4, increment);
+        @(negedge clk);
+        for (int e = 0; e < EVENTS; e++) begin
+          if (edge_index == 2 && e == target) expected_count[e] = value + increment[e];
+          else expected_count[e] += increment[e];
+        end
+      end
+      if (pready !== 1'b0) fail("pready high after the counter write");
+      drive_counted_events(1'b0, increment);
+      @(negedge clk);
+      for (int e = 0; e < EVENTS; e++) expected_count[e] += increment[e];
+      checks++;
+      check_counters();
+    end
+  endtask
+
   task automatic test_inflight_peak();
     for (int round = 0; round < 50; round++) begin
       @(negedge clk);
@@ -1280,6 +1362,7 @@ module tb_csr;
     test_values();
     test_cap_write();
     test_counters();
+    test_counter_loads();
     test_inflight_peak();
     test_random_traffic(4000);
     test_reset_mid_traffic();
