@@ -1170,7 +1170,6 @@ module ppl_top
       .debt(debt),
       .ceiling(ceiling),
       .energy_low(energy_low),
-      .energy_low_event(),
       .adc_last(adc_last),
       .adc_code_used(adc_code_used),
       .adm_held_event(adm_held_event),

@@ -68,7 +68,6 @@ module ppl_nrg
     output logic [ENERGY_W-1:0] debt,
     output logic [ENERGY_W-1:0] ceiling,
     output logic energy_low,
-    output logic energy_low_event,
     output logic [ppl_pkg::ADC_W-1:0] adc_last,
     output logic [ppl_pkg::ADC_W-1:0] adc_code_used,
     output logic [REQUESTERS-1:0] adm_held_event,
@@ -288,19 +287,7 @@ module ppl_nrg
   );
 
   // low energy holds every step that raises the debt
-  logic energy_low_q;
-
   assign energy_low = estimate < debt;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      energy_low_q <= 1'b0;
-    end else begin
-      energy_low_q <= energy_low;
-    end
-  end
-
-  assign energy_low_event = energy_low && !energy_low_q;
 
   // health test
   ppl_nrg_health u_health (

@@ -96,7 +96,7 @@ module tb_nrg;
   logic [ENERGY_W-1:0] debt;
   logic [ENERGY_W-1:0] ceiling;
   logic energy_low;
-  logic energy_low_event;
+  logic energy_low_before = 1'b0;
   logic [ADC_W-1:0] adc_last;
   logic [ADC_W-1:0] adc_code_used;
   logic [REQUESTERS-1:0] adm_held_event;
@@ -158,7 +158,6 @@ module tb_nrg;
       .debt(debt),
       .ceiling(ceiling),
       .energy_low(energy_low),
-      .energy_low_event(energy_low_event),
       .adc_last(adc_last),
       .adc_code_used(adc_code_used),
       .adm_held_event(adm_held_event),
@@ -549,7 +548,8 @@ module tb_nrg;
     // low energy is the comparison of the two registers
     hold = estimate < debt;
     expect_true(energy_low == hold, "energy_low differs from ESTIMATE < DEBT");
-    if (energy_low_event) low_events++;
+    if (energy_low && !energy_low_before) low_events++;
+    energy_low_before = energy_low;
     if (hold) low_cycles++;
 
     // each grant decision against the rule
@@ -1507,7 +1507,7 @@ module tb_nrg;
       run(200);
       expect_true(low_cycles - low_before >= 150, "estimate at VMIN did not raise energy_low");
       expect_true(low_events == events_before + 1, $sformatf(
-                  "%0d energy_low events for one fall", low_events - events_before));
+                  "energy_low rose %0d times for one fall", low_events - events_before));
       grants_before = grants[0] + grants[1] + grants[2];
       run(100);
       expect_true(grants[0] + grants[1] + grants[2] == grants_before,
