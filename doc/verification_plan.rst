@@ -228,8 +228,25 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - Every event counter against counts taken from the ports, after
        format, traffic with every refusal and flash fault, a GC pass, a
        health test, a held admission, a dump, a reset and a mount. Counters
-       read zero after reset. Wrapping at 2\ :sup:`32` is not reached in
-       simulation
+       read zero after reset. ``CNT_ADMIT_HELD`` is only checked to rise
+       while the estimate is forced below the debt and not to fall after,
+       because every requester waits while the estimate is low, and after
+       it recovers a request raised in the cycle that a stripe close is
+       granted also waits a cycle, which the ports do not show
+   * - ``top_event_counters_wrap``
+     - Every counter but ``CNT_ADMIT_HELD`` is loaded on a quiet block with
+       2\ :sup:`32` less 1 (counters with one event in the test) or less 3,
+       must read that value back and refuse a write with two strobes, and
+       then takes the events of ``top_event_counters`` up to its GC pass.
+       Each must then read its load plus the testbench's count modulo
+       2\ :sup:`32`, and must have passed zero. ``CNT_ADMIT_HELD`` is loaded
+       with 2\ :sup:`32` less 2, and with GC off, no erase due and no stripe
+       able to close (``IDLE_TIMEOUT`` 0, fewer than 16 writes on the
+       stream), a write granted at once adds nothing and each of two writes
+       and two reads sent alone with ``HEADROOM`` at 0 adds exactly one. A
+       WRITE completion and then a release beat are let through exactly at
+       the edge that completes a load of 2\ :sup:`32` less 1 into
+       ``CNT_WRITES`` and ``CNT_RELEASES``, which must then read 0
    * - ``top_idle_partial_stripe_gc``
      - One partial stripe left idle while GC needs its victim, with the idle
        timeout on and off
@@ -1149,7 +1166,7 @@ figures of the 58 runs that passed are below. No unit test reads
 Status
 ------
 
-Every unit has its own test, and every unit runs at the top level, where 50
+Every unit has its own test, and every unit runs at the top level, where 51
 tests and 20 power-cut chains run in ``make test``. The known failures list
 each test, proof or mutant that does not pass, with the reason seen. All 30
 mutants have been drawn and run, with the results given under Mutants. Three

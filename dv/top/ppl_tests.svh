@@ -26,6 +26,7 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_gc_program_fail gc_program_fail;
   ppl_test_gc_host_reserve gc_host_reserve;
   ppl_test_event_counters event_counters;
+  ppl_test_event_counters_wrap event_counters_wrap;
   ppl_test_health_test_aged health_test_aged;
   ppl_test_admission_saturate_gc admission_saturate_gc;
   ppl_test_dump_energy_8mib dump_energy_8mib;
@@ -174,6 +175,10 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_event_counters": begin
       event_counters = new(env);
       return event_counters;
+    end
+    "top_event_counters_wrap": begin
+      event_counters_wrap = new(env);
+      return event_counters_wrap;
     end
     "top_health_test_aged": begin
       health_test_aged = new(env);
