@@ -486,7 +486,10 @@ initial state and with assertions on. Random tests run on fixed seeds.
        reset
    * - ``top_registers``
      - Reset values, access types, locks, PSLVERR causes, ``CTRL`` refusals,
-       64-bit latching
+       64-bit latching. ``ADC_CODE`` with forced samples in windows of four:
+       a lower sample sets ``LAST`` and ``CODE`` at once, a higher one sets
+       only ``LAST``, and nine samples later, when no complete or current
+       window holds the lower sample, ``CODE`` reads the higher value
 
 Cover points
 ------------

@@ -109,6 +109,16 @@ class ppl_test_registers extends ppl_test;
                          ));
   endtask
 
+  // the register read starts a few cycles after the sample, well within the shortest sample gap
+  task wait_samples(int count);
+    for (int k = 0; k < count; k++) begin
+      do begin
+        @(posedge env.sys.clk);
+      end while (env.power.adc_valid !== 1'b1);
+    end
+    env.cycles(4);
+  endtask
+
   task expect_refused(bit write, bit [11:0] addr, bit [31:0] data, bit [3:0] strb, string what);
     bit [31:0] value;
     bit slverr;
@@ -187,6 +197,22 @@ class ppl_test_registers extends ppl_test;
         $sformatf(
         "ESTIMATE read as %h, exact floor %h", estimate, ppl_energy_units(cap_q32, lsb_q32, 0, 4000)
         ));
+    expect_read(ADC_CODE, {4'h0, 12'd4000, 4'h0, 12'd4000}, '1, "ADC_CODE with every sample at 4000");
+
+    // LAST follows each sample, CODE the minimum of the last complete window and the current one
+    env.reg_write(ADC_WINDOW, 4);
+    env.cycles(60 * cfg.adc_period);
+    env.cap.forced_code = 3900;
+    wait_samples(1);
+    expect_read(ADC_CODE, {4'h0, 12'd3900, 4'h0, 12'd3900}, '1, "ADC_CODE after a lower sample");
+    env.cap.forced_code = 4050;
+    wait_samples(1);
+    expect_read(ADC_CODE, {4'h0, 12'd3900, 4'h0, 12'd4050}, '1,
+                "ADC_CODE after a higher sample, within a window of the lower one");
+    wait_samples(9);
+    expect_read(ADC_CODE, {4'h0, 12'd4050, 4'h0, 12'd4050}, '1,
+                "ADC_CODE once two whole windows have passed the lower sample");
+    env.reg_write(ADC_WINDOW, 1);
     env.cap.forced_code = -1;
 
     // locks while mounted, and the write-one-to-clear interrupt status
