@@ -288,13 +288,14 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_log_space_single_records``
      - A chain of three runs. After a cut and a mount, with ``LOG_RESERVE``
        at 34, single writes each wait until their commit's page has closed
-       on the page timer, until intake holds. The hold must come at the
-       reserve, no write may complete while it lasts, and every held write
-       must complete once pages free. In a second approach, up to nine writes
-       taken near the reserve stay buffered (``IDLE_TIMEOUT`` 0) while
-       single trims take a page each, and the cut comes once the free pages
-       fall to a seeded value from 10 to 12 in the hold, or when the hold
-       ends if they do not. One of the two holds must reach 12, the dump
+       on the page timer, until intake holds, and nine in ten of the log
+       pages numbered on the way must hold a single record. The hold must
+       come at the reserve, no write may complete while it lasts, and every
+       held write must complete once pages free. In a second approach, up to
+       nine writes taken near the reserve stay buffered (``IDLE_TIMEOUT`` 0)
+       while single trims take a page each, and the cut comes once the free
+       pages fall to a seeded value from 10 to 12 in the hold, or when the
+       hold ends if they do not. One of the two holds must reach 12, the dump
        must commit exactly the buffered writes (``DUMP_UNITS``), and the
        newest log page of that mount must be the dump's commit page. The
        last run mounts and reads every LPA back

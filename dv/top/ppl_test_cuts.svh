@@ -890,6 +890,33 @@ class ppl_test_log_space_single_records extends ppl_test_cut;
                                    free, RESERVE, status));
   endtask
 
+  // log pages of one mount numbered in [first, last), and those of them holding a single record
+  function void count_pages(int unsigned mount, longint first, longint last, output int pages,
+                             output int singles);
+    bit seen[longint];
+    pages = 0;
+    singles = 0;
+    for (int sb = int'(cfg.geometry.log_sb_first); sb < int'(cfg.geometry.log_sb_first + cfg.geometry.log_sb_count); sb++) begin
+      for (int page = 0; page < int'(cfg.geometry.slc_pages); page++) begin
+        for (int die = 0; die < cfg.dies; die++) begin
+          ppl_nand_page held = env.nand_array.readable_page(die, sb, page);
+          if (held != null && held.unit_list[UNITS_PER_PAGE-1] != null) begin
+            bit [AXI_DATA_W-1:0] trailer = env.nand_array.unit_beat(
+                held.unit_list[UNITS_PER_PAGE-1], 126
+            );
+            longint number = longint'(trailer[127:96]);
+            if (trailer[31:0] == 32'h474c_5050 && trailer[95:64] == mount && trailer[39:32] == 8'd1 &&
+                number >= first && number < last && !seen.exists(number)) begin
+              seen[number] = 1;
+              pages++;
+              singles += trailer[207:192] == 16'd1;
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
   // one write at a time, each waiting until the page its commit went to has closed on the page
   // timer. Near the reserve, writes on the other streams follow: with a long pad timeout their
   // commits come in the hold, and with none they stay buffered for the dump, while single trims
@@ -899,10 +926,16 @@ class ppl_test_log_space_single_records extends ppl_test_cut;
     bit [31:0] status;
     bit [31:0] next_page;
     bit [31:0] closed;
+    bit [31:0] first_page;
+    bit [31:0] mount;
     longint start = env.sys.cycle;
     longint waited;
     int pages = 0;
     int late = 0;
+    int numbered;
+    int singles;
+    env.reg_read(NEXT_PAGE_NO, first_page);
+    env.reg_read(MOUNT_NO, mount);
     env.reg_write(IDLE_TIMEOUT, 64);
     forever begin
       sample_free(free, status);
@@ -949,6 +982,15 @@ class ppl_test_log_space_single_records extends ppl_test_cut;
                          "%s: intake held at LOG_FREE %0d, above LOG_RESERVE %0d and its one page of lag",
                          when, free, RESERVE));
     ppl_tb_report::check(late > 0, $sformatf("%s: no write was sent near the reserve", when));
+
+    // the pages of the approach, as flash holds them
+    env.reg_read(NEXT_PAGE_NO, next_page);
+    count_pages(mount, longint'(first_page), longint'(next_page), numbered, singles);
+    ppl_tb_report::info($sformatf("%s: %0d of the %0d log pages numbered %0d to %0d hold one record",
+                                  when, singles, numbered, first_page, next_page - 1));
+    ppl_tb_report::check(singles * 10 >= numbered * 9, $sformatf(
+                         "%s: only %0d of %0d log pages hold a single record, so the log was not filled by them",
+                         when, singles, numbered));
   endtask
 
   // writes sent into the hold; none may complete while it lasts
