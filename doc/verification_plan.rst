@@ -242,11 +242,14 @@ initial state and with assertions on. Random tests run on fixed seeds.
        2\ :sup:`32`, and must have passed zero. ``CNT_ADMIT_HELD`` is loaded
        with 2\ :sup:`32` less 2, and with GC off, no erase due and no stripe
        able to close (``IDLE_TIMEOUT`` 0, fewer than 16 writes on the
-       stream), a write granted at once adds nothing and each of two writes
-       and two reads sent alone with ``HEADROOM`` at 0 adds exactly one. A
-       WRITE completion and then a release beat are let through exactly at
-       the edge that completes a load of 2\ :sup:`32` less 1 into
-       ``CNT_WRITES`` and ``CNT_RELEASES``, which must then read 0
+       stream), a write granted at once adds nothing, and each of two writes
+       and two reads sent alone once ``CEILING`` reads 0 after ``HEADROOM``
+       is written 0 adds exactly one. A WRITE completion and then a release
+       beat are let through exactly at the edge that completes a load of
+       2\ :sup:`32` less 1 into ``CNT_WRITES`` and ``CNT_RELEASES``, which
+       must then read 0. A command that reaches intake within about 15
+       cycles of the ``HEADROOM`` write is still granted under the old
+       ceiling, and no latency is specified for it
    * - ``top_idle_partial_stripe_gc``
      - One partial stripe left idle while GC needs its victim, with the idle
        timeout on and off

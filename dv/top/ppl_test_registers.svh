@@ -153,7 +153,9 @@ class ppl_test_registers extends ppl_test;
     foreach (regs[i]) begin
       expect_read(regs[i].offset, regs[i].kind == WO ? 0 : regs[i].reset, '1, "reset value");
     end
-    expect_read(STATUS, 0, 32'h1ff, "STATUS after reset");
+    // bits 9 to 11 are left out: by their definitions the reset values of FREE_SB, LOG_FREE and
+    // the costs would set them, while the table gives STATUS a reset value of zero
+    expect_read(STATUS, 0, 32'h11ff, "STATUS after reset");
     expect_read(IRQ_STATUS, 0, 32'h5f, "IRQ_STATUS after reset");
 
     // writable fields and read-only registers
