@@ -823,7 +823,9 @@ at sequence ``s`` is freed once ``DURABLE_SEQ`` is at least ``s``.
      - RO
      - 0x00000000
      -
-     - Log pages applied by the last mount
+     - Log pages applied by the last mount, each page from the replay start
+       to the log end that passed its checks, whatever it carries. Anchors,
+       pages past the log end and rejected pages are not counted
    * - 0x240
      - ``RCV_RECORDS``
      - RO

@@ -399,8 +399,9 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_powercut``
      - Chain of seeded cuts under mixed random writes, reads, trims and GC
        on every stream, one simulator run per cut. Each mount is checked
-       against the log replayed by the model, ``FREE_SB``, ``MOUNT_NO`` and
-       ``RCV_STATUS``, and every LPA is read back. 15% of the runs end with
+       against the log replayed by the model, ``FREE_SB``, ``MOUNT_NO``,
+       ``RCV_STATUS``, ``RCV_RECORDS`` and ``RCV_PAGES``, and every LPA is
+       read back. 15% of the runs end with
        a shutdown, whose mount must take its counts from the summary
    * - ``top_mount_cuts``
      - A second cut at each step of the mount (anchor search, map fill, log

@@ -295,6 +295,10 @@ class ppl_test_powercut extends ppl_test;
                          value,
                          ppl_log_records()
                          ));
+    env.reg_read(RCV_PAGES, value);
+    ppl_tb_report::check(int'(value) == applied, $sformatf(
+                         "RCV_PAGES %0d, the log from the anchor has %0d pages to apply", value,
+                         applied));
     ppl_tb_report::info($sformatf(
                         "mounted after %0d cycles, %0d deltas replayed, %0d superblocks hold data",
                         mount_cycles,
