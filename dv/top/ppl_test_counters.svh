@@ -152,8 +152,8 @@ class ppl_test_event_counters extends ppl_gc_test;
       env.cycles(1000);
       env.reg_read(HT_STATUS, status);
     end while (status[0] && env.sys.cycle - start < 3_000_000);
-    ppl_tb_report::check(status[1] && !status[2], $sformatf("health test ended with HT_STATUS %h",
-                                                            status));
+    ppl_tb_report::check(status[1] && !status[2] && !status[0] && status[6:4] == 3'd0, $sformatf(
+                         "health test ended with HT_STATUS %h", status));
   endtask
 
   task body();

@@ -221,8 +221,9 @@ class ppl_test_cut_during_health_test extends ppl_test_cut;
   task dump_ended();
     bit [31:0] value;
     env.reg_read(HT_STATUS, value);
-    ppl_tb_report::check(!value[0] && value[2] && value[11:8] == 4'd1, $sformatf(
-                         "HT_STATUS %h after the dump, expected aborted by the dump", value));
+    ppl_tb_report::check(value == 32'h0000_0104, $sformatf(
+                         "HT_STATUS %h after the dump, expected 00000104: idle, aborted by the dump and no measurement",
+                         value));
     ppl_tb_report::check(env.power.holdup_load_en === 1'b0, "holdup_load_en high after the dump");
   endtask
 endclass

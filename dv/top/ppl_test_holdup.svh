@@ -266,8 +266,8 @@ class ppl_test_health_test_aged extends ppl_holdup_test;
                           truth_q32,
                           100.0 * error
                           ));
-      ppl_tb_report::check(status[1] && !status[2], $sformatf(
-                           "health test under load ended with HT_STATUS %h", status));
+      ppl_tb_report::check(status[1] && !status[2] && !status[0] && status[6:4] == 3'd0,
+                           $sformatf("health test under load ended with HT_STATUS %h", status));
       ppl_tb_report::check(error >= 0.0 && error <= 0.01, $sformatf(
                            "measured %0d against %0d: %0.4f%% off, allowed 1%% and never high",
                            measured,
