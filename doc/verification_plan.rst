@@ -240,8 +240,8 @@ initial state and with assertions on. Random tests run on fixed seeds.
        then takes the events of ``top_event_counters`` up to its GC pass.
        Each must then read its load plus the testbench's count modulo
        2\ :sup:`32`, and must have passed zero. ``CNT_ADMIT_HELD`` is loaded
-       with 2\ :sup:`32` less 2, and with GC off, no erase due and no stripe
-       able to close (``IDLE_TIMEOUT`` 0, fewer than 16 writes on the
+       with 2\ :sup:`32` less 2, and with GC off, the flash and the log
+       quiet for 20,000 cycles and no stripe able to close (``IDLE_TIMEOUT`` 0, fewer than 16 writes on the
        stream), a write granted at once adds nothing, and each of two writes
        and two reads sent alone once ``CEILING`` reads 0 after ``HEADROOM``
        is written 0 adds exactly one. A WRITE completion and then a release
