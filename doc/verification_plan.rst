@@ -228,8 +228,28 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - Every event counter against counts taken from the ports, after
        format, traffic with every refusal and flash fault, a GC pass, a
        health test, a held admission, a dump, a reset and a mount. Counters
-       read zero after reset. Wrapping at 2\ :sup:`32` is not reached in
-       simulation
+       read zero after reset. ``CNT_ADMIT_HELD`` is only checked to rise
+       while the estimate is forced below the debt and not to fall after,
+       because every requester waits while the estimate is low, and after
+       it recovers a request raised in the cycle that a stripe close is
+       granted also waits a cycle, which the ports do not show
+   * - ``top_event_counters_wrap``
+     - Every counter but ``CNT_ADMIT_HELD`` is loaded on a quiet block with
+       2\ :sup:`32` less 1 (counters with one event in the test) or less 3,
+       must read that value back and refuse a write with two strobes, and
+       then takes the events of ``top_event_counters`` up to its GC pass.
+       Each must then read its load plus the testbench's count modulo
+       2\ :sup:`32`, and must have passed zero. ``CNT_ADMIT_HELD`` is loaded
+       with 2\ :sup:`32` less 2, and with GC off, the flash and the log
+       quiet for 20,000 cycles and no stripe able to close (``IDLE_TIMEOUT`` 0, fewer than 16 writes on the
+       stream), a write granted at once adds nothing, and each of two writes
+       and two reads sent alone once ``CEILING`` reads 0 after ``HEADROOM``
+       is written 0 adds exactly one. A WRITE completion and then a release
+       beat are let through exactly at the edge that completes a load of
+       2\ :sup:`32` less 1 into ``CNT_WRITES`` and ``CNT_RELEASES``, which
+       must then read 0. A command that reaches intake within about 15
+       cycles of the ``HEADROOM`` write is still granted under the old
+       ceiling, and no latency is specified for it
    * - ``top_idle_partial_stripe_gc``
      - One partial stripe left idle while GC needs its victim, with the idle
        timeout on and off
@@ -268,6 +288,20 @@ initial state and with assertions on. Random tests run on fixed seeds.
        ``MOUNTED`` above the reserve, one at least after writing a new
        anchor, each equals the testbench's replay, and traffic is taken
        after the last
+   * - ``top_log_space_single_records``
+     - A chain of three runs. After a cut and a mount, with ``LOG_RESERVE``
+       at 34, single writes each wait until their commit's page has closed
+       on the page timer, until intake holds, and nine in ten of the log
+       pages numbered on the way must hold a single record. The hold must
+       come at the reserve, no write may complete while it lasts, and every
+       held write must complete once pages free. In a second approach, up to
+       nine writes taken near the reserve stay buffered (``IDLE_TIMEOUT`` 0)
+       while single trims take a page each, and the cut comes once the free
+       pages fall to a seeded value from 10 to 12 in the hold, or when the
+       hold ends if they do not. One of the two holds must reach 12, the dump
+       must commit exactly the buffered writes (``DUMP_UNITS``), and the
+       newest log page of that mount must be the dump's commit page. The
+       last run mounts and reads every LPA back
    * - ``top_trim_range_dropped_early``
      - TRIM ranges each followed at once by a WRITE and a READ of an LPA
        inside them (protocol model rule 10)
@@ -365,12 +399,13 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_powercut``
      - Chain of seeded cuts under mixed random writes, reads, trims and GC
        on two to four streams, one simulator run per cut. Each mount is checked
-       against the log replayed by the model, ``FREE_SB``, ``MOUNT_NO`` and
-       ``RCV_STATUS``, and every LPA is read back. 15% of the runs end with
-       a shutdown, whose mount must take its counts from the summary. A run
-       cuts only once a drawn number of writes (32 to 480) has been
-       acknowledged, and most runs set a snapshot interval of 4 to 24
-       records so that checkpoint rounds complete within a run
+       against the log replayed by the model, ``FREE_SB``, ``MOUNT_NO``,
+       ``RCV_STATUS``, ``RCV_RECORDS`` and ``RCV_PAGES``, and every LPA is
+       read back. 15% of the runs end with a shutdown, whose mount must take
+       its counts from the summary. A run cuts only once a drawn number of
+       writes (32 to 480) has been acknowledged, and most runs set a snapshot
+       interval of 4 to 24 records so that checkpoint rounds complete within
+       a run
    * - ``top_mount_cuts``
      - A second cut at each step of the mount (anchor search, map fill, log
        page reads, replay, count rebuild, dump reservation), chosen from
@@ -459,7 +494,10 @@ initial state and with assertions on. Random tests run on fixed seeds.
        reset
    * - ``top_registers``
      - Reset values, access types, locks, PSLVERR causes, ``CTRL`` refusals,
-       64-bit latching
+       64-bit latching. ``ADC_CODE`` with forced samples in windows of four:
+       a lower sample sets ``LAST`` and ``CODE`` at once, a higher one sets
+       only ``LAST``, and nine samples later, when no complete or current
+       window holds the lower sample, ``CODE`` reads the higher value
 
 Cover points
 ------------
@@ -1140,8 +1178,8 @@ figures of the 58 runs that passed are below. No unit test reads
 Status
 ------
 
-Every unit has its own test, and every unit runs at the top level, where 50
-tests and 19 power-cut chains run in ``make test``. The known failures list
+Every unit has its own test, and every unit runs at the top level, where 51
+tests and 20 power-cut chains run in ``make test``. The known failures list
 each test, proof or mutant that does not pass, with the reason seen. All 30
 mutants have been drawn and run, with the results given under Mutants. Three
 of the four proofs pass and the block manager's does not, as given under
