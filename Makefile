@@ -189,15 +189,27 @@ coverage_report:
 $(OUT)/%/result: $(OUT)/build/$$(call build_key,$$(call run_test,$$*))/status
 	@dv/scripts/run_test.sh $(@D) $(TEST_TIMEOUT) $(abspath $<) -- $(call sim_run,$(call run_test,$*),$(call run_seed,$*))
 
-# the steady state over three writes of the logical space at 7% overprovisioning, outside CI; programs and
-# erases are shortened so that the run ends within hours
+# the steady state over three writes of the logical space at 7% overprovisioning, outside CI, on the
+# 176,568 LPAs of the mid-size geometry; STEADY_FULL=1 runs the 722,063 LPAs of the full one instead.
+# Programs and erases are shortened so that the run ends within hours
+STEADY_FULL ?= 0
+ifeq ($(STEADY_FULL),1)
+STEADY_TEST ?= top_steady_state_op7
 STEADY_WRITES ?= 2166189
-STEADY_PLUSARGS ?= +steady_full +steady_writes=$(STEADY_WRITES) +steady_checkpoints=12 +watchdog=1000000000 \
-  +t_prog_tlc=300 +t_erase=1200
+STEADY_CHECKPOINTS ?= 12
+else
+STEADY_TEST ?= top_steady_state_mid
+STEADY_WRITES ?= 529704
+STEADY_CHECKPOINTS ?= 6
+endif
+STEADY_PLUSARGS ?= +steady_full +steady_writes=$(STEADY_WRITES) +steady_checkpoints=$(STEADY_CHECKPOINTS) \
+  +steady_min_passes=3 +watchdog=1000000000 +t_prog_tlc=300 +t_erase=1200
+STEADY_SEED ?= 1
 
 .PHONY: steady
 steady:
-	@$(MAKE) --no-print-directory test T=top/top_steady_state_op7 TEST_TIMEOUT=86400 PLUSARGS="$(STEADY_PLUSARGS)"
+	@$(MAKE) --no-print-directory test T=top/$(STEADY_TEST) RUNS=top/$(STEADY_TEST)@$(STEADY_SEED) JOBS=1 \
+	  TEST_TIMEOUT=86400 PLUSARGS="$(STEADY_PLUSARGS)"
 
 # the 8 MiB dump with GC relocating at the cut, outside CI because the victim takes 26,624 writes
 .PHONY: dump8m

@@ -92,13 +92,25 @@ third of its TLC pages as in production, so the dump superblock holds 256
 units and the configuration has 64 slots, which keeps it above the slots
 plus one stripe per die. With 89 segments a checkpoint round takes about 90
 log pages, and 16 log superblocks (256 positions) hold two rounds, the dump's
-pages and ``LOG_RESERVE``. The short steady-state run of ``make test`` runs
-on ``PPL_CFG_STEADY_SHORT``, the test configuration with 6 TLC and 2 SLC pages
-per block, 64 slots and 8 log superblocks. Its superblocks of 768 units close
-within a few thousand writes, so GC goes through several victims within
-6,000 writes, where the 2,048-unit superblocks of four host streams would
-need some 8,000 writes before the first one closes. The 8 MiB dump test runs on
-``PPL_CFG_DUMP8M``. All three are in ``ppl_pkg``, and ``dv/top/configs`` names the
+pages and ``LOG_RESERVE``. ``STEADY_FULL=1 make steady`` runs on it.
+
+``make steady`` runs on ``PPL_CFG_STEADY_MID``, which is small enough for
+three writes of the logical space in a couple of hours: 256 superblocks of
+768 units, of which 246 hold data, and 176,568 LPAs, which is again 7.0%
+overprovisioning, with 16 spare superblocks and 8 log superblocks. It has the
+production count of 256 GC slots, because relocation through 32 slots is
+several times slower and would hold the host writes back for most of the run.
+
+The short steady-state runs of ``make test`` run on
+``PPL_CFG_STEADY_SHORT``, the test configuration with 6 TLC and 2 SLC pages
+per block, 64 slots and 8 log superblocks. They are not at 7%
+overprovisioning. Its 22 data superblocks hold 16,896 units for 12,288 LPAs
+(37.5%), and the runs write 3,072 of them. At 7% this geometry would have 1.4
+spare superblocks, less than ``HOST_RESERVE``, and no geometry with room for
+the reserves can be written three times within the time of a CI run. The
+short runs check the map and the block states with GC running from the first
+closed superblock, over three writes of the LPAs they use. The 8 MiB dump test runs on
+``PPL_CFG_DUMP8M``. All of these are in ``ppl_pkg``, and ``dv/top/configs`` names the
 tests that are built with a configuration other than ``PPL_CFG_TEST``.
 
 Unit tests
@@ -435,15 +447,21 @@ initial state and with assertions on. Random tests run on fixed seeds.
        final shutdown the dump's summary must match the replay in valid
        count and state. ``HOLD_LOG`` must never be seen. Reports write
        amplification, host writes per cycle and log records per cycle.
-       Staging occupancy is not visible at the ports or registers. ``make
-       steady`` writes the whole logical space three times at the reset
-       watermark. ``make test`` runs the same test as
-       ``top_steady_state_short`` on ``PPL_CFG_STEADY_SHORT``: 6,000 writes
-       over 3,072 LPAs, programs of 300 and erases of 1,200 cycles, and
-       ``GC_WATERMARK`` above the pool, so that GC runs without pause from the
-       first closed superblock, with the same checkpoints. Both runs must see
-       ``CNT_WRITES`` equal to the writes sent, and the short run at least 4
-       GC victims
+       Staging occupancy is not visible at the ports or registers, so
+       ``STATUS`` is sampled every 100 cycles. ``make steady`` writes the
+       whole logical space three times at the reset watermark, as
+       ``top_steady_state_mid`` on ``PPL_CFG_STEADY_MID``, or as this test
+       with ``STEADY_FULL=1``. ``make test`` runs the same test as
+       ``top_steady_state_short`` on ``PPL_CFG_STEADY_SHORT``: 10,000 writes
+       over 3,072 LPAs (3.26 passes), programs of 300 and erases of 1,200
+       cycles, and ``GC_WATERMARK`` above the pool, so that GC runs without
+       pause from the first closed superblock, with the same checkpoints.
+       ``top_steady_state_short_trim`` is the same run with trims from the
+       start. The runs of both targets must see ``CNT_WRITES`` equal to the writes sent and
+       at least three writes of the LPAs it uses, and the short runs at least
+       4 GC victims. At each checkpoint the victims since the last one and
+       their mean relocations are reported beside the fewest and mean valid
+       units of the data superblocks
    * - ``top_reset_mid_traffic``
      - Reset at random points of traffic, GC and the dump, with the
        sequencers and DRAM reset with it, then mount. Every LPA returns an

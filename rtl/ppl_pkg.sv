@@ -117,6 +117,27 @@ package ppl_pkg;
     rewrite_limit: 3
   };
 
+  // 256 superblocks of 768 units at 7% overprovisioning, small enough for three writes of the
+  // logical space in a couple of simulator hours; the production count of GC slots keeps
+  // relocation from limiting the host rate
+  localparam ppl_cfg_t PPL_CFG_STEADY_MID = '{
+    channels: 8,
+    dies_per_channel: 1,
+    tlc_pages: 6,
+    slc_pages: 2,
+    superblocks: 256,
+    lpas: 176568,
+    slots: 64,
+    gc_slots: 256,
+    segment_entries: 8192,
+    host_streams: 4,
+    map_inflight: 64,
+    log_sb_first: 1,
+    log_sb_count: 8,
+    fop_queue_depth: 8,
+    rewrite_limit: 3
+  };
+
   // smallest geometry at which requests still collide, for proofs
   localparam ppl_cfg_t PPL_CFG_FORMAL = '{
     channels: 8,

@@ -9,6 +9,8 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
   int trim_percent = 5;
   int read_percent = 10;
   int min_victims = 1;
+  int trims_from = -1;
+  real min_passes = 0.0;
 
   int hold_log_samples;
   int status_samples;
@@ -16,6 +18,9 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
   int steady_samples;
   int log_free_low = -1;
   bit watching;
+  bit pausing;
+  longint pause_start;
+  longint paused_cycles;
 
   // steady window: from the first victim on
   longint steady_start = -1;
@@ -30,12 +35,13 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
       cfg.watchdog_cycles = 20_000_000;
     end
 
-    // the short run of CI, on superblocks of 768 units, writes four superblocks' worth of LPAs
-    // with short programs and erases and a watermark above the whole pool, so GC runs without
-    // pause from the first closed superblock on
-    if (cfg.test_name == "top_steady_state_short") begin
+    // the short runs of CI, on superblocks of 768 units, write four superblocks' worth of LPAs
+    // three times over with short programs and erases and a watermark above the whole pool, so
+    // GC runs without pause from the first closed superblock on
+    if (cfg.test_name inside {"top_steady_state_short", "top_steady_state_short_trim"}) begin
       span = 4 * capacity();
-      writes_total = 6000;
+      writes_total = 10000;
+      min_passes = 3.0;
       gc_watermark = int'(cfg.geometry.superblocks);
       min_victims = 4;
       if (!$test$plusargs("t_prog_tlc")) begin
@@ -45,6 +51,9 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
         cfg.t_erase = 1200;
       end
     end
+    if (cfg.test_name == "top_steady_state_short_trim") begin
+      trims_from = 0;
+    end
     if ($test$plusargs("steady_full")) begin
       span = int'(cfg.geometry.lpas);
       gc_watermark = -1;
@@ -52,6 +61,10 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
     void'($value$plusargs("steady_writes=%d", writes_total));
     void'($value$plusargs("steady_checkpoints=%d", checkpoints));
     void'($value$plusargs("steady_min_victims=%d", min_victims));
+    void'($value$plusargs("steady_min_passes=%f", min_passes));
+    if (trims_from < 0) begin
+      trims_from = checkpoints / 2;
+    end
   endfunction
 
   function int data_units();
@@ -71,7 +84,7 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
       if ((status & STATUS_HOLD_LOG_MASK) != 0) begin
         hold_log_samples++;
       end
-      if (steady_start >= 0) begin
+      if (steady_start >= 0 && !pausing) begin
         bit [31:0] gc_status;
         env.reg_read(GC_STATUS, gc_status);
         steady_samples++;
@@ -80,7 +93,7 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
       if (log_free_low < 0 || int'(log_free) < log_free_low) begin
         log_free_low = int'(log_free);
       end
-      if (status_samples % 4000 == 0) begin
+      if (status_samples % 20000 == 0) begin
         bit [31:0] counted;
         bit [31:0] free_sb;
         bit [31:0] relocations;
@@ -107,7 +120,7 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
         steady_units_start = data_units();
         steady_records_start = tally.log_records;
       end
-      env.cycles(500);
+      env.cycles(100);
     end
   endtask
 
@@ -229,6 +242,43 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
     return -1;
   endfunction
 
+  // victims and their mean valid count since the last checkpoint, against the data superblocks
+  // that hold valid units, to show how far the choice is from the emptiest one
+  int victims_seen;
+  longint relocations_seen;
+
+  task victim_figures(string when);
+    bit [31:0] relocations;
+    int holding = 0;
+    int lowest = -1;
+    longint total = 0;
+    int victims = tally.victims.size() - victims_seen;
+    env.reg_read(CNT_GC_RELOCATIONS, relocations);
+    for (int sb = 0; sb < int'(cfg.geometry.superblocks); sb++) begin
+      int valid = int'(ppl_log_valid_count(sb));
+      if (!data_superblock(sb) || valid == 0) begin
+        continue;
+      end
+      holding++;
+      total += valid;
+      if (lowest < 0 || valid < lowest) begin
+        lowest = valid;
+      end
+    end
+    ppl_tb_report::info($sformatf(
+                        "%s: %0d GC victims and %0d relocations since the last checkpoint, %0.1f per victim; %0d data superblocks hold valid units, fewest %0d, mean %0.1f",
+                        when,
+                        victims,
+                        longint'(relocations) - relocations_seen,
+                        victims > 0 ? real'(longint'(relocations) - relocations_seen) / real'(victims) : 0.0,
+                        holding,
+                        lowest,
+                        holding > 0 ? real'(total) / real'(holding) : 0.0
+                        ));
+    victims_seen = tally.victims.size();
+    relocations_seen = longint'(relocations);
+  endtask
+
   // map, valid counts, erase counts and states against the DUT's map and block table
   task checkpoint(string when, bit with_summary);
     int map_wrong = 0;
@@ -327,6 +377,8 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
     end
   endtask
 
+  longint span_writes;
+
   task traffic(longint count, bit with_trims);
     int lpas = span;
     longint written = 0;
@@ -341,11 +393,21 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
       end else begin
         write(lpa, int'(ppl_tb_random::below(cfg.geometry.host_streams)));
         written++;
+        span_writes++;
       end
     end
   endtask
 
-  // write amplification, host writes and log records per cycle since GC first chose a victim
+  // cycles of a pause that fall after GC first chose a victim
+  function longint traffic_cycles(longint from, longint to);
+    if (steady_start < 0 || to <= steady_start) begin
+      return 0;
+    end
+    return to - (from > steady_start ? from : steady_start);
+  endfunction
+
+  // write amplification, host writes and log records per cycle since GC first chose a victim,
+  // the checkpoints left out
   task figures(string when);
     bit [31:0] counted;
     longint steady_cycles;
@@ -357,7 +419,10 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
                                     when, counted));
       return;
     end
-    steady_cycles = env.sys.cycle - steady_start;
+    steady_cycles = env.sys.cycle - steady_start - paused_cycles;
+    if (pausing) begin
+      steady_cycles -= traffic_cycles(pause_start, env.sys.cycle);
+    end
     steady_writes = int'(counted) - steady_writes_start;
     steady_units = data_units() - steady_units_start;
     ppl_tb_report::info($sformatf(
@@ -397,16 +462,23 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
       watch_log();
     join_none
 
-    // the first half writes only, the second half also trims
+    // writes only up to trims_from, then trims as well
     chunk = writes_total / checkpoints;
     for (int c = 0; c < checkpoints; c++) begin
-      traffic(chunk, c >= checkpoints / 2);
+      traffic(chunk, c >= trims_from);
+      pausing = 1;
+      pause_start = env.sys.cycle;
       quiesce();
       checkpoint($sformatf("%0d of %0d", c + 1, checkpoints), 0);
+      victim_figures($sformatf("checkpoint %0d", c + 1));
       figures($sformatf("at checkpoint %0d", c + 1));
       resume_gc();
+      pausing = 0;
+      paused_cycles += traffic_cycles(pause_start, env.sys.cycle);
     end
     watching = 0;
+    pausing = 1;
+    pause_start = env.sys.cycle;
 
     // the dump writes an exact summary of the block table
     env.reg_write(CTRL, CTRL_SHUTDOWN_MASK);
@@ -430,7 +502,7 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
                         relocations
                         ));
     ppl_tb_report::info($sformatf(
-                        "steady state: lowest LOG_FREE %0d, HOLD_LOG in %0d of %0d samples, GC active in %0d of %0d samples after the first victim",
+                        "steady state: lowest LOG_FREE %0d, HOLD_LOG in %0d of %0d samples, GC active in %0d of %0d samples after the first victim outside checkpoints",
                         log_free_low,
                         hold_log_samples,
                         status_samples,
@@ -444,6 +516,16 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
                          victims,
                          tally.victims.size(),
                          min_victims
+                         ));
+    ppl_tb_report::info($sformatf("steady state: %0d host writes over the %0d LPAs written, %0.2f passes",
+                                  span_writes,
+                                  span,
+                                  real'(span_writes) / real'(span)));
+    ppl_tb_report::check(real'(span_writes) >= min_passes * real'(span), $sformatf(
+                         "%0d host writes are fewer than %0.2f passes over the %0d LPAs written",
+                         span_writes,
+                         min_passes,
+                         span
                          ));
     ppl_tb_report::check(hold_log_samples == 0, $sformatf(
                          "intake was held for log pages in %0d of %0d samples",

@@ -254,7 +254,7 @@ function automatic ppl_test create_test(string name, ppl_env env);
       trim_buffered_cut = new(env);
       return trim_buffered_cut;
     end
-    "top_steady_state_op7", "top_steady_state_short": begin
+    "top_steady_state_op7", "top_steady_state_mid", "top_steady_state_short", "top_steady_state_short_trim": begin
       steady_state_op7 = new(env);
       return steady_state_op7;
     end
