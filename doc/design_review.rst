@@ -151,8 +151,10 @@ fixed plan.
      - One log page per channel is in flight on different dies, every die
        keeps a sequencer place for log and dump pages, and the durable
        sequence advances over the longest completed run
-     - ``top_steady_state_op7`` (``HOLD_LOG`` sampled through the run,
-       log records per cycle reported)
+     - ``top_steady_state_op7``, ``top_steady_state_mid`` and the two short
+       runs (``HOLD_LOG`` sampled every 100 cycles, log records per cycle
+       reported). Intake held by full staging without ``HOLD_LOG`` cannot be
+       told apart at the ports from other intake holds
    * - 13
      - A DRAM read error on a commit makes it compare against garbage,
        retire and release its slot. The tag stays in the map, a later dump

@@ -440,7 +440,9 @@ initial state and with assertions on. Random tests run on fixed seeds.
        that replay meets the same LPA every few deltas
    * - ``top_steady_state_op7``
      - On ``PPL_CFG_STEADY``: seeded random writes and reads, with trims in
-       the second half. At each checkpoint traffic and GC stop and the log
+       the second half. The first pass writes every LPA once in a random
+       order, so that the uniform writes after it meet the overprovisioning
+       of the geometry rather than LPAs never written. At each checkpoint traffic and GC stop and the log
        is flushed, and the model's parser replays the log from the newest
        anchor: its map must equal the DUT's map at every LPA, its valid
        counts the scan's, and its erase counts the flash model's. After a

@@ -242,10 +242,20 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
     return -1;
   endfunction
 
-  // victims and their mean valid count since the last checkpoint, against the data superblocks
-  // that hold valid units, to show how far the choice is from the emptiest one
+  // victims and their mean valid count since the last checkpoint, against the closed data
+  // superblocks that hold valid units, to show how far the choice is from the emptiest one
   int victims_seen;
   longint relocations_seen;
+
+  // the last page of the last good die is programmed, so no stream holds the superblock open
+  function bit written_out(int sb);
+    for (int die = cfg.dies - 1; die >= 0; die--) begin
+      if (!env.nand_array.is_bad(die, sb)) begin
+        return env.nand_array.readable_page(die, sb, int'(cfg.geometry.tlc_pages) - 1) != null;
+      end
+    end
+    return 0;
+  endfunction
 
   task victim_figures(string when);
     bit [31:0] relocations;
@@ -256,7 +266,7 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
     env.reg_read(CNT_GC_RELOCATIONS, relocations);
     for (int sb = 0; sb < int'(cfg.geometry.superblocks); sb++) begin
       int valid = int'(ppl_log_valid_count(sb));
-      if (!data_superblock(sb) || valid == 0) begin
+      if (!data_superblock(sb) || valid == 0 || !written_out(sb)) begin
         continue;
       end
       holding++;
@@ -266,7 +276,7 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
       end
     end
     ppl_tb_report::info($sformatf(
-                        "%s: %0d GC victims and %0d relocations since the last checkpoint, %0.1f per victim; %0d data superblocks hold valid units, fewest %0d, mean %0.1f",
+                        "%s: %0d GC victims and %0d relocations since the last checkpoint, %0.1f per victim; %0d closed data superblocks hold valid units, fewest %0d, mean %0.1f",
                         when,
                         victims,
                         longint'(relocations) - relocations_seen,
@@ -379,6 +389,23 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
 
   longint span_writes;
 
+  // the first pass writes every LPA of the span once, in a random order, so that uniform random
+  // writes after it meet the overprovisioning of the geometry and not the LPAs still unmapped
+  int fill_order[];
+
+  function void shuffle_fill();
+    fill_order = new[span];
+    foreach (fill_order[i]) begin
+      fill_order[i] = i;
+    end
+    for (int i = span - 1; i > 0; i--) begin
+      int j = int'(ppl_tb_random::below(i + 1));
+      int held = fill_order[i];
+      fill_order[i] = fill_order[j];
+      fill_order[j] = held;
+    end
+  endfunction
+
   task traffic(longint count, bit with_trims);
     int lpas = span;
     longint written = 0;
@@ -391,6 +418,9 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
         int room = lpas - lpa;
         host.trim(lpa, 1 + ppl_tb_random::below(room < 8 ? room : 8));
       end else begin
+        if (span_writes < longint'(fill_order.size())) begin
+          lpa = fill_order[span_writes];
+        end
         write(lpa, int'(ppl_tb_random::below(cfg.geometry.host_streams)));
         written++;
         span_writes++;
@@ -452,12 +482,13 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
     longint chunk;
 
     tally.attach();
+    shuffle_fill();
     env.bring_up();
     if (gc_watermark >= 0) begin
       env.reg_write(GC_WATERMARK, gc_watermark);
     end
-    ppl_tb_report::info($sformatf("steady state: %0d writes, with reads and trims, over %0d of %0d LPAs",
-                                  writes_total, span, cfg.geometry.lpas));
+    ppl_tb_report::info($sformatf("steady state: %0d writes, the first %0d in a random order of the LPAs, with reads and trims, over %0d of %0d LPAs",
+                                  writes_total, span, span, cfg.geometry.lpas));
     fork
       watch_log();
     join_none
