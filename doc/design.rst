@@ -1262,7 +1262,8 @@ a register that events add to and subtract from. It keeps the counts ``B_s``
 and ``R`` with their remainders modulo 16 and 4,092, so the ceiling terms
 change only when a remainder wraps, and the count ``C`` of closed stripes.
 The internal sum is wide enough never to overflow, and ``DEBT`` shows it
-saturated to 48 bits. Cost registers are
+saturated to 48 bits, after one pipeline stage for the sum and one for the
+saturation. Cost registers are
 locked while mounted, so every cost leaves the debt exactly as it entered.
 
 .. list-table::

@@ -825,7 +825,7 @@ negative), where ``E_low`` is the estimate formula at code
 but a stripe close, including a host write whose cost is zero. A close that
 costs nothing is granted whatever the debt, and during a dump every close is
 granted at once, because the dump's fixed part pays for its padding. At most
-one step is granted per cycle, and its cost enters ``DEBT`` in that cycle, so
+one step is granted per cycle, and its cost enters the debt in that cycle, so
 every comparison sees every earlier grant. A close that can be granted goes
 first, and requests from intake, GC and the block manager are served round
 robin. A request waits until it is granted, and ``CNT_ADMIT_HELD`` counts the
@@ -833,7 +833,8 @@ requests of intake, GC and the block manager that waited at least one cycle.
 
 The cost registers are upper bounds set by firmware and are locked while
 mounted, so a cost leaves the debt exactly as it entered. The sum is kept
-without overflow, and ``DEBT`` saturates at all ones. A program failure
+without overflow, and ``DEBT`` saturates at all ones. It shows the debt two
+cycles after the grants and events it holds. A program failure
 can raise the debt without admission (its units return to the buffered
 term). While ``ESTIMATE < DEBT``, ``STATUS.ENERGY_LOW`` is set, its interrupt
 fires on the rising edge, and every admission waits. The energy granted to a

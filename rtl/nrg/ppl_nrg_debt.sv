@@ -212,18 +212,23 @@ module ppl_nrg_debt
   assign record_room = record_room_q;
   assign buffer_room = buffer_room_q;
 
-  // visible debt, one cycle after the value the comparisons use, in units of 2^-40 J
+  // visible debt, two cycles after the value the comparisons use, in units of 2^-40 J
+  // The four-term sum takes most of a cycle, so it is registered whole and saturated in a second
+  // stage. Every user of the visible debt then starts from a register.
   acc_t debt_units;
+  acc_t debt_sum_q;
   logic [ENERGY_W-1:0] debt_q;
 
   assign debt_units = base_q + pending_step_q + pending_linear_q + fixed_debt;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      debt_sum_q <= '0;
       debt_q <= '0;
     end else begin
-      debt_q <= (debt_units[ACC_W-1:CEILING_U_W] != '0) ? '1
-          : {debt_units[CEILING_U_W-1:0], {(CEILING_UNIT_SHIFT) {1'b0}}};
+      debt_sum_q <= debt_units;
+      debt_q <= (debt_sum_q[ACC_W-1:CEILING_U_W] != '0) ? '1
+          : {debt_sum_q[CEILING_U_W-1:0], {(CEILING_UNIT_SHIFT) {1'b0}}};
     end
   end
 

@@ -92,11 +92,23 @@ module ppl_nrg_health
   assign sample_high = adc_valid && adc_code <= thresh_high;
   assign sample_low = adc_valid && adc_code <= thresh_low;
 
+  // The margin compare is registered, since its add and compare leave no time for the abort
+  // fan-out. The abort then follows a fall below the margin one cycle later.
+  logic margin_low_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      margin_low_q <= 1'b0;
+    end else begin
+      margin_low_q <= (ENERGY_W + 1)'(estimate) < margin_debt;
+    end
+  end
+
   always_comb begin
     abort_reason = HT_REASON_NONE;
     if (busy && (dump_active || pf_latched)) begin
       abort_reason = HT_REASON_DUMP;
-    end else if (load_phase && (ENERGY_W + 1)'(estimate) < margin_debt) begin
+    end else if (load_phase && margin_low_q) begin
       abort_reason = HT_REASON_MARGIN;
     end else if (busy && timer_q >= timeout) begin
       abort_reason = HT_REASON_TIMEOUT;

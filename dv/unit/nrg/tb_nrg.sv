@@ -419,6 +419,7 @@ module tb_nrg;
   int reset_samples = 0;
   bit busy_history[8];
   longint debt_model_before = 0;
+  longint debt_model_older = 0;
 
   // health test reference
   bit ht_timing = 1'b0;
@@ -506,19 +507,19 @@ module tb_nrg;
                   ));
     end
 
-    // debt one cycle after the counts
+    // debt two cycles after the counts
     if (cycle - regs_changed >= 6 && cycle - reset_released >= 6) begin
-      expect_true(longint'(debt) == debt_register(debt_model_before), $sformatf(
-                  "debt %0d, reference %0d", debt, debt_register(debt_model_before)));
+      expect_true(longint'(debt) == debt_register(debt_model_older), $sformatf(
+                  "debt %0d, reference %0d", debt, debt_register(debt_model_older)));
     end
 
     // right after reset the debt rises from zero to the value of the registers, never above it
     if (cycle - reset_released < 6 && regs_changed < reset_released) begin
-      expect_true(longint'(debt) <= debt_register(debt_model_before), $sformatf(
+      expect_true(longint'(debt) <= debt_register(debt_model_older), $sformatf(
                   "debt %0d above its reference %0d %0d cycles after reset",
                   debt,
                   debt_register(
-                      debt_model_before
+                      debt_model_older
                   ),
                   cycle - reset_released
                   ));
@@ -636,6 +637,7 @@ module tb_nrg;
 
   // model update at a clock edge, for the cycle that just ended
   function automatic void update_model();
+    debt_model_older  = debt_model_before;
     debt_model_before = debt_units(applied);
     if (close_granted) begin
       apply_change(applied, close_change(close_stream, close_live));
@@ -951,6 +953,7 @@ module tb_nrg;
       reset_released = cycle;
       for (int r = 0; r < REQUESTERS; r++) requests[r].since = cycle;
       debt_model_before = debt_units(applied);
+      debt_model_older  = debt_model_before;
     end
 
     // the register file takes a measured capacitance at the edge after the write
