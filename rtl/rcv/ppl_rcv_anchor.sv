@@ -401,6 +401,21 @@ module ppl_rcv_anchor
   assign chosen_sel = chosen_q[PAIR_SEL_W-1:0];
   assign scan_pair_full = PAIR_W'(scan_q);
 
+  // The anchor numbers are compared a cycle before the result, since the body, the slot and the
+  // pair table stay unchanged from the last data beat until the result.
+  logic newer_pair_q;
+  logic newer_best_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newer_pair_q <= 1'b0;
+      newer_best_q <= 1'b0;
+    end else begin
+      newer_pair_q <= !pair_valid_q[checked_pair] || body.anchor_no > pair_number_q[checked_pair];
+      newer_best_q <= !best_valid_q || body.anchor_no > best_q.anchor_no;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= AS_IDLE;
@@ -451,14 +466,14 @@ module ppl_rcv_anchor
 
       // page 0 anchors: the newest number of each mirror pair
       if (result_valid && body_valid && current_q.tag == TAG_PAGE0) begin
-        if (!pair_valid_q[checked_pair] || body.anchor_no > pair_number_q[checked_pair]) begin
+        if (newer_pair_q) begin
           pair_valid_q[checked_pair] <= 1'b1;
         end
       end
 
       // last pages: the newest valid anchor of the chosen pair
       if (result_valid && body_valid && current_q.tag == TAG_LAST) begin
-        if (!best_valid_q || body.anchor_no > best_q.anchor_no) begin
+        if (newer_best_q) begin
           best_valid_q <= 1'b1;
           best_q <= body;
           best_masks_q <= body_masks;
@@ -619,7 +634,7 @@ module ppl_rcv_anchor
 
   always_ff @(posedge clk) begin
     if (result_valid && body_valid && current_q.tag == TAG_PAGE0) begin
-      if (!pair_valid_q[checked_pair] || body.anchor_no > pair_number_q[checked_pair]) begin
+      if (newer_pair_q) begin
         pair_number_q[checked_pair] <= body.anchor_no;
       end
     end
@@ -663,6 +678,14 @@ module ppl_rcv_anchor
   a_last_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
       r_fire |-> r_last == (32'(beat_q) == BEATS - 1));
+  a_newer_pair_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid && current_q.tag == TAG_PAGE0 |->
+      newer_pair_q == (!pair_valid_q[checked_pair] || body.anchor_no > pair_number_q[checked_pair]));
+  a_newer_best_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid && current_q.tag == TAG_LAST |->
+      newer_best_q == (!best_valid_q || body.anchor_no > best_q.anchor_no));
   // verilog_format: on
 
 endmodule

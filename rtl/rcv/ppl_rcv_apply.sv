@@ -624,7 +624,7 @@ module ppl_rcv_apply
             read_pos_q <= page.base + ring_pos_t'(body_first);
             item_q <= '0;
             half_q <= 1'b0;
-            next_seq <= page.first_seq + 64'(page.record_count);
+            next_seq <= page.end_seq;
             if (!any_page_q) begin
               first_cycle_q <= cycle;
             end

@@ -384,7 +384,7 @@ module ppl_rcv_check
           segment_valid: trailer_q.flags[ppl_pkg::TRAILER_FLAG_SEGMENT],
           segment: trailer_q.segment,
           record_count: trailer_q.record_count,
-          first_seq: trailer_q.first_seq,
+          end_seq: trailer_q.first_seq + ppl_pkg::seq_t'(trailer_q.record_count),
           page_no: trailer_q.page_no,
           mount: trailer_q.mount
       };
