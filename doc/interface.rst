@@ -493,7 +493,9 @@ must not overlap.
        sequencers
    * - ``LOG_BASE``
      - 2 MiB
-     - 32 log page buffers of 64 KiB, buffer ``b`` at ``LOG_BASE + 65536·b``
+     - 16 log page buffers of 64 KiB, buffer ``b`` at ``LOG_BASE + 65536·b``,
+       and the anchor unit of 4 KiB at ``LOG_BASE + 16·65536``. The rest is
+       not used
    * - ``STAGE_BASE``
      - 2 MiB
      - 32 recovery staging pages of 64 KiB

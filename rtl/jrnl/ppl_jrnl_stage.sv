@@ -72,9 +72,6 @@ module ppl_jrnl_stage
     );
 
     assign rd_data[b] = ram_rd_data[b];
-
-    a_no_collision :
-    assert property (@(posedge clk) disable iff (!rst_n) running && wr_en && (wr_bank == 1'(b)) |-> !rd_en[b]);
   end
 
   // bank of the last external read
@@ -90,6 +87,10 @@ module ppl_jrnl_stage
 
   assign ext_rd_data = ram_rd_data[ext_rd_bank_q];
 
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_check
+    a_no_collision :
+    assert property (@(posedge clk) disable iff (!rst_n) running && wr_en && (wr_bank == 1'(b)) |-> !rd_en[b]);
+  end
   a_ext_idle_while_running :
   assert property (@(posedge clk) disable iff (!rst_n) running |-> !ext_en && !ext_rd_en);
   a_ext_banks_apart :

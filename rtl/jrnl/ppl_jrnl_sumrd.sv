@@ -100,14 +100,14 @@ module ppl_jrnl_sumrd
     end
   end
 
-  a_response_room :
-  assert property (@(posedge clk) disable iff (!rst_n) sum_rd_rsp_valid |-> fifo_in_ready);
-  a_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= reserved_q);
   logic request_waiting;
 
   assign request_waiting = sum_rd_valid && !sum_rd_ready;
 
+  a_response_room :
+  assert property (@(posedge clk) disable iff (!rst_n) sum_rd_rsp_valid |-> fifo_in_ready);
+  a_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= reserved_q);
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n) request_waiting |=> sum_rd_valid && $stable(
       sum_rd_sb
