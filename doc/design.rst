@@ -1071,7 +1071,9 @@ the pages that records still to come can fill. The last term is a constant of
 the configuration: one record for every slot, every map operation in flight,
 every GC slot and the records of a trim chunk, two block events per die, all
 packed at the capacity of a segment page, plus one page they may start part
-full. It is 3 pages in the test configuration and 5 in production.
+full. It is 3 pages in the test configuration and 5 in production. The
+records of an unnumbered open page start that part-full page, so while the
+open page holds records the count is one page above what a dump can write.
 
 The page timer can close a page after a single record, which would make every
 record still to come a page of its own. The timer therefore closes no page
@@ -1095,6 +1097,10 @@ the one page of lag added, the limits are these:
    * - Snapshot hold
      - The free pages are fewer than the dump's pages plus 2. No snapshot
        and no round summary starts
+
+A round summary or snapshot starts only once the page number taken by the one
+before it has reached the count, three cycles later, so two of them never
+start on the same margin.
 
 While ``hold_log`` is high, snapshots are due back to back whether records
 arrive or not, so the checkpoint round goes on and the replay start moves.

@@ -382,6 +382,7 @@ module ppl_jrnl
   logic open_unnumbered;
   logic snap_hold;
   logic [LOG_PAGES_W-1:0] dump_pages_q;
+  logic open_counted_q;
 
   // pages a dump could still need: those numbered without a position, rewrites, the open page,
   // the pages of records still to come, the summary and the commit page
@@ -391,6 +392,14 @@ module ppl_jrnl
     end else begin
       dump_pages_q <= LOG_PAGES_W'(next_page_no - issue_page_no) + LOG_PAGES_W'(rewrites_waiting) +
           LOG_PAGES_W'(open_unnumbered) + LOG_PAGES_W'(dump_record_pages(Cfg) + 2);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_counted_q <= 1'b0;
+    end else begin
+      open_counted_q <= open_unnumbered;
     end
   end
 
@@ -903,10 +912,12 @@ module ppl_jrnl
     end
   end
 
+  // The records of an unnumbered open page start the part-full page that the constant of records
+  // still to come already counts, so the check leaves that page out of the dump's pages.
   a_dump_finds_room :
   assert property (@(posedge clk) disable iff (!rst_n) room_seen_q && dump_active && !$past(
       dump_active
-  ) |-> log_free >= dump_pages_q);
+  ) |-> log_free + LOG_PAGES_W'(open_counted_q) >= dump_pages_q);
   a_erase_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) log_erase_done |-> erase_busy_q);
   a_erase_held :

@@ -66,6 +66,7 @@ module ppl_jrnl_pager
 );
 
   localparam int unsigned SEGMENTS = segment_count(Cfg);
+  localparam int unsigned SETTLE_CYCLES = 3;
   localparam logic [ppl_pkg::SEG_W-1:0] LAST_SEGMENT = ppl_pkg::SEG_W'(SEGMENTS - 1);
 
   typedef enum logic [1:0] {
@@ -117,15 +118,22 @@ module ppl_jrnl_pager
   logic flush_pending_q;
   logic [IDLE_W-1:0] idle_q;
 
+  // A new page number reaches the snapshot hold three cycles later, through the count of the
+  // dump's pages. Round summaries and snapshots wait for it, so two of them never start on one margin.
+  logic [SETTLE_CYCLES-1:0] settle_q;
+  logic count_settled;
+
+  assign count_settled = settle_q == '0;
+
   // one page action per cycle, in priority order
-  logic close_wanted;
-  logic do_switch;
-  logic extra_wanted;
+  logic   close_wanted;
+  logic   do_switch;
+  logic   extra_wanted;
   extra_e extra_kind;
-  logic do_extra;
-  logic attach_wanted;
-  logic do_attach;
-  logic attach_blocked;
+  logic   do_extra;
+  logic   attach_wanted;
+  logic   do_attach;
+  logic   attach_blocked;
 
   assign close_wanted = full || force_close_q;
   assign do_switch = running_q && close_wanted && other_free && (numbered_q || room);
@@ -139,14 +147,14 @@ module ppl_jrnl_pager
     end else if (dump_summary_pending_q) begin
       extra_wanted = 1'b1;
       extra_kind   = EXTRA_SUMMARY_DUMP;
-    end else if (round_pending_q && !dump_active && !snap_hold) begin
+    end else if (round_pending_q && !dump_active && !snap_hold && count_settled) begin
       extra_wanted = 1'b1;
     end
   end
 
   assign do_extra = running_q && !do_switch && extra_wanted && !numbered_q && !lane2_busy_q && room;
 
-  assign attach_wanted = running_q && snap_due && !dump_active && !snap_busy && !snap_hold &&
+  assign attach_wanted = running_q && snap_due && !dump_active && !snap_busy && !snap_hold && count_settled &&
       round_summary_done_q && !round_pending_q;
   assign attach_blocked = has_seg_q || !seg_fits;
   assign do_attach = attach_wanted && !do_switch && !do_extra && !attach_blocked && (numbered_q || room);
@@ -167,6 +175,14 @@ module ppl_jrnl_pager
   end
 
   assign next_page_no = next_page_no_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+    end else begin
+      settle_q <= {settle_q[SETTLE_CYCLES-2:0], take_number};
+    end
+  end
 
   // open page state
   always_ff @(posedge clk or negedge rst_n) begin

@@ -275,6 +275,7 @@ module tb_jrnl;
   bit programmed[int];
   mask_t log_bad[LOG_SBS];
   int unsigned log_bad_cycle[LOG_SBS][MAX_DIES];
+  int unsigned last_bad_cycle = 0;
   mask_t bad0;
 
   function automatic int flash_key(int sb, int page, int die);
@@ -294,6 +295,7 @@ module tb_jrnl;
     if (!log_bad[sb-LOG_FIRST][die]) begin
       log_bad[sb-LOG_FIRST][die] = 1'b1;
       log_bad_cycle[sb-LOG_FIRST][die] = from_event ? cycle : 0;
+      last_bad_cycle = cycle;
     end
   endfunction
 
@@ -1663,7 +1665,9 @@ module tb_jrnl;
         fail("durable_valid does not follow the durable sequence");
       hold_lag = (log_free <= log_reserve && !hold_log) ? hold_lag + 1 : 0;
       if (hold_lag > 4) fail("hold_log low with the log at its reserve");
-      if (anchor_durable && !dump_active && int'(log_free) > int'(free_positions_upper()) + DIES) begin
+      // the free count sees a die marked bad only after its next pass over the log superblocks
+      if (anchor_durable && !dump_active && cycle - last_bad_cycle > LOG_SBS + 4 &&
+          int'(log_free) > int'(free_positions_upper()) + DIES) begin
         fail($sformatf(
              "free log space %0d above the %0d positions before the replay start",
              log_free,
