@@ -1107,8 +1107,6 @@ module ppl_top
       .nrg_rec_valid(nrg_rec_valid),
       .nrg_page_valid(nrg_page_valid),
       .nrg_page_records(nrg_page_records),
-      .staged_records(),
-      .pages_in_flight(),
       .evt_page_ok(evt_page_ok),
       .evt_rewrite(evt_rewrite),
       .evt_snapshot(evt_snapshot)

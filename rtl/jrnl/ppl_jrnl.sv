@@ -122,14 +122,12 @@ module ppl_jrnl
     output logic commit_done,
 
     // energy and counters
-    output logic nrg_rec_valid,
-    output logic nrg_page_valid,
+    output logic   nrg_rec_valid,
+    output logic   nrg_page_valid,
     output count_t nrg_page_records,
-    output logic [STAGED_W-1:0] staged_records,
-    output logic [FLIGHT_W-1:0] pages_in_flight,
-    output logic evt_page_ok,
-    output logic evt_rewrite,
-    output logic evt_snapshot
+    output logic   evt_page_ok,
+    output logic   evt_rewrite,
+    output logic   evt_snapshot
 );
 
   localparam int unsigned INDEX_W = clog2_min1(LOG_SBS);
@@ -769,8 +767,7 @@ module ppl_jrnl
       .evt_page_ok(evt_page_ok),
       .evt_rewrite(evt_rewrite),
       .nrg_page_valid(nrg_page_valid),
-      .nrg_page_records(nrg_page_records),
-      .pages_in_flight(pages_in_flight)
+      .nrg_page_records(nrg_page_records)
   );
 
   // anchors
@@ -863,28 +860,6 @@ module ppl_jrnl
     end
   end
 
-  // records staged and not yet handed to the scheduler, counted a cycle late to keep ports off the adder
-  logic [STAGED_W-1:0] staged_q;
-  logic taken_q;
-  logic handed_q;
-  count_t handed_records_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      staged_q <= '0;
-      taken_q <= 1'b0;
-      handed_q <= 1'b0;
-      handed_records_q <= '0;
-    end else begin
-      taken_q <= rec_taken;
-      handed_q <= nrg_page_valid;
-      handed_records_q <= nrg_page_records;
-      staged_q <= staged_q + STAGED_W'(taken_q) - (handed_q ? STAGED_W'(handed_records_q) : '0);
-    end
-  end
-
-  assign staged_records = staged_q;
-
   // fatal conditions of the log writer
   // A DRAM error stops every later program, so a page buffer that may hold wrong data is never programmed.
 
@@ -925,8 +900,6 @@ module ppl_jrnl
       log_erase_valid && !log_erase_ready |=> log_erase_valid || dump_active);
   a_records_only_running :
   assert property (@(posedge clk) disable iff (!rst_n) delta_valid || (bevt_valid && bevt_ready) |-> running_q);
-  a_staged_nonnegative :
-  assert property (@(posedge clk) disable iff (!rst_n) handed_q |-> staged_q + STAGED_W'(taken_q) >= STAGED_W'(handed_records_q));
   // recovery may hold resume_valid until it sees running, so one cycle of overlap is allowed
   a_resume_once :
   assert property (@(posedge clk) disable iff (!rst_n) resume_valid && running_q |-> !$past(

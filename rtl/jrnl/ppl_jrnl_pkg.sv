@@ -56,8 +56,6 @@ package ppl_jrnl_pkg;
   localparam int unsigned LOG_PAGES_W = 24;
   localparam int unsigned MOUNT_W = 32;
   localparam int unsigned REASON_W = 8;
-  localparam int unsigned STAGED_W = 32;
-  localparam int unsigned FLIGHT_W = 5;
   localparam int unsigned SEQ_HALF_W = ppl_pkg::SEQ_W / 2;
   localparam int unsigned CLASS_W = $bits(ppl_pkg::fop_class_e);
   localparam int unsigned PAGE_TYPE_W = $bits(ppl_pkg::page_type_e);

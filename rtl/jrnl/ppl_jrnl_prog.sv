@@ -59,8 +59,7 @@ module ppl_jrnl_prog
     output logic evt_page_ok,
     output logic evt_rewrite,
     output logic nrg_page_valid,
-    output count_t nrg_page_records,
-    output logic [FLIGHT_W-1:0] pages_in_flight
+    output count_t nrg_page_records
 );
 
   localparam int unsigned CHANNELS = ppl_pkg::CHANNELS;
@@ -275,13 +274,6 @@ module ppl_jrnl_prog
   assign anc_sts_valid = sts_anchor;
   assign anc_sts_mirror = sts.op_id[0];
   assign anc_sts_ok = sts_ok;
-
-  always_comb begin
-    pages_in_flight = FLIGHT_W'(anchors_q);
-    for (int c = 0; c < CHANNELS; c++) begin
-      pages_in_flight = pages_in_flight + FLIGHT_W'(chan_busy_q[c]);
-    end
-  end
 
   // durable frontier, one page per cycle in page order
   page_no_t durable_page_q;

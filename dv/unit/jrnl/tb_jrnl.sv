@@ -136,8 +136,6 @@ module tb_jrnl;
   logic nrg_rec_valid;
   logic nrg_page_valid;
   logic [12:0] nrg_page_records;
-  logic [31:0] staged_records;
-  logic [4:0] pages_in_flight;
   logic evt_page_ok;
   logic evt_rewrite;
   logic evt_snapshot;
@@ -243,8 +241,6 @@ module tb_jrnl;
       .nrg_rec_valid(nrg_rec_valid),
       .nrg_page_valid(nrg_page_valid),
       .nrg_page_records(nrg_page_records),
-      .staged_records(staged_records),
-      .pages_in_flight(pages_in_flight),
       .evt_page_ok(evt_page_ok),
       .evt_rewrite(evt_rewrite),
       .evt_snapshot(evt_snapshot)
