@@ -501,6 +501,13 @@ package ppl_pkg;
 
   // log record, 16 bytes
   localparam int unsigned RECORD_W = 128;
+  localparam int unsigned REC_TYPE_W = 8;
+  localparam int unsigned REC_REASON_W = 8;
+  localparam int unsigned REC_LPA_W = 32;
+  localparam int unsigned REC_SB_W = 16;
+  localparam int unsigned REC_BYTE_W = 8;
+  localparam int unsigned REC_COUNT_W = 32;
+  localparam int unsigned SEQ_LOW_W = 16;
 
   typedef enum logic [7:0] {
     REC_PAD = 8'h00,
@@ -513,24 +520,24 @@ package ppl_pkg;
   } record_type_e;
 
   typedef struct packed {
-    logic [15:0] seq_low;
+    logic [SEQ_LOW_W-1:0] seq_low;
     entry_t new_entry;
     entry_t old_entry;
-    logic [31:0] lpa;
-    logic [7:0] reason;
-    logic [7:0] rtype;
+    logic [REC_LPA_W-1:0] lpa;
+    logic [REC_REASON_W-1:0] reason;
+    logic [REC_TYPE_W-1:0] rtype;
   } rec_delta_t;
 
   // block events share one layout: superblock, die, stream, mode and a count
   typedef struct packed {
-    logic [15:0] seq_low;
+    logic [SEQ_LOW_W-1:0] seq_low;
     logic [31:0] reserved;
-    logic [31:0] count;
-    logic [7:0] mode;
-    logic [7:0] stream;
-    logic [7:0] die;
-    logic [15:0] sb;
-    logic [7:0] rtype;
+    logic [REC_COUNT_W-1:0] count;
+    logic [REC_BYTE_W-1:0] mode;
+    logic [REC_BYTE_W-1:0] stream;
+    logic [REC_BYTE_W-1:0] die;
+    logic [REC_SB_W-1:0] sb;
+    logic [REC_TYPE_W-1:0] rtype;
   } rec_block_t;
 
   // block events from the block manager to the log writer
@@ -546,6 +553,12 @@ package ppl_pkg;
   // log page, 64 KiB: optional segment at offset 0, records after it, trailer in the last 64 bytes
   localparam int unsigned LOG_PAGE_BYTES = 65536;
   localparam int unsigned TRAILER_BYTES = 64;
+  localparam int unsigned VERSION_W = 16;
+  localparam int unsigned TRAILER_COUNT_W = 16;
+  localparam int unsigned PAGE_SEGMENT_W = 32;
+  localparam int unsigned FORMAT_SB_W = 16;
+  localparam int unsigned FORMAT_POS_W = 16;
+  localparam int unsigned FORMAT_FLAG_W = 8;
   localparam logic [31:0] PAGE_MAGIC = 32'h474c_5050;
 
   typedef enum logic [7:0] {
@@ -560,13 +573,13 @@ package ppl_pkg;
     logic [31:0] crc;
     logic [159:0] reserved1;
     seq_t snapshot_seq;
-    logic [31:0] segment;
+    logic [PAGE_SEGMENT_W-1:0] segment;
     logic [15:0] reserved0;
-    logic [15:0] record_count;
+    logic [TRAILER_COUNT_W-1:0] record_count;
     seq_t first_seq;
     logic [PAGENO_W-1:0] page_no;
     logic [31:0] mount;
-    logic [15:0] version;
+    logic [VERSION_W-1:0] version;
     logic [7:0] flags;
     logic [7:0] ptype;
     logic [31:0] magic;
@@ -579,17 +592,17 @@ package ppl_pkg;
   typedef struct packed {
     logic [31:0] crc;
     logic [127:0] reserved;
-    logic [15:0] dump_sb;
-    logic [15:0] log_sb_count;
-    logic [15:0] log_sb_first;
-    logic [15:0] start_die;
-    logic [15:0] start_page;
-    logic [15:0] start_sb;
+    logic [FORMAT_SB_W-1:0] dump_sb;
+    logic [FORMAT_SB_W-1:0] log_sb_count;
+    logic [FORMAT_SB_W-1:0] log_sb_first;
+    logic [FORMAT_POS_W-1:0] start_die;
+    logic [FORMAT_POS_W-1:0] start_page;
+    logic [FORMAT_SB_W-1:0] start_sb;
     seq_t start_seq;
     logic [PAGENO_W-1:0] start_page_no;
     logic [31:0] mount;
     seq_t anchor_no;
-    logic [15:0] version;
+    logic [VERSION_W-1:0] version;
     logic [7:0] flags;
     logic [7:0] ptype;
     logic [31:0] magic;
@@ -599,9 +612,9 @@ package ppl_pkg;
   typedef struct packed {
     logic [63:0] reserved1;
     logic [31:0] summary_page_no;
-    logic [15:0] dump_sb;
+    logic [FORMAT_SB_W-1:0] dump_sb;
     logic [7:0] reason;
-    logic [7:0] summary_written;
+    logic [FORMAT_FLAG_W-1:0] summary_written;
     seq_t last_seq;
     logic [31:0] dump_no;
     logic [31:0] reserved0;

@@ -55,31 +55,31 @@ module ppl_jrnl_intake
   localparam int unsigned ROOM_W = COUNT_W + 1;
 
   // record formats
-  function automatic record_t delta_record(delta_t value, logic [15:0] seq_low);
+  function automatic record_t delta_record(delta_t value, logic [ppl_pkg::SEQ_LOW_W-1:0] seq_low);
     ppl_pkg::rec_delta_t rec;
     rec = '0;
     rec.rtype = ppl_pkg::REC_MAP_DELTA;
-    rec.reason = 8'(value.reason);
-    rec.lpa = 32'(value.lpa);
+    rec.reason = ppl_pkg::REC_REASON_W'(value.reason);
+    rec.lpa = ppl_pkg::REC_LPA_W'(value.lpa);
     rec.old_entry = value.old_entry;
     rec.new_entry = value.new_entry;
     rec.seq_low = seq_low;
     return record_t'(rec);
   endfunction
 
-  function automatic record_t block_record(blk_evt_t value, logic [15:0] seq_low);
+  function automatic record_t block_record(blk_evt_t value, logic [ppl_pkg::SEQ_LOW_W-1:0] seq_low);
     ppl_pkg::rec_block_t rec;
     rec = '0;
     rec.rtype = value.rtype;
-    rec.sb = 16'(value.sb);
+    rec.sb = ppl_pkg::REC_SB_W'(value.sb);
     rec.seq_low = seq_low;
     case (value.rtype)
       ppl_pkg::REC_SB_OPEN: begin
-        rec.stream = 8'(value.stream);
-        rec.mode   = 8'(value.slc);
+        rec.stream = ppl_pkg::REC_BYTE_W'(value.stream);
+        rec.mode   = ppl_pkg::REC_BYTE_W'(value.slc);
       end
-      ppl_pkg::REC_SB_ERASED: rec.count = 32'(value.count);
-      ppl_pkg::REC_DIE_BAD: rec.die = 8'(value.die);
+      ppl_pkg::REC_SB_ERASED: rec.count = ppl_pkg::REC_COUNT_W'(value.count);
+      ppl_pkg::REC_DIE_BAD: rec.die = ppl_pkg::REC_BYTE_W'(value.die);
       default: ;
     endcase
     return record_t'(rec);
@@ -159,9 +159,9 @@ module ppl_jrnl_intake
   );
 
   assign record = dq_valid_q ? delta_record(
-      dq_q, seq_value[15:0]
+      dq_q, seq_value[ppl_pkg::SEQ_LOW_W-1:0]
   ) : block_record(
-      bevt, seq_value[15:0]
+      bevt, seq_value[ppl_pkg::SEQ_LOW_W-1:0]
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

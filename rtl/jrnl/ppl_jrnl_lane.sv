@@ -134,13 +134,13 @@ module ppl_jrnl_lane
     trailer.ptype = info_q.ptype;
     trailer.flags[ppl_pkg::TRAILER_FLAG_SEGMENT] = info_q.has_segment;
     trailer.flags[ppl_pkg::TRAILER_FLAG_LAST_OF_DUMP] = info_q.last_of_dump;
-    trailer.version = 16'(PAGE_VERSION);
+    trailer.version = ppl_pkg::VERSION_W'(PAGE_VERSION);
     trailer.mount = mount;
     trailer.page_no = info_q.page_no;
     trailer.first_seq = info_q.first_seq;
-    trailer.record_count = 16'(info_q.record_count);
+    trailer.record_count = ppl_pkg::TRAILER_COUNT_W'(info_q.record_count);
     if (info_q.has_segment) begin
-      trailer.segment = 32'(info_q.segment);
+      trailer.segment = ppl_pkg::PAGE_SEGMENT_W'(info_q.segment);
       trailer.snapshot_seq = snap_seq_q;
     end
     trailer.crc = crc_q;

@@ -313,9 +313,9 @@ module ppl_jrnl_pager
         commit_rec <= '0;
         commit_rec.dump_no <= mount;
         commit_rec.last_seq <= open_prev_last_seq;
-        commit_rec.summary_written <= 8'(commit_summary_q);
+        commit_rec.summary_written <= ppl_pkg::FORMAT_FLAG_W'(commit_summary_q);
         commit_rec.reason <= commit_reason_q;
-        commit_rec.dump_sb <= 16'(dump_sb);
+        commit_rec.dump_sb <= ppl_pkg::FORMAT_SB_W'(dump_sb);
         commit_rec.summary_page_no <= commit_summary_q ? summary_page_q : '0;
       end
     end
