@@ -534,6 +534,12 @@ module tb_blk;
       M_ERASING: begin
         allowed[SBS_ERASING] = 1'b1;
         allowed[SBS_ERASED] = 1'b1;
+        // The open engine writes the table before its record and may take a superblock whose
+        // erased record still waits in the event queue. Placements wait for both records.
+        if (merase_good[sb] == '0) begin
+          allowed[SBS_OPEN] = 1'b1;
+          allowed[SBS_RESERVED] = 1'b1;
+        end
       end
       M_ERASED: begin
         allowed[SBS_ERASED] = 1'b1;
