@@ -1000,9 +1000,7 @@ module ppl_top
       .nrg_issue_class(nrg_issue_class),
       .nrg_done_valid(nrg_done_valid),
       .nrg_done_class(nrg_done_class),
-      .data_busy(data_busy),
-      .seq_class_count(),
-      .seq_op_count()
+      .data_busy(data_busy)
   );
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_cost_lane

@@ -8,10 +8,7 @@ module ppl_fop #(
     localparam int unsigned Channels = ppl_pkg::CHANNELS,
     localparam int unsigned DataW = ppl_pkg::FL_DATA_W,
     localparam int unsigned ClassW = ppl_fop_pkg::FOP_CLASS_W,
-    localparam int unsigned EpochW = ppl_fop_pkg::FOP_EPOCH_W,
-    localparam int unsigned Classes = ppl_fop_pkg::FOP_CLASSES,
-    localparam int unsigned Ops = ppl_fop_pkg::FL_OPS,
-    localparam int unsigned CountW = ppl_fop_pkg::FOP_COUNT_W
+    localparam int unsigned EpochW = ppl_fop_pkg::FOP_EPOCH_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -53,11 +50,7 @@ module ppl_fop #(
     output ppl_fop_pkg::fop_cost_e [Channels-1:0] nrg_done_class,
 
     // a data program is queued or at a sequencer
-    output logic data_busy,
-
-    // operations at the sequencers
-    output logic [Classes-1:0][CountW-1:0] seq_class_count,
-    output logic [Ops-1:0][CountW-1:0] seq_op_count
+    output logic data_busy
 );
 
   localparam int unsigned ReqW = ppl_fop_pkg::FOP_REQ_W;
@@ -65,7 +58,6 @@ module ppl_fop #(
   localparam int unsigned DieW = ppl_pkg::DIE_W;
   localparam int unsigned ChanW = ppl_pkg::CHAN_W;
   localparam int unsigned DiesPerChannel = Cfg.dies_per_channel;
-  localparam int unsigned ChannelCountW = $clog2(DiesPerChannel * ppl_fop_pkg::FOP_PLACES + 1);
 
   if (Cfg.channels != Channels) begin : g_channels_check
     $error("ppl_fop takes the die's channel from its low bits, so it needs exactly eight channels");
@@ -144,8 +136,6 @@ module ppl_fop #(
   logic [Channels-1:0] channel_bad_ready;
   logic [Channels-1:0][BlockW-1:0] channel_bad_block;
   logic [Channels-1:0][DieW-1:0] channel_bad_die;
-  logic [Channels-1:0][Classes-1:0][ChannelCountW-1:0] channel_class_count;
-  logic [Channels-1:0][Ops-1:0][ChannelCountW-1:0] channel_op_count;
 
   for (genvar c = 0; c < Channels; c++) begin : g_channel
     ppl_fop_chan #(
@@ -186,9 +176,7 @@ module ppl_fop #(
         .nrg_done_valid(nrg_done_valid[c]),
         .nrg_done_class(nrg_done_class[c]),
         .busy(channel_busy[c]),
-        .data_busy(channel_data_busy[c]),
-        .class_count(channel_class_count[c]),
-        .op_count(channel_op_count[c])
+        .data_busy(channel_data_busy[c])
     );
   end
 
@@ -231,33 +219,6 @@ module ppl_fop #(
       bad_valid <= channel_bad_valid != '0;
       bad_sb <= channel_bad_block[bad_index];
       bad_die <= channel_bad_die[bad_index];
-    end
-  end
-
-  // operation counts over all channels
-  logic [Classes-1:0][CountW-1:0] class_sum;
-  logic [Ops-1:0][CountW-1:0] op_sum;
-
-  always_comb begin
-    class_sum = '0;
-    op_sum = '0;
-    for (int c = 0; c < Channels; c++) begin
-      for (int k = 0; k < Classes; k++) begin
-        class_sum[k] = class_sum[k] + CountW'(channel_class_count[c][k]);
-      end
-      for (int o = 0; o < Ops; o++) begin
-        op_sum[o] = op_sum[o] + CountW'(channel_op_count[c][o]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_class_count <= '0;
-      seq_op_count <= '0;
-    end else begin
-      seq_class_count <= class_sum;
-      seq_op_count <= op_sum;
     end
   end
 

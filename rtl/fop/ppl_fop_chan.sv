@@ -7,13 +7,10 @@ module ppl_fop_chan #(
     localparam int unsigned ReqW = ppl_fop_pkg::FOP_REQ_W,
     localparam int unsigned ClassW = ppl_fop_pkg::FOP_CLASS_W,
     localparam int unsigned EpochW = ppl_fop_pkg::FOP_EPOCH_W,
-    localparam int unsigned Classes = ppl_fop_pkg::FOP_CLASSES,
-    localparam int unsigned Ops = ppl_fop_pkg::FL_OPS,
     localparam int unsigned Places = ppl_fop_pkg::FOP_PLACES,
     localparam int unsigned BlockW = ppl_pkg::SB_W,
     localparam int unsigned DieW = ppl_pkg::DIE_W,
-    localparam int unsigned DiesPerChannel = Cfg.dies_per_channel,
-    localparam int unsigned CountW = $clog2(DiesPerChannel * Places + 1)
+    localparam int unsigned DiesPerChannel = Cfg.dies_per_channel
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,9 +52,7 @@ module ppl_fop_chan #(
     output ppl_fop_pkg::fop_cost_e nrg_done_class,
 
     output logic busy,
-    output logic data_busy,
-    output logic [Classes-1:0][CountW-1:0] class_count,
-    output logic [Ops-1:0][CountW-1:0] op_count
+    output logic data_busy
 );
 
   localparam int unsigned OpW = ppl_fop_pkg::FL_OP_W;
@@ -233,9 +228,7 @@ module ppl_fop_chan #(
       .release_die(release_die),
       .release_place(release_place),
       .busy(places_busy),
-      .data_busy(places_data_busy),
-      .class_count(class_count),
-      .op_count(op_count)
+      .data_busy(places_data_busy)
   );
 
   // statuses

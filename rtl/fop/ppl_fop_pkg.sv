@@ -35,7 +35,6 @@ package ppl_fop_pkg;
   } fop_cost_e;
 
   localparam int unsigned FOP_EPOCH_W = 4;
-  localparam int unsigned FOP_COUNT_W = 8;
 
   // the scheduler's own op id, sent to the sequencer in place of the requester's context
   typedef struct packed {

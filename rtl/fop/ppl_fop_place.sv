@@ -50,9 +50,7 @@ module ppl_fop_place #(
     input logic [PlaceW-1:0] release_place,
 
     output logic busy,
-    output logic data_busy,
-    output logic [Classes-1:0][CountW-1:0] class_count,
-    output logic [Ops-1:0][CountW-1:0] op_count
+    output logic data_busy
 );
 
   localparam logic [ClassW-1:0] LogClass = ClassW'(ppl_pkg::FCLS_LOG);
@@ -166,6 +164,10 @@ module ppl_fop_place #(
   end
   assign busy = valid_q != '0;
   assign data_busy = (valid_q & data_q) != '0;
+
+  // places held per class and operation
+  logic [Classes-1:0][CountW-1:0] class_count;
+  logic [Ops-1:0][CountW-1:0] op_count;
 
   for (genvar k = 0; k < Classes; k++) begin : g_class_count
     always_ff @(posedge clk or negedge rst_n) begin

@@ -20,6 +20,7 @@ module tb_fop;
   // appears on the channel in cycle n + PickLatency or later
   localparam longint PickLatency = 5;
   localparam longint CountLag = 2;
+  localparam int SeqCountW = 8;
   localparam longint DrainLimit = 200000;
   localparam longint CycleLimit = 2000000;
   localparam longint LogLatencyLimit = 400;
@@ -62,8 +63,8 @@ module tb_fop;
   logic bad_valid;
   logic [SB_W-1:0] bad_sb;
   logic [DIE_W-1:0] bad_die;
-  logic [FOP_CLASSES-1:0][FOP_COUNT_W-1:0] seq_class_count;
-  logic [FL_OPS-1:0][FOP_COUNT_W-1:0] seq_op_count;
+  logic [FOP_CLASSES-1:0][SeqCountW-1:0] seq_class_count;
+  logic [FL_OPS-1:0][SeqCountW-1:0] seq_op_count;
   logic [Channels-1:0] nrg_issue_valid;
   fop_cost_e [Channels-1:0] nrg_issue_class;
   logic [Channels-1:0] nrg_done_valid;
@@ -111,10 +112,40 @@ module tb_fop;
       .nrg_issue_class(nrg_issue_class),
       .nrg_done_valid(nrg_done_valid),
       .nrg_done_class(nrg_done_class),
-      .data_busy(data_busy),
-      .seq_class_count(seq_class_count),
-      .seq_op_count(seq_op_count)
+      .data_busy(data_busy)
   );
+
+  // operations at the sequencers, read from every channel's place table and summed a cycle late
+  logic [Channels-1:0][FOP_CLASSES-1:0][SeqCountW-1:0] place_class_count;
+  logic [Channels-1:0][FL_OPS-1:0][SeqCountW-1:0] place_op_count;
+
+  for (genvar c = 0; c < Channels; c++) begin : g_place_count
+    for (genvar k = 0; k < FOP_CLASSES; k++) begin : g_class
+      assign place_class_count[c][k] = SeqCountW'(dut.g_channel[c].u_chan.u_place.class_count[k]);
+    end
+    for (genvar o = 0; o < FL_OPS; o++) begin : g_op
+      assign place_op_count[c][o] = SeqCountW'(dut.g_channel[c].u_chan.u_place.op_count[o]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_class_count <= '0;
+      seq_op_count <= '0;
+    end else begin
+      logic [FOP_CLASSES-1:0][SeqCountW-1:0] class_sum;
+      logic [FL_OPS-1:0][SeqCountW-1:0] op_sum;
+
+      class_sum = '0;
+      op_sum = '0;
+      for (int c = 0; c < Channels; c++) begin
+        for (int k = 0; k < FOP_CLASSES; k++) class_sum[k] += place_class_count[c][k];
+        for (int o = 0; o < FL_OPS; o++) op_sum[o] += place_op_count[c][o];
+      end
+      seq_class_count <= class_sum;
+      seq_op_count <= op_sum;
+    end
+  end
 
   // one flash operation, followed from its requester to its status
   class FlOp;
