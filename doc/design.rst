@@ -1577,10 +1577,20 @@ admitted. Each unit with ``spare_valid`` becomes ``MOP_GC_CHECK`` with its PPA.
 A unit whose entry still holds that PPA goes to the GC stream. Each group of
 up to 16 such units is admitted as a GC program before it enters the stream.
 Live units that wait together leave in full groups. A group closes short
-only when its last unit is the only live unit and no read or check of the
-pass is in flight, or in a dump.
+only when its last unit is the only live unit, no read or check of the pass
+is in flight, and either no page of the victim is left to read or every
+earlier group of the pass has been remapped, or in a dump. Waiting for those
+remaps frees the GC slots that the next read needs, so the group fills
+instead of being padded, and the wait never depends on an admission.
 When the program succeeds, each unit becomes ``MOP_REMAP`` from the old PPA to
 the new one, so a host write or trim in between wins.
+
+A page read reserves 16 GC slots, and a live unit keeps its slot until its
+program has succeeded and its remap has issued, because a failed program
+places the unit again from that slot. At most ``gc_slots / 16`` pages are
+therefore read or programmed by GC at once (two in the test configurations,
+16 in production), and this bounds the relocation rate well below what the
+dies could program.
 
 A unit whose entry holds a tag is not copied, because its slot will commit
 over it. Its superblock keeps the unit in its valid count until that commit,

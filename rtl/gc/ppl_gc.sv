@@ -142,6 +142,7 @@ module ppl_gc
   gc_slot_t cand_slot;
   unit_info_t cand_info;
   logic reads_flying;
+  logic reads_left;
   logic reads_done;
   logic uncorrectable;
   logic reloc_busy;
@@ -362,6 +363,7 @@ module ppl_gc
       .gc_sts_data(gc_sts_data),
       .gc_sts_last(gc_sts_last),
       .reads_flying(reads_flying),
+      .reads_left(reads_left),
       .reads_done(reads_done),
       .uncorrectable(uncorrectable)
   );
@@ -378,6 +380,7 @@ module ppl_gc
       .cand_slot(cand_slot),
       .cand_info(cand_info),
       .reads_flying(reads_flying),
+      .reads_left(reads_left),
       .check_miss_free(free_valid[FREE_CHECK_MISS]),
       .check_miss_slot(free_slot[FREE_CHECK_MISS]),
       .remap_free(free_valid[FREE_REMAP]),

@@ -44,6 +44,7 @@ module ppl_gc_reads
     input logic gc_sts_last,
 
     output logic reads_flying,
+    output logic reads_left,
     output logic reads_done,
     output logic uncorrectable
 );
@@ -222,6 +223,7 @@ module ppl_gc_reads
   end
 
   assign reads_flying = flying_q != '0;
+  assign reads_left = cursor_valid_q && !stop_q && !uncorrectable_q;
   assign reads_done   = (!cursor_valid_q || stop_q || uncorrectable_q) && (tag_free_q == '1);
 
   // granted reads wait here for the request port

@@ -15,6 +15,7 @@ module ppl_gc_reloc
     input gc_slot_t cand_slot,
     input unit_info_t cand_info,
     input logic reads_flying,
+    input logic reads_left,
 
     output logic check_miss_free,
     output gc_slot_t check_miss_slot,
@@ -134,6 +135,7 @@ module ppl_gc_reloc
   logic group_open_q;
   logic [GROUP_W-1:0] group_sent_q;
   logic no_more;
+  logic earlier_out;
   logic last_now;
   logic [COUNT_W-1:0] checks_q;
   logic [COUNT_W-1:0] relocs_q;
@@ -214,8 +216,11 @@ module ppl_gc_reloc
   );
 
   // A unit is held back until the one after it is known, so the unit that closes a group
-  // always carries gcu_last and no admitted group is left open in the stream.
-  assign no_more = (checks_q == '0) && !cand_valid && !reads_flying;
+  // always carries gcu_last and no admitted group is left open in the stream. While pages of the
+  // victim are left, the last live unit also waits for the remaps of the earlier groups, whose
+  // slots let the next read start, so the group is not padded. Those remaps need no admission.
+  assign earlier_out = relocs_q != COUNT_W'(group_sent_q);
+  assign no_more = (checks_q == '0) && !cand_valid && !reads_flying && !(reads_left && earlier_out);
   assign last_now = (group_sent_q == GROUP_LAST) || dump_q ||
       ((live_count == COUNT_W'(1)) && no_more);
 
