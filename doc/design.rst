@@ -1545,7 +1545,8 @@ When the free superblocks fall below ``GC_WATERMARK``, ``ppl_gc`` takes the best
 victim of the last complete sweep. The sweep walks the table in the background
 and compares cost-benefit scores ``age × (1 − u) / 2u`` by cross
 multiplication, with ``u`` the valid count over the superblock's capacity and
-the age measured in records since the superblock closed. Of two equal
+the age measured in records from the superblock's close to the cycle the sweep
+reads its entry. Of two equal
 scores the lower superblock number wins. A superblock with a valid count of
 zero is never a victim, because the release rule frees it, and neither is a
 full superblock (valid count equal to its capacity), because relocating it
