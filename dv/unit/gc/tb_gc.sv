@@ -375,6 +375,7 @@ module tb_gc;
   longint n_dumps;
   longint n_retires;
   longint n_ties;
+  longint n_late_closes;
   longint n_excluded_choices;
   longint n_rechosen;
   longint n_reloc_checks;
@@ -1468,6 +1469,32 @@ module tb_gc;
     fail("pass never ended");
   endtask
 
+  task automatic wait_walk_start();
+    for (int i = 0; i < 20000; i++) begin
+      @(posedge clk);
+      if (sweep_req_valid && sweep_req_ready && sweep_req_sb == '0) return;
+    end
+    fail("no sweep walk started");
+  endtask
+
+  // A closed superblock takes a close sequence after the start of a walk that reads it later,
+  // and the pass starts from that walk's result. Its age is then near zero, never a wrapped one.
+  task automatic close_during_walk(output bit done);
+    int late;
+    done = 1'b0;
+    late = -1;
+    for (int sb = SBS - 1; sb > 4 && late < 0; sb--) begin
+      if (eligible(tbl[sb], geo, in_excl(sb))) late = sb;
+    end
+    if (late < 0) return;
+    wait_walk_start();
+    tbl[late].close_seq = cur_seq[31:0] + 32'd3;
+    cur_seq <= cur_seq + 64'd5;
+    wait_walk_start();
+    done = 1'b1;
+    n_late_closes++;
+  endtask
+
   // one victim pass: the trigger, the choice, traffic during the pass and its end
   task automatic run_pass(input bit settled, input int pass_no, output bit more);
     bit seen;
@@ -1475,7 +1502,13 @@ module tb_gc;
     int saved_gcu;
     more = 1'b1;
     if (settled) begin
+      bit late_close;
+      longint ties;
+      ties = n_ties;
       freeze();
+      late_close = 1'b0;
+      if (mode == MODE_NORMAL && n_ties == ties && chance(30)) close_during_walk(late_close);
+      if (late_close) @(posedge clk);
       check_selection();
       free_count <= (SB_W + 1)'(rnd(0, WATERMARK - 1));
     end
@@ -1684,6 +1717,7 @@ module tb_gc;
     $display("tb_gc: %0d GC units dropped by the write buffer in a dump", n_units_dropped);
     $display("tb_gc: %0d cycles with relocation held by the log writer", n_reloc_held);
     $display("tb_gc: %0d passes whose live units waited together", n_batches);
+    $display("tb_gc: %0d passes chosen from a walk during which a superblock closed", n_late_closes);
     if (n_victim_checks == 0 || n_relocated == 0 || n_host_wins == 0 || n_flushes == 0 || n_reloc_checks == 0) begin
       fail("the run did not reach victim choice, relocation, host wins and flushes");
     end
