@@ -41,6 +41,7 @@ module ppl_gc_sweep
   sweep_state_e state_q;
   sweep_state_e state_d;
   logic [SB_W:0] walk_sb_q;
+  logic [CLOSE_W-1:0] seq_now_q;
   logic [SWEEP_COUNT_W-1:0] inflight_q;
   logic req_valid_q;
   logic [SB_W-1:0] req_sb_q;
@@ -209,11 +210,13 @@ module ppl_gc_sweep
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= SWEEP_STOPPED;
+      seq_now_q <= '0;
       verify_pending_q <= 1'b0;
       verify_sb_q <= '0;
       reduce_lane_q <= '0;
     end else begin
       state_q <= state_d;
+      seq_now_q <= seq_now;
       if (verify_req) begin
         verify_pending_q <= 1'b1;
         verify_sb_q <= verify_sb;
@@ -278,9 +281,9 @@ module ppl_gc_sweep
   always_ff @(posedge clk) begin
     s2_sb_q <= s1_entry_q.sb;
     s2_valid_count_q <= s1_entry_q.valid_count;
-    // Age is taken against the sequence at the read. A superblock that closed after the walk
-    // began would otherwise wrap to the largest age and win the walk.
-    s2_age_q <= seq_now - s1_entry_q.close_seq;
+    // Age is taken against the sequence at the read, registered once for timing. A superblock
+    // that closed after the walk began would otherwise wrap to the largest age and win the walk.
+    s2_age_q <= seq_now_q - s1_entry_q.close_seq;
     s2_good_q <= s1_good;
     s2_slc_q <= s1_entry_q.slc;
   end
