@@ -244,10 +244,12 @@ initial state and with assertions on. Random tests run on fixed seeds.
        quiet for 20,000 cycles and no stripe able to close (``IDLE_TIMEOUT`` 0, fewer than 16 writes on the
        stream), a write granted at once adds nothing, and each of two writes
        and two reads sent alone once ``CEILING`` reads 0 after ``HEADROOM``
-       is written 0 adds exactly one. A WRITE completion and then a release
-       beat are let through exactly at the edge that completes a load of
-       2\ :sup:`32` less 1 into ``CNT_WRITES`` and ``CNT_RELEASES``, which
-       must then read 0. A command that reaches intake within about 15
+       is written 0 adds exactly one. Two WRITE completions and then their
+       release beats are let through one at a time around loads of
+       2\ :sup:`32` less 1 into ``CNT_WRITES`` and ``CNT_RELEASES``. A beat
+       at the edge before the completing edge is overwritten, so the counter
+       reads the loaded value, and a beat at the completing edge is added,
+       so it reads 0. A command that reaches intake within about 15
        cycles of the ``HEADROOM`` write is still granted under the old
        ceiling, and no latency is specified for it
    * - ``top_idle_partial_stripe_gc``

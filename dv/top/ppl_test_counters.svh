@@ -409,13 +409,15 @@ class ppl_test_event_counters_wrap extends ppl_test_event_counters;
     env.reg_write(IDLE_TIMEOUT, cfg.idle_timeout);
   endtask
 
-  // a load at the edge that also takes a completion beat: the beat is held until the access
-  // phase and let through only at the edge that completes the transfer
-  task load_with_beat(bit [11:0] addr, bit [31:0] data, string what);
+  // a load with a completion beat let through at the edge that completes the transfer, or at the
+  // edge before it, which the load must overwrite
+  task load_with_beat(bit [11:0] addr, bit [31:0] data, bit early, string what);
     virtual ppl_apb_if vif = env.apb.vif;
-    int host_before;
-    int release_before;
-    int taken;
+    int beats_a;
+    int beats_b;
+    int beats_c;
+    int kind_a;
+    int kind_c;
     bit ready_b;
     bit ready_c;
     bit slverr;
@@ -425,6 +427,8 @@ class ppl_test_event_counters_wrap extends ppl_test_event_counters;
       @(posedge env.sys.clk);
     end
     ppl_tb_report::check(env.cpl.vif.tvalid === 1'b1, $sformatf("%s: no beat waiting", what));
+
+    // setup, access with its wait state, and the completing edge
     env.apb_take();
     @(posedge env.sys.clk);
     vif.psel <= 1;
@@ -434,15 +438,18 @@ class ppl_test_event_counters_wrap extends ppl_test_event_counters;
     vif.pwdata <= data;
     vif.pstrb <= 4'hf;
     vif.pprot <= 3'b000;
+    @(negedge env.sys.clk);
+    env.cpl.hold = !early;
     @(posedge env.sys.clk);
     vif.penable <= 1;
     @(negedge env.sys.clk);
-    env.cpl.hold = 0;
+    beats_a = env.cpl.host_beats + env.cpl.release_beats;
+    kind_a = addr == CNT_WRITES ? env.cpl.host_beats : env.cpl.release_beats;
+    env.cpl.hold = early;
     @(posedge env.sys.clk);
     ready_b = vif.pready;
     @(negedge env.sys.clk);
-    host_before = env.cpl.host_beats;
-    release_before = env.cpl.release_beats;
+    beats_b = env.cpl.host_beats + env.cpl.release_beats;
     env.cpl.hold = 1;
     @(posedge env.sys.clk);
     ready_c = vif.pready;
@@ -450,32 +457,36 @@ class ppl_test_event_counters_wrap extends ppl_test_event_counters;
     env.apb.drive_idle();
     env.apb_give();
     @(negedge env.sys.clk);
+    beats_c = env.cpl.host_beats + env.cpl.release_beats;
+    kind_c = addr == CNT_WRITES ? env.cpl.host_beats : env.cpl.release_beats;
+
     ppl_tb_report::check(!ready_b && ready_c && !slverr, $sformatf(
                          "%s: PREADY %0d then %0d, PSLVERR %0d on the load", what, ready_b, ready_c,
                          slverr));
-    taken = addr == CNT_WRITES ? env.cpl.host_beats - host_before :
-        env.cpl.release_beats - release_before;
-    ppl_tb_report::check(taken == 1 && env.cpl.host_beats + env.cpl.release_beats ==
-                             host_before + release_before + 1, $sformatf(
-                         "%s: %0d host and %0d release beats at the edge that completed the load",
-                         what, env.cpl.host_beats - host_before,
-                         env.cpl.release_beats - release_before));
+    ppl_tb_report::check(beats_b - beats_a == int'(early) && beats_c - beats_b == int'(!early) &&
+                             kind_c - kind_a == 1, $sformatf(
+                         "%s: %0d beats at the edge before the load's and %0d at its own, %0d of them counted by %h",
+                         what, beats_b - beats_a, beats_c - beats_b, kind_c - kind_a, addr));
     env.reg_read(addr, value);
-    ppl_tb_report::check(value == data + 32'(taken), $sformatf(
-                         "%s: counter reads %h after a load of %h with %0d beat(s) at its edge",
-                         what, value, data, taken));
+    ppl_tb_report::check(value == data + 32'(!early), $sformatf(
+                         "%s: counter reads %h after a load of %h, expected %h", what, value, data,
+                         data + 32'(!early)));
   endtask
 
-  // one write, its completion beat and later its release beat, each at the edge of a load
+  // two writes, their completion beats and then their release beats, one of each kind at the edge
+  // before a load and one at the edge of a load
   task same_edge_loads();
     int stall = env.cpl.stall;
     quiet("before the loads at a beat");
     env.cpl.stall = 0;
     env.cpl.hold = 1;
     env.cycles(4);
+    write(fresh_lpa++, 1);
     write(fresh_lpa++, 2);
-    load_with_beat(CNT_WRITES, SAME_EDGE_LOAD, "WRITE completion at the load of CNT_WRITES");
-    load_with_beat(CNT_RELEASES, SAME_EDGE_LOAD, "release beat at the load of CNT_RELEASES");
+    load_with_beat(CNT_WRITES, SAME_EDGE_LOAD, 1, "WRITE completion at the edge before a load of CNT_WRITES");
+    load_with_beat(CNT_WRITES, SAME_EDGE_LOAD, 0, "WRITE completion at the load of CNT_WRITES");
+    load_with_beat(CNT_RELEASES, SAME_EDGE_LOAD, 1, "release beat at the edge before a load of CNT_RELEASES");
+    load_with_beat(CNT_RELEASES, SAME_EDGE_LOAD, 0, "release beat at the load of CNT_RELEASES");
     env.cpl.hold = 0;
     env.cpl.stall = stall;
     env.drain();
