@@ -855,7 +855,7 @@ endclass
 // writes must complete once pages free, and a cut during a second hold must find room for the
 // dump's pages, its commit page last
 class ppl_test_log_space_single_records extends ppl_test_cut;
-  // R + 2D + T + 1 of the test configuration (design, section Log space)
+  // R + 2D + T + 1, the reserve that stops after MOUNTED need in the test configuration
   localparam int RESERVE = 34;
   localparam int HELD_WRITES = 16;
   localparam longint HOLD_LIMIT = 1_500_000;
