@@ -1071,7 +1071,9 @@ the pages that records still to come can fill. The last term is a constant of
 the configuration: one record for every slot, every map operation in flight,
 every GC slot and the records of a trim chunk, two block events per die, all
 packed at the capacity of a segment page, plus one page they may start part
-full. It is 3 pages in the test configuration and 5 in production.
+full. It is 3 pages in the test configuration and 5 in production. The
+records of an unnumbered open page start that part-full page, so while the
+open page holds records the count is one page above what a dump can write.
 
 The page timer can close a page after a single record, which would make every
 record still to come a page of its own. The timer therefore closes no page
@@ -1095,6 +1097,10 @@ the one page of lag added, the limits are these:
    * - Snapshot hold
      - The free pages are fewer than the dump's pages plus 2. No snapshot
        and no round summary starts
+
+A round summary or snapshot starts only once the page number taken by the one
+before it has reached the count, three cycles later, so two of them never
+start on the same margin.
 
 While ``hold_log`` is high, snapshots are due back to back whether records
 arrive or not, so the checkpoint round goes on and the replay start moves.
@@ -1262,7 +1268,8 @@ a register that events add to and subtract from. It keeps the counts ``B_s``
 and ``R`` with their remainders modulo 16 and 4,092, so the ceiling terms
 change only when a remainder wraps, and the count ``C`` of closed stripes.
 The internal sum is wide enough never to overflow, and ``DEBT`` shows it
-saturated to 48 bits. Cost registers are
+saturated to 48 bits, after one pipeline stage for the sum and one for the
+saturation. Cost registers are
 locked while mounted, so every cost leaves the debt exactly as it entered.
 
 .. list-table::
@@ -1577,10 +1584,20 @@ admitted. Each unit with ``spare_valid`` becomes ``MOP_GC_CHECK`` with its PPA.
 A unit whose entry still holds that PPA goes to the GC stream. Each group of
 up to 16 such units is admitted as a GC program before it enters the stream.
 Live units that wait together leave in full groups. A group closes short
-only when its last unit is the only live unit and no read or check of the
-pass is in flight, or in a dump.
+only when its last unit is the only live unit, no read or check of the pass
+is in flight, and either no page of the victim is left to read or every
+earlier group of the pass has been remapped, or in a dump. Waiting for those
+remaps frees the GC slots that the next read needs, so the group fills
+instead of being padded, and the wait never depends on an admission.
 When the program succeeds, each unit becomes ``MOP_REMAP`` from the old PPA to
 the new one, so a host write or trim in between wins.
+
+A page read reserves 16 GC slots, and a live unit keeps its slot until its
+program has succeeded and its remap has issued, because a failed program
+places the unit again from that slot. At most ``gc_slots / 16`` pages are
+therefore read or programmed by GC at once (two in the test configurations,
+16 in production), and this bounds the relocation rate well below what the
+dies could program.
 
 A unit whose entry holds a tag is not copied, because its slot will commit
 over it. Its superblock keeps the unit in its valid count until that commit,

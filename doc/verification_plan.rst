@@ -92,13 +92,25 @@ third of its TLC pages as in production, so the dump superblock holds 256
 units and the configuration has 64 slots, which keeps it above the slots
 plus one stripe per die. With 89 segments a checkpoint round takes about 90
 log pages, and 16 log superblocks (256 positions) hold two rounds, the dump's
-pages and ``LOG_RESERVE``. The short steady-state run of ``make test`` runs
-on ``PPL_CFG_STEADY_SHORT``, the test configuration with 6 TLC and 2 SLC pages
-per block, 64 slots and 8 log superblocks. Its superblocks of 768 units close
-within a few thousand writes, so GC goes through several victims within
-6,000 writes, where the 2,048-unit superblocks of four host streams would
-need some 8,000 writes before the first one closes. The 8 MiB dump test runs on
-``PPL_CFG_DUMP8M``. All three are in ``ppl_pkg``, and ``dv/top/configs`` names the
+pages and ``LOG_RESERVE``. ``STEADY_FULL=1 make steady`` runs on it.
+
+``make steady`` runs on ``PPL_CFG_STEADY_MID``, which is small enough for
+three writes of the logical space in a couple of hours: 256 superblocks of
+768 units, of which 246 hold data, and 176,568 LPAs, which is again 7.0%
+overprovisioning, with 16 spare superblocks and 8 log superblocks. It has the
+production count of 256 GC slots, because relocation through 32 slots is
+several times slower and would hold the host writes back for most of the run.
+
+The short steady-state runs of ``make test`` run on
+``PPL_CFG_STEADY_SHORT``, the test configuration with 6 TLC and 2 SLC pages
+per block, 64 slots and 8 log superblocks. They are not at 7%
+overprovisioning. Its 22 data superblocks hold 16,896 units for 12,288 LPAs
+(37.5%), and the runs write 3,072 of them. At 7% this geometry would have 1.4
+spare superblocks, less than ``HOST_RESERVE``, and no geometry with room for
+the reserves can be written three times within the time of a CI run. The
+short runs check the map and the block states with GC running from the first
+closed superblock, over three writes of the LPAs they use. The 8 MiB dump test runs on
+``PPL_CFG_DUMP8M``. All of these are in ``ppl_pkg``, and ``dv/top/configs`` names the
 tests that are built with a configuration other than ``PPL_CFG_TEST``.
 
 Unit tests
@@ -400,11 +412,14 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - Shutdown, reset, mount with valid counts from the summary
    * - ``top_powercut``
      - Chain of seeded cuts under mixed random writes, reads, trims and GC
-       on every stream, one simulator run per cut. Each mount is checked
+       on two to four streams, one simulator run per cut. Each mount is checked
        against the log replayed by the model, ``FREE_SB``, ``MOUNT_NO``,
        ``RCV_STATUS``, ``RCV_RECORDS`` and ``RCV_PAGES``, and every LPA is
-       read back. 15% of the runs end with
-       a shutdown, whose mount must take its counts from the summary
+       read back. 15% of the runs end with a shutdown, whose mount must take
+       its counts from the summary. A run cuts only once a drawn number of
+       writes (32 to 480) has been acknowledged, and most runs set a snapshot
+       interval of 4 to 24 records so that checkpoint rounds complete within
+       a run
    * - ``top_mount_cuts``
      - A second cut at each step of the mount (anchor search, map fill, log
        page reads, replay, count rebuild, dump reservation), chosen from
@@ -465,22 +480,30 @@ initial state and with assertions on. Random tests run on fixed seeds.
        that replay meets the same LPA every few deltas
    * - ``top_steady_state_op7``
      - On ``PPL_CFG_STEADY``: seeded random writes and reads, with trims in
-       the second half. At each checkpoint traffic and GC stop and the log
+       the second half. The first pass writes every LPA once in a random
+       order, so that the uniform writes after it meet the overprovisioning
+       of the geometry rather than LPAs never written. At each checkpoint traffic and GC stop and the log
        is flushed, and the model's parser replays the log from the newest
        anchor: its map must equal the DUT's map at every LPA, its valid
        counts the scan's, and its erase counts the flash model's. After a
        final shutdown the dump's summary must match the replay in valid
        count and state. ``HOLD_LOG`` must never be seen. Reports write
        amplification, host writes per cycle and log records per cycle.
-       Staging occupancy is not visible at the ports or registers. ``make
-       steady`` writes the whole logical space three times at the reset
-       watermark. ``make test`` runs the same test as
-       ``top_steady_state_short`` on ``PPL_CFG_STEADY_SHORT``: 6,000 writes
-       over 3,072 LPAs, programs of 300 and erases of 1,200 cycles, and
-       ``GC_WATERMARK`` above the pool, so that GC runs without pause from the
-       first closed superblock, with the same checkpoints. Both runs must see
-       ``CNT_WRITES`` equal to the writes sent, and the short run at least 4
-       GC victims
+       Staging occupancy is not visible at the ports or registers, so
+       ``STATUS`` is sampled every 100 cycles. ``make steady`` writes the
+       whole logical space three times at the reset watermark, as
+       ``top_steady_state_mid`` on ``PPL_CFG_STEADY_MID``, or as this test
+       with ``STEADY_FULL=1``. ``make test`` runs the same test as
+       ``top_steady_state_short`` on ``PPL_CFG_STEADY_SHORT``: 10,000 writes
+       over 3,072 LPAs (3.26 passes), programs of 300 and erases of 1,200
+       cycles, and ``GC_WATERMARK`` above the pool, so that GC runs without
+       pause from the first closed superblock, with the same checkpoints.
+       ``top_steady_state_short_trim`` is the same run with trims from the
+       start. The runs of both targets must see ``CNT_WRITES`` equal to the writes sent and
+       at least three writes of the LPAs it uses, and the short runs at least
+       4 GC victims. At each checkpoint the victims since the last one and
+       their mean relocations are reported beside the fewest and mean valid
+       units of the data superblocks
    * - ``top_reset_mid_traffic``
      - Reset at random points of traffic, GC and the dump, with the
        sequencers and DRAM reset with it, then mount. Every LPA returns an
@@ -642,12 +665,13 @@ Targets
        and with no LPA repeated within 256 deltas (88,228 deltas in about
        91,750 cycles, ``rcv_mount``, whose map model retires a replay when
        its write is taken, as ``ppl_map`` does). At the top level, with 20%
-       DRAM backpressure, 0.489 in the replay step and 0.375 from the
+       DRAM backpressure, 0.542 in the replay step and 0.407 from the
        ``CTRL.MOUNT`` write to ``MOUNTED`` over 23,841 deltas of 512 LPAs in
        8 log pages of up to 3,836 records, 6 with a segment
-       (``top_replay_rate_segments``), and 0.467 and 0.340 over 18,386
+       (``top_replay_rate_segments``), and 0.506 and 0.361 over 18,386
        deltas in 6 log pages, 4 with a segment, with a quarter of the writes
-       on 8 hot LPAs (``top_replay_rate_dense``). Below the target
+       on 8 hot LPAs (``top_replay_rate_dense``), each on seed 1 with
+       ``make test T=chain/NAME``. Both meet the target in the replay step
    * - Energy estimate
      - Within 0.25% of the double model and never above it, every code
      - ``nrg``, ``top_energy_estimate``
