@@ -207,6 +207,9 @@ of zero does nothing.
      - ``MOUNTED`` is 1, ``DUMP_ACTIVE``, ``DUMP_DONE``, ``HT_BUSY`` and
        ``FATAL`` are 0, and ``HT_THRESH_HIGH`` is above ``HT_THRESH_LOW``
 
+``STATUS`` bits 9 to 11 follow their comparisons from reset, which the reset
+values of the registers compared make true.
+
 ``IRQ_STATUS`` bits are set by events and cleared by writing 1. An event in
 the same cycle as the clearing write leaves the bit set.
 
@@ -229,7 +232,7 @@ the same cycle as the clearing write leaves the bit set.
    * - 0x044
      - ``STATUS``
      - RO
-     - 0x00000000
+     - 0x00000E00
      -
      - Block state
    * - 0x048

@@ -519,7 +519,13 @@ initial state and with assertions on. Random tests run on fixed seeds.
        64-bit latching. ``ADC_CODE`` with forced samples in windows of four:
        a lower sample sets ``LAST`` and ``CODE`` at once, a higher one sets
        only ``LAST``, and nine samples later, when no complete or current
-       window holds the lower sample, ``CODE`` reads the higher value
+       window holds the lower sample, ``CODE`` reads the higher value.
+       ``STATUS`` reads 0x00000E00 in the first read after reset, and
+       ``ENERGY_LOW``, ``HOLD_BLK`` and ``HOLD_LOG`` follow their comparisons
+       of the registers read around ``STATUS`` after reset, with the
+       estimate forced and after the format. ``HOLD_LOG`` is checked only
+       where ``LOG_FREE`` is at or below ``LOG_RESERVE`` or below 8, or at
+       25 or more, because the dump's part of the hold is not visible
 
 Cover points
 ------------

@@ -119,6 +119,50 @@ class ppl_test_registers extends ppl_test;
     env.cycles(4);
   endtask
 
+  // ENERGY_LOW, HOLD_BLK and HOLD_LOG against their comparisons, from the registers read before
+  // and after STATUS with no change between; the dump's part of the log hold is known only to
+  // hold below 8 free pages and never at 25 or more
+  task check_conditions(string when);
+    bit [31:0] earlier[4];
+    bit [31:0] later[4];
+    bit [11:0] compared[4] = '{FREE_SB, HOST_RESERVE, LOG_FREE, LOG_RESERVE};
+    longint unsigned estimate[2];
+    longint unsigned debt[2];
+    bit [31:0] status;
+    for (int attempt = 0; attempt < 20; attempt++) begin
+      foreach (compared[i]) begin
+        env.reg_read(compared[i], earlier[i]);
+      end
+      env.reg_read64(ESTIMATE_LO, estimate[0]);
+      env.reg_read64(DEBT_LO, debt[0]);
+      env.reg_read(STATUS, status);
+      env.reg_read64(DEBT_LO, debt[1]);
+      env.reg_read64(ESTIMATE_LO, estimate[1]);
+      foreach (compared[i]) begin
+        env.reg_read(compared[i], later[i]);
+      end
+      if (earlier == later && estimate[0] == estimate[1] && debt[0] == debt[1]) begin
+        ppl_tb_report::check(status[9] == (estimate[0] < debt[0]), $sformatf(
+                             "%s: STATUS %h with ESTIMATE %0d and DEBT %0d", when, status,
+                             estimate[0], debt[0]));
+        ppl_tb_report::check(status[10] == (earlier[0] <= earlier[1]), $sformatf(
+                             "%s: STATUS %h with FREE_SB %0d and HOST_RESERVE %0d", when, status,
+                             earlier[0], earlier[1]));
+        if (earlier[2] <= earlier[3] || earlier[2] < 8) begin
+          ppl_tb_report::check(status[11], $sformatf(
+                               "%s: STATUS %h with LOG_FREE %0d and LOG_RESERVE %0d", when, status,
+                               earlier[2], earlier[3]));
+        end else if (earlier[2] >= 25) begin
+          ppl_tb_report::check(!status[11], $sformatf(
+                               "%s: STATUS %h with LOG_FREE %0d and LOG_RESERVE %0d", when, status,
+                               earlier[2], earlier[3]));
+        end
+        return;
+      end
+    end
+    ppl_tb_report::error($sformatf("%s: the registers behind STATUS never held still", when));
+  endtask
+
   task expect_refused(bit write, bit [11:0] addr, bit [31:0] data, bit [3:0] strb, string what);
     bit [31:0] value;
     bit slverr;
@@ -148,14 +192,14 @@ class ppl_test_registers extends ppl_test;
 
     build_table();
     env.cycles(4);
+    expect_read(STATUS, 32'h0000_0e00, 32'h1fff, "STATUS in the first read after reset");
 
     // reset values, previous anything is written
     foreach (regs[i]) begin
       expect_read(regs[i].offset, regs[i].kind == WO ? 0 : regs[i].reset, '1, "reset value");
     end
-    // bits 9 to 11 are left out: by their definitions the reset values of FREE_SB, LOG_FREE and
-    // the costs would set them, while the table gives STATUS a reset value of zero
     expect_read(STATUS, 0, 32'h11ff, "STATUS after reset");
+    check_conditions("after reset");
     expect_read(IRQ_STATUS, 0, 32'h5f, "IRQ_STATUS after reset");
 
     // writable fields and read-only registers
@@ -200,6 +244,7 @@ class ppl_test_registers extends ppl_test;
         "ESTIMATE read as %h, exact floor %h", estimate, ppl_energy_units(cap_q32, lsb_q32, 0, 4000)
         ));
     expect_read(ADC_CODE, {4'h0, 12'd4000, 4'h0, 12'd4000}, '1, "ADC_CODE with every sample at 4000");
+    check_conditions("with the estimate at code 4000");
 
     // LAST follows each sample, CODE the minimum of the last complete window and the current one
     env.reg_write(ADC_WINDOW, 4);
@@ -237,5 +282,6 @@ class ppl_test_registers extends ppl_test;
     env.reg_read(STATUS, status);
     ppl_tb_report::check((status & STATUS_MOUNTED_MASK) != 0, "not mounted after format");
     env.drain();
+    check_conditions("after format");
   endtask
 endclass
