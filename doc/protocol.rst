@@ -371,7 +371,10 @@ to its reserve. The cut comes in that hold, once the free pages are within a
 few of the snapshot hold, so the dump must program and commit those writes
 (``DUMP_UNITS`` counts them exactly) and still end with its commit page as
 the newest page of that mount. The next mount must read every acknowledged
-LPA back.
+LPA back. With the current log writer that mount does not complete. The
+newest anchor still starts replay before the second hold, so the mount finds
+about 7 free pages, fewer than its round needs, and stays in ``MOUNTING``
+with ``HOLD_LOG`` set. The chain is listed as a known failure.
 
 Pipeline counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~
