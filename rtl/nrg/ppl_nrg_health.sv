@@ -92,15 +92,18 @@ module ppl_nrg_health
   assign sample_high = adc_valid && adc_code <= thresh_high;
   assign sample_low = adc_valid && adc_code <= thresh_low;
 
-  // The margin compare is registered, since its add and compare leave no time for the abort
-  // fan-out. The abort then follows a fall below the margin one cycle later.
+  // The margin sum and its compare take a register stage each, so the abort follows a fall below
+  // the margin two cycles later.
+  logic [ENERGY_W:0] margin_debt_q;
   logic margin_low_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      margin_low_q <= 1'b0;
+      margin_debt_q <= '0;
+      margin_low_q  <= 1'b0;
     end else begin
-      margin_low_q <= (ENERGY_W + 1)'(estimate) < margin_debt;
+      margin_debt_q <= margin_debt;
+      margin_low_q  <= (ENERGY_W + 1)'(estimate) < margin_debt_q;
     end
   end
 
@@ -250,13 +253,16 @@ module ppl_nrg_health
 
   // capacitance by shift and add, an overflow check and a restoring division
   logic [DENOMINATOR_W:0] remainder_shifted;
+  logic [DENOMINATOR_W+1:0] remainder_difference;
   logic remainder_fits;
   logic [NUMERATOR_W-1:0] divisor_scaled;
   logic calc_start;
 
   assign calc_start = phase_q != HT_DIVIDE && phase_next == HT_DIVIDE;
   assign remainder_shifted = {remainder_q, dividend_low_q[TIME_W-1]};
-  assign remainder_fits = remainder_shifted >= (DENOMINATOR_W + 1)'(divisor_q);
+  // one subtraction gives both the new remainder and, by its borrow, the quotient bit
+  assign remainder_difference = (DENOMINATOR_W + 2)'(remainder_shifted) - (DENOMINATOR_W + 2)'(divisor_q);
+  assign remainder_fits = !remainder_difference[DENOMINATOR_W+1];
   assign divisor_scaled = NUMERATOR_W'({divisor_q, {(FRACTION_SHIFT) {1'b0}}});
   assign calc_finish = phase_q == HT_DIVIDE && ((calc_q == CALC_DIVIDE && calc_count_q == COUNT_W'(QUOTIENT_W - 1))
       || (calc_q == CALC_CHECK && (divisor_q == '0 || product_q >= divisor_scaled)));
@@ -312,7 +318,7 @@ module ppl_nrg_health
           calc_q <= CALC_DIVIDE;
         end
         default: begin
-          remainder_q <= remainder_fits ? DENOMINATOR_W'(remainder_shifted - (DENOMINATOR_W + 1)'(divisor_q))
+          remainder_q <= remainder_fits ? DENOMINATOR_W'(remainder_difference)
               : DENOMINATOR_W'(remainder_shifted);
           dividend_low_q <= dividend_low_q << 1;
           quotient_q <= {quotient_q[QUOTIENT_W-3:0], remainder_fits};
