@@ -1000,9 +1000,7 @@ module ppl_top
       .nrg_issue_class(nrg_issue_class),
       .nrg_done_valid(nrg_done_valid),
       .nrg_done_class(nrg_done_class),
-      .data_busy(data_busy),
-      .seq_class_count(),
-      .seq_op_count()
+      .data_busy(data_busy)
   );
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_cost_lane
@@ -1107,8 +1105,6 @@ module ppl_top
       .nrg_rec_valid(nrg_rec_valid),
       .nrg_page_valid(nrg_page_valid),
       .nrg_page_records(nrg_page_records),
-      .staged_records(),
-      .pages_in_flight(),
       .evt_page_ok(evt_page_ok),
       .evt_rewrite(evt_rewrite),
       .evt_snapshot(evt_snapshot)

@@ -26,6 +26,7 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_gc_program_fail gc_program_fail;
   ppl_test_gc_host_reserve gc_host_reserve;
   ppl_test_event_counters event_counters;
+  ppl_test_event_counters_wrap event_counters_wrap;
   ppl_test_health_test_aged health_test_aged;
   ppl_test_admission_saturate_gc admission_saturate_gc;
   ppl_test_dump_energy_8mib dump_energy_8mib;
@@ -64,6 +65,7 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_anchor_rollover_cut anchor_rollover_cut;
   ppl_test_two_cuts_summary_skipped two_cuts_summary_skipped;
   ppl_test_remount_unclean_reset remount_unclean_reset;
+  ppl_test_log_space_single_records log_space_single_records;
 
   case (name)
     "top_smoke": begin
@@ -174,6 +176,10 @@ function automatic ppl_test create_test(string name, ppl_env env);
       event_counters = new(env);
       return event_counters;
     end
+    "top_event_counters_wrap": begin
+      event_counters_wrap = new(env);
+      return event_counters_wrap;
+    end
     "top_health_test_aged": begin
       health_test_aged = new(env);
       return health_test_aged;
@@ -254,7 +260,7 @@ function automatic ppl_test create_test(string name, ppl_env env);
       trim_buffered_cut = new(env);
       return trim_buffered_cut;
     end
-    "top_steady_state_op7", "top_steady_state_short": begin
+    "top_steady_state_op7", "top_steady_state_mid", "top_steady_state_short", "top_steady_state_short_trim": begin
       steady_state_op7 = new(env);
       return steady_state_op7;
     end
@@ -305,6 +311,10 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_remount_unclean_reset": begin
       remount_unclean_reset = new(env);
       return remount_unclean_reset;
+    end
+    "top_log_space_single_records": begin
+      log_space_single_records = new(env);
+      return log_space_single_records;
     end
     "top_discarded_page_later_mount": begin
       discarded_page_later_mount = new(env);
