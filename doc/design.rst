@@ -1177,14 +1177,19 @@ marks its die bad in superblock 0, and the anchor is written again on the
 next pair whose dies are both good, which is erased first. When no such pair
 is left, the block becomes fatal.
 Each anchor also carries the bad-die masks of the log superblocks, each as it
-was when the writer last entered that superblock after its erase. A die that
-goes bad inside a pass of the log reaches the anchor only with the next erase
-of its superblock, so recovery still reads the pages written on it before it
-failed. In the rows after, recovery counts one position more than the writer
-used, which the window absorbs. A new anchor is written when the writer enters a
-superblock whose mask has changed. No anchor is started while a dump runs, so
-a superblock that a dump enters keeps the walk mask of the pass before until
-the writer enters it again after its next erase (section Mount, step 6).
+was when the last erase of that superblock completed, or when the writer
+entered it after that erase. A die that goes bad inside a pass of the log
+reaches the anchor only with the next erase of its superblock, so recovery
+still reads the pages written on it before it failed. In the rows after,
+recovery counts one position more than the writer used, which the window
+absorbs. A new anchor is written when the mask of a superblock changes at its
+erase or at the writer's entry. No anchor is started while a dump runs, but
+the mask of a superblock that a dump enters was taken at its erase, so the
+newest anchor already carries it. The newest anchor holds an older mask only
+when a die went bad in that superblock between its erase and the dump's entry,
+or when the dump started before the anchor that followed the erase was durable.
+Recovery then reads positions that hold no page of this pass (section Mount,
+step 6).
 
 A second set of masks in the anchor names every die the writer knows to be
 bad, which is what the writer skips. It grows with failed log pages, block
@@ -1489,9 +1494,10 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
    the anchor's walk or known-bad masks, a replayed record or a summary marks
    bad in that log superblock. Such a die is not erased with its superblock,
    so it can still hold pages of an earlier pass above the log end. The walk
-   masks do not always name it, because no anchor is started during a dump,
-   and a dump that enters a superblock leaves the newest anchor with the walk
-   mask of the pass before.
+   masks do not always name it, because a die can go bad after its
+   superblock's mask was taken, and a dump that starts before the anchor of a
+   new mask is durable leaves the newest anchor with the mask of the pass
+   before (section Anchors).
    Only superblocks in which a page numbered from the replay start on was
    found count, because a superblock ahead of the writer can still hold pages
    of the pass before the replay start until it is erased, and the writer

@@ -1192,10 +1192,10 @@ The page is written in SLC mode to superblock 0, at the same page of two dies
 
 Recovery takes the log position order from the walk masks (section Log
 positions). The walk mask of a log superblock names the dies that were bad
-when the writer last entered it after its erase. A die marked bad while the
-writer is inside that superblock enters its walk mask only when the
-superblock is erased again, since the pages already written on that die in
-earlier rows still belong to the log.
+when its last erase completed, or when the writer entered it after that
+erase. A die marked bad while the writer is inside that superblock enters its
+walk mask only when the superblock is erased again, since the pages already
+written on that die in earlier rows still belong to the log.
 
 The known-bad masks name every die the log writer knew to be bad when it
 wrote the anchor, including dies that failed a log page in the current pass.

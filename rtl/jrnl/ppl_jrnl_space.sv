@@ -206,10 +206,14 @@ module ppl_jrnl_space
   // Dies bad when the writer entered each superblock, which anchors carry. Recovery walks the
   // positions with these, so a die that goes bad later in a pass must not hide the pages written on
   // it before. The positions skipped after it are left empty.
+  // The mask is also taken when the erase of a superblock completes, and a changed one starts an
+  // anchor then, because a dump that enters the superblock later starts none.
   die_mask_t [LOG_SBS-1:0] lap_q;
   die_mask_t entry_bad;
+  die_mask_t erased_bad;
 
-  assign entry_bad = bad_q[pos_q.index[INDEX_W-1:0]] | bad_set[pos_q.index[INDEX_W-1:0]];
+  assign entry_bad  = bad_q[pos_q.index[INDEX_W-1:0]] | bad_set[pos_q.index[INDEX_W-1:0]];
+  assign erased_bad = bad_q[erasing_index_q] | bad_set[erasing_index_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,10 +223,13 @@ module ppl_jrnl_space
       lap_q <= start_lap_bad;
       lap_changed <= 1'b0;
     end else begin
-      lap_changed <= 1'b0;
+      lap_changed <= (erase_done && (erased_bad != lap_q[erasing_index_q])) ||
+          (enter && (entry_bad != lap_q[pos_q.index[INDEX_W-1:0]]));
+      if (erase_done) begin
+        lap_q[erasing_index_q] <= erased_bad;
+      end
       if (enter) begin
         lap_q[pos_q.index[INDEX_W-1:0]] <= entry_bad;
-        lap_changed <= entry_bad != lap_q[pos_q.index[INDEX_W-1:0]];
       end
     end
   end

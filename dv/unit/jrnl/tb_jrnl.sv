@@ -272,6 +272,10 @@ module tb_jrnl;
   mask_t log_bad[LOG_SBS];
   int unsigned log_bad_cycle[LOG_SBS][MAX_DIES];
   int unsigned last_bad_cycle = 0;
+  // bad dies of each log superblock when its last erase completed, and the first anchor captured after it
+  mask_t erased_masks[LOG_SBS];
+  logic [63:0] erased_floor[LOG_SBS];
+  bit erased_valid[LOG_SBS];
   mask_t bad0;
 
   function automatic int flash_key(int sb, int page, int die);
@@ -867,6 +871,12 @@ module tb_jrnl;
                                stream: '0, slc: 1'b0, count: '0});
           end
         end
+        if (op.sb >= LOG_FIRST && op.sb < LOG_FIRST + LOG_SBS) begin
+          // an anchor already captured may still be programmed with the next number
+          erased_masks[op.sb-LOG_FIRST] = log_bad[op.sb-LOG_FIRST];
+          erased_floor[op.sb-LOG_FIRST] = anchor_max_no + 2;
+          erased_valid[op.sb-LOG_FIRST] = 1;
+        end
         log_erase_done   <= 1'b1;
         log_erase_failed <= op.failed;
       end
@@ -1218,6 +1228,12 @@ module tb_jrnl;
       if ((masks[s] & ~known[s]) != 0)
         fail($sformatf("anchor walks without a die it knows bad in log superblock %0d", s));
       anchor_last_known[s] = known[s];
+      if (erased_valid[s] && body.anchor_no >= erased_floor[s] && (erased_masks[s] & ~masks[s]) != 0)
+        fail($sformatf(
+             "anchor %0d walks log superblock %0d without the dies bad at its erase",
+             body.anchor_no,
+             s
+             ));
     end
     // recovery walks positions with these masks, so a masked die must hold no page of the log after the start
     for (int s = 0; s < LOG_SBS; s++) begin
@@ -1743,6 +1759,7 @@ module tb_jrnl;
     for (int s = 0; s < LOG_SBS; s++) begin
       resume_log_bad[s] <= log_bad[s];
       resume_lap_bad[s] <= format ? log_bad[s] : anchor_durable_masks[s];
+      erased_valid[s] = 0;
     end
     if (format) begin
       pos_t first;
