@@ -1062,7 +1062,8 @@ ring from the newest durable anchor's replay start to the writer that has been
 erased. A superblock
 still waiting for its erase is not counted, because a dump erases nothing.
 The count is summed over the log superblocks one per cycle, so it lags the
-write position by up to one page.
+write position by up to one page, and a die marked bad reaches it only after
+the next pass of the sum.
 
 The writer also keeps the number of pages that a dump could still need. These
 are the pages that have a page number but no position yet, the rewrites
