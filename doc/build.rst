@@ -257,47 +257,47 @@ shrink little.
      - Cells as laid out
      - Laid out at
    * - ``ppl_blk``
-     - 48,362
+     - 48,297
      - 33,927
      - layout size
    * - ``ppl_cmd``
-     - 47,262
-     - 37,564
+     - 47,672
+     - 37,510
      - layout size
    * - ``ppl_csr``
-     - 6,545
+     - 8,020
      - 5,960
      - production
    * - ``ppl_dump``
-     - 518
+     - 505
      - 461
      - production
    * - ``ppl_fop``
-     - 138,237
+     - 134,583
      - 46,988
      - layout size
    * - ``ppl_gc``
-     - 49,236
+     - 49,016
      - 46,602
      - production
    * - ``ppl_jrnl``
-     - 92,433
+     - 93,259
      - 81,032
      - layout size
    * - ``ppl_map``
-     - 29,661
+     - 29,778
      - 29,320
      - production
    * - ``ppl_nrg``
-     - 27,355
+     - 27,545
      - 26,720
      - production
    * - ``ppl_rcv``
-     - 105,513
-     - 84,131
+     - 117,065
+     - 95,786
      - layout size
    * - ``ppl_wbuf``
-     - 36,996
+     - 37,115
      - 35,264
      - production
 
