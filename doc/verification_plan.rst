@@ -1122,10 +1122,18 @@ and instances, such as ``ppl_fop_chan``, is therefore absent from the
 figures, and the many assignments of ``ppl_top`` and of the other units are
 not measured by this target.
 
-The full target has not been run to the end. Its Verilator builds took from 8
-to over 40 minutes each for the unit tests on the shared machine under load, and
-each of the two top-level builds (the test configuration and
-``PPL_CFG_DUMP8M``) compiles 355 C++ files, which did not finish there. The
+The full target has not been run to the end. Its last attempt, on the whole
+list of 195 runs at two jobs and low priority on the shared machine at a load
+average near 40, built every test folder with coverage: the unit tests in 44 to
+940 s each and the three top-level configurations (the test configuration,
+``PPL_CFG_DUMP8M`` and ``PPL_CFG_STEADY_SHORT``) in 1,328 to 1,614 s each,
+about 3,500 s of processor time for the 21 builds together. It was stopped
+after 2 hours, when 10 top-level runs (five tests on both seeds) had passed,
+each in 296 to 620 s and up to 155 s of processor time, and before any unit
+test had run. Those 10 runs cover 6,904 of 7,423 lines (93.0%) and 2,096 of
+2,332 branches (89.9%) of the RTL, ``ppl_top`` included, and 7 of the 40 cover
+points. The first seed of each of the five tests alone covers 6,893 lines,
+2,088 branches and the same 7 cover points. The
 unit tests alone were run with ``make coverage_report SIM=verilator_cov
 T="blk csr dump fop gc jrnl map nrg prim_axi_arb prim_crc32c prim_fifo
 prim_ram prim_ram_macros prim_rr_arb prim_sync rcv rcv_mount wbuf"``, which
@@ -1203,7 +1211,7 @@ tests and 20 power-cut chains run in ``make test``. The known failures list
 each test, proof or mutant that does not pass, with the reason seen. All 30
 mutants have been drawn and run, with the results given under Mutants. Three
 of the four proofs pass and the block manager's does not, as given under
-Formal proofs. Coverage has been measured on the unit tests only, and the
+Formal proofs. Coverage has been measured on the unit tests and five top-level tests only, and the
 full steady-state run and ``make powercut`` have been run in part, as the
 README's results give.
 
