@@ -257,6 +257,10 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
     return 0;
   endfunction
 
+  // valid counts of the closed data superblocks at the last checkpoint, -1 for the others
+  int checkpoint_valid[];
+  int checkpoints_seen;
+
   task victim_figures(string when);
     bit [31:0] relocations;
     int holding = 0;
@@ -264,11 +268,15 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
     longint total = 0;
     int victims = tally.victims.size() - victims_seen;
     env.reg_read(CNT_GC_RELOCATIONS, relocations);
+    checkpoint_valid = new[cfg.geometry.superblocks];
+    checkpoints_seen++;
     for (int sb = 0; sb < int'(cfg.geometry.superblocks); sb++) begin
       int valid = int'(ppl_log_valid_count(sb));
+      checkpoint_valid[sb] = -1;
       if (!data_superblock(sb) || valid == 0 || !written_out(sb)) begin
         continue;
       end
+      checkpoint_valid[sb] = valid;
       holding++;
       total += valid;
       if (lowest < 0 || valid < lowest) begin
@@ -385,6 +393,48 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
       ppl_tb_report::check(summary_wrong == 0, $sformatf(
                            "%s: %0d summary entries differ from the replay", when, summary_wrong));
     end
+  endtask
+
+  // the first victim after a checkpoint against the valid counts the checkpoint saw; under
+  // uniform writes the emptiest superblocks are also the oldest, so cost-benefit should pick
+  // one of the few with the fewest valid units
+  task first_victim(string when);
+    int earlier = tally.victims.size();
+    int seen = checkpoints_seen;
+    int sb;
+    int fewer = 0;
+    int closed = 0;
+    int lowest = -1;
+    while (tally.victims.size() <= earlier && watching && !pausing) begin
+      env.cycles(100);
+    end
+    if (tally.victims.size() <= earlier || checkpoints_seen != seen) begin
+      return;
+    end
+    sb = tally.victims[earlier];
+    foreach (checkpoint_valid[i]) begin
+      if (checkpoint_valid[i] < 0) begin
+        continue;
+      end
+      closed++;
+      if (lowest < 0 || checkpoint_valid[i] < lowest) begin
+        lowest = checkpoint_valid[i];
+      end
+    end
+    if (sb < checkpoint_valid.size() && checkpoint_valid[sb] >= 0) begin
+      foreach (checkpoint_valid[i]) begin
+        fewer += int'(checkpoint_valid[i] >= 0 && checkpoint_valid[i] < checkpoint_valid[sb]);
+      end
+    end
+    ppl_tb_report::info($sformatf(
+                        "first GC victim after checkpoint %s: superblock %0d with %0d valid units at the checkpoint, %0d of %0d closed superblocks held fewer, fewest %0d",
+                        when,
+                        sb,
+                        sb < checkpoint_valid.size() ? checkpoint_valid[sb] : -1,
+                        fewer,
+                        closed,
+                        lowest
+                        ));
   endtask
 
   longint span_writes;
@@ -506,6 +556,10 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
       resume_gc();
       pausing = 0;
       paused_cycles += traffic_cycles(pause_start, env.sys.cycle);
+      fork
+        automatic string label = $sformatf("%0d", c + 1);
+        first_victim(label);
+      join_none
     end
     watching = 0;
     pausing = 1;
