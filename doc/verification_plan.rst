@@ -94,8 +94,8 @@ plus one stripe per die. With 89 segments a checkpoint round takes about 90
 log pages, and 16 log superblocks (256 positions) hold two rounds, the dump's
 pages and ``LOG_RESERVE``. ``STEADY_FULL=1 make steady`` runs on it.
 
-``make steady`` runs on ``PPL_CFG_STEADY_MID``, which is small enough for
-three writes of the logical space in a couple of hours: 256 superblocks of
+``make steady`` runs on ``PPL_CFG_STEADY_MID``, which is smaller, so that
+three writes of the logical space take hours rather than days: 256 superblocks of
 768 units, of which 246 hold data, and 176,568 LPAs, which is again 7.0%
 overprovisioning, with 16 spare superblocks and 8 log superblocks. It has the
 production count of 256 GC slots, because relocation through 32 slots is
@@ -662,12 +662,31 @@ Targets
    * - Steady state
      - 7% overprovisioning, map and block states match after every
        checkpoint
-     - ``top_steady_state_op7``
+     - ``top_steady_state_op7``, ``top_steady_state_mid``,
+       ``top_steady_state_short``, ``top_steady_state_short_trim``
      - ``test``, ``steady``
-     - ``top_steady_state_short`` passes on seeds 1 and 2 (``test``), with
-       6 and 7 GC victims, 1,835 and 2,114 relocations and write
-       amplification 1.97 and 2.07 from the first victim on. ``steady`` has
-       not completed. A run of seed 1 was stopped after 63.4 million cycles
+     - The short runs pass on seeds 1 and 2 (``make test
+       T="top/top_steady_state_short top/top_steady_state_short_trim"``), at
+       37.5% overprovisioning and not at 7%. From the first victim on, with
+       the checkpoints left out, seeds 1 and 2 of the short run and then of
+       the trim run reach write amplification 1.74, 1.73, 1.79 and 1.61,
+       0.0290, 0.0292, 0.0286 and 0.0297 host writes per cycle, and 0.051,
+       0.051, 0.052 and 0.047 log records per cycle, with 11 to 13 GC
+       victims, GC active in every sample outside the checkpoints, and
+       ``HOLD_LOG`` in none of about 4,100 samples (lowest ``LOG_FREE`` 106).
+       ``steady`` has not completed at 7%. A run of seed 1
+       had reached 296,089 host writes (1.68 passes over the LPAs), 3,509 GC
+       victims and 35.7 million cycles when it was last read, with checkpoints 1 to
+       3 matching and no ``HOLD_LOG``. From the first victim to checkpoint 3
+       write amplification was 25.5 at 0.0035 host writes per cycle, and the
+       victims held 720.7 valid units on average, where the closed
+       superblocks held 631 at the fewest and 742.3 on average.
+       Before the first pass became a shuffled fill, the same geometry
+       completed three passes in 19.8 million cycles with write amplification
+       2.45, because the LPAs never written (about 5% after three uniform
+       passes) and those not yet written added to the spare space.
+       ``STEADY_FULL=1`` has not completed either: a run of seed 1 on an
+       earlier version of the test was stopped after 63.4 million cycles
        at 983,962 host writes (1.36 passes over the LPAs) and 1,981 GC
        victims, with checkpoints 1 to 5 matching and write amplification
        3.40 from the first victim to checkpoint 5
