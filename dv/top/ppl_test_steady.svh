@@ -398,7 +398,7 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
   // the first victim after a checkpoint against the valid counts the checkpoint saw; under
   // uniform writes the emptiest superblocks are also the oldest, so cost-benefit should pick
   // one of the few with the fewest valid units
-  task first_victim(string when);
+  task first_victim();
     int earlier = tally.victims.size();
     int seen = checkpoints_seen;
     int sb;
@@ -427,8 +427,8 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
       end
     end
     ppl_tb_report::info($sformatf(
-                        "first GC victim after checkpoint %s: superblock %0d with %0d valid units at the checkpoint, %0d of %0d closed superblocks held fewer, fewest %0d",
-                        when,
+                        "first GC victim after checkpoint %0d: superblock %0d with %0d valid units at the checkpoint, %0d of %0d closed superblocks held fewer, fewest %0d",
+                        seen,
                         sb,
                         sb < checkpoint_valid.size() ? checkpoint_valid[sb] : -1,
                         fewer,
@@ -557,8 +557,7 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
       pausing = 0;
       paused_cycles += traffic_cycles(pause_start, env.sys.cycle);
       fork
-        automatic string label = $sformatf("%0d", c + 1);
-        first_victim(label);
+        first_victim();
       join_none
     end
     watching = 0;
