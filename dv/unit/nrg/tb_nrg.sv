@@ -96,7 +96,7 @@ module tb_nrg;
   logic [ENERGY_W-1:0] debt;
   logic [ENERGY_W-1:0] ceiling;
   logic energy_low;
-  logic energy_low_event;
+  logic energy_low_before = 1'b0;
   logic [ADC_W-1:0] adc_last;
   logic [ADC_W-1:0] adc_code_used;
   logic [REQUESTERS-1:0] adm_held_event;
@@ -158,7 +158,6 @@ module tb_nrg;
       .debt(debt),
       .ceiling(ceiling),
       .energy_low(energy_low),
-      .energy_low_event(energy_low_event),
       .adc_last(adc_last),
       .adc_code_used(adc_code_used),
       .adm_held_event(adm_held_event),
@@ -420,6 +419,7 @@ module tb_nrg;
   int reset_samples = 0;
   bit busy_history[8];
   longint debt_model_before = 0;
+  longint debt_model_older = 0;
 
   // health test reference
   bit ht_timing = 1'b0;
@@ -507,19 +507,19 @@ module tb_nrg;
                   ));
     end
 
-    // debt one cycle after the counts
+    // debt two cycles after the counts
     if (cycle - regs_changed >= 6 && cycle - reset_released >= 6) begin
-      expect_true(longint'(debt) == debt_register(debt_model_before), $sformatf(
-                  "debt %0d, reference %0d", debt, debt_register(debt_model_before)));
+      expect_true(longint'(debt) == debt_register(debt_model_older), $sformatf(
+                  "debt %0d, reference %0d", debt, debt_register(debt_model_older)));
     end
 
     // right after reset the debt rises from zero to the value of the registers, never above it
     if (cycle - reset_released < 6 && regs_changed < reset_released) begin
-      expect_true(longint'(debt) <= debt_register(debt_model_before), $sformatf(
+      expect_true(longint'(debt) <= debt_register(debt_model_older), $sformatf(
                   "debt %0d above its reference %0d %0d cycles after reset",
                   debt,
                   debt_register(
-                      debt_model_before
+                      debt_model_older
                   ),
                   cycle - reset_released
                   ));
@@ -549,7 +549,8 @@ module tb_nrg;
     // low energy is the comparison of the two registers
     hold = estimate < debt;
     expect_true(energy_low == hold, "energy_low differs from ESTIMATE < DEBT");
-    if (energy_low_event) low_events++;
+    if (energy_low && !energy_low_before) low_events++;
+    energy_low_before = energy_low;
     if (hold) low_cycles++;
 
     // each grant decision against the rule
@@ -636,6 +637,7 @@ module tb_nrg;
 
   // model update at a clock edge, for the cycle that just ended
   function automatic void update_model();
+    debt_model_older  = debt_model_before;
     debt_model_before = debt_units(applied);
     if (close_granted) begin
       apply_change(applied, close_change(close_stream, close_live));
@@ -951,6 +953,7 @@ module tb_nrg;
       reset_released = cycle;
       for (int r = 0; r < REQUESTERS; r++) requests[r].since = cycle;
       debt_model_before = debt_units(applied);
+      debt_model_older  = debt_model_before;
     end
 
     // the register file takes a measured capacitance at the edge after the write
@@ -1507,7 +1510,7 @@ module tb_nrg;
       run(200);
       expect_true(low_cycles - low_before >= 150, "estimate at VMIN did not raise energy_low");
       expect_true(low_events == events_before + 1, $sformatf(
-                  "%0d energy_low events for one fall", low_events - events_before));
+                  "energy_low rose %0d times for one fall", low_events - events_before));
       grants_before = grants[0] + grants[1] + grants[2];
       run(100);
       expect_true(grants[0] + grants[1] + grants[2] == grants_before,
