@@ -97,9 +97,13 @@ pages and ``LOG_RESERVE``. ``STEADY_FULL=1 make steady`` runs on it.
 ``make steady`` runs on ``PPL_CFG_STEADY_MID``, which is smaller, so that
 three writes of the logical space take hours rather than days: 256 superblocks of
 768 units, of which 246 hold data, and 176,568 LPAs, which is again 7.0%
-overprovisioning, with 16 spare superblocks and 8 log superblocks. It has the
-production count of 256 GC slots, because relocation through 32 slots is
-several times slower and would hold the host writes back for most of the run.
+overprovisioning, with 16 spare superblocks and 8 log superblocks. It has
+256 GC slots, 32 per die where production has 4, because relocation through
+32 slots on its eight dies is several times slower and would hold the host
+writes back for most of the run. ``HOST_RESERVE`` and the open superblocks of
+four host streams and GC take more than half of its spare space, against
+about 18% in ``PPL_CFG_STEADY``, so the room left to GC is smaller than the
+overprovisioning suggests.
 
 The short steady-state runs of ``make test`` run on
 ``PPL_CFG_STEADY_SHORT``, the test configuration with 6 TLC and 2 SLC pages
@@ -711,13 +715,13 @@ Targets
        T="top/top_steady_state_short top/top_steady_state_short_trim"``), at
        37.5% overprovisioning and not at 7%. From the first victim on, with
        the checkpoints left out, seeds 1 and 2 of the short run and then of
-       the trim run reach write amplification 1.74, 1.73, 1.79 and 1.61,
-       0.0290, 0.0292, 0.0286 and 0.0297 host writes per cycle, and 0.051,
-       0.051, 0.052 and 0.047 log records per cycle, with 11 to 13 GC
+       the trim run reach write amplification 1.40, 1.39, 1.41 and 1.45,
+       0.0299, 0.0295, 0.0296 and 0.0290 host writes per cycle, and 0.049,
+       0.048, 0.051 and 0.047 log records per cycle, with 9 to 12 GC
        victims, GC active in every sample outside the checkpoints, and
-       ``HOLD_LOG`` in none of about 4,100 samples (lowest ``LOG_FREE`` 106).
-       ``steady`` has not completed at 7%. A run of seed 1
-       had reached 296,089 host writes (1.68 passes over the LPAs), 3,509 GC
+       ``HOLD_LOG`` in none of about 4,000 samples (lowest ``LOG_FREE`` 107).
+       ``steady`` has not completed at 7%. A run of seed 1, on an earlier
+       version of the design that padded short GC groups sooner, had reached 296,089 host writes (1.68 passes over the LPAs), 3,509 GC
        victims and 35.7 million cycles when it was last read, with checkpoints 1 to
        3 matching and no ``HOLD_LOG``. From the first victim to checkpoint 3
        write amplification was 25.5 at 0.0035 host writes per cycle, and the

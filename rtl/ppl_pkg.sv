@@ -118,8 +118,8 @@ package ppl_pkg;
   };
 
   // 256 superblocks of 768 units at 7% overprovisioning, small enough for three writes of the
-  // logical space in a couple of simulator hours; the production count of GC slots keeps
-  // relocation from limiting the host rate
+  // logical space in a couple of simulator hours; 32 GC slots per die, against 4 in production,
+  // keep relocation on eight dies from limiting the host rate
   localparam ppl_cfg_t PPL_CFG_STEADY_MID = '{
     channels: 8,
     dies_per_channel: 1,
