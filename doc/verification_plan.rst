@@ -720,18 +720,25 @@ Targets
        0.048, 0.051 and 0.047 log records per cycle, with 9 to 12 GC
        victims, GC active in every sample outside the checkpoints, and
        ``HOLD_LOG`` in none of about 4,000 samples (lowest ``LOG_FREE`` 107).
-       ``steady`` has not completed at 7%. A run of seed 1, on an earlier
-       version of the design that padded short GC groups sooner, had reached 296,089 host writes (1.68 passes over the LPAs), 3,509 GC
-       victims and 35.7 million cycles when it was last read, with checkpoints 1 to
-       3 matching and no ``HOLD_LOG``. From the first victim to checkpoint 3
-       write amplification was 25.5 at 0.0035 host writes per cycle, and the
-       victims held 720.7 valid units on average, where the closed
-       superblocks held 631 at the fewest and 742.3 on average.
+       ``make steady`` passes on seed 1, on an earlier version of the design
+       that padded short GC groups sooner: 529,704 writes (3.00 passes over
+       176,568 LPAs) in 49.96 million cycles, checkpoints 1 to 6 and the
+       shutdown matching, 5,018 GC victims and 3,399,038 relocations, GC
+       active in 99.6% of the samples outside the checkpoints, and
+       ``HOLD_LOG`` in none of 447,551 samples (lowest ``LOG_FREE`` 66).
+       From the first victim on, write amplification is 11.0 at 0.0080 host
+       writes and 0.087 log records per cycle. Between checkpoints it falls
+       from 25.5 right after the fill, when every closed superblock is
+       nearly full, to 10.9 between checkpoints 3 and 4 and 4.6 between 4
+       and 5, with trims. Victims held about the mean valid count of the
+       closed superblocks rather than the fewest: 673.1 on average between
+       checkpoints 3 and 4, where the closed superblocks held 570 at the
+       fewest and 670.8 on average at checkpoint 4.
        Before the first pass became a shuffled fill, the same geometry
        completed three passes in 19.8 million cycles with write amplification
        2.45, because the LPAs never written (about 5% after three uniform
        passes) and those not yet written added to the spare space.
-       ``STEADY_FULL=1`` has not completed either: a run of seed 1 on an
+       ``STEADY_FULL=1`` has not completed: a run of seed 1 on an
        earlier version of the test was stopped after 63.4 million cycles
        at 983,962 host writes (1.36 passes over the LPAs) and 1,981 GC
        victims, with checkpoints 1 to 5 matching and write amplification
