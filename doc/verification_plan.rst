@@ -730,10 +730,14 @@ Targets
        writes and 0.087 log records per cycle. Between checkpoints it falls
        from 25.5 right after the fill, when every closed superblock is
        nearly full, to 10.9 between checkpoints 3 and 4 and 4.6 between 4
-       and 5, with trims. Victims held about the mean valid count of the
-       closed superblocks rather than the fewest: 673.1 on average between
-       checkpoints 3 and 4, where the closed superblocks held 570 at the
-       fewest and 670.8 on average at checkpoint 4.
+       and 5, with trims. The valid counts are bunched a little below full
+       with a few far lower, so the victims' mean is close to that of the
+       closed superblocks (673.1 against 670.8 between checkpoints 3 and 4).
+       A second run of seed 1 on the merged design, stopped after checkpoint
+       3, shows the first victim after a checkpoint against the frozen state:
+       7 of 232 closed superblocks held fewer valid units after checkpoint 2,
+       and 2 of 235 after checkpoint 3, with write amplification 24.5 up to
+       checkpoint 3 as in the first run.
        Before the first pass became a shuffled fill, the same geometry
        completed three passes in 19.8 million cycles with write amplification
        2.45, because the LPAs never written (about 5% after three uniform
