@@ -733,11 +733,13 @@ Targets
        and 5, with trims. The valid counts are bunched a little below full
        with a few far lower, so the victims' mean is close to that of the
        closed superblocks (673.1 against 670.8 between checkpoints 3 and 4).
-       A second run of seed 1 on the merged design, stopped after checkpoint
-       3, shows the first victim after a checkpoint against the frozen state:
-       7 of 232 closed superblocks held fewer valid units after checkpoint 2,
-       and 2 of 235 after checkpoint 3, with write amplification 24.5 up to
-       checkpoint 3 as in the first run.
+       ``make steady`` also passes on seed 1 of the current design: 3.00
+       passes in 48.89 million cycles, 4,886 victims, write amplification
+       10.7 at 0.0082 host writes and 0.087 log records per cycle, and
+       ``HOLD_LOG`` in none of 438,001 samples (lowest ``LOG_FREE`` 66). The
+       first victim after checkpoints 2 to 5, against the frozen state, had
+       7 of 232, 2 of 235, 42 of 234 and 3 of 234 closed superblocks with
+       fewer valid units.
        Before the first pass became a shuffled fill, the same geometry
        completed three passes in 19.8 million cycles with write amplification
        2.45, because the LPAs never written (about 5% after three uniform
