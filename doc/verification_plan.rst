@@ -94,12 +94,16 @@ plus one stripe per die. With 89 segments a checkpoint round takes about 90
 log pages, and 16 log superblocks (256 positions) hold two rounds, the dump's
 pages and ``LOG_RESERVE``. ``STEADY_FULL=1 make steady`` runs on it.
 
-``make steady`` runs on ``PPL_CFG_STEADY_MID``, which is small enough for
-three writes of the logical space in a couple of hours: 256 superblocks of
+``make steady`` runs on ``PPL_CFG_STEADY_MID``, which is smaller, so that
+three writes of the logical space take hours rather than days: 256 superblocks of
 768 units, of which 246 hold data, and 176,568 LPAs, which is again 7.0%
-overprovisioning, with 16 spare superblocks and 8 log superblocks. It has the
-production count of 256 GC slots, because relocation through 32 slots is
-several times slower and would hold the host writes back for most of the run.
+overprovisioning, with 16 spare superblocks and 8 log superblocks. It has
+256 GC slots, 32 per die where production has 4, because relocation through
+32 slots on its eight dies is several times slower and would hold the host
+writes back for most of the run. ``HOST_RESERVE`` and the open superblocks of
+four host streams and GC take more than half of its spare space, against
+about 18% in ``PPL_CFG_STEADY``, so the room left to GC is smaller than the
+overprovisioning suggests.
 
 The short steady-state runs of ``make test`` run on
 ``PPL_CFG_STEADY_SHORT``, the test configuration with 6 TLC and 2 SLC pages
@@ -712,12 +716,44 @@ Targets
    * - Steady state
      - 7% overprovisioning, map and block states match after every
        checkpoint
-     - ``top_steady_state_op7``
+     - ``top_steady_state_op7``, ``top_steady_state_mid``,
+       ``top_steady_state_short``, ``top_steady_state_short_trim``
      - ``test``, ``steady``
-     - ``top_steady_state_short`` passes on seeds 1 and 2 (``test``), with
-       6 and 7 GC victims, 1,835 and 2,114 relocations and write
-       amplification 1.97 and 2.07 from the first victim on. ``steady`` has
-       not completed. A run of seed 1 was stopped after 63.4 million cycles
+     - The short runs pass on seeds 1 and 2 (``make test
+       T="top/top_steady_state_short top/top_steady_state_short_trim"``), at
+       37.5% overprovisioning and not at 7%. From the first victim on, with
+       the checkpoints left out, seeds 1 and 2 of the short run and then of
+       the trim run reach write amplification 1.40, 1.39, 1.41 and 1.45,
+       0.0299, 0.0295, 0.0296 and 0.0290 host writes per cycle, and 0.049,
+       0.048, 0.051 and 0.047 log records per cycle, with 9 to 12 GC
+       victims, GC active in every sample outside the checkpoints, and
+       ``HOLD_LOG`` in none of about 4,000 samples (lowest ``LOG_FREE`` 107).
+       ``make steady`` passes on seed 1, on an earlier version of the design
+       that padded short GC groups sooner: 529,704 writes (3.00 passes over
+       176,568 LPAs) in 49.96 million cycles, checkpoints 1 to 6 and the
+       shutdown matching, 5,018 GC victims and 3,399,038 relocations, GC
+       active in 99.6% of the samples outside the checkpoints, and
+       ``HOLD_LOG`` in none of 447,551 samples (lowest ``LOG_FREE`` 66).
+       From the first victim on, write amplification is 11.0 at 0.0080 host
+       writes and 0.087 log records per cycle. Between checkpoints it falls
+       from 25.5 right after the fill, when every closed superblock is
+       nearly full, to 10.9 between checkpoints 3 and 4 and 4.6 between 4
+       and 5, with trims. The valid counts are bunched a little below full
+       with a few far lower, so the victims' mean is close to that of the
+       closed superblocks (673.1 against 670.8 between checkpoints 3 and 4).
+       ``make steady`` also passes on seed 1 of the current design: 3.00
+       passes in 48.89 million cycles, 4,886 victims, write amplification
+       10.7 at 0.0082 host writes and 0.087 log records per cycle, and
+       ``HOLD_LOG`` in none of 438,001 samples (lowest ``LOG_FREE`` 66). The
+       first victim after checkpoints 2 to 5, against the frozen state, had
+       7 of 232, 2 of 235, 42 of 234 and 3 of 234 closed superblocks with
+       fewer valid units.
+       Before the first pass became a shuffled fill, the same geometry
+       completed three passes in 19.8 million cycles with write amplification
+       2.45, because the LPAs never written (about 5% after three uniform
+       passes) and those not yet written added to the spare space.
+       ``STEADY_FULL=1`` has not completed: a run of seed 1 on an
+       earlier version of the test was stopped after 63.4 million cycles
        at 983,962 host writes (1.36 passes over the LPAs) and 1,981 GC
        victims, with checkpoints 1 to 5 matching and write amplification
        3.40 from the first victim to checkpoint 5
