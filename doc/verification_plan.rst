@@ -612,8 +612,9 @@ Targets
      - all tests
      - ``coverage``
      - Run in part. The unit tests alone reach 97.1% of lines and 96.5%
-       of branches. The top-level tests, which hold every cover point, have
-       not been run in the coverage build
+       of branches. With 23 of the 47 top-level tests added, 97.7% and
+       97.4%, and 16 of the 40 cover points. The other top-level tests and
+       the chains have not been run in the coverage build
 
 ``make test`` runs the ``top_powercut`` chain for 2 cuts on each of 2 seeds
 to stay within the CI time, and the directed chains once. The directed cut
@@ -1088,6 +1089,26 @@ figures of the 58 runs that passed are below. No unit test reads
      - 7,018 of 7,230 (97.1%)
      - 2,211 of 2,292 (96.5%)
      - none
+
+The top-level build then finished, and 23 of the 47 top-level tests ran on
+both seeds before the run was stopped for time: ``top_anchor_rollover``,
+``top_completion_backpressure``, ``top_energy_estimate``,
+``top_first_cycle_after_reset``, ``top_full_beat_writes``,
+``top_gc_program_fail``, ``top_gc_relocation_race``,
+``top_gc_victim_choice``, ``top_gc_victim_uncorrectable``, ``top_log_hold``,
+``top_log_reclaim``, ``top_log_rewrite_back_to_back``,
+``top_log_rewrite_limit``, ``top_log_rewrite_limit_shutdown``,
+``top_power_fail_filter``, ``top_read_uncorrectable``, ``top_registers``,
+``top_reset_mid_traffic``, ``top_retirement_before_write_response``,
+``top_slot_ownership``, ``top_snapshot_collisions``,
+``top_trim_range_dropped_early`` and ``top_writes_from_different_ids``. The
+two that failed (seed 2 of both rewrite-limit tests) are known failures. With
+their files merged into those of the unit tests and read by the report step
+of ``make coverage``, the RTL reaches 7,076 of 7,242 lines (97.7%) and
+2,241 of 2,302 branches (97.4%), ``ppl_top`` all 12 of its lines and 10
+branches, and 16 of the 40 cover points are hit (1, 3, 4, 9 to 13, 16 to 18,
+20, 21 and 35 to 37). No power-cut chain has been run in the coverage build,
+and the points of dumps, mounts and power-fail (25 to 31) need them.
 
 Status
 ------
