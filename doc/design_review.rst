@@ -137,8 +137,9 @@ fixed plan.
        per cycle
      - major
      - Each page is read once into the staging SRAM while its CRC is checked
-       and applied from there, double-buffered, with at least eight page
-       reads in flight. Replay writes free their hazard entries at issue
+       and applied from there, with at least eight page reads in flight.
+       The SRAM's two banks form one ring, so later pages are checked while
+       a page is applied. Replay writes free their hazard entries at issue
      - ``rcv_mount`` (replay rate with a segment in every page, 0.96
        deltas per cycle). ``top_replay_rate_segments`` (the same at the
        top level, ``make replay_rate``)
@@ -239,4 +240,6 @@ fixed plan.
        mount number is below its predecessor's is rejected
      - ``rcv_mount`` (stale pages of an earlier mount rejected),
        ``top_discarded_page_later_mount`` (a page torn by a reset, then two
-       mounts). ``top_discarded_pages_remount`` not yet written
+       mounts), ``top_discarded_pages_remount`` (a discarded page numbered
+       past the new log end, which its runs do not reach, see the known
+       failures)

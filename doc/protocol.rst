@@ -317,7 +317,15 @@ discarded pages keep numbers that the new log also uses, and the test checks
 that the map after the second mount equals the testbench's replay, which
 takes the page of the higher mount number, and that every LPA reads what it
 read before the reset. A discarded page numbered past the new log end, as in
-the sequence above, did not arise in its runs.
+the sequence above, did not arise in its runs. ``top_discarded_pages_remount``
+aims at it. It lets the writer number as many pages past the held one as it
+may, resets, and checks after the first mount that a discarded page carries
+the number right after the new log end. A second reset then follows with the
+log quiet, and the testbench's replay must reject that page by its mount
+number, as the design's must. The case does not arise in its runs either. A
+held page leaves at most three later pages, because the next position on its
+channel waits behind it, while the mount writes seven pages, six of them with
+a single block-event record.
 
 Log space
 ~~~~~~~~~
@@ -343,12 +351,14 @@ so no further page could be written.
 with a snapshot every four records and ``LOG_RESERVE`` at 180 of the 256 log
 pages of the test configuration. The hold must come, the log must never fill,
 and the hold and the GC pass must both end. ``top_log_space_stops`` drives
-the third case for three stops, each a reset that tears a held log page
-shortly after the mount before it, with each mount checked against the
-testbench's replay and traffic taken after the last. In its runs no checkpoint
-completes between the stops, the newest anchor stays the format's, and each
-stop takes about ten log pages, so about twenty such stops would fill the
-log. The case of records counted by full pages needs a log filled by pages of
+the third case for four stops, each a reset that tears a held log page
+shortly after the mount before it, with ``LOG_RESERVE`` set 25 pages below
+the free pages after format. Each stop takes about ten log pages, so from the
+second stop on a mount finds the log at its reserve. Every mount must set
+``MOUNTED`` with ``LOG_FREE`` above the reserve and ``HOLD_LOG`` clear, at
+least one must have written a new anchor before ``MOUNTED``, each mount is
+checked against the testbench's replay once the log is quiet, and traffic is
+taken after the last. The case of records counted by full pages needs a log filled by pages of
 single records, which the design's page packing does not reach in a test of
 CI length, and is not written yet.
 

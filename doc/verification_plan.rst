@@ -92,8 +92,13 @@ third of its TLC pages as in production, so the dump superblock holds 256
 units and the configuration has 64 slots, which keeps it above the slots
 plus one stripe per die. With 89 segments a checkpoint round takes about 90
 log pages, and 16 log superblocks (256 positions) hold two rounds, the dump's
-pages and ``LOG_RESERVE``. The 8 MiB dump test runs on
-``PPL_CFG_DUMP8M``. Both are in ``ppl_pkg``, and ``dv/top/configs`` names the
+pages and ``LOG_RESERVE``. The short steady-state run of ``make test`` runs
+on ``PPL_CFG_STEADY_SHORT``, the test configuration with 6 TLC and 2 SLC pages
+per block, 64 slots and 8 log superblocks. Its superblocks of 768 units close
+within a few thousand writes, so GC goes through several victims within
+6,000 writes, where the 2,048-unit superblocks of four host streams would
+need some 8,000 writes before the first one closes. The 8 MiB dump test runs on
+``PPL_CFG_DUMP8M``. All three are in ``ppl_pkg``, and ``dv/top/configs`` names the
 tests that are built with a configuration other than ``PPL_CFG_TEST``.
 
 Unit tests
@@ -258,9 +263,11 @@ initial state and with assertions on. Random tests run on fixed seeds.
        ``LOG_RESERVE`` at 180 pages. The hold comes, the log never fills,
        and the hold and the pass both end
    * - ``top_log_space_stops``
-     - Three resets in a row, each tearing a held log page shortly after the
-       mount before it. Each mount equals the testbench's replay, and
-       traffic is taken after the last
+     - Four resets in a row, each tearing a held log page shortly after the
+       mount before it, with ``LOG_RESERVE`` in reach. Every mount sets
+       ``MOUNTED`` above the reserve, one at least after writing a new
+       anchor, each equals the testbench's replay, and traffic is taken
+       after the last
    * - ``top_trim_range_dropped_early``
      - TRIM ranges each followed at once by a WRITE and a READ of an LPA
        inside them (protocol model rule 10)
@@ -309,6 +316,11 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_log_rewrite_limit_shutdown``
      - The same, then ``CTRL.SHUTDOWN``, whose dump must end at once with
        ``DUMP_STATUS.PHASE`` 7 and no log page
+   * - ``top_log_rewrite_limit_mount``
+     - The same, then the first pages of the mount fail past the rewrite
+       limit. The mount must end with ``MOUNT_FAILED``, ``FATAL`` and
+       ``RCV_STATUS`` STATE 8 and ERROR 7, never set ``MOUNTED``, and hand
+       out no log page after the fault
    * - ``top_dram_error``
      - DRAM error responses on R and B of each client during commits, then
        ``ST_FATAL`` completions, shutdown, reset, mount and readback
@@ -366,6 +378,12 @@ initial state and with assertions on. Random tests run on fixed seeds.
        mount equals the count after the mount before
    * - ``top_cut_gc_active``
      - Cut while GC relocates, then mount
+   * - ``top_gc_uncorrectable_cut``
+     - A GC victim retired by an uncorrectable read, later records durable,
+       then a cut. After the mount the log retires the superblock, its units
+       read back in place (the broken one with a media error), GC never
+       reads it, and trimming it empty frees nothing while an untouched
+       superblock trimmed the same way is freed. It is never erased
    * - ``top_cut_host_flood``
      - Cut while descriptors keep arriving at about one per cycle
    * - ``top_two_cuts_summary_skipped``
@@ -375,8 +393,13 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - Shutdown with a summary, mount, traffic, reset without a dump, mount.
        Valid counts must come from the scan
    * - ``top_discarded_pages_remount``
-     - Cut with log pages in flight after a torn page, mount, new traffic,
-       cut, mount. Pages discarded by the first recovery are never replayed
+     - A log page held and torn by a reset while later pages complete, then
+       a mount whose own pages end the log just below the number of a
+       discarded page, and a second reset and mount with the log quiet. The
+       discarded page must be rejected by its lower mount number, the map
+       must equal the testbench's replay, and every LPA must read what it
+       read before the resets. The test fails when no discarded page is
+       numbered past the new log end
    * - ``top_anchor_rollover``
      - Anchor pairs fill and roll over with a factory-bad block in
        superblock 0, helped by log page failures that each bring an anchor.
@@ -400,6 +423,9 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - Recovery of a log in which every page carries a segment and 512 LPAs
        repeat, against 120-cycle DRAM. Reports deltas per cycle measured at
        the ports, with the deltas counted by the model's log parser
+   * - ``top_replay_rate_dense``
+     - The same recovery with a quarter of the writes on 8 hot LPAs, so
+       that replay meets the same LPA every few deltas
    * - ``top_steady_state_op7``
      - On ``PPL_CFG_STEADY``: seeded random writes and reads, with trims in
        the second half. At each checkpoint traffic and GC stop and the log
@@ -412,9 +438,12 @@ initial state and with assertions on. Random tests run on fixed seeds.
        Staging occupancy is not visible at the ports or registers. ``make
        steady`` writes the whole logical space three times at the reset
        watermark. ``make test`` runs the same test as
-       ``top_steady_state_short`` on ``PPL_CFG_TEST``: 10,000 commands over
-       half the LPAs with the watermark raised so that GC starts early, with
-       the same checkpoints
+       ``top_steady_state_short`` on ``PPL_CFG_STEADY_SHORT``: 6,000 writes
+       over 3,072 LPAs, programs of 300 and erases of 1,200 cycles, and
+       ``GC_WATERMARK`` above the pool, so that GC runs without pause from the
+       first closed superblock, with the same checkpoints. Both runs must see
+       ``CNT_WRITES`` equal to the writes sent, and the short run at least 4
+       GC victims
    * - ``top_reset_mid_traffic``
      - Reset at random points of traffic, GC and the dump, with the
        sequencers and DRAM reset with it, then mount. Every LPA returns an
@@ -548,8 +577,10 @@ Targets
      - ``synth``, ``pnr``
      - ``ppl_map`` routed with no violation, setup and hold slack of 386
        and 46 ps at the slow corner and 1,157 and 9 ps at the fast one, and
-       proved equal to its RTL. ``ppl_wbuf`` does not route (21,749 router
-       violations left). Other units are synthesized only
+       proved equal to its RTL. ``ppl_wbuf`` routed with no violation,
+       setup and hold slack of 516 and 56 ps at the slow corner and 571 and
+       13 ps at the fast one, and proved equal to its RTL. Other units are
+       synthesized only
    * - Map operations in flight
      - 64
      - ``map``
@@ -564,16 +595,19 @@ Targets
    * - Replay rate
      - At least 0.5 deltas per cycle against 120-cycle DRAM, every page with
        a segment
-     - ``rcv_mount``, ``top_replay_rate_segments``
+     - ``rcv_mount``, ``top_replay_rate_segments``,
+       ``top_replay_rate_dense``
      - ``test``, ``replay_rate``
      - 0.96 with random LPAs over the test configuration's 12,288 LPAs
        and with no LPA repeated within 256 deltas (88,228 deltas in about
        91,750 cycles, ``rcv_mount``, whose map model retires a replay when
-       its write is taken, as ``ppl_map`` does). At the top level 0.420 in
-       the replay step with 20% DRAM backpressure and 0.487 without, and
-       0.331 from the ``CTRL.MOUNT`` write to ``MOUNTED``, over 23,078
-       deltas of 512 LPAs in 8 log pages of up to 3,836 records, 6 with a
-       segment. Below the target
+       its write is taken, as ``ppl_map`` does). At the top level, with 20%
+       DRAM backpressure, 0.489 in the replay step and 0.375 from the
+       ``CTRL.MOUNT`` write to ``MOUNTED`` over 23,841 deltas of 512 LPAs in
+       8 log pages of up to 3,836 records, 6 with a segment
+       (``top_replay_rate_segments``), and 0.467 and 0.340 over 18,386
+       deltas in 6 log pages, 4 with a segment, with a quarter of the writes
+       on 8 hot LPAs (``top_replay_rate_dense``). Below the target
    * - Energy estimate
      - Within 0.25% of the double model and never above it, every code
      - ``nrg``, ``top_energy_estimate``
@@ -584,29 +618,39 @@ Targets
        flight
      - ``top_dump_energy_8mib``
      - ``test``, ``dump8m``
-     - 47.1% and 47.3% on seeds 1 and 2 with all 2,048 slots held and no
-       GC (``test``), and 35.9% and 35.2% with a GC victim relocating at the
+     - 46.7% and 47.0% on seeds 1 and 2 with all 2,048 slots held and no
+       GC (``test``), and 35.9% and 35.6% with a GC victim relocating at the
        cut (``dump8m``)
    * - Capacitance measurement
      - Within 1% from 20% to 100% of nominal, never high
      - ``nrg``, ``top_health_test_aged``
      - ``test``
-     - worst 0.29%, never high (``nrg``). Worst 0.39%, never high, over
-       the five capacitances of ``top_health_test_aged`` on both seeds,
-       which still fails on its debt check (see the known failures)
+     - worst 0.29%, never high (``nrg``). Worst 0.43% on seed 1 and 0.25%
+       on seed 2, never high, over the five capacitances of
+       ``top_health_test_aged``
    * - Power cuts
      - 2,000 seeded cuts, every acknowledged LPA reads back its last content
      - ``top_powercut`` (100 seeds)
      - ``powercut``
-     - Run in part: 53 cuts on seeds 1 to 20, 35 passed and 18 failed,
-       each failure a dump held in phase 1 by a GC relocation at the cut or
-       shutdown. Every chain of seeds 1 to 18 stopped at such a failure
+     - Run in part, twice, with every run a cut under traffic. First 157
+       cuts (seeds 1 to 6 whole, 18 of seed 7 and 19 of seed 8), then, on a
+       later design, 95 cuts (seeds 1 to 4 whole and 15 of seed 5). All 252
+       passed, and 192 of them followed GC relocations in their run. A run
+       took 92 s of wall time at two runs at a time and 28 s at one. After
+       about five cuts a chain finds the pool at the host reserve, and 182
+       of the 252 runs made fewer than 50 writes before their cut
    * - Steady state
      - 7% overprovisioning, map and block states match after every
        checkpoint
      - ``top_steady_state_op7``
-     - ``test``
-     - not yet measured
+     - ``test``, ``steady``
+     - ``top_steady_state_short`` passes on seeds 1 and 2 (``test``), with
+       6 and 7 GC victims, 1,835 and 2,114 relocations and write
+       amplification 1.97 and 2.07 from the first victim on. ``steady`` has
+       not completed. A run of seed 1 was stopped after 63.4 million cycles
+       at 983,962 host writes (1.36 passes over the LPAs) and 1,981 GC
+       victims, with checkpoints 1 to 5 matching and write amplification
+       3.40 from the first victim to checkpoint 5
    * - Coverage
      - 90% of lines and branches, every cover point hit
      - all tests
@@ -1113,17 +1157,14 @@ and the points of dumps, mounts and power-fail (25 to 31) need them.
 Status
 ------
 
-Every unit has its own test, and every unit runs at the top level. Of the
-top-level tests, 33 are written. The 13 tests of GC, the steady state, the
-holdup energy and the event counters are new. ``top_freed_superblock_reuse``
-fails because no superblock is reused in its run, and the known failures
-list the new tests that fail with the reason seen. All 30 mutants have been drawn and run, with the results
-given under Mutants. Three of the four proofs pass and the block manager's
-does not, as given under Formal proofs. Coverage and the full steady-state
-run have not been run to the end, and the results above marked as not yet
-measured stand. The power-cut chains run in
-``make test``, and ``make powercut`` has been run in part, as the table of
-targets gives.
+Every unit has its own test, and every unit runs at the top level, where 50
+tests and 19 power-cut chains run in ``make test``. The known failures list
+each test, proof or mutant that does not pass, with the reason seen. All 30
+mutants have been drawn and run, with the results given under Mutants. Three
+of the four proofs pass and the block manager's does not, as given under
+Formal proofs. Coverage has been measured on the unit tests only, and the
+full steady-state run and ``make powercut`` have been run in part, as the
+README's results give.
 
 The dump energy test runs on 8 dies, where production has 64. Its 2,048
 slots become 128 SLC stripes, 16 per die instead of two, so phase 2 takes

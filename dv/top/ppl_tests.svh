@@ -45,11 +45,14 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_discarded_page_later_mount discarded_page_later_mount;
   ppl_test_log_space_gc_relocations log_space_gc_relocations;
   ppl_test_log_space_stops log_space_stops;
+  ppl_test_discarded_pages_remount discarded_pages_remount;
+  ppl_test_log_rewrite_limit_mount log_rewrite_limit_mount;
   ppl_test_snapshot_collisions snapshot_collisions;
   ppl_test_powercut powercut;
   ppl_test_gc_host_rewrite_cut gc_host_rewrite_cut;
   ppl_test_trim_buffered_cut trim_buffered_cut;
   ppl_test_steady_state_op7 steady_state_op7;
+  ppl_test_gc_uncorrectable_cut gc_uncorrectable_cut;
   ppl_test_dump_program_fail dump_program_fail;
   ppl_test_dump_program_fail_phase1 dump_program_fail_phase1;
   ppl_test_dump_log_fail dump_log_fail;
@@ -255,6 +258,10 @@ function automatic ppl_test create_test(string name, ppl_env env);
       steady_state_op7 = new(env);
       return steady_state_op7;
     end
+    "top_gc_uncorrectable_cut": begin
+      gc_uncorrectable_cut = new(env);
+      return gc_uncorrectable_cut;
+    end
     "top_dump_program_fail": begin
       dump_program_fail = new(env);
       return dump_program_fail;
@@ -310,6 +317,14 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_log_space_stops": begin
       log_space_stops = new(env);
       return log_space_stops;
+    end
+    "top_discarded_pages_remount": begin
+      discarded_pages_remount = new(env);
+      return discarded_pages_remount;
+    end
+    "top_log_rewrite_limit_mount": begin
+      log_rewrite_limit_mount = new(env);
+      return log_rewrite_limit_mount;
     end
     default: return null;
   endcase

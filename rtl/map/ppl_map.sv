@@ -50,11 +50,11 @@ module ppl_map #(
     output delta_t delta,
     input  logic   delta_credit,
 
-    output logic [15:0] rd_lookup_count,
-    output logic [15:0] rd_queued_count,
+    output logic [ppl_map_pkg::RD_COUNT_W-1:0] rd_lookup_count,
+    output logic [ppl_map_pkg::RD_COUNT_W-1:0] rd_queued_count,
 
     output logic rec_drop_valid,
-    output logic [15:0] rec_drop_count,
+    output logic [ppl_map_pkg::DROP_COUNT_W-1:0] rec_drop_count,
     output logic read_skip_valid,
 
     output logic fatal,
@@ -316,6 +316,7 @@ module ppl_map #(
   logic b_error;
   logic b_pop;
   logic replay_taken;
+  logic replay_answered;
   logic write_fault;
   retire_t head;
 
@@ -340,7 +341,7 @@ module ppl_map #(
       .resp_pop(b_pop),
       .replay_taken(replay_taken),
       .replay_retire(retire && head.early),
-      .replay_written(replay_written),
+      .replay_written(replay_answered),
       .early_full(early_full),
       .fault(write_fault)
   );
@@ -349,18 +350,18 @@ module ppl_map #(
     dram_req = '0;
     dram_req.ar_valid = read_addr_valid;
     dram_req.ar.addr = {read_addr_head.beat, BEAT_SHIFT'(0)};
-    dram_req.ar.len = 8'd0;
+    dram_req.ar.len = '0;
     dram_req.ar.size = AXI_SIZE_32B;
     dram_req.ar.burst = AXI_BURST_INCR;
     dram_req.r_ready = active_q;
     dram_req.aw_valid = aw_valid;
     dram_req.aw.addr = {aw_beat, BEAT_SHIFT'(0)};
-    dram_req.aw.len = 8'd0;
+    dram_req.aw.len = '0;
     dram_req.aw.size = AXI_SIZE_32B;
     dram_req.aw.burst = AXI_BURST_INCR;
     dram_req.w_valid = w_valid;
     dram_req.w.data = {(AXI_DATA_W / ENTRY_W) {w_data.value}};
-    dram_req.w.strb = AXI_STRB_W'(4'hf) << {w_data.word, 2'b00};
+    dram_req.w.strb = AXI_STRB_W'({ENTRY_BYTES{1'b1}}) << {w_data.word, ENTRY_SHIFT'(0)};
     dram_req.w.last = 1'b1;
     dram_req.b_ready = active_q;
   end
@@ -397,8 +398,10 @@ module ppl_map #(
   assign retire = retire_valid && (!head.flash_read || frd_in_ready) &&
       (head.early ? replay_taken : (!head.write || b_valid));
   assign b_pop = retire && head.write && !head.early;
-  assign retire_error = head.error || (fatal_q && head.src != MSRC_DUMP) ||
-      (head.write && !head.early && b_error);
+  // An op whose write went out before the fatal has changed its entry, so its own response decides.
+  // Dropping it would leave a tag in the map for a slot the write buffer never holds.
+  assign retire_error = head.error || (head.write ? (!head.early && b_error) :
+      (fatal_q && head.src != MSRC_DUMP));
   assign delta_out = !retire_error && head.delta_valid;
   assign sevt_out = retire_error ? (head.op == MOP_INSTALL || head.op == MOP_COMMIT) :
       head.sevt_valid;
@@ -434,8 +437,8 @@ module ppl_map #(
       if ((r_take && dram_rsp.r.resp != AXI_RESP_OKAY) || write_fault) begin
         fatal_q <= 1'b1;
       end
-      rd_lookup_count <= rd_lookup_count + 16'(frd_push);
-      rd_queued_count <= rd_queued_count + 16'(frd_queued);
+      rd_lookup_count <= rd_lookup_count + RD_COUNT_W'(frd_push);
+      rd_queued_count <= rd_queued_count + RD_COUNT_W'(frd_queued);
     end
   end
 
@@ -491,8 +494,25 @@ module ppl_map #(
       .hrd_sts_ok(hrd_sts_ok)
   );
 
+  // A replay dropped after the fatal writes nothing, so it is counted as answered here, which lets
+  // recovery's count of replays issued and answered meet. A pulse that meets a write response waits.
+  logic replay_dropped;
+  logic [COUNT_W-1:0] drops_owed_q;
+
+  assign replay_dropped = retire && (head.op == MOP_REPLAY) && !head.write;
+  assign replay_written = replay_answered || (drops_owed_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drops_owed_q <= '0;
+    end else begin
+      drops_owed_q <= drops_owed_q + COUNT_W'(replay_dropped) -
+          COUNT_W'(!replay_answered && (drops_owed_q != '0));
+    end
+  end
+
   // expected records not produced
-  assign rec_drop_count = 16'd1;
+  assign rec_drop_count = DROP_COUNT_W'(1);
   assign fatal = fatal_q;
   assign inflight_count = inflight_q;
 
@@ -509,6 +529,10 @@ module ppl_map #(
   assert property (@(posedge clk) disable iff (!rst_n) read_data_in_valid |-> word_valid);
   a_retire_room :
   assert property (@(posedge clk) disable iff (!rst_n) eval_valid |-> retire_in_ready);
+  a_drops_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) drops_owed_q <= COUNT_W'(ENTRIES));
+  a_drop_after_fatal :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_dropped |-> fatal_q);
   a_inflight_bound :
   assert property (@(posedge clk) disable iff (!rst_n) inflight_q <= COUNT_W'(ENTRIES));
   a_credit_bound :

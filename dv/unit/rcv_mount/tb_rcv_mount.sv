@@ -30,6 +30,7 @@ module tb_rcv_mount;
   localparam logic [3:0] ERROR_DRAM = 4'd2;
   localparam logic [3:0] ERROR_START_PAGE = 4'd3;
   localparam logic [3:0] ERROR_POWER_FAIL = 4'd4;
+  localparam logic [3:0] ERROR_FATAL = 4'd7;
 
   typedef logic [255:0] beat_t;
   typedef logic [63:0] mask_t;
@@ -79,6 +80,8 @@ module tb_rcv_mount;
   logic [31:0] rcv_records;
   logic [31:0] rcv_cycles;
   logic dram_error;
+  logic fatal;
+  logic outside_fatal;
   axi_req_t dram_req;
   axi_rsp_t dram_rsp;
   logic rcv_req_valid;
@@ -139,6 +142,9 @@ module tb_rcv_mount;
   seq_t cur_seq;
   logic hold_log;
 
+  // as in the block, recovery's own DRAM error is fatal until reset, as is a fault elsewhere
+  assign fatal = dram_error || outside_fatal;
+
   ppl_rcv #(
       .Cfg(Cfg)
   ) dut (
@@ -147,6 +153,7 @@ module tb_rcv_mount;
       .format_req(format_req),
       .mount_req(mount_req),
       .pf_latched(pf_latched),
+      .fatal(fatal),
       .map_base(map_base),
       .stage_base(stage_base),
       .mounted(mounted),
@@ -278,10 +285,16 @@ module tb_rcv_mount;
     int die;
   } wpos_t;
 
-  mask_t log_mask[LOG_SBS];
+  mask_t log_mask  [LOG_SBS];
+  mask_t known_mask[LOG_SBS];
+  localparam int KNOWN_AT = 64 + 8 * LOG_SBS + 4;
+
+  // dies the writer of the history skips although the anchor's walk masks do not name them
+  mask_t skip_mask[LOG_SBS];
+  bit history_skip;
 
   function automatic bit wgood(wpos_t p);
-    return !log_mask[p.index][p.die];
+    return !log_mask[p.index][p.die] && !(history_skip && skip_mask[p.index][p.die]);
   endfunction
 
   function automatic wpos_t wnext(wpos_t p);
@@ -415,6 +428,19 @@ module tb_rcv_mount;
       mcrc = crc_range(img, 64, 8 * LOG_SBS);
       at = 64 + 8 * LOG_SBS;
       img[at/32][(at%32)*8+:32] = mcrc;
+    end
+    // the dies the writer knew bad, and their crc
+    for (int s = 0; s < LOG_SBS; s++) begin
+      int at;
+      at = KNOWN_AT + 8 * s;
+      img[at/32][(at%32)*8+:64] = known_mask[s];
+    end
+    begin
+      logic [31:0] kcrc;
+      int at;
+      kcrc = crc_range(img, KNOWN_AT, 8 * LOG_SBS);
+      at = KNOWN_AT + 8 * LOG_SBS;
+      img[at/32][(at%32)*8+:32] = kcrc;
     end
   endfunction
 
@@ -618,21 +644,25 @@ module tb_rcv_mount;
   int anchor_pair_expect;
   int anchor_page_expect;
 
-  function automatic void put_anchor(int die, int page, anchor_desc_t a, bit corrupt);
+  function automatic void put_anchor(int die, int page, anchor_desc_t a, int damage);
     beat_t img[];
     build_anchor(a, img);
-    if (corrupt) img[0][40+:8] ^= 8'h5A;
+    if (damage == 1) img[0][40+:8] ^= 8'h5A;
+    if (damage == 2) img[(KNOWN_AT+3)/32][((KNOWN_AT+3)%32)*8+:8] ^= 8'h24;
     nand_state[fkey(0, page, die)] = '{programmed: 1'b1, uncorrectable: 1'b0};
     nand_page[fkey(0, page, die)]  = img;
   endfunction
 
   // anchor_mode: 0 newest valid on both mirrors, 1 newest page torn on both mirrors,
-  // 2 newest pair's page 0 damaged so the previous pair holds the newest anchor, 3 one mirror lost
+  // 2 newest pair's page 0 damaged so the previous pair holds the newest anchor, 3 one mirror lost,
+  // 4 newest page's known-bad masks damaged on both mirrors
   function automatic void write_anchors(int anchor_mode);
     anchor_desc_t a;
     int pair;
     int older;
     int top;
+    int newest_damage;
+    newest_damage = (anchor_mode == 1) ? 1 : (anchor_mode == 4) ? 2 : 0;
     a.mount = anchor_mount;
     a.start_page_no = start_page_no;
     a.start_seq = start_seq_value;
@@ -642,20 +672,20 @@ module tb_rcv_mount;
     // an older pair, full of older anchors
     for (int p = 0; p < SLC; p++) begin
       a.anchor_no = 64'(10 + p);
-      put_anchor(2 * older, p, a, 1'b0);
-      put_anchor(2 * older + 1, p, a, 1'b0);
+      put_anchor(2 * older, p, a, 0);
+      put_anchor(2 * older + 1, p, a, 0);
     end
     top = $urandom_range(1, SLC - 1);
     for (int p = 0; p <= top; p++) begin
       a.anchor_no = 64'(10 + SLC + p);
-      put_anchor(2 * pair, p, a, anchor_mode == 1 && p == top);
+      put_anchor(2 * pair, p, a, (p == top) ? newest_damage : 0);
       if (!(anchor_mode == 3 && p == top))
-        put_anchor(2 * pair + 1, p, a, anchor_mode == 1 && p == top);
+        put_anchor(2 * pair + 1, p, a, (p == top) ? newest_damage : 0);
     end
     anchor_expect = a;
     anchor_pair_expect = pair;
     anchor_page_expect = top + 1;
-    anchor_expect.anchor_no = 64'(10 + SLC + top - (anchor_mode == 1));
+    anchor_expect.anchor_no = 64'(10 + SLC + top - (newest_damage != 0));
     if (anchor_mode == 2) begin
       // the newer pair's first anchor is damaged, so its pair is never chosen
       beat_t img[];
@@ -688,6 +718,9 @@ module tb_rcv_mount;
   wpos_t rwalk[$];
   int ref_accepted[$];
   int ref_end_page;
+  int ref_last_chosen;
+  int ref_wrap_at;
+  bit ref_entered[LOG_SBS];
   wpos_t ref_cont;
   seq_t ref_next_seq;
   int ref_mount;
@@ -754,7 +787,6 @@ module tb_rcv_mount;
     int prev_mount;
     bit first;
     bit rejected[int];
-    int last_top;
     int wrap_at;
     bit left_start;
     bit entered[LOG_SBS];
@@ -788,8 +820,11 @@ module tb_rcv_mount;
       best = -1;
       for (int s = (prev > WINDOW ? prev - WINDOW : 0); s <= prev + WINDOW + 1; s++) begin
         trailer_t t;
-        if (s < wrap_at && trailer_of(wkey(rwalk[s]), t) && t.page_no == expected &&
-            !rejected.exists(s)) begin
+        if (s < wrap_at && trailer_of(
+                wkey(rwalk[s]), t
+            ) && t.page_no == expected && !rejected.exists(
+                s
+            )) begin
           if (best < 0 || t.mount >= bt.mount) begin
             best = s;
             bt   = t;
@@ -815,15 +850,9 @@ module tb_rcv_mount;
       trailer_t t;
       if (trailer_of(wkey(rwalk[s]), t) && t.page_no >= start_page_no) entered[rwalk[s].index] = 1;
     end
-    // the log continues after the last programmed position of the final window
-    last_top = prev;
-    for (int s = prev + WINDOW + 1; s >= prev - WINDOW && s >= 0; s--) begin
-      if (s < wrap_at && entered[rwalk[s].index] && programmed(wkey(rwalk[s]))) begin
-        last_top = s;
-        break;
-      end
-    end
-    ref_cont  = rwalk[last_top+1];
+    ref_last_chosen = prev;
+    ref_wrap_at = wrap_at;
+    ref_entered = entered;
     // mount numbers: the anchor, and every trailer up to the end of the final window
     ref_mount = anchor_expect.mount;
     for (int s = 0; s <= prev + WINDOW + 2; s++) begin
@@ -841,6 +870,7 @@ module tb_rcv_mount;
     bit last_commit;
     commit_rec_t commit;
     int commit_mount;
+    int last_top;
     foreach (ref_map[l]) ref_map[l] = 32'hFFFF_FFFF;
     ref_ops.delete();
     ref_records = 0;
@@ -926,8 +956,19 @@ module tb_rcv_mount;
         if (!ref_map[l][31] && int'(ref_map[l][30:21]) < SBS) ref_counts[ref_map[l][30:21]]++;
       end
     end
-    // the continuation skips dies marked bad since the anchor
-    for (int s = 0; s < LOG_SBS; s++) ref_log_bad[s] |= log_mask[s];
+    // the log continues after the last programmed position of the final window on a die that no
+    // mask or record names bad, and skips those dies
+    for (int s = 0; s < LOG_SBS; s++) ref_log_bad[s] |= log_mask[s] | known_mask[s];
+    last_top = ref_last_chosen;
+    for (int s = ref_last_chosen + WINDOW + 1; s >= ref_last_chosen - WINDOW && s >= 0; s--) begin
+      if (s < ref_wrap_at && ref_entered[rwalk[s].index] && programmed(
+              wkey(rwalk[s])
+          ) && !ref_log_bad[rwalk[s].index][rwalk[s].die]) begin
+        last_top = s;
+        break;
+      end
+    end
+    ref_cont = rwalk[last_top+1];
     while (ref_log_bad[ref_cont.index][ref_cont.die]) begin
       ref_cont.die++;
       if (ref_cont.die == DIES) begin
@@ -1003,6 +1044,7 @@ module tb_rcv_mount;
   logic written_q;
   map_req_t rq_q[$];
   logic rq_ready_q;
+  int map_ready_percent;
   logic rsp_valid_q;
   map_rsp_t rsp_q;
   int map_issued;
@@ -1082,8 +1124,12 @@ module tb_rcv_mount;
         rb.addr  = longint'(dram_req.ar.addr);
         rb.beats = int'(dram_req.ar.len) + 1;
         if (unanswered_in(rb.addr, rb.beats) >= 0)
-          fail($sformatf("map read of LPA %0d before the response of its replay write",
-                         unanswered_in(rb.addr, rb.beats)));
+          fail($sformatf(
+               "map read of LPA %0d before the response of its replay write",
+               unanswered_in(
+                   rb.addr, rb.beats
+               )
+               ));
         rb.sent  = 0;
         rb.due   = cycle + latency();
         rb.error = read_bursts == read_error_burst;
@@ -1126,8 +1172,12 @@ module tb_rcv_mount;
                  "segment copy over LPA %0d while its replay write is in flight", map_ops[i].lpa));
         end
         if (unanswered_in(wb.addr, wb.beats) >= 0)
-          fail($sformatf("segment copy over LPA %0d before the response of its replay write",
-                         unanswered_in(wb.addr, wb.beats)));
+          fail($sformatf(
+               "segment copy over LPA %0d before the response of its replay write",
+               unanswered_in(
+                   wb.addr, wb.beats
+               )
+               ));
         aw_q.push_back(wb);
       end
       if (dram_req.w_valid && w_ready_q) begin
@@ -1184,7 +1234,7 @@ module tb_rcv_mount;
           if (map_ops.size() > map_inflight_peak) map_inflight_peak = map_ops.size();
         end
       end
-      rq_ready_q <= rq_q.size() < 3;
+      rq_ready_q <= (rq_q.size() < 3) && ($urandom_range(0, 99) < map_ready_percent);
       // write data slot of the next cycle: the copies and the map take turns
       begin
         int waiting;
@@ -1501,7 +1551,9 @@ module tb_rcv_mount;
     if (rst_n) begin
       expect_true(!hold_log && hold_low_cycle >= 0, $sformatf(
                   "MOUNTED at cycle %0d while the log is held (held %0d cycles after it started)",
-                  cycle, hold_cycles));
+                  cycle,
+                  hold_cycles
+                  ));
     end
   end
 
@@ -1576,10 +1628,13 @@ module tb_rcv_mount;
     int recent_window;
     int commit_mode;
     bit bad_log_dies;
+    bit known_dies;
     int anchor_mode;
     int bad_seq_at;
     bit start_first;
     bit stale_ahead;
+    bit stale_known;
+    int map_ready_percent;
   } knobs_t;
 
   function automatic void clear_flash();
@@ -1604,11 +1659,14 @@ module tb_rcv_mount;
     k.era2_pages = 0;
     k.commit_mode = 0;
     k.bad_log_dies = 0;
+    k.known_dies = 0;
     k.anchor_mode = 0;
     k.recent_window = 0;
     k.bad_seq_at = -1;
     k.start_first = 0;
     k.stale_ahead = 0;
+    k.stale_known = 0;
+    k.map_ready_percent = 100;
     k.pages = 12;
     k.records_min = 20;
     k.records_max = 200;
@@ -1627,12 +1685,28 @@ module tb_rcv_mount;
     for (int s = 0; s < LOG_SBS; s++) begin
       log_mask[s] = '0;
       if (k.bad_log_dies) log_mask[s][$urandom_range(0, DIES-1)] = 1'b1;
+      // dies that went bad in the current pass, which only the anchor's second set names
+      known_mask[s] = log_mask[s];
+      if (k.known_dies) begin
+        repeat (3) known_mask[s][$urandom_range(0, DIES-1)] = 1'b1;
+      end
+      // a die that went bad in the pass before, which the writer skipped since the erase
+      skip_mask[s] = '0;
+      if (k.stale_known) begin
+        int die;
+        die = $urandom_range(0, DIES - 1);
+        if (log_mask[s][die]) die = (die + 1) % DIES;
+        skip_mask[s][die]  = 1'b1;
+        known_mask[s][die] = 1'b1;
+      end
     end
+    history_skip = k.stale_known;
     // the map before the replay start holds data, which only the segments bring back
     foreach (wmap[l]) wmap[l] = ($urandom_range(0, 1) == 0) ? random_ppa() : 32'hFFFF_FFFF;
-    write_mount = $urandom_range(2, 40);
+    write_mount  = $urandom_range(2, 40);
     anchor_mount = $urandom_range(1, write_mount);
     page_no_next = $urandom_range(0, 100000);
+    if (k.stale_known) page_no_next += 10000;
     next_seq = 64'($urandom_range(1, 1 << 20)) + 64'h1_0000_0000;
     events_percent = k.events;
     recent_window = k.recent_window;
@@ -1720,6 +1794,34 @@ module tb_rcv_mount;
         n++;
       end
     end
+    // that die still holds the pages of the pass before, at every row, as it was not erased
+    history_skip = 0;
+    if (k.stale_known) begin
+      int n;
+      n = 0;
+      for (int s = 0; s < LOG_SBS; s++) begin
+        for (int row = 0; row < SLC; row++) begin
+          for (int die = 0; die < DIES; die++) begin
+            int key;
+            page_desc_t d;
+            beat_t img[];
+            key = fkey(LOG_FIRST + s, row, die);
+            if (!skip_mask[s][die] || programmed(key)) continue;
+            d.commit = '0;
+            d.ptype = 1;
+            d.page_no = start_page_no - 5000 + n;
+            d.mount = anchor_mount;
+            d.first_seq = 64'(n + 1);
+            d.segment = -1;
+            d.last_of_dump = 1'b0;
+            d.recs.delete();
+            build_page(d, img);
+            place(key, img, 1'b0, 1'b0);
+            n++;
+          end
+        end
+      end
+    end
     // a later mount: the log went on after a recovery that ended at the torn page, or after a dump
     if (k.second_era) begin
       if (saved) begin
@@ -1794,6 +1896,7 @@ module tb_rcv_mount;
     format_req = 1'b0;
     mount_req = 1'b0;
     pf_latched = 1'b0;
+    outside_fatal = 1'b0;
     repeat (low_cycles) begin
       @(negedge clk);
       expect_true(
@@ -1926,6 +2029,7 @@ module tb_rcv_mount;
     int start_cycle;
     reset_all(3);
     setup_models(fast);
+    map_ready_percent = k.map_ready_percent;
     make_history(k);
     expect_true(ref_accepted.size() > 0, "scenario without a recoverable log");
     pulse_mount();
@@ -1938,6 +2042,7 @@ module tb_rcv_mount;
     $display("tb_rcv_mount: %s passed in %0d cycles, %0d pages, %0d records, end at page %0d%s",
              name, cycle - start_cycle, rcv_pages, rcv_records, ref_end_page,
              ref_summary_counts ? ", counts from the summary" : "");
+    map_ready_percent = 100;
   endtask
 
   // scenarios
@@ -1950,6 +2055,10 @@ module tb_rcv_mount;
     k.pages = 20;
     k.events = 20;
     run_mount("bad log dies and many block events", k, 0);
+    default_knobs(k);
+    k.bad_log_dies = 1;
+    k.known_dies   = 1;
+    run_mount("dies gone bad in the current pass, named by the anchor", k, 0);
     // a replay longer than the probe table, so its entries are reused
     default_knobs(k);
     k.pages = 200;
@@ -1975,6 +2084,25 @@ module tb_rcv_mount;
     k.start_first = 1;
     k.stale_ahead = 1;
     run_mount("pages of the last pass ahead", k, 0);
+    // the continuation superblock keeps pages of the pass before on a die that went bad in it,
+    // above the log end, and the anchor's walk masks predate that superblock's erase
+    default_knobs(k);
+    k.pages = 2 * DIES;
+    k.records_min = 1;
+    k.records_max = 8;
+    k.seg_every = 0;
+    k.start_first = 1;
+    k.stale_known = 1;
+    run_mount("pages of the last pass on a bad die above the end", k, 0);
+    // long pages among short ones, applied slower than they are checked, so that checked pages
+    // wait in the staging ring and later checks reuse the beats already applied
+    default_knobs(k);
+    k.pages = 16;
+    k.records_min = 1;
+    k.records_max = RECORDS_SEG;
+    k.seg_every = 2;
+    k.map_ready_percent = 25;
+    run_mount("checks ahead of a slow apply", k, 0);
   endtask
 
   task automatic test_torn();
@@ -2064,6 +2192,10 @@ module tb_rcv_mount;
     default_knobs(k);
     k.anchor_mode = 3;
     run_mount("one mirror missing", k, 0);
+    default_knobs(k);
+    k.anchor_mode = 4;
+    k.known_dies  = 1;
+    run_mount("newest anchor's known-bad masks damaged", k, 0);
   endtask
 
   task automatic expect_failure(input string name, input logic [3:0] error);
@@ -2118,21 +2250,21 @@ module tb_rcv_mount;
     read_error_burst = read_bursts + $urandom_range(1, 20);
     expect_failure("DRAM read error", ERROR_DRAM);
     expect_true(dram_error, "DRAM error reported");
-    // the same log mounts once the DRAM answers again, without a reset in between
-    begin
-      bit succeeded;
-      read_error_burst = -1;
-      // the block manager keeps what the failed attempt imported, and the new attempt rewrites it
-      blk_ops.delete();
-      count_writes = 0;
-      foreach (blk_count_seen[sb]) blk_count_seen[sb] = 0;
-      pulse_mount();
-      wait_outcome(succeeded);
-      expect_true(succeeded, $sformatf("mount after a failed mount, error %0d", rcv_error));
-      // a DRAM error stays fatal until reset, and the mount still completes
-      check_mount("mount after a failed mount", 1);
-      $display("tb_rcv_mount: mount after a failed mount passed");
+    // the DRAM error is fatal until reset, so a new mount is refused at once and touches nothing
+    read_error_burst = -1;
+    flash_reads = 0;
+    pulse_mount();
+    @(negedge clk);
+    expect_true(mount_failed && !mounted && rcv_state == STATE_FAILED && rcv_error == ERROR_FATAL,
+                $sformatf("mount in the fatal state: state %0d error %0d", rcv_state, rcv_error));
+    repeat (200) begin
+      @(negedge clk);
+      expect_true(
+          !rq_valid && !rcv_req_valid && !dram_req.ar_valid && !dram_req.aw_valid && !resume_valid,
+          "activity after a mount refused in the fatal state");
     end
+    expect_true(flash_reads == 0 && resumes == 0, "a refused mount read the flash");
+    $display("tb_rcv_mount: mount refused in the fatal state passed");
     // a DRAM read error on a probe's trailer, which the log reader alone sees
     reset_all(2);
     setup_models(0);
@@ -2142,6 +2274,35 @@ module tb_rcv_mount;
     pulse_mount();
     expect_failure("DRAM read error on a trailer", ERROR_DRAM);
     expect_true(dram_error && !read_error_trailer, "DRAM error on a trailer reported");
+    // a fatal fault of another unit in the middle of replay
+    reset_all(2);
+    setup_models(0);
+    default_knobs(k);
+    k.pages = 20;
+    make_history(k);
+    pulse_mount();
+    while (map_issued < 200) @(negedge clk);
+    outside_fatal = 1'b1;
+    expect_failure("fatal fault during replay", ERROR_FATAL);
+    expect_true(!dram_error, "fault of another unit reported as recovery's own");
+    // a fatal fault once the log runs ends the mount at once
+    reset_all(2);
+    setup_models(0);
+    default_knobs(k);
+    make_history(k);
+    pulse_mount();
+    while (!jrnl_running) @(negedge clk);
+    repeat ($urandom_range(0, 3)) @(negedge clk);
+    expect_true(!mounted && rcv_state == 4'd6, "the fault falls in the last step");
+    outside_fatal = 1'b1;
+    repeat (3) @(negedge clk);
+    expect_true(
+        mount_failed && !mounted && !mounting && rcv_state == STATE_FAILED &&
+                    rcv_error == ERROR_FATAL,
+        $sformatf("fatal fault in the last step: state %0d error %0d", rcv_state, rcv_error));
+    repeat (2000) @(negedge clk);
+    expect_true(!mounted && mount_failed, "MOUNTED after a fatal fault in the last step");
+    $display("tb_rcv_mount: fatal fault in the last step passed");
     // power-fail in the middle of replay
     reset_all(2);
     setup_models(0);
@@ -2253,9 +2414,11 @@ module tb_rcv_mount;
     format_req = 1'b0;
     mount_req = 1'b0;
     pf_latched = 1'b0;
+    outside_fatal = 1'b0;
     map_base = '0;
     stage_base = '0;
     ready_percent = 100;
+    map_ready_percent = 100;
     dram_latency_min = 1;
     dram_latency_max = 2;
     flash_latency_min = 10;
