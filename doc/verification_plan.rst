@@ -1041,9 +1041,15 @@ hundredth error.
      - Reset value of the code register at the head of the energy
        estimate pipeline of ``ppl_nrg`` set to all ones
      - Survives, and is listed as a known failure. The register is loaded
-       in the first cycle after reset and the estimate is held at zero until
-       the first window completes, so it needs an equivalence proof or a
-       test that reads the estimate in the first cycles
+       in the first cycle after reset, and the squares it gives in the
+       second cycle meet a scale that is still zero, so no port shows it and
+       no test can kill it. An equivalence proof is still open. A miter of
+       the estimator and scale of both trees, with reset in the first cycle,
+       was not decided by the SMT engines, by k-induction or by a bounded
+       run, beyond the cycle in which two equal squares held in separate
+       registers enter the multipliers. A bounded run of 12 cycles of the
+       same miter as an AIG found no counterexample, and PDR did not end
+       within 400 s
 
 Coverage
 --------
