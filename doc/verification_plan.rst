@@ -1047,9 +1047,8 @@ hundredth error.
        the estimator and scale of both trees, with reset in the first cycle,
        was not decided by the SMT engines, by k-induction or by a bounded
        run, beyond the cycle in which two equal squares held in separate
-       registers enter the multipliers. A bounded run of 12 cycles of the
-       same miter as an AIG found no counterexample, and PDR did not end
-       within 400 s
+       registers enter the multipliers. PDR on the same miter as an AIG
+       did not end within 400 s
 
 Coverage
 --------
