@@ -20,160 +20,160 @@ package ppl_pkg;
   } ppl_cfg_t;
 
   localparam ppl_cfg_t PPL_CFG_PROD = '{
-    channels: 8,
-    dies_per_channel: 8,
-    tlc_pages: 2048,
-    slc_pages: 682,
-    superblocks: 1024,
-    lpas: 1875000000,
-    slots: 2048,
-    gc_slots: 256,
-    segment_entries: 8192,
-    host_streams: 4,
-    map_inflight: 64,
-    log_sb_first: 1,
-    log_sb_count: 12,
-    fop_queue_depth: 16,
-    rewrite_limit: 3
+      channels: 8,
+      dies_per_channel: 8,
+      tlc_pages: 2048,
+      slc_pages: 682,
+      superblocks: 1024,
+      lpas: 1875000000,
+      slots: 2048,
+      gc_slots: 256,
+      segment_entries: 8192,
+      host_streams: 4,
+      map_inflight: 64,
+      log_sb_first: 1,
+      log_sb_count: 12,
+      fop_queue_depth: 16,
+      rewrite_limit: 3
   };
 
   // small geometry for simulation: one die per channel, short blocks
   localparam ppl_cfg_t PPL_CFG_TEST = '{
-    channels: 8,
-    dies_per_channel: 1,
-    tlc_pages: 16,
-    slc_pages: 8,
-    superblocks: 32,
-    lpas: 12288,
-    slots: 128,
-    gc_slots: 32,
-    segment_entries: 1024,
-    host_streams: 4,
-    map_inflight: 64,
-    log_sb_first: 1,
-    log_sb_count: 4,
-    fop_queue_depth: 8,
-    rewrite_limit: 3
+      channels: 8,
+      dies_per_channel: 1,
+      tlc_pages: 16,
+      slc_pages: 8,
+      superblocks: 32,
+      lpas: 12288,
+      slots: 128,
+      gc_slots: 32,
+      segment_entries: 1024,
+      host_streams: 4,
+      map_inflight: 64,
+      log_sb_first: 1,
+      log_sb_count: 4,
+      fop_queue_depth: 8,
+      rewrite_limit: 3
   };
 
   // the test geometry with a full write buffer and a dump superblock of 4,096 SLC units
   localparam ppl_cfg_t PPL_CFG_DUMP8M = '{
-    channels: 8,
-    dies_per_channel: 1,
-    tlc_pages: 192,
-    slc_pages: 64,
-    superblocks: 64,
-    lpas: 12288,
-    slots: 2048,
-    gc_slots: 32,
-    segment_entries: 1024,
-    host_streams: 4,
-    map_inflight: 64,
-    log_sb_first: 1,
-    log_sb_count: 4,
-    fop_queue_depth: 8,
-    rewrite_limit: 3
+      channels: 8,
+      dies_per_channel: 1,
+      tlc_pages: 192,
+      slc_pages: 64,
+      superblocks: 64,
+      lpas: 12288,
+      slots: 2048,
+      gc_slots: 32,
+      segment_entries: 1024,
+      host_streams: 4,
+      map_inflight: 64,
+      log_sb_first: 1,
+      log_sb_count: 4,
+      fop_queue_depth: 8,
+      rewrite_limit: 3
   };
 
   // 1,024 superblocks of 768 units at 7% overprovisioning, so the free-pool reserves are a small
   // share of the spare space as in production; 64 slots fit the dump superblock of 2 SLC pages,
   // and 16 log superblocks hold two checkpoint rounds of 89 segments
   localparam ppl_cfg_t PPL_CFG_STEADY = '{
-    channels: 8,
-    dies_per_channel: 1,
-    tlc_pages: 6,
-    slc_pages: 2,
-    superblocks: 1024,
-    lpas: 722063,
-    slots: 64,
-    gc_slots: 32,
-    segment_entries: 8192,
-    host_streams: 4,
-    map_inflight: 64,
-    log_sb_first: 1,
-    log_sb_count: 16,
-    fop_queue_depth: 8,
-    rewrite_limit: 3
+      channels: 8,
+      dies_per_channel: 1,
+      tlc_pages: 6,
+      slc_pages: 2,
+      superblocks: 1024,
+      lpas: 722063,
+      slots: 64,
+      gc_slots: 32,
+      segment_entries: 8192,
+      host_streams: 4,
+      map_inflight: 64,
+      log_sb_first: 1,
+      log_sb_count: 16,
+      fop_queue_depth: 8,
+      rewrite_limit: 3
   };
 
   // the test geometry with superblocks of 768 units, so the short steady-state run closes
   // superblocks and runs GC within a few thousand writes. 64 slots fit the dump superblock of
   // 2 SLC pages, and 8 log superblocks hold two checkpoint rounds, a dump and LOG_RESERVE.
   localparam ppl_cfg_t PPL_CFG_STEADY_SHORT = '{
-    channels: 8,
-    dies_per_channel: 1,
-    tlc_pages: 6,
-    slc_pages: 2,
-    superblocks: 32,
-    lpas: 12288,
-    slots: 64,
-    gc_slots: 32,
-    segment_entries: 1024,
-    host_streams: 4,
-    map_inflight: 64,
-    log_sb_first: 1,
-    log_sb_count: 8,
-    fop_queue_depth: 8,
-    rewrite_limit: 3
+      channels: 8,
+      dies_per_channel: 1,
+      tlc_pages: 6,
+      slc_pages: 2,
+      superblocks: 32,
+      lpas: 12288,
+      slots: 64,
+      gc_slots: 32,
+      segment_entries: 1024,
+      host_streams: 4,
+      map_inflight: 64,
+      log_sb_first: 1,
+      log_sb_count: 8,
+      fop_queue_depth: 8,
+      rewrite_limit: 3
   };
 
   // 256 superblocks of 768 units at 7% overprovisioning, small enough for three writes of the
   // logical space in a couple of simulator hours; 32 GC slots per die, against 4 in production,
   // keep relocation on eight dies from limiting the host rate
   localparam ppl_cfg_t PPL_CFG_STEADY_MID = '{
-    channels: 8,
-    dies_per_channel: 1,
-    tlc_pages: 6,
-    slc_pages: 2,
-    superblocks: 256,
-    lpas: 176568,
-    slots: 64,
-    gc_slots: 256,
-    segment_entries: 8192,
-    host_streams: 4,
-    map_inflight: 64,
-    log_sb_first: 1,
-    log_sb_count: 8,
-    fop_queue_depth: 8,
-    rewrite_limit: 3
+      channels: 8,
+      dies_per_channel: 1,
+      tlc_pages: 6,
+      slc_pages: 2,
+      superblocks: 256,
+      lpas: 176568,
+      slots: 64,
+      gc_slots: 256,
+      segment_entries: 8192,
+      host_streams: 4,
+      map_inflight: 64,
+      log_sb_first: 1,
+      log_sb_count: 8,
+      fop_queue_depth: 8,
+      rewrite_limit: 3
   };
 
   // smallest geometry at which requests still collide, for proofs
   localparam ppl_cfg_t PPL_CFG_FORMAL = '{
-    channels: 8,
-    dies_per_channel: 1,
-    tlc_pages: 4,
-    slc_pages: 2,
-    superblocks: 8,
-    lpas: 64,
-    slots: 8,
-    gc_slots: 4,
-    segment_entries: 32,
-    host_streams: 2,
-    map_inflight: 4,
-    log_sb_first: 1,
-    log_sb_count: 2,
-    fop_queue_depth: 4,
-    rewrite_limit: 2
+      channels: 8,
+      dies_per_channel: 1,
+      tlc_pages: 4,
+      slc_pages: 2,
+      superblocks: 8,
+      lpas: 64,
+      slots: 8,
+      gc_slots: 4,
+      segment_entries: 32,
+      host_streams: 2,
+      map_inflight: 4,
+      log_sb_first: 1,
+      log_sb_count: 2,
+      fop_queue_depth: 4,
+      rewrite_limit: 2
   };
 
   // reduced geometry for layout of the largest units: one die per channel, a quarter of the slots and superblocks
   localparam ppl_cfg_t PPL_CFG_LAYOUT = '{
-    channels: 8,
-    dies_per_channel: 1,
-    tlc_pages: 2048,
-    slc_pages: 682,
-    superblocks: 256,
-    lpas: 58593750,
-    slots: 512,
-    gc_slots: 256,
-    segment_entries: 8192,
-    host_streams: 4,
-    map_inflight: 64,
-    log_sb_first: 1,
-    log_sb_count: 8,
-    fop_queue_depth: 16,
-    rewrite_limit: 3
+      channels: 8,
+      dies_per_channel: 1,
+      tlc_pages: 2048,
+      slc_pages: 682,
+      superblocks: 256,
+      lpas: 58593750,
+      slots: 512,
+      gc_slots: 256,
+      segment_entries: 8192,
+      host_streams: 4,
+      map_inflight: 64,
+      log_sb_first: 1,
+      log_sb_count: 8,
+      fop_queue_depth: 16,
+      rewrite_limit: 3
   };
 
   // fixed field widths, sized for the production geometry
@@ -223,9 +223,9 @@ package ppl_pkg;
   localparam int unsigned ENTRY_TAG_BIT = 31;
 
   typedef struct packed {
-    logic [SB_W-1:0] sb;
+    logic [SB_W-1:0]   sb;
     logic [PAGE_W-1:0] page;
-    logic [DIE_W-1:0] die;
+    logic [DIE_W-1:0]  die;
     logic [UNIT_W-1:0] unit;
   } ppa_t;
 
@@ -413,13 +413,13 @@ package ppl_pkg;
   } axi_req_t;
 
   typedef struct packed {
-    logic aw_ready;
-    logic w_ready;
+    logic   aw_ready;
+    logic   w_ready;
     axi_b_t b;
-    logic b_valid;
-    logic ar_ready;
+    logic   b_valid;
+    logic   ar_ready;
     axi_r_t r;
-    logic r_valid;
+    logic   r_valid;
   } axi_rsp_t;
 
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
@@ -428,10 +428,10 @@ package ppl_pkg;
 
   // DRAM clients, each with its own ID
   typedef enum logic [AXI_CLIENT_ID_W-1:0] {
-    DRAM_MAP = 2'd0,
+    DRAM_MAP  = 2'd0,
     DRAM_JRNL = 2'd1,
-    DRAM_BLK = 2'd2,
-    DRAM_RCV = 2'd3
+    DRAM_BLK  = 2'd2,
+    DRAM_RCV  = 2'd3
   } dram_client_e;
 
   // map pipeline operations
@@ -507,9 +507,9 @@ package ppl_pkg;
   // map delta, the history record of one map change
   typedef enum logic [2:0] {
     DR_COMMIT = 3'd0,
-    DR_TRIM = 3'd1,
-    DR_REMAP = 3'd2,
-    DR_DUMP = 3'd3,
+    DR_TRIM   = 3'd1,
+    DR_REMAP  = 3'd2,
+    DR_DUMP   = 3'd3,
     DR_REPLAY = 3'd4
   } delta_reason_e;
 
@@ -685,18 +685,14 @@ package ppl_pkg;
 
   // the requester's context rides in place of the op id and comes back with the status
   typedef struct packed {
-    logic [2:0] cls;
+    logic [2:0]  cls;
     fl_req_hdr_t hdr;
   } fop_req_t;
 
-  typedef struct packed {
-    fl_sts_hdr_t hdr;
-  } fop_sts_t;
+  typedef struct packed {fl_sts_hdr_t hdr;} fop_sts_t;
 
   // placement of one stripe by the block manager
-  typedef struct packed {
-    logic [STREAM_W-1:0] stream;
-  } place_req_t;
+  typedef struct packed {logic [STREAM_W-1:0] stream;} place_req_t;
 
   typedef struct packed {
     logic [SB_W-1:0] sb;

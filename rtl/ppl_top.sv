@@ -1005,7 +1005,7 @@ module ppl_top
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_cost_lane
     assign nrg_issue_cost[c] = ppl_nrg_pkg::CLASS_W'(nrg_issue_class[c]);
-    assign nrg_done_cost[c] = ppl_nrg_pkg::CLASS_W'(nrg_done_class[c]);
+    assign nrg_done_cost[c]  = ppl_nrg_pkg::CLASS_W'(nrg_done_class[c]);
   end
 
   // log writer

@@ -223,7 +223,7 @@ module ppl_gc_reads
   end
 
   assign reads_flying = flying_q != '0;
-  assign reads_left = cursor_valid_q && !stop_q && !uncorrectable_q;
+  assign reads_left   = cursor_valid_q && !stop_q && !uncorrectable_q;
   assign reads_done   = (!cursor_valid_q || stop_q || uncorrectable_q) && (tag_free_q == '1);
 
   // granted reads wait here for the request port

@@ -215,7 +215,7 @@ module ppl_gc_sweep
       verify_sb_q <= '0;
       reduce_lane_q <= '0;
     end else begin
-      state_q <= state_d;
+      state_q   <= state_d;
       seq_now_q <= seq_now;
       if (verify_req) begin
         verify_pending_q <= 1'b1;
