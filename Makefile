@@ -42,14 +42,20 @@ cmodel:
 	@$(BUILD)/cmodel/test_model | tail -1 | sed 's/^/cmodel: /'; test $${PIPESTATUS[0]} -eq 0
 
 # open tools of the coverage report, the proofs and the mutant equivalence proofs
-REQUIRED_TOOLS += python3 verilator_coverage sby yosys yices-smt2 eqy
+REQUIRED_TOOLS += python3 verilator_coverage sby yosys yices-smt2 eqy verible-verilog-format
 
 check-tools:
 	@rc=0; for t in $(REQUIRED_TOOLS); do command -v $$t > /dev/null || { echo "missing tool: $$t"; rc=1; }; done; exit $$rc
 
-# lint
-lint:
+# lint, and the RTL as Verible formats it
+lint: format
 	@$(MAKE) -k --no-print-directory $(foreach b,$(LINT_BUILDS),lint.$(call field,$(b),1))
+
+.PHONY: format
+format:
+	@rc=0; for f in $$(git ls-files 'rtl/*.sv' 2>/dev/null || find rtl -name '*.sv'); do \
+	  verible-verilog-format $$f | cmp -s - $$f || { echo "format: $$f differs from verible-verilog-format"; rc=1; }; \
+	done; [ $$rc -eq 0 ] && echo "format: clean"; exit $$rc
 
 lint.%: ENTRY = $(call entry,$*,$(LINT_BUILDS))
 lint.%:

@@ -23,7 +23,8 @@ Targets
        written to ``build/ci_times.txt``
    * - ``make lint``
      - Verilator with ``-Wall`` on each top, and slang, for every build of
-       ``LINT_BUILDS``
+       ``LINT_BUILDS``, after ``make format``, which fails on any RTL file
+       that Verible's formatter would change
    * - ``make elab``
      - The synthesis lint on each top of ``ELAB_BUILDS``, which refuses
        latches, combinational loops, undriven and multiply driven nets
