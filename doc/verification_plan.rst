@@ -636,13 +636,15 @@ Targets
      - 2,000 seeded cuts, every acknowledged LPA reads back its last content
      - ``top_powercut`` (100 seeds)
      - ``powercut``
-     - Run in part, twice, with every run a cut under traffic. First 157
-       cuts (seeds 1 to 6 whole, 18 of seed 7 and 19 of seed 8), then, on a
-       later design, 95 cuts (seeds 1 to 4 whole and 15 of seed 5). All 252
-       passed, and 192 of them followed GC relocations in their run. A run
-       took 92 s of wall time at two runs at a time and 28 s at one. After
-       about five cuts a chain finds the pool at the host reserve, and 182
-       of the 252 runs made fewer than 50 writes before their cut
+     - Run in part. On this version 222 cuts were made (seeds 1 to 8, 99
+       and 100 whole, and 5 or 6 runs of seeds 9 to 12), every one a cut
+       under traffic, and all passed. 205 of them had a GC victim in their
+       run and 160 followed GC relocations. Writes acknowledged before the
+       cut ranged from 43 to 534 (median 287), with 2 runs below 50 and 8
+       at 500 or more. A run took 124 s of wall time on average at four to
+       five runs at a time on a heavily loaded machine. Earlier versions,
+       whose runs cut after a drawn number of cycles, made 252 cuts, all
+       passed, but 182 of them made fewer than 50 writes
    * - Steady state
      - 7% overprovisioning, map and block states match after every
        checkpoint
