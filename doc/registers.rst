@@ -208,7 +208,8 @@ of zero does nothing.
        ``FATAL`` are 0, and ``HT_THRESH_HIGH`` is above ``HT_THRESH_LOW``
 
 ``STATUS`` bits 9 to 11 follow their comparisons from reset, which the reset
-values of the registers compared make true.
+values of the registers compared make true. Their rise in the first cycle
+after reset sets ``ENERGY_LOW`` and ``INTAKE_HELD`` in ``IRQ_STATUS``.
 
 ``IRQ_STATUS`` bits are set by events and cleared by writing 1. An event in
 the same cycle as the clearing write leaves the bit set.

@@ -675,6 +675,10 @@ module tb_csr;
       if (error) fail($sformatf("reset read of %s refused", reg_name[i]));
       if (reg_access[i] == ACCESS_WO) begin
         expect_equal($sformatf("%s reads as zero", reg_name[i]), value, '0);
+      end else if (reg_name[i] == "STATUS") begin
+        // bits 9 to 11 follow the comparison inputs, which this testbench holds low
+        expect_equal("reset value of STATUS", value,
+                     (reg_reset[i] & ~32'h0000_0e00) | {20'b0, hold_log, hold_blk, energy_low, 9'b0});
       end else begin
         expect_equal($sformatf("reset value of %s", reg_name[i]), value, reg_reset[i]);
       end
