@@ -70,8 +70,8 @@ testbench, except where the known issues say otherwise.
   restarting the block from random state on the flash the previous run left,
   mounting and reading back every acknowledged LPA against the reference
   model (`make test` runs short chains, `make powercut` the long campaign).
-- APB4 registers, interrupts and event counters, with a C register header in
-  `sw/include/ppl_regs.h`.
+- APB4 registers, interrupts and event counters that firmware can load and
+  that wrap, with a C register header in `sw/include/ppl_regs.h`.
 
 ## Build and test
 
@@ -108,19 +108,20 @@ unless the row says otherwise.
 | map read-modify-write operations per cycle | none stated | 0.256 | `make test T=map` |
 | replay in the mount unit test, deltas per cycle | at least 0.5 | 0.96, and 0.96 with every LPA repeating | `make test T=rcv_mount` |
 | replay at the top level, deltas per cycle, 120-cycle DRAM with backpressure, full pages with segments | at least 0.5 | 0.542 | `make test T=chain/top_replay_rate_segments` |
-| replay at the top level with a quarter of the writes on 8 hot LPAs | at least 0.5 | 0.467, measured before recovery's staging ring and not repeated since | `make test T=chain/top_replay_rate_dense` |
+| replay at the top level with a quarter of the writes on 8 hot LPAs | at least 0.5 | 0.506 | `make test T=chain/top_replay_rate_dense` |
 | energy estimate against the double model, every ADC code | within 0.25%, never above | 0.0087%, never above | `make test T=nrg` |
 | capacitance measurement, 20% to 100% of nominal | within 1% | 0.23% in the unit test, 0.43% at the top under saturating writes | `make test T=nrg`, `make test T=top/top_health_test_aged` |
 | dump energy used of the energy granted at the cut, 8 MiB of acknowledged data | at most 85% | 46.7% and 47.0% (two seeds); 35.9% and 35.6% with a GC victim relocating at the cut | `make test T=top/top_dump_energy_8mib`, `make dump8m` |
 | highest debt against the estimate times the headroom, saturating writes with GC and reads, sampled every 0 to 20 cycles | at most 1 | 0.880 | `make test T=top/top_admission_saturate_gc` |
-| `make test` runs (unit tests, 50 top-level tests and 19 power-cut chains, on their seeds) | all pass | 193 of 195 pass; the other 2 are the listed known failure `top_discarded_pages_remount` | `make test` |
-| power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 252 cuts made, all passed: 157 on the RTL of two merges before this version (92 s per cut at two jobs) and 95 on the previous version (28 s per cut at one job); the campaign has not been run to its end | `make powercut` |
-| steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint | three passes over the logical space | stopped after 983,962 host writes (1.36 passes over 722,063 LPAs), 1,981 GC victims, write amplification 3.40; checkpoints 1 to 5 all matched | `make steady` |
+| `make test` runs (19 unit tests, 52 top-level tests and 20 power-cut chains, on their seeds) | all pass | 197 of 201 pass; the other 4 are the listed known failures `top_discarded_pages_remount` and `chain/top_log_space_single_records` | `make test` |
+| power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 474 cuts made, all passed: 222 on the RTL of the previous version with the present flow (each run cuts after 32 to 480 acknowledged writes; median 287 writes per cut, 205 cuts with a GC victim in their run, every dump complete; 124 s per cut on a loaded machine), and 252 on older versions with a flow whose later cuts wrote little; the campaign has not been run to its end | `make powercut` |
+| steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint | three passes over the logical space | 529,704 host writes, 3.00 passes over the 176,568 LPAs of the mid-size configuration, 4,886 GC victims, write amplification 10.7 from the first victim (near 7 once past the fill), 0.0082 host writes per cycle, all 6 checkpoints and the shutdown matched | `make steady` |
+| steady state in `make test`, 3,072 LPAs written 3.26 times on a 37.5% overprovisioned configuration, with and without trims | none stated | write amplification 1.39 to 1.45, 0.029 to 0.030 host writes per cycle, checkpoints matched | `make test T="top/top_steady_state_short top/top_steady_state_short_trim"` |
 | mutants | every one killed | 26 killed, 1 proved equivalent (row 15), 1 survives (row 18), 2 waived, of 30 rows | `make mutants` |
 | formal proofs | all proved | 3 of 4: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200); the block manager's erase safety is not proved | `make formal` |
-| line and branch coverage of the RTL | 90% each | 97.7% of lines and 97.4% of branches from the unit tests and 23 of the 48 top-level tests, 16 of 40 cover points; the full run has not completed | `make coverage` |
-| synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: worst slack `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_nrg` +24 ps, `ppl_rcv` +53 ps (before its last end-search change), `ppl_wbuf` +85 ps, `ppl_cmd` +306 ps, `ppl_jrnl` +244 ps, `ppl_gc` +351 ps, `ppl_fop` +368 ps, `ppl_csr` +490 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
-| synthesis of `ppl_top`, production configuration, slow corner, bare netlist, before the last write buffer, command and recovery changes | 320 MHz | 589,367 cells, 282 macros, 203,717 um2; missed in `ppl_nrg` (-356 ps, the debt register), `ppl_cmd` (-211 ps) and `ppl_rcv` (-86 ps), met in the other units | `make synth` |
+| line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (two versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (previous version) | `make coverage` |
+| synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: worst slack `ppl_nrg` +52.7 ps, `ppl_rcv` +101.8 ps and `ppl_gc` +284.5 ps on this version; on earlier versions `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_wbuf` +85 ps, `ppl_cmd` +306 ps, `ppl_jrnl` +244 ps, `ppl_fop` +368 ps, `ppl_csr` +490 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
+| synthesis of `ppl_top`, production configuration, slow corner, bare netlist | 320 MHz | an intermediate state of this version, before the last energy, log writer and GC changes: 600,122 cells, 282 macros, 205,104 um2, layout estimate +10 ps, bare netlist missed in `ppl_nrg` (-253.5 ps) and `ppl_rcv` (-11.9 ps); with this version's energy and recovery RTL, layout estimate +119 ps and one miss, -129.4 ps at the energy unit's debt accumulator | `make synth` |
 
 Layout of each unit alone (`make pnr PNR_UNIT=ppl_<unit>`). Every unit
 routed with no router violation and its routed netlist was proved equal to
@@ -130,15 +131,15 @@ its RTL. Slacks are in ps at the slow (WC) and fast (BC) corners. Units over
 | unit | size | cells | macros | setup WC / BC | hold WC / BC |
 |---|---|---|---|---|---|
 | `ppl_blk` | reduced | 33,927 | 20 | +115 / +383 | +73 / +16 |
-| `ppl_cmd` | reduced | 37,564 | 8 | +293 / +475 | +68 / +14 |
+| `ppl_cmd` | reduced | 37,510 | 8 | +378 / +503 | +56 / +16 |
 | `ppl_csr` | production | 5,960 | 0 | +592 / +1,124 | +88 / +37 |
 | `ppl_dump` | production | 461 | 0 | +620 / +1,102 | +68 / +32 |
 | `ppl_fop` | reduced | 46,988 | 24 | +872 / +1,253 | +72 / +12 |
 | `ppl_gc` | production | 46,602 | 5 | +755 / +1,178 | +51 / +4 |
 | `ppl_jrnl` | reduced | 81,032 | 33 | +399 / +511 | +16 / +24 |
 | `ppl_map` | production | 29,320 | 9 | +276 / +538 | +39 / +11 |
-| `ppl_nrg` | production | 26,720 | 0 | +107 / +368 | +56 / +22 |
-| `ppl_rcv` | reduced | 84,131 | 8 | +120 / +382 | +65 / +28 |
+| `ppl_nrg` | production | 26,935 | 0 | +112 / +373 | +58 / +26 |
+| `ppl_rcv` | reduced | 95,786 | 8 | +150 / +394 | +66 / +14 |
 | `ppl_wbuf` | production | 35,264 | 73 | +516 / +571 | +56 / +13 |
 
 ## Known issues
@@ -146,23 +147,29 @@ its RTL. Slacks are in ps at the slow (WC) and fast (BC) corners. Units over
 Every failing test, proof or mutant below is listed in
 `dv/known_failures.txt`, which keeps it in the run without failing CI.
 
-- Timing of the whole top: the full-size synthesis, run before the last
-  write buffer, command and recovery changes, misses 320 MHz in the energy
-  unit's debt register (-356 ps), the command unit (-211 ps) and recovery
-  (-86 ps), although each unit alone meets it. The command unit alone is now
-  at +306 ps; the top has not been synthesized again. The layouts above ran
-  on RTL a little older than this version (recovery's staging ring and end
-  search, and the command unit's last change, are not in them), and a
-  reduced-size layout does not show that the unit meets timing at full size.
-  `ppl_blk` at production size still has 47 router violations.
+- Timing of the whole top at full size misses 320 MHz in the bare netlist
+  although every unit alone meets it. Two rounds of fixes brought the worst
+  path from -356 ps to -129.4 ps (`make synth`, with this version's energy
+  and recovery RTL), at the energy unit's debt accumulator (`base_q`); the
+  layout estimate of the same run meets the clock by +119 ps. Unrelated
+  changes move the worst path by up to about 300 ps from one run to the
+  next, so a single run does not settle it. The layouts of `ppl_cmd` and
+  `ppl_rcv` ran on the previous version's RTL and that of `ppl_nrg` on this
+  version's before its last health-test change. A reduced-size layout does
+  not show that the unit meets timing at full size, and `ppl_blk` at
+  production size still has 47 router violations.
 - The equivalence checks of ten units treat x values of the RTL reference as
   free, so they do not prove behaviour where the RTL reads past an array's
   end. Synthesis warns of such reads in `ppl_csr`, the recovery reader and
   the 1R1W RAM wrapper. Each is guarded by a range check, so none happens in
   operation.
-- Replay with densely repeating LPAs was measured at 0.467 deltas per cycle
-  (`make test T=chain/top_replay_rate_dense`, outside CI), before recovery's
-  staging ring, and has not been measured since.
+- `chain/top_log_space_single_records`, the top-level test of the protocol
+  models' counterexample of records counted by full pages, fails: after a
+  cut taken while intake is held at `LOG_RESERVE` (34), the mount finds about
+  7 free log pages with the replay start not moved, cannot complete a
+  checkpoint round, and never sets `MOUNTED`. The log-space bound of the
+  design document assumes a stop taken with free pages at or above the
+  reserve. The first hold and release of the same test pass.
 - A run of unclean stops, each before a checkpoint round completes, costs log
   space that only a completed round gives back. `LOG_RESERVE` at its reset
   value of 32 is 2 pages short of the bound that makes any number of such
@@ -170,10 +177,15 @@ Every failing test, proof or mutant below is listed in
   one round, 228,908 pages) cannot be met by a log of 12 superblocks, which
   holds two rounds. The rule and its numbers are in the design document,
   section Log space. A larger log or a replay start that follows segments
-  rather than rounds would close it.
-- When a dump enters a log superblock, the anchors keep that superblock's
-  older die mask for the rest of its pass. Recovery copes with this (its end
-  search skips every die named bad), but the writer does not correct the mask.
+  rather than rounds would close it. The replay start moves only when the
+  anchor enters another log superblock, so a mount replays about 110 pages
+  in the power-cut chains whatever the snapshot interval.
+- A die marked bad in a log superblock between its erase and a dump's entry,
+  or a dump that starts before the anchor following that erase is durable,
+  leaves the newest anchor with an older walk mask. Recovery then reads
+  positions without pages and copes.
+- The log writer's free-page count is one page too high while the open page
+  holds records (design document, section Log space).
 - `top_discarded_pages_remount`, the test of design review row 20, fails
   because its case does not arise: a torn log page leaves at most three later
   pages, and the mount then writes seven, so no discarded page is numbered
@@ -182,32 +194,31 @@ Every failing test, proof or mutant below is listed in
 - The block manager's erase-safety proof is not proved: induction does not
   end in the time limit and the bounded pass reaches no erase. The map proof
   and the dump-progress proof are bounded, not complete.
-- Mutant row 18 (reset value of the estimator's code register) survives. No
-  port shows it, and the equivalence checker gave no answer on it.
-- Three unit tests fail only in the Verilator build, which `make coverage`
-  uses: `rcv` on every seed (assertion `a_response_after_retire` of the apply
-  stage in the fourth cycle), `jrnl` seed 3 (`a_dump_finds_room`) and `blk`
-  seed 3 (the testbench's sweep check). They pass in the simulator that
-  `make test` uses, and have not been analysed yet.
-- Coverage (`make coverage`) is outside CI, because it runs every test a
-  second time in Verilator, and its full run has not completed (table above).
-  CI without it still takes longer than its half-hour aim.
-- The 2,000-cut campaign (`make powercut`) has not been run to its end. The
-  252 cuts made so far all passed (table above); the target reports such a
-  partial run as failed. After about five cuts a chain's free pool sits at
-  the host reserve, so most later runs write little before their cut (182 of
-  the 252 made fewer than 50 writes), which weakens the campaign as a test.
-- The long steady-state run (`make steady`) cannot complete in a working
-  session: under GC the host reaches about 5,000 writes in 2 million cycles,
-  so three passes take many hours. The short run in `make test` makes the
-  same checks on a small configuration.
-- Event counter wrap at 2^32 is not reached in simulation, and
-  `CNT_ADMIT_HELD` is only checked to rise.
-- `ppl_pkg.sv` and `ppl_top.sv` are not yet Verible-formatted, and
-  `ppl_pkg` still gives some record fields bare widths that the log writer's
-  record casts repeat. Four unit outputs are left open in `ppl_top`
-  (`staged_records` and `pages_in_flight` of the log writer, the scheduler's
-  per-class counts and the energy unit's low-energy event): the unit tests
-  read them, no unit does.
-- One of the protocol models' counterexamples, records counted by full pages,
-  has no top-level test yet. It needs a log filled with single-record pages.
+- Mutant row 18 (reset value of the estimator's code register) survives after
+  two rounds of attempts. No port shows it, so no test can kill it. The
+  equivalence checker gave no answer, and a miter of the unit and its
+  mutant stalls the SMT solvers where equal values meet the two copies'
+  multipliers. The record of the attempts is in the verification plan.
+- GC reads or programs at most `gc_slots`/16 pages at once, because a live
+  unit keeps its GC slot until its remap issues. With 32 slots
+  `top_steady_state_short` relocates 0.012 to 0.015 units per active GC
+  cycle, far below what the dies could program (measured with a probe on a
+  copy). No GC rate is specified. The mid-size steady configuration has 32
+  GC slots per die against 4 in production so that `make steady` ends in
+  about half an hour.
+- The steady-state runs of `make test` are on a 37.5% overprovisioned
+  configuration, because a configuration at 7% small enough for CI would
+  have fewer spare superblocks than the host reserve. `make steady` runs the
+  7% mid-size configuration, and `make steady STEADY_FULL=1` (722,063 LPAs)
+  has not been run to its end.
+- Coverage (`make coverage`) is outside CI and has not been run to its end.
+  It runs every test a second time in Verilator, about 25,000 to 30,000
+  CPU-seconds in all, which does not fit CI's half-hour aim. The unit tests
+  `rcv`, `jrnl` and `blk` that failed only in the Verilator build now pass in
+  it; `rcv_mount` has not been run in it to its end.
+- The 2,000-cut campaign (`make powercut`) has not been run to its end: 474
+  cuts in two rounds, all passed (table above), about 20 machine-hours short
+  at the present time per cut. The target reports such a partial run as
+  failed.
+- A command that reaches intake within about 15 cycles of a `HEADROOM` write
+  is still granted under the old ceiling. No latency for this is specified.
