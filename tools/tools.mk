@@ -12,13 +12,16 @@ SIM_DEFINE = +define+$(1)
 
 SIM_BUILD_poppy = poppy sim --timescale $(SIM_TIMESCALE) -F $(1)/files.f $(4) $(6) --top $(2) --lint-only
 # an assertion that fails on every cycle would otherwise fill the log until the time limit, so the
-# hundredth error ends the run, which still exits 1
-SIM_RUN_poppy = poppy sim --timescale $(SIM_TIMESCALE) -F $(1)/files.f $(6) --top $(2) --seed $(3) \
-  --stop-after-errors 100 --two-state=random:$(3) $(foreach s,$(5),--two-state-scope $(2).$(s)) $(4)
+# hundredth error ends the run, which still exits 1. Each run keeps to one thread, since runs go in
+# parallel one a core and the simulator's own threads took about 50% more processor time for a run
+# only 20% shorter
+SIM_RUN_poppy = poppy sim --threads 1 --build-threads 1 --timescale $(SIM_TIMESCALE) -F $(1)/files.f $(6) \
+  --top $(2) --seed $(3) --stop-after-errors 100 --two-state=random:$(3) $(foreach s,$(5),--two-state-scope \
+  $(2).$(s)) $(4)
 
 SIM_BUILD_verilator = verilator --binary --timing --assert --timescale $(SIM_TIMESCALE) \
   -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique \
-  -F $(1)/files.f $(4) $(6) --top-module $(2) -Mdir $(7)/obj -o sim --build-jobs 2
+  -F $(1)/files.f $(4) $(6) --top-module $(2) -Mdir $(7)/obj -o sim --build-jobs $(SIM_BUILD_JOBS)
 SIM_RUN_verilator = $(7)/obj/sim +verilator+seed+$(3) +verilator+rand+reset+2 $(4)
 
 # the same with line, branch and user coverage; each run writes coverage.dat in its own folder
