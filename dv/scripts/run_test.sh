@@ -7,7 +7,7 @@ shift 4
 
 mkdir -p "$dir"
 cd "$dir" || exit 0
-rm -f result log
+rm -f result log seconds
 
 verdict() {
   echo "$1" > result
@@ -21,8 +21,10 @@ case " $* " in
   *" none "*) verdict "FAIL no seeds" ;;
 esac
 
+began=$SECONDS
 timeout "$limit" "$@" > log 2>&1
 rc=$?
+echo $((SECONDS - began)) > seconds
 
 if [ $rc -eq 124 ]; then
   verdict "FAIL timed out after $limit s"
