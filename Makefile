@@ -165,6 +165,7 @@ replay_rate:
 # the long power-cut run, outside CI: POWERCUT_CUTS cuts of top_powercut on each seed of its list
 POWERCUT_SEEDS := $(shell sed -e 's/#.*//' dv/top/powercut_seeds 2>/dev/null)
 POWERCUT_CUTS ?= 20
+POWERCUT_CAMPAIGN := 2000
 POWERCUT_ARGS ?= +shutdown_percent=0 +mount_cut_percent=0
 
 POWERCUT_OUT := $(BUILD)/$(POWERCUT_SIM)/powercut
@@ -176,11 +177,11 @@ powercut:
 	@$(MAKE) --no-print-directory $(BUILD)/$(POWERCUT_SIM)/build/top/status SIM_BUILD_JOBS=$(JOBS)
 	@$(MAKE) -j$(JOBS) --no-print-directory $(addprefix $(POWERCUT_OUT)/,$(addsuffix \
 	  /result,$(POWERCUT_SEEDS))) > /dev/null
-	@dv/scripts/cut_summary.sh $(POWERCUT_OUT) $(POWERCUT_CUTS) $(POWERCUT_SEEDS)
+	@dv/scripts/cut_summary.sh $(POWERCUT_OUT) $(POWERCUT_CUTS) $(POWERCUT_CAMPAIGN) $(POWERCUT_SEEDS)
 
 # the totals of the campaign as far as it has run, while it runs or after it was stopped
 powercut_summary:
-	@dv/scripts/cut_summary.sh $(POWERCUT_OUT) $(POWERCUT_CUTS) $(POWERCUT_SEEDS)
+	@dv/scripts/cut_summary.sh $(POWERCUT_OUT) $(POWERCUT_CUTS) $(POWERCUT_CAMPAIGN) $(POWERCUT_SEEDS)
 
 $(POWERCUT_OUT)/%/result: $(BUILD)/$(POWERCUT_SIM)/build/top/status
 	@$(call chain_run,$(@D),$*,$(POWERCUT_CUTS),top_powercut,top_powercut,$(POWERCUT_ARGS),$(POWERCUT_SIM))
@@ -194,11 +195,25 @@ COVERAGE_TARGET := 90
 
 .PHONY: coverage coverage_report
 coverage:
-	@$(MAKE) --no-print-directory coverage_report SIM=verilator_cov T="$(COVERAGE_TESTS)"
+	@$(MAKE) --no-print-directory coverage_report SIM=verilator_cov CHAIN_SIM=verilator_cov T="$(COVERAGE_TESTS)"
+
+# the top-level tests and chains are also merged alone and their figures printed first, without a verdict
+TOP_RUNS = $(filter top/% chain/%,$(RUNS))
+run_seconds = { cat $(addsuffix /seconds,$(addprefix $(OUT)/,$(1))); awk '{ print $$2 }' $(addsuffix \
+  /times,$(addprefix $(OUT)/,$(1))); } 2>/dev/null | awk '{ s += $$1 } END { print s + 0 }'
 
 coverage_report:
 	@$(MAKE) --no-print-directory test; rc=$$?; \
+	  all=$$($(call run_seconds,$(RUNS))); top=$$($(call run_seconds,$(TOP_RUNS))); \
+	  echo "coverage: runs took $$all s in all, $$top s of them in top-level tests and chains, builds not counted"; \
 	  data=$$(find $(addprefix $(OUT)/,$(RUNS)) -name coverage.dat 2>/dev/null); \
+	  top_data=$$(find $(addprefix $(OUT)/,$(TOP_RUNS)) -name coverage.dat 2>/dev/null); \
+	  rm -f $(OUT)/coverage_top.dat; \
+	  if [ -n "$$top_data" ] && $(call COVERAGE_MERGE,$(OUT)/coverage_top.dat,$$top_data) > $(OUT)/merge_top.log 2>&1; \
+	  then echo "coverage of the top-level tests and chains alone:"; python3 dv/scripts/coverage.py \
+	    $(OUT)/coverage_top.dat --root . --skip rtl/prim/macro_models/ --exclusions $(COVERAGE_EXCLUSIONS) \
+	    --plan doc/verification_plan.rst --figures-only || rc=1; fi; \
+	  echo "coverage of every run:"; \
 	  echo "coverage: $$(echo $$data | wc -w) coverage files from $(words $(RUNS)) runs"; \
 	  for r in $(RUNS); do logs=$$(find $(OUT)/$$r -name log 2>/dev/null); \
 	    [ -n "$$logs" ] || { echo "coverage: run $$r did not start"; rc=1; }; \

@@ -92,6 +92,8 @@ def main():
     parser.add_argument("--plan", required=True)
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--missed", help="file for the list of missed lines and branches")
+    parser.add_argument("--figures-only", action="store_true",
+                        help="print the figures of a part of the runs, with no verdict")
     args = parser.parse_args()
     root = os.path.abspath(args.root)
     base = os.path.abspath(args.base or args.root)
@@ -169,7 +171,7 @@ def main():
             handle.write("\n".join(missed) + "\n")
 
     failed = False
-    for rule in rules:
+    for rule in rules if not args.figures_only else []:
         if not rule["used"]:
             print(f"coverage: exclusion {rule['where']} matches no point of the RTL")
             failed = True
@@ -200,6 +202,8 @@ def main():
         print(f"coverage: cover properties for point {number}, which the plan does not list")
         failed = True
     print(f"cover points: {hit_points} of {len(numbers)} hit")
+    if args.figures_only:
+        return 0
 
     if line_pct < args.target or branch_pct < args.target:
         print(f"coverage: below {args.target:.0f}% of lines or branches")

@@ -30,6 +30,13 @@ verdict() {
   exit 0
 }
 
+# processor seconds of this shell's children, which the builtin only gives in this shell
+child_seconds() {
+  times > .times
+  child_cpu=$(awk 'NR == 2 { gsub(/[ms]/, " "); print $1 * 60 + $2 + $3 * 60 + $4 }' .times)
+  rm -f .times
+}
+
 [ "$(cat "$build_status" 2>/dev/null)" = ok ] || verdict "FAIL build failed, see $(dirname "$build_status")/build.log"
 
 # a run after a failure formats again, so every chain runs all its cuts
@@ -50,10 +57,13 @@ for ((k = 0; k < cuts; k++)); do
     plusargs="$next +nand_load=../cut$((k - 1))/nand.txt +model_load=../cut$((k - 1))/model.txt"
   fi
   began=$(date +%s)
+  child_seconds
+  cpu_before=$child_cpu
   (cd $here && timeout "$limit" "${args[@]}" +seed=$run_seed $plusargs +nand_save=nand.txt \
     +model_save=model.txt > log 2>&1)
   rc=$?
-  echo "$k $(($(date +%s) - began))" >> times
+  child_seconds
+  echo "$k $(($(date +%s) - began)) $(awk -v a="$cpu_before" -v b="$child_cpu" 'BEGIN { print b - a }')" >> times
   cycle=$(sed -n 's/.*\(power cut\|shutdown requested\) at cycle \([0-9]*\).*/\2/p' $here/log | tail -1)
   why=
   if [ $rc -eq 124 ]; then

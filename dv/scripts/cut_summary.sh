@@ -1,11 +1,13 @@
 #!/bin/bash
 # totals of the power-cut chains in one folder, with the seed and cut cycle of every failure
-# usage: cut_summary.sh DIR CUTS SEED...
-# CUTS is the number of runs asked of each chain; the campaign passes only when every asked run
-# was made and passed, so a campaign that was stopped or is still running never prints as a pass
+# usage: cut_summary.sh DIR CUTS CAMPAIGN SEED...
+# CUTS is the number of runs asked of each chain and CAMPAIGN the cuts the campaign needs in all;
+# it passes only when every asked run was made and passed and they reach CAMPAIGN, so a campaign
+# that was stopped, is still running or was asked for fewer cuts never prints as a pass
 out=$1
 cuts_asked=$2
-shift 2
+campaign=$3
+shift 3
 
 asked=$((cuts_asked * $#))
 runs=0
@@ -20,6 +22,7 @@ mount_cuts=0
 shutdowns=0
 no_end=0
 seconds=0
+cpu_seconds=0
 timed=0
 writes_list=
 trims_total=0
@@ -64,8 +67,9 @@ for seed in "$@"; do
     done < "$list"
   fi
   if [ -f "$out/$seed/times" ]; then
-    while read -r index took; do
+    while read -r index took cpu; do
       seconds=$((seconds + took))
+      cpu_seconds=$(awk -v a="$cpu_seconds" -v b="${cpu:-0}" 'BEGIN { print a + b }')
       timed=$((timed + 1))
     done < "$out/$seed/times"
   fi
@@ -113,11 +117,16 @@ if [ -n "$writes_list" ]; then
   echo "dump phase at power-off:$(echo $phases | tr ' ' '\n' | sort | uniq -c | awk '{ printf " %s in %d cuts,", $2, $1 }' | sed 's/,$//')"
 fi
 if [ $timed -gt 0 ]; then
-  echo "wall time: $((seconds / timed)) s per run on average over $timed runs"
+  echo "time per run: $((seconds / timed)) s of wall time and $(awk -v c="$cpu_seconds" -v n=$timed \
+    'BEGIN { printf "%.1f", c / n }') s of processor time on average over $timed runs"
 fi
-if [ $failed -eq 0 ] && [ $unfinished -eq 0 ] && [ $runs -eq $asked ]; then
+if [ $failed -eq 0 ] && [ $unfinished -eq 0 ] && [ $runs -eq $asked ] && [ $runs -ge "$campaign" ]; then
   echo "power-cut campaign: PASS"
   exit 0
+fi
+if [ $failed -eq 0 ] && [ $unfinished -eq 0 ] && [ $runs -eq $asked ]; then
+  echo "power-cut campaign: FAIL (every run asked passed, but $runs runs are fewer than the $campaign of the campaign)"
+  exit 1
 fi
 echo "power-cut campaign: FAIL ($runs of $asked runs made, $failed failed)"
 exit 1

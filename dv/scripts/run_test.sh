@@ -21,10 +21,18 @@ case " $* " in
   *" none "*) verdict "FAIL no seeds" ;;
 esac
 
+# processor seconds of this shell's children, which the builtin only gives in this shell
+child_seconds() {
+  times > .times
+  child_cpu=$(awk 'NR == 2 { gsub(/[ms]/, " "); print $1 * 60 + $2 + $3 * 60 + $4 }' .times)
+  rm -f .times
+}
+
 began=$SECONDS
 timeout "$limit" "$@" > log 2>&1
 rc=$?
-echo $((SECONDS - began)) > seconds
+child_seconds
+echo "$((SECONDS - began)) $child_cpu" > seconds
 
 if [ $rc -eq 124 ]; then
   verdict "FAIL timed out after $limit s"
