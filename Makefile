@@ -55,7 +55,7 @@ check-tools:
 
 # lint, and the RTL as Verible formats it
 lint: format
-	@$(MAKE) -k --no-print-directory $(foreach b,$(LINT_BUILDS),lint.$(call field,$(b),1))
+	@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory $(foreach b,$(LINT_BUILDS),lint.$(call field,$(b),1))
 
 .PHONY: format
 format:
@@ -71,7 +71,7 @@ lint.%:
 
 # synthesis lint
 elab:
-	@$(MAKE) -k --no-print-directory $(foreach b,$(ELAB_BUILDS),elab.$(call field,$(b),1))
+	@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory $(foreach b,$(ELAB_BUILDS),elab.$(call field,$(b),1))
 
 elab.%: ENTRY = $(call entry,$*,$(ELAB_BUILDS))
 elab.%:
