@@ -124,9 +124,15 @@ CHAINS_BY_CUTS := $(shell sed -e 's/#.*//' $(CHAIN_LIST) $(CHAIN_EXTRA) 2>/dev/n
 RUN_ORDER = $(foreach c,$(CHAINS_BY_CUTS),$(filter chain/$(c)@%,$(RUNS))) $(filter top/%,$(RUNS)) $(filter-out \
   chain/% top/%,$(RUNS))
 
+# the builds come first and alone, because make would otherwise start the runs whose build ends first
+# and leave the chains to the end
+run_build = $(if $(filter chain/%,$(1)),$(BUILD)/$(CHAIN_SIM)/build/top/status,$(OUT)/build/$(call \
+  build_key,$(call run_test,$(1)))/status)
+
 test:
 	@rm -rf $(addprefix $(OUT)/,$(RUNS)) $(OUT)/build/*/status $(OUT)/build/*/*/status $(if $(filter \
 	  chain/%,$(RUNS)),$(BUILD)/$(CHAIN_SIM)/build/top/status)
+	@$(MAKE) -j$(JOBS) --no-print-directory $(sort $(foreach r,$(RUNS),$(call run_build,$(r)))) > /dev/null
 	@$(MAKE) -j$(JOBS) --no-print-directory $(addprefix $(OUT)/,$(addsuffix /result,$(RUN_ORDER))) > /dev/null
 	@dv/scripts/summary.sh $(OUT) dv/known_failures.txt $(RUNS)
 
@@ -262,9 +268,13 @@ dump8m:
 MUTANT_UNITS ?= ppl_cmd ppl_map ppl_wbuf ppl_jrnl ppl_nrg ppl_dump ppl_csr ppl_blk ppl_gc ppl_rcv ppl_fop
 MUTANT_DIR ?= $(BUILD)/mut
 MUTANT_TIMEOUT ?= 300
+# the equivalence proof of row 15 takes about 1,250 s of processor time in 11,507 partitions, so CI
+# leaves the rows proved by eqy to make mutants
+MUTANT_EQUIV = $(if $(IN_CI),no,yes)
 
 mutants:
-	@dv/mutants/run.sh dv/mutants/mutants.tsv $(abspath $(MUTANT_DIR)) "$(MUTANT_UNITS)" $(JOBS) $(MUTANT_TIMEOUT) $(SIM)
+	@dv/mutants/run.sh dv/mutants/mutants.tsv $(abspath $(MUTANT_DIR)) "$(MUTANT_UNITS)" $(JOBS) $(MUTANT_TIMEOUT) $(SIM) \
+	  $(MUTANT_EQUIV)
 
 # protocol models
 MODELS := $(wildcard dv/murphi/*.m)

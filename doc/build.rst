@@ -17,10 +17,9 @@ Targets
    * - ``make ci``
      - Runs every target of ``CI_TARGETS`` (``lint elab cmodel formal
        mutants test``), all of them even after a failure, and fails
-       if any failed. ``make coverage`` runs every test a second time in
-       Verilator, which more than doubles the time of CI, so it stays
-       outside CI until the suite fits the half hour. The wall time and exit status of each target are
-       written to ``build/ci_times.txt``
+       if any failed. The wall time and exit status of each target, and
+       their total, are written to ``build/ci_times.txt``. What CI leaves
+       out is listed in the section CI time
    * - ``make lint``
      - Verilator with ``-Wall`` on each top, and slang, for every build of
        ``LINT_BUILDS``, after ``make format``, which fails on any RTL file
@@ -29,12 +28,17 @@ Targets
      - The synthesis lint on each top of ``ELAB_BUILDS``, which refuses
        latches, combinational loops, undriven and multiply driven nets
    * - ``make test``
-     - Every unit test and every top-level test, each seed in its own folder,
-       in parallel
+     - Every unit test, every top-level test and every chain of
+       ``dv/top/chains.list``, each seed in its own folder, ``JOBS`` at a
+       time. The chains start first, those of most cuts ahead, then the
+       top-level tests and the unit tests. Each run writes its wall and
+       processor seconds to ``seconds`` in its folder, and each chain one
+       line per cut to ``times``
    * - ``make test T="NAME ..."``
      - The named tests only
    * - ``make test SIM=verilator``
-     - The same tests in the Verilator build
+     - The same tests in the Verilator build. ``CHAIN_SIM`` sets the
+       simulator of the chains alone
    * - ``make coverage``
      - The tests of ``COVERAGE_TESTS`` in the Verilator build with line,
        branch and user coverage (``SIM=verilator_cov``), their coverage
@@ -43,11 +47,28 @@ Targets
        hit or missed. Fails on a test failure, below 90% of lines or
        branches, on a missed cover point and on an exclusion that matches
        nothing. The missed lines and branches are listed in
-       ``build/verilator_cov/missed.txt``
+       ``build/verilator_cov/missed.txt``. The runs go ``JOBS`` at a time,
+       and one build of each test folder and configuration serves all its
+       tests and seeds. The top-level tests and chains are also merged
+       alone and their figures printed first, without a verdict, with the
+       summed run time of both sets. Outside CI
+   * - ``make powercut``
+     - The power-cut campaign: ``POWERCUT_CUTS`` cuts (20) of
+       ``top_powercut`` on each seed of ``dv/top/powercut_seeds``. The
+       testbench is built once in ``POWERCUT_SIM`` with every core, and
+       every cut and seed runs on that build, ``JOBS`` seeds at a time.
+       Prints the totals, the failures with their seeds and cut cycles,
+       and the mean wall and processor time of a cut. Fails unless every
+       run asked was made and passed and they reach the 2,000 cuts of the
+       campaign, so a sample or a stopped campaign fails. Outside CI
+   * - ``make powercut_summary``
+     - The same totals for the runs made so far
    * - ``make mutants``
      - Every row of the mutant table whose unit is in ``MUTANT_UNITS``, each
        on its own copy of the tree, in parallel, with a limit of
-       ``MUTANT_TIMEOUT`` seconds (300) per run
+       ``MUTANT_TIMEOUT`` seconds (300) per run. A row proved by eqy runs
+       its proof on ``JOBS`` cores. In CI the rows proved by eqy are
+       listed as not run
    * - ``make synth``
      - Synthesis of ``ppl_top`` at ``PPL_CFG_PROD`` and the ASAP7 slow
        corner. Prints cells, macros, area, both slacks and the latest path,
@@ -70,7 +91,8 @@ Targets
        ``build/formal``, with a limit of ``FORMAL_TIMEOUT`` seconds (900) per
        task, up to ``JOBS`` at a time. Prints one line per proof and the
        totals, and fails if a proof fails that ``dv/known_failures.txt``
-       does not list as ``formal/NAME``
+       does not list as ``formal/NAME``. In CI the proofs of
+       ``FORMAL_OUTSIDE_CI`` are left out
    * - ``make formal.NAME``
      - The named proof only
    * - ``make model``

@@ -1,12 +1,14 @@
 #!/bin/bash
 # run every mutant of the joined units on its own copy of the tree, one seed each
-# usage: run.sh TABLE OUT_DIR "UNITS" JOBS TIME_LIMIT SIM
+# usage: run.sh TABLE OUT_DIR "UNITS" JOBS TIME_LIMIT SIM [EQUIV]
+# EQUIV no leaves the rows of eqy unproved and lists them as not run
 table=$1
 out=$2
 units=" $3 "
 jobs=$4
 limit=$5
 sim=$6
+equiv=${7:-yes}
 
 first_seed() {
   local folder=dv/unit/$1
@@ -43,7 +45,7 @@ run_copy() {
   if [ "$test" = eqy ]; then
     mkdir -p "$dir/equiv"
     sed -e "s|@GOLD@|$(pwd)|g" -e "s|@GATE@|$dir|g" "dv/mutants/equiv/$id.eqy" > "$dir/equiv/$id.eqy"
-    (cd "$dir/equiv" && timeout $((limit * 10)) eqy -f -j 1 "$id.eqy" > eqy.log 2>&1)
+    (cd "$dir/equiv" && timeout $((limit * 10)) eqy -f -j "$jobs" "$id.eqy" > eqy.log 2>&1)
     if grep -q "Successfully proved designs equivalent" "$dir/equiv/$id/logfile.txt" 2> /dev/null &&
         grep -q "DONE (PASS" "$dir/equiv/$id/logfile.txt"; then
       echo "equivalent"
@@ -91,6 +93,7 @@ tests=$(printf '%s\n' "${joined[@]}" | cut -f 8 | grep -v -x eqy | sort -u)
     printf '%s\0%s\0%s\0' "$out/base/${test//\//_}" "" "$test"
   done
   for row in "${joined[@]}"; do
+    [ "$equiv" = no ] && [ "$(cut -f 8 <<< "$row")" = eqy ] && continue
     printf '%s\0%s\0%s\0' "$out/$(cut -f 1 <<< "$row")" "$row" "$(cut -f 8 <<< "$row")"
   done
 } | xargs -0 -n 3 -P "$jobs" bash -c 'run_copy "$@"' _
@@ -103,6 +106,7 @@ survived=0
 known_survived=0
 waived=0
 errors=0
+not_run=0
 for test in $tests; do
   verdict=$(cat "$out/base/${test//\//_}/verdict" 2> /dev/null)
   if [ "$verdict" != survived ]; then
@@ -114,6 +118,11 @@ for row in "${joined[@]}"; do
   IFS=$'\t' read -r id unit file line class _ _ test waiver <<< "$row"
   verdict=$(cat "$out/$id/verdict" 2> /dev/null || echo "error: no verdict")
   where="$id $unit $class $file:$line ($test)"
+  if [ "$equiv" = no ] && [ "$test" = eqy ]; then
+    not_run=$((not_run + 1))
+    echo "not run   $where: the equivalence proof runs in make mutants only"
+    continue
+  fi
   case $verdict in
     killed)
       killed=$((killed + 1))
@@ -142,5 +151,7 @@ if [ "$(grep -v -e '^#' -e '^id' "$table" | cut -f 9 | grep -c -v -e '^-$' -e '^
   errors=$((errors + 1))
 fi
 
-echo "mutants: ${#joined[@]} run, $killed killed, $proved proved equivalent, $survived survived, $known_survived known survivors, $waived waived, $errors errors"
+left_out=
+[ $not_run -eq 0 ] || left_out=", $not_run not run"
+echo "mutants: $((${#joined[@]} - not_run)) run, $killed killed, $proved proved equivalent, $survived survived, $known_survived known survivors, $waived waived, $errors errors$left_out"
 [ ${#joined[@]} -gt 0 ] && [ $survived -eq 0 ] && [ $errors -eq 0 ]
