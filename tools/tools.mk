@@ -19,9 +19,12 @@ SIM_RUN_poppy = poppy sim --threads 1 --build-threads 1 --timescale $(SIM_TIMESC
   --top $(2) --seed $(3) --stop-after-errors 100 --two-state=random:$(3) $(foreach s,$(5),--two-state-scope \
   $(2).$(s)) $(4)
 
+# the model is compiled with -O2 rather than the default -Os: a power cut of the top-level testbench took
+# about 30% less processor time, for about twice the build time
 SIM_BUILD_verilator = verilator --binary --timing --assert --timescale $(SIM_TIMESCALE) \
   -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique \
-  -F $(1)/files.f $(4) $(6) --top-module $(2) -Mdir $(7)/obj -o sim --build-jobs $(SIM_BUILD_JOBS)
+  -F $(1)/files.f $(4) $(6) --top-module $(2) -Mdir $(7)/obj -o sim --build-jobs $(SIM_BUILD_JOBS) \
+  -MAKEFLAGS OPT_FAST=-O2
 SIM_RUN_verilator = $(7)/obj/sim +verilator+seed+$(3) +verilator+rand+reset+2 $(4)
 
 # the same with line, branch and user coverage; each run writes coverage.dat in its own folder
