@@ -7,7 +7,7 @@ JOBS ?= $(shell nproc)
 SIM ?= $(SIM_DEFAULT)
 # the power-cut chains of the tests and the campaign may run in another simulator than the tests
 CHAIN_SIM ?= $(SIM)
-POWERCUT_SIM ?= $(SIM_POWERCUT)
+POWERCUT_SIM ?= $(SIM)
 SIM_BUILD_JOBS ?= 2
 BUILD := build
 OUT := $(BUILD)/$(SIM)
@@ -199,9 +199,18 @@ COVERAGE_TESTS ?= $(filter-out $(COVERAGE_SKIP),$(UNIT_TESTS) $(TOP_TESTS) $(CHA
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_TARGET := 90
 
-.PHONY: coverage coverage_report
+# a sample that CI runs: one unit test through the coverage build, the merge and the report, with figures
+# but no verdict, since a sample cannot reach the target
+COVERAGE_SAMPLE ?= dump
+COVERAGE_ARGS ?=
+
+.PHONY: coverage coverage_report coverage_sample
 coverage:
 	@$(MAKE) --no-print-directory coverage_report SIM=verilator_cov CHAIN_SIM=verilator_cov T="$(COVERAGE_TESTS)"
+
+coverage_sample:
+	@$(MAKE) --no-print-directory coverage_report SIM=verilator_cov CHAIN_SIM=verilator_cov T="$(COVERAGE_SAMPLE)" \
+	  COVERAGE_ARGS=--figures-only
 
 # the top-level tests and chains are also merged alone and their figures printed first, without a verdict
 TOP_RUNS = $(filter top/% chain/%,$(RUNS))
@@ -230,7 +239,7 @@ coverage_report:
 	    cat $(OUT)/merge.log 2>/dev/null; echo "coverage: no merged coverage data"; exit 1; fi; \
 	  python3 dv/scripts/coverage.py $(OUT)/coverage.dat --root . --skip rtl/prim/macro_models/ \
 	    --exclusions $(COVERAGE_EXCLUSIONS) --plan doc/verification_plan.rst --target $(COVERAGE_TARGET) \
-	    --missed $(OUT)/missed.txt || rc=1; \
+	    --missed $(OUT)/missed.txt $(COVERAGE_ARGS) || rc=1; \
 	  [ $$rc -eq 0 ] || echo "coverage: failed, see the test results and figures above"; exit $$rc
 
 .SECONDEXPANSION:
