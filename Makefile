@@ -115,7 +115,11 @@ sim_run = $(call SIM_RUN_$(SIM),$(abspath $(call test_dir,$(1))),$(call folder_t
   test_args,$(1),$(2)),$(call test_scopes,$(1)),$(call c_sources,$(call test_dir,$(1))),$(abspath $(OUT)/build/$(call \
   build_key,$(1))))
 
-RUNS := $(foreach t,$(T),$(foreach s,$(call test_seeds,$(t)),$(t)@$(s)))
+# the top-level tests and chains run on their first seed, unless SEEDS is all, as in make regression
+SEEDS ?= first
+run_seeds = $(if $(and $(filter first,$(SEEDS)),$(filter top/% chain/%,$(1))),$(firstword $(call \
+  test_seeds,$(1))),$(call test_seeds,$(1)))
+RUNS := $(foreach t,$(T),$(foreach s,$(call run_seeds,$(t)),$(t)@$(s)))
 
 # the chains start first, those of most cuts ahead, then the top-level tests and the unit tests, so that
 # no long run is left to start when the cores run out of short ones
@@ -135,6 +139,11 @@ test:
 	@$(MAKE) -j$(JOBS) --no-print-directory $(sort $(foreach r,$(RUNS),$(call run_build,$(r)))) > /dev/null
 	@$(MAKE) -j$(JOBS) --no-print-directory $(addprefix $(OUT)/,$(addsuffix /result,$(RUN_ORDER))) > /dev/null
 	@dv/scripts/summary.sh $(OUT) dv/known_failures.txt $(RUNS)
+
+# every test on every seed, outside CI
+.PHONY: regression
+regression:
+	@$(MAKE) --no-print-directory test SEEDS=all
 
 # one build of each test folder and configuration serves every test and seed that runs on it
 define sim_build_rule
@@ -206,7 +215,8 @@ COVERAGE_ARGS ?=
 
 .PHONY: coverage coverage_report coverage_sample
 coverage:
-	@$(MAKE) --no-print-directory coverage_report SIM=verilator_cov CHAIN_SIM=verilator_cov T="$(COVERAGE_TESTS)"
+	@$(MAKE) --no-print-directory coverage_report SIM=verilator_cov CHAIN_SIM=verilator_cov T="$(COVERAGE_TESTS)" \
+	  SEEDS=all
 
 coverage_sample:
 	@$(MAKE) --no-print-directory coverage_report SIM=verilator_cov CHAIN_SIM=verilator_cov T="$(COVERAGE_SAMPLE)" \
