@@ -30,7 +30,7 @@ lists = $(subst +, ,$(call field,$(1),2))
 .PHONY: ci check-tools lint elab test cmodel mutants synth pnr gates model clean lint.% elab.% model.% synth.%
 
 # every step runs, any failure fails the whole, and the tests go last so that their summary closes the output
-CI_TARGETS ?= lint elab cmodel formal mutants test
+CI_TARGETS ?= lint elab cmodel formal mutants coverage_sample test
 CI_TIMES := $(BUILD)/ci_times.txt
 
 # the wall time and exit status of each target go to CI_TIMES, not to the output
@@ -224,21 +224,23 @@ coverage_sample:
 
 # the top-level tests and chains are also merged alone and their figures printed first, without a verdict
 TOP_RUNS = $(filter top/% chain/%,$(RUNS))
-run_seconds = { cat $(addsuffix /seconds,$(addprefix $(OUT)/,$(1))); awk '{ print $$2 }' $(addsuffix \
-  /times,$(addprefix $(OUT)/,$(1))); } 2>/dev/null | awk '{ s += $$1 } END { print s + 0 }'
+run_seconds = { cat $(addsuffix /seconds,$(addprefix $(OUT)/,$(1))); cut -d' ' -f2- $(addsuffix \
+  /times,$(addprefix $(OUT)/,$(1))); } 2>/dev/null | awk '{ wall += $$1; cpu += $$2 } END { printf "%d s of wall \
+  time and %d s of processor time", wall, cpu }'
 
 coverage_report:
 	@$(MAKE) --no-print-directory test; rc=$$?; \
-	  all=$$($(call run_seconds,$(RUNS))); top=$$($(call run_seconds,$(TOP_RUNS))); \
-	  echo "coverage: runs took $$all s in all, $$top s of them in top-level tests and chains, builds not counted"; \
+	  echo "coverage: the runs took $$($(call run_seconds,$(RUNS))), builds not counted"; \
 	  data=$$(find $(addprefix $(OUT)/,$(RUNS)) -name coverage.dat 2>/dev/null); \
-	  top_data=$$(find $(addprefix $(OUT)/,$(TOP_RUNS)) -name coverage.dat 2>/dev/null); \
 	  rm -f $(OUT)/coverage_top.dat; \
+	  $(if $(TOP_RUNS),echo "coverage: the top-level tests and chains took $$($(call run_seconds,$(TOP_RUNS)))"; \
+	  top_data=$$(find $(addprefix $(OUT)/,$(TOP_RUNS)) -name coverage.dat 2>/dev/null); \
 	  if [ -n "$$top_data" ] && $(call COVERAGE_MERGE,$(OUT)/coverage_top.dat,$$top_data) > $(OUT)/merge_top.log 2>&1; \
 	  then echo "coverage of the top-level tests and chains alone:"; python3 dv/scripts/coverage.py \
 	    $(OUT)/coverage_top.dat --root . --skip rtl/prim/macro_models/ --exclusions $(COVERAGE_EXCLUSIONS) \
-	    --plan doc/verification_plan.rst --figures-only || rc=1; fi; \
-	  echo "coverage of every run:"; \
+	    --plan doc/verification_plan.rst --figures-only || rc=1; \
+	  else echo "coverage: no merged coverage data of the top-level tests and chains"; rc=1; fi; \
+	  echo "coverage of every run:";) \
 	  echo "coverage: $$(echo $$data | wc -w) coverage files from $(words $(RUNS)) runs"; \
 	  for r in $(RUNS); do logs=$$(find $(OUT)/$$r -name log 2>/dev/null); \
 	    [ -n "$$logs" ] || { echo "coverage: run $$r did not start"; rc=1; }; \

@@ -188,7 +188,8 @@ def main():
     hit_points = 0
     for number in numbers:
         if not parts.get(number):
-            print(f"cover {number:2}: missed (not written)")
+            if not args.figures_only:
+                print(f"cover {number:2}: missed (not written)")
             failed = True
             continue
         missing = sorted(name for name, count in parts[number].items() if count == 0)
