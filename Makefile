@@ -173,7 +173,7 @@ REPLAY_RATE_CHAINS := $(addprefix chain/,$(shell sed -e 's/#.*//' $(CHAIN_EXTRA)
 
 .PHONY: replay_rate
 replay_rate:
-	@$(MAKE) --no-print-directory test T="$(REPLAY_RATE_CHAINS)"; rc=$$?; \
+	@$(MAKE) --no-print-directory test T="$(REPLAY_RATE_CHAINS)" SEEDS=all; rc=$$?; \
 	  for t in $(REPLAY_RATE_CHAINS); do for d in $(OUT)/$$t@*; do grep -h 'replay rate:' $$d/cut*/log 2>/dev/null | \
 	  tail -1 | sed "s|^\[[0-9]*\] |$${d#$(OUT)/}: |"; done; done; exit $$rc
 
@@ -283,7 +283,7 @@ steady:
 # the 8 MiB dump with GC relocating at the cut, outside CI because the victim takes 26,624 writes
 .PHONY: dump8m
 dump8m:
-	@$(MAKE) --no-print-directory test T=top/top_dump_energy_8mib TEST_TIMEOUT=7200 PLUSARGS="+dump_gc"
+	@$(MAKE) --no-print-directory test T=top/top_dump_energy_8mib TEST_TIMEOUT=7200 PLUSARGS="+dump_gc" SEEDS=all
 
 # mutants of the units whose own tests pass, each on a copy of the tree
 MUTANT_UNITS ?= ppl_cmd ppl_map ppl_wbuf ppl_jrnl ppl_nrg ppl_dump ppl_csr ppl_blk ppl_gc ppl_rcv ppl_fop
