@@ -108,7 +108,7 @@ c_sources = $(abspath $(wildcard $(1)/*.c))
 run_test = $(firstword $(subst @, ,$(1)))
 run_seed = $(lastword $(subst @, ,$(1)))
 
-# simulator build of key $(1) in simulator $(2), and call for test $(1) and seed $(2)
+# build of key $(1) in simulator $(2), and run of test $(1) on seed $(2)
 sim_build = $(call SIM_BUILD_$(2),$(abspath $(call key_dir,$(1))),$(call folder_top,$(call key_dir,$(1))),,$(call \
   key_define,$(1)),,$(call c_sources,$(call key_dir,$(1))),$(abspath $(BUILD)/$(2)/build/$(1)))
 sim_run = $(call SIM_RUN_$(SIM),$(abspath $(call test_dir,$(1))),$(call folder_top,$(call test_dir,$(1))),$(2),$(call \

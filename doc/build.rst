@@ -28,14 +28,18 @@ Targets
      - The synthesis lint on each top of ``ELAB_BUILDS``, which refuses
        latches, combinational loops, undriven and multiply driven nets
    * - ``make test``
-     - Every unit test, every top-level test and every chain of
-       ``dv/top/chains.list``, each seed in its own folder, ``JOBS`` at a
-       time. The chains start first, those of most cuts ahead, then the
+     - Every unit test on all its seeds, and every top-level test and
+       every chain of ``dv/top/chains.list`` on its first seed, each run in
+       its own folder, ``JOBS`` at a time. The chains start first, those of most cuts ahead, then the
        top-level tests and the unit tests. Each run writes its wall and
        processor seconds to ``seconds`` in its folder, and each chain one
        line per cut to ``times``
    * - ``make test T="NAME ..."``
      - The named tests only
+   * - ``make regression``
+     - The same as ``make test`` on every seed of the top-level tests and
+       chains (``SEEDS=all``), where ``make test`` takes their first seed.
+       Outside CI
    * - ``make test SIM=verilator``
      - The same tests in the Verilator build. ``CHAIN_SIM`` sets the
        simulator of the chains alone
@@ -52,6 +56,12 @@ Targets
        tests and seeds. The top-level tests and chains are also merged
        alone and their figures printed first, without a verdict, with the
        summed run time of both sets. Outside CI
+   * - ``make coverage_sample``
+     - The tests of ``COVERAGE_SAMPLE`` (``dump``) through the coverage
+       build, the merge and the report, with the figures but without the
+       verdict of ``make coverage``, because a sample cannot reach its
+       target. It fails on a failed run, a missing coverage file or a
+       failed merge
    * - ``make powercut``
      - The power-cut campaign: ``POWERCUT_CUTS`` cuts (20) of
        ``top_powercut`` on each seed of ``dv/top/powercut_seeds``. The
@@ -107,6 +117,64 @@ A build of ``LINT_BUILDS`` and ``ELAB_BUILDS`` is written as
 ``top:rtl/ppl_top.f:ppl_top``. Waivers of Verilator warnings stand in
 ``rtl/ppl_lint.vlt`` with a reason each, or inline with a reason.
 
+CI time
+-------
+
+CI must end within 60 minutes on a machine of two cores. ``.ci/run`` calls
+``make ci`` with ``JOBS`` taken from ``nproc``, so on such a machine every
+target runs two jobs at a time. Each test run, chain, proof and mutant keeps
+to one core. Within ``make test`` the builds of the test folders come first,
+then the chains, those of most cuts ahead, so that the longest chain does not
+start last.
+
+CI leaves out the runs below. Each has a target of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 16 20
+
+   * - Left out
+     - Reason
+     - Target
+     - Last figure
+   * - Second and later seeds of the top-level tests and chains
+     - About 2,400 s of processor time, which CI cannot spare
+     - ``make regression``
+     - Not run on this version
+   * - Coverage of every test
+     - Every test a second time in Verilator, about 25,000 to 30,000 s of
+       processor time
+     - ``make coverage``
+     - Not run to its end (README)
+   * - The 2,000-cut power-cut campaign
+     - About 21 s of processor time a cut, some 12 hours of one core
+     - ``make powercut``
+     - 474 cuts on earlier RTL, all passed (README)
+   * - The erase-safety proof
+     - It does not pass, and holds one core for its bounded pass to depth
+       24 (707 s) and its covers before it fails
+     - ``make formal``
+     - Fail, no cover reached
+   * - The equivalence proof of mutant row 15
+     - 11,507 partitions, about 1,250 s of processor time
+     - ``make mutants``
+     - Proved equivalent
+   * - The long steady state, the 8 MiB dump with GC at the cut and the
+       replay rate chains
+     - Hours, or tens of minutes, each
+     - ``make steady``, ``make dump8m``, ``make replay_rate``
+     - README
+
+CI keeps a short sample of each long run: the chains of ``chains.list`` for
+the power cuts, ``make coverage_sample`` (the ``dump`` unit test through the
+coverage build, the merge and the report, with figures but no verdict) for
+coverage, ``top_steady_state_short`` and ``top_steady_state_short_trim`` for
+the steady state and ``top_dump_energy_8mib`` for the dump. Every unit test
+runs on all its seeds. CI has no layout sample, and the mutant table has no
+row whose test is a top-level test.
+
+@@CITABLE@@
+
 File lists
 ----------
 
@@ -156,8 +224,8 @@ a folder that lacks a part fails.
 The seed sets ``$urandom`` and the random start state. Top-level tests live
 in ``dv/top``, with ``tb.sv`` (top module ``tb``), ``files.f``, ``seeds``,
 the optional ``random_state`` and ``tests.list``. Each name in
-``tests.list`` is a test ``top/NAME`` that runs with ``+test=NAME`` and
-every seed.
+``tests.list`` is a test ``top/NAME`` that runs with ``+test=NAME``, on
+the first seed in ``make test`` and on every seed in ``make regression``.
 
 A run passes when the simulator exits with status 0, its output has a line
 that begins with ``PASS`` and none that begins with ``FAIL``. A testbench

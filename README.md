@@ -76,20 +76,26 @@ testbench, except where the known issues say otherwise.
 ## Build and test
 
 The test command is `make ci`, which runs lint, synthesis lint, the C model's
-self-test, the formal proofs, the mutants of every unit and every test, and
-ends with a line `N passed, N failed`. `.ci/run` installs what is missing and
-calls it. The tools behind each step, and their versions, are listed in
-`tools/README.rst`. The targets are described in `doc/build.rst`.
+self-test, the formal proofs, the mutants of every unit, a coverage sample and
+the tests, and ends with a line `N passed, N failed`. `.ci/run` installs what
+is missing and calls it. CI must end within 60 minutes on two cores, so it
+leaves out the runs listed below as outside CI, the erase-safety proof and the
+equivalence proof of mutant row 15, and runs the top-level tests and chains on
+their first seed only. CI time @@CITIME@@. The tools behind each step, and
+their versions, are listed in `tools/README.rst`. The targets, and what CI
+leaves out with its reasons and figures, are described in `doc/build.rst`.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
 | `make elab` | synthesis lint: no latch, loop, undriven or multiply driven net |
-| `make test` | unit and top-level tests and short power-cut chains on fixed seeds, assertions on |
-| `make formal` | the SymbiYosys proofs, each with its covers |
-| `make mutants` | the one-line faults of the mutant table, each on a copy |
+| `make test` | unit tests on every seed, top-level tests and short power-cut chains on their first seed, assertions on |
+| `make regression` | the same on every seed (outside CI) |
+| `make formal` | the SymbiYosys proofs, each with its covers (CI leaves out erase safety) |
+| `make mutants` | the one-line faults of the mutant table, each on a copy (CI leaves out the eqy proof of row 15) |
+| `make coverage_sample` | the `dump` unit test through the coverage build, merge and report |
 | `make coverage` | every test in Verilator with line, branch and cover-point coverage (outside CI) |
-| `make powercut` | the power-cut campaign, `POWERCUT_CUTS` cuts on each seed of `dv/top/powercut_seeds` (outside CI) |
+| `make powercut` | the power-cut campaign, `POWERCUT_CUTS` cuts on each seed of `dv/top/powercut_seeds`, on one build (outside CI) |
 | `make steady` | the long steady-state run at 7% overprovisioning (outside CI) |
 | `make dump8m` | the 8 MiB dump with GC relocating at the cut (outside CI) |
 | `make model` | the Murphi protocol models (outside CI) |
@@ -113,8 +119,8 @@ unless the row says otherwise.
 | capacitance measurement, 20% to 100% of nominal | within 1% | 0.23% in the unit test, 0.43% at the top under saturating writes | `make test T=nrg`, `make test T=top/top_health_test_aged` |
 | dump energy used of the energy granted at the cut, 8 MiB of acknowledged data | at most 85% | 46.7% and 47.0% (two seeds); 35.9% and 35.6% with a GC victim relocating at the cut | `make test T=top/top_dump_energy_8mib`, `make dump8m` |
 | highest debt against the estimate times the headroom, saturating writes with GC and reads, sampled every 0 to 20 cycles | at most 1 | 0.880 | `make test T=top/top_admission_saturate_gc` |
-| `make test` runs (19 unit tests, 52 top-level tests and 20 power-cut chains, on their seeds) | all pass | 197 of 201 pass; the other 4 are the listed known failures `top_discarded_pages_remount` and `chain/top_log_space_single_records` | `make test` |
-| power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 474 cuts made, all passed: 222 on the RTL of the previous version with the present flow (each run cuts after 32 to 480 acknowledged writes; median 287 writes per cut, 205 cuts with a GC victim in their run, every dump complete; 124 s per cut on a loaded machine), and 252 on older versions with a flow whose later cuts wrote little; the campaign has not been run to its end | `make powercut` |
+| runs of every test on every seed (19 unit tests, 52 top-level tests and 20 power-cut chains) | all pass | 197 of 201 pass, when `make test` still ran every seed; the other 4 are the listed known failures `top_discarded_pages_remount` and `chain/top_log_space_single_records` | `make regression` |
+| power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 474 cuts made, all passed: 222 on the RTL of the previous version with the present flow (each run cuts after 32 to 480 acknowledged writes; median 287 writes per cut, 205 cuts with a GC victim in their run, every dump complete; 124 s per cut on a loaded machine), and 252 on older versions with a flow whose later cuts wrote little; the campaign has not been run to its end. A sample of this version, 5 cuts on each of seeds 1 and 2, all passed, at 21.3 s of processor time and 84 s of wall time a cut on two jobs at a load average near 60 | `make powercut` |
 | steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint | three passes over the logical space | 529,704 host writes, 3.00 passes over the 176,568 LPAs of the mid-size configuration, 4,886 GC victims, write amplification 10.7 from the first victim (near 7 once past the fill), 0.0082 host writes per cycle, all 6 checkpoints and the shutdown matched | `make steady` |
 | steady state in `make test`, 3,072 LPAs written 3.26 times on a 37.5% overprovisioned configuration, with and without trims | none stated | write amplification 1.39 to 1.45, 0.029 to 0.030 host writes per cycle, checkpoints matched | `make test T="top/top_steady_state_short top/top_steady_state_short_trim"` |
 | mutants | every one killed | 26 killed, 1 proved equivalent (row 15), 1 survives (row 18), 2 waived, of 30 rows | `make mutants` |
@@ -213,12 +219,19 @@ Every failing test, proof or mutant below is listed in
   has not been run to its end.
 - Coverage (`make coverage`) is outside CI and has not been run to its end.
   It runs every test a second time in Verilator, about 25,000 to 30,000
-  CPU-seconds in all, which does not fit CI's half-hour aim. The unit tests
+  CPU-seconds in all, which does not fit CI. The unit tests
   `rcv`, `jrnl` and `blk` that failed only in the Verilator build now pass in
-  it; `rcv_mount` has not been run in it to its end.
+  it; `rcv_mount` has not been run in it to its end. CI runs one unit test
+  through the coverage flow (`make coverage_sample`), which shows that the
+  build, the merge and the report work but measures nothing of the target.
 - The 2,000-cut campaign (`make powercut`) has not been run to its end: 474
-  cuts in two rounds, all passed (table above), about 20 machine-hours short
-  at the present time per cut. The target reports such a partial run as
+  cuts in two rounds, all passed (table above). At the present 21 s of
+  processor time per cut, the whole campaign takes about 12 hours of one
+  core. The target reports a partial run, or a sample of fewer cuts, as
   failed.
+- CI runs the top-level tests and chains on their first seed only, and
+  leaves the erase-safety proof and the equivalence proof of mutant row 15
+  to `make formal` and `make mutants`, so that it fits two cores. It has no
+  layout sample, and no mutant is tested at the top level.
 - A command that reaches intake within about 15 cycles of a `HEADROOM` write
   is still granted under the old ceiling. No latency for this is specified.
