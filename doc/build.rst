@@ -138,7 +138,8 @@ CI leaves out the runs below. Each has a target of its own.
      - Target
      - Last figure
    * - Second and later seeds of the top-level tests and chains
-     - About 2,400 s of processor time, which CI cannot spare
+     - About 1,800 s of processor time, about as much as the first seeds
+       of the same tests and chains took
      - ``make regression``
      - Not run on this version
    * - Coverage of every test
@@ -152,9 +153,9 @@ CI leaves out the runs below. Each has a target of its own.
      - 474 cuts on earlier RTL, all passed (README)
    * - The erase-safety proof
      - It does not pass, and holds one core for its bounded pass to depth
-       24 (707 s) and its covers before it fails
+       24 and its covers (707 s) before it fails
      - ``make formal``
-     - Fail, no cover reached
+     - Fail, no cover reached within depth 24
    * - The equivalence proof of mutant row 15
      - 11,507 partitions, about 1,250 s of processor time
      - ``make mutants``
@@ -173,7 +174,65 @@ the steady state and ``top_dump_energy_8mib`` for the dump. Every unit test
 runs on all its seeds. CI has no layout sample, and the mutant table has no
 row whose test is a top-level test.
 
-@@CITABLE@@
+The figures below were taken on a fresh clone of this version with ``.ci/run``
+pinned to two cores (``taskset -c 6,7``, so ``nproc`` and ``JOBS`` were 2)
+and an empty ``HOME``, on the shared eight-core machine at a load average of
+43 to 71. The first five targets ran in one call of ``.ci/run``. ``make test``
+was then run alone in the same way, after its run order was mended, and
+``make coverage_sample`` alone without pinning. The processor time counts
+every process of the target. At that load each job had about a third of its
+core, so the wall times are about three times those of two free cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Target
+     - Wall time, two loaded cores
+     - Processor time
+     - Runs
+   * - ``lint``
+     - 144 s
+     - 389 s for ``lint``, ``elab``, ``cmodel`` and ``formal`` together
+     - 2 builds
+   * - ``elab``
+     - 7 s
+     - counted with ``lint``
+     - 2 builds
+   * - ``cmodel``
+     - 6 s
+     - counted with ``lint``
+     - 221,534 checks
+   * - ``formal``
+     - 723 s
+     - counted with ``lint``
+     - 3 proofs, all passed
+   * - ``mutants``
+     - 494 s to the last simulated row
+     - 368 s, of which about 150 s went to the eqy proof of row 15 before
+       it was stopped
+     - 29 rows and 10 runs of the unchanged tree
+   * - ``coverage_sample``
+     - 343 s, with the build
+     - 94 s, 88 s of it the build
+     - 8 runs of ``dump``
+   * - ``test``
+     - 3,126 s
+     - 2,275 s: chains 979 s, top-level tests 1,135 s, unit tests 149 s
+     - 135 runs, 133 passed, 2 known failures
+   * - Total
+     - 4,843 s (81 minutes)
+     - about 2,980 s
+     - 182 runs and 3 proofs
+
+Under the load above CI took 81 minutes, over its limit. On two free cores
+it should take about 25 minutes, half its processor time, since every
+target keeps both jobs busy for all but its last run. That figure is derived
+and was not measured, as no two free cores were to be had. The longest
+single runs are the chains ``top_log_space_single_records`` (180 s of
+processor time, a known failure whose last cut runs to the mount limit) and
+``top_mount_cuts`` (91 s).
+
 
 File lists
 ----------

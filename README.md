@@ -81,9 +81,13 @@ the tests, and ends with a line `N passed, N failed`. `.ci/run` installs what
 is missing and calls it. CI must end within 60 minutes on two cores, so it
 leaves out the runs listed below as outside CI, the erase-safety proof and the
 equivalence proof of mutant row 15, and runs the top-level tests and chains on
-their first seed only. CI time @@CITIME@@. The tools behind each step, and
+their first seed only. Pinned to two cores of the shared machine at a load
+average of 43 to 71, its targets took 81 minutes of wall time in all and
+about 2,980 s of processor time. That gives about 25 minutes on two free
+cores, a figure derived and not measured. The tools behind each step, and
 their versions, are listed in `tools/README.rst`. The targets, and what CI
-leaves out with its reasons and figures, are described in `doc/build.rst`.
+leaves out with its reasons and figures, are described in `doc/build.rst`
+(Build and test flow, section CI time).
 
 | target | what it does |
 |---|---|
