@@ -64,9 +64,10 @@ Targets
        failed merge
    * - ``make powercut``
      - The power-cut campaign: ``POWERCUT_CUTS`` cuts (20) of
-       ``top_powercut`` on each seed of ``dv/top/powercut_seeds``. The
-       testbench is built once in ``POWERCUT_SIM`` with every core, and
-       every cut and seed runs on that build, ``JOBS`` seeds at a time.
+       ``top_powercut`` on each seed of ``dv/top/powercut_seeds``, ``JOBS``
+       seeds at a time, in the test simulator or in ``POWERCUT_SIM``. With
+       ``POWERCUT_SIM=verilator`` the testbench is built once with every
+       core and every cut and seed runs on that build.
        Prints the totals, the failures with their seeds and cut cycles,
        and the mean wall and processor time of a cut. Fails unless every
        run asked was made and passed and they reach the 2,000 cuts of the
