@@ -129,7 +129,7 @@ unless the row says otherwise.
 | steady state in `make test`, 3,072 LPAs written 3.26 times on a 37.5% overprovisioned configuration, with and without trims | none stated | write amplification 1.39 to 1.45, 0.029 to 0.030 host writes per cycle, checkpoints matched | `make test T="top/top_steady_state_short top/top_steady_state_short_trim"` |
 | mutants | every one killed | 26 killed, 1 proved equivalent (row 15), 1 survives (row 18), 2 waived, of 30 rows | `make mutants` |
 | formal proofs | all proved | 3 of 4: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200); the block manager's erase safety is not proved | `make formal` |
-| line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (two versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (previous version) | `make coverage` |
+| line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (two versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (previous version). A merge check on this version, `top_smoke` and the chain `top_cut_host_flood` on seed 1 with `prim_fifo`: 82.2% and 76.7%, 4 of 40 cover points | `make coverage` |
 | synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: worst slack `ppl_nrg` +52.7 ps, `ppl_rcv` +101.8 ps and `ppl_gc` +284.5 ps on this version; on earlier versions `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_wbuf` +85 ps, `ppl_cmd` +306 ps, `ppl_jrnl` +244 ps, `ppl_fop` +368 ps, `ppl_csr` +490 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
 | synthesis of `ppl_top`, production configuration, slow corner, bare netlist | 320 MHz | an intermediate state of this version, before the last energy, log writer and GC changes: 600,122 cells, 282 macros, 205,104 um2, layout estimate +10 ps, bare netlist missed in `ppl_nrg` (-253.5 ps) and `ppl_rcv` (-11.9 ps); with this version's energy and recovery RTL, layout estimate +119 ps and one miss, -129.4 ps at the energy unit's debt accumulator | `make synth` |
 
@@ -228,6 +228,13 @@ Every failing test, proof or mutant below is listed in
   it; `rcv_mount` has not been run in it to its end. CI runs one unit test
   through the coverage flow (`make coverage_sample`), which shows that the
   build, the merge and the report work but measures nothing of the target.
+  In the coverage build of this version, the top-level build took about
+  950 s of processor time, and `top_smoke` and a cut of `top_cut_host_flood`
+  1.6 times their processor time in the simulator. At that ratio the
+  top-level tests and chains on every seed would take about 6,300 s of
+  processor time, and about 9,000 s with the three top-level builds. The
+  unit tests have not been timed in this build, so the whole suite's figure
+  is not known better than the estimate above.
 - The 2,000-cut campaign (`make powercut`) has not been run to its end: 474
   cuts in two rounds, all passed (table above). At the present 21 s of
   processor time per cut, the whole campaign takes about 12 hours of one
