@@ -119,7 +119,8 @@ package ppl_pkg;
 
   // 256 superblocks of 768 units at 7% overprovisioning, small enough for three writes of the
   // logical space in a couple of simulator hours; 32 GC slots per die, against 4 in production,
-  // keep relocation on eight dies from limiting the host rate
+  // keep relocation on eight dies from limiting the host rate, and 12 log superblocks hold the log
+  // space bound
   localparam ppl_cfg_t PPL_CFG_STEADY_MID = '{
       channels: 8,
       dies_per_channel: 1,
@@ -133,7 +134,7 @@ package ppl_pkg;
       host_streams: 4,
       map_inflight: 64,
       log_sb_first: 1,
-      log_sb_count: 8,
+      log_sb_count: 12,
       fop_queue_depth: 8,
       rewrite_limit: 3
   };
@@ -712,5 +713,67 @@ package ppl_pkg;
   } adm_kind_e;
 
   localparam int unsigned ADM_KINDS = 6;
+
+  // log space: the reserve and the longest snapshot interval that the log superblocks hold
+  // each function reads only the sizes it needs from the configuration
+  /* verilator lint_off UNUSEDSIGNAL */
+  localparam int unsigned LOG_STOPS = 4;
+  localparam int unsigned LOG_FULL_RECORDS = (LOG_PAGE_BYTES - TRAILER_BYTES) / (RECORD_W / 8);
+  localparam int unsigned SNAP_INTERVAL_RESET = 1024;
+
+  function automatic int unsigned log_sb_positions(ppl_cfg_t cfg);
+    return cfg.slc_pages * cfg.channels * cfg.dies_per_channel;
+  endfunction
+
+  function automatic int unsigned log_segments(ppl_cfg_t cfg);
+    return (cfg.lpas + cfg.segment_entries - 1) / cfg.segment_entries;
+  endfunction
+
+  function automatic int unsigned log_segment_records(ppl_cfg_t cfg);
+    return (LOG_PAGE_BYTES - TRAILER_BYTES - cfg.segment_entries * (ENTRY_W / 8)) / (RECORD_W / 8);
+  endfunction
+
+  // pages of a dump with nothing pending: the records still to come, packed at segment-page
+  // capacity, the page they may start part full, the summary and the commit page
+  function automatic int unsigned log_dump_pages(ppl_cfg_t cfg);
+    int unsigned records;
+    records = cfg.slots + cfg.map_inflight + cfg.gc_slots + LOG_FULL_RECORDS +
+        2 * cfg.channels * cfg.dies_per_channel;
+    return (records + log_segment_records(cfg) - 1) / log_segment_records(cfg) + 3;
+  endfunction
+
+  // a stop: the dump, one torn position per channel, the mount's summary and block events
+  function automatic int unsigned log_stop_pages(ppl_cfg_t cfg);
+    return log_dump_pages(cfg) + cfg.channels + 2;
+  endfunction
+
+  function automatic int unsigned log_reserve_pages(ppl_cfg_t cfg);
+    int unsigned snapshots;
+    snapshots = (log_sb_positions(cfg) < log_segments(cfg)) ? log_sb_positions(cfg) :
+        log_segments(cfg);
+    return snapshots + 1 + log_dump_pages(
+        cfg
+    ) + 3 + LOG_STOPS * log_stop_pages(
+        cfg
+    ) + cfg.rewrite_limit + cfg.slc_pages;
+  endfunction
+
+  // positions left for records once a round of snapshot pages, one log superblock and the reserve
+  // are taken, or zero where they do not fit
+  function automatic int unsigned log_record_room(ppl_cfg_t cfg);
+    int unsigned taken;
+    taken = log_segments(cfg) + 1 + log_sb_positions(cfg) + log_reserve_pages(cfg);
+    return (cfg.log_sb_count * log_sb_positions(
+        cfg
+    ) > taken) ? cfg.log_sb_count * log_sb_positions(
+        cfg
+    ) - taken : 0;
+  endfunction
+
+  function automatic int unsigned log_snap_interval_max(ppl_cfg_t cfg);
+    return int'((longint'(log_record_room(cfg)) * longint'(LOG_FULL_RECORDS)) /
+                longint'(log_segments(cfg)));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
