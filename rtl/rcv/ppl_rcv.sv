@@ -98,6 +98,14 @@ module ppl_rcv
     output die_mask_t resume_anchor_bad,
     output die_mask_t [LOG_SBS-1:0] resume_log_bad,
     output die_mask_t [LOG_SBS-1:0] resume_lap_bad,
+    output logic track_valid,
+    output logic track_first,
+    output logic [ppl_pkg::PAGENO_W-1:0] track_page_no,
+    output ppl_pkg::seq_t track_first_seq,
+    output flash_pos_t track_position,
+    output logic track_has_segment,
+    output logic [ppl_pkg::SEG_W-1:0] track_segment,
+    output logic track_summary,
     input logic jrnl_running,
     input ppl_pkg::seq_t durable_seq,
     input logic durable_valid,
@@ -567,6 +575,14 @@ module ppl_rcv
     end
   end
 
+  // each page as replay takes it, so the log writer finds the replay start again
+  assign track_page_no = page.page_no;
+  assign track_first_seq = page.end_seq - ppl_pkg::seq_t'(page.record_count);
+  assign track_position = page.pos;
+  assign track_has_segment = page.segment_valid;
+  assign track_segment = ppl_pkg::SEG_W'(page.segment);
+  assign track_summary = page.ptype == 2'(ppl_pkg::PG_SUMMARY);
+
   ppl_rcv_apply #(
       .Cfg(Cfg),
       .map_req_t(map_req_t),
@@ -585,6 +601,8 @@ module ppl_rcv
       .page_done(page_done),
       .hold_valid(hold_valid),
       .hold_pos(hold_pos),
+      .tap_valid(track_valid),
+      .tap_first(track_first),
       .stage_rd_en(stage_rd_en),
       .stage_rd_bank(stage_rd_bank),
       .stage_rd_addr(stage_rd_addr),

@@ -24,6 +24,8 @@ module ppl_rcv_apply
     output logic page_done,
     output logic hold_valid,
     output ring_pos_t hold_pos,
+    output logic tap_valid,
+    output logic tap_first,
 
     // staging SRAM, read side
     output logic stage_rd_en,
@@ -444,6 +446,7 @@ module ppl_rcv_apply
   logic body_end_seen;
 
   assign page_start = page_valid && (state_q == AP_IDLE) && !stop && !clear;
+  assign tap_valid = page_start;
   assign prep_clear = !seg_owed_q && !side_valid && !direct_valid && !out_valid_q;
   assign body_end_seen = (state_q == AP_BODY) && (read_q == body_end_q) && !read_pending_q &&
       !beat_valid && (copy_q != CP_GATE) && (copy_read_q == copy_beats_q);
@@ -461,6 +464,8 @@ module ppl_rcv_apply
   logic [31:0] first_cycle_q;
   logic any_page_q;
   logic b_error_q;
+
+  assign tap_first = !any_page_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

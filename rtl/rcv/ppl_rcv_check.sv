@@ -386,7 +386,8 @@ module ppl_rcv_check
           record_count: trailer_q.record_count,
           end_seq: trailer_q.first_seq + ppl_pkg::seq_t'(trailer_q.record_count),
           page_no: trailer_q.page_no,
-          mount: trailer_q.mount
+          mount: trailer_q.mount,
+          pos: entry_q.pos
       };
     end
   end

@@ -109,6 +109,7 @@ package ppl_rcv_pkg;
     logic [EPOCH_W-1:0] epoch;
     logic [FETCH_SLOT_W-1:0] slot;
     pos_seq_t seq;
+    flash_pos_t pos;
     probe_info_t info;
   } fetch_entry_t;
 
@@ -127,6 +128,7 @@ package ppl_rcv_pkg;
     ppl_pkg::seq_t end_seq;
     logic [ppl_pkg::PAGENO_W-1:0] page_no;
     logic [31:0] mount;
+    flash_pos_t pos;
   } checked_page_t;
 
   // map fill bursts

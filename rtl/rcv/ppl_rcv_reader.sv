@@ -559,6 +559,7 @@ module ppl_rcv_reader
     fetch_in.epoch = epoch_q;
     fetch_in.slot = free_slot;
     fetch_in.seq = best_seq_q;
+    fetch_in.pos = best_pos_q;
     fetch_in.info = best_info_q;
   end
 
