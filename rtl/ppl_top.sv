@@ -300,6 +300,14 @@ module ppl_top
   logic [MAX_DIES-1:0] resume_anchor_bad;
   logic [LogSbs-1:0][MAX_DIES-1:0] resume_log_bad;
   logic [LogSbs-1:0][MAX_DIES-1:0] resume_lap_bad;
+  logic track_valid;
+  logic track_first;
+  logic [PAGENO_W-1:0] track_page_no;
+  seq_t track_first_seq;
+  ppl_jrnl_pkg::flash_pos_t track_position;
+  logic track_has_segment;
+  logic [SEG_W-1:0] track_segment;
+  logic track_summary;
   logic jrnl_running;
   logic anchor_durable;
   logic stage_en;
@@ -1038,6 +1046,14 @@ module ppl_top
       .resume_anchor_bad(resume_anchor_bad),
       .resume_log_bad(resume_log_bad),
       .resume_lap_bad(resume_lap_bad),
+      .track_valid(track_valid),
+      .track_first(track_first),
+      .track_page_no(track_page_no),
+      .track_first_seq(track_first_seq),
+      .track_position(track_position),
+      .track_has_segment(track_has_segment),
+      .track_segment(track_segment),
+      .track_summary(track_summary),
       .running(jrnl_running),
       .anchor_durable(anchor_durable),
       .stage_en(stage_en),
@@ -1304,6 +1320,14 @@ module ppl_top
       .resume_anchor_bad(resume_anchor_bad),
       .resume_log_bad(resume_log_bad),
       .resume_lap_bad(resume_lap_bad),
+      .track_valid(track_valid),
+      .track_first(track_first),
+      .track_page_no(track_page_no),
+      .track_first_seq(track_first_seq),
+      .track_position(track_position),
+      .track_has_segment(track_has_segment),
+      .track_segment(track_segment),
+      .track_summary(track_summary),
       .jrnl_running(jrnl_running),
       .durable_seq(durable_seq),
       .durable_valid(durable_valid),

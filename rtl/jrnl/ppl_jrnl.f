@@ -10,4 +10,5 @@ ppl_jrnl_write.sv
 ppl_jrnl_space.sv
 ppl_jrnl_prog.sv
 ppl_jrnl_anchor.sv
+ppl_jrnl_start.sv
 ppl_jrnl.sv

@@ -41,6 +41,16 @@ module ppl_jrnl
     output logic running,
     output logic anchor_durable,
 
+    // pages a mount replays, in page order, before the log runs
+    input logic track_valid,
+    input logic track_first,
+    input page_no_t track_page_no,
+    input ppl_pkg::seq_t track_first_seq,
+    input flash_pos_t track_position,
+    input logic track_has_segment,
+    input logic [ppl_pkg::SEG_W-1:0] track_segment,
+    input logic track_summary,
+
     // staging access for recovery while the log is not running
     input logic stage_en,
     input logic stage_write,
@@ -132,12 +142,11 @@ module ppl_jrnl
 
   localparam int unsigned INDEX_W = clog2_min1(LOG_SBS);
 
-  // the replay start moves only at the end of a round, so the log must hold two rounds and a dump
-  localparam int unsigned LOG_ROOM = log_positions(Cfg);
-  localparam int unsigned LOG_NEED = 2 * round_pages(Cfg) + dump_record_pages(Cfg) + 2;
-
-  if (LOG_ROOM < LOG_NEED) begin : g_log_too_short
-    $error("the log superblocks hold fewer positions than two checkpoint rounds and a dump");
+  // the log holds a round of snapshots, its records at the reset interval, a superblock and the reserve
+  if (ppl_pkg::log_snap_interval_max(Cfg) < ppl_pkg::SNAP_INTERVAL_RESET) begin : g_log_too_short
+    $error(
+        "the log superblocks cannot hold a checkpoint round, its records, a log superblock and the reserve"
+    );
   end
 
   // register values, held in flops here so no path starts at the register block
@@ -377,27 +386,22 @@ module ppl_jrnl
   page_no_t durable_page;
   page_no_t issue_page_no;
   logic [$clog2(LOG_BUFFERS + 1)-1:0] rewrites_waiting;
-  logic open_unnumbered;
   logic snap_hold;
   logic [LOG_PAGES_W-1:0] dump_pages_q;
-  logic open_counted_q;
+  logic snaps_wanted;
+  logic summary_wanted;
+  logic [LOG_PAGES_W-1:0] unsnapped;
+  logic [ppl_pkg::SEG_W-1:0] resume_segment;
 
-  // pages a dump could still need: those numbered without a position, rewrites, the open page,
-  // the pages of records still to come, the summary and the commit page
+  // Pages a dump could still need: those numbered without a position, rewrites, the pages of
+  // records still to come, the summary and the commit page. The records of an unnumbered open page
+  // start the part-full page that the records still to come already count.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dump_pages_q <= '0;
     end else begin
       dump_pages_q <= LOG_PAGES_W'(next_page_no - issue_page_no) + LOG_PAGES_W'(rewrites_waiting) +
-          LOG_PAGES_W'(open_unnumbered) + LOG_PAGES_W'(dump_record_pages(Cfg) + 2);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_counted_q <= 1'b0;
-    end else begin
-      open_counted_q <= open_unnumbered;
+          LOG_PAGES_W'(dump_record_pages(Cfg) + 2);
     end
   end
 
@@ -409,13 +413,15 @@ module ppl_jrnl
       .rst_n(rst_n),
       .start(start),
       .start_page_no(page_no_q),
+      .start_segment(resume_segment),
       .dump_active(dump_active),
       .snap_interval(snap_interval_q),
       .mount(mount_q),
       .dump_sb(dump_sb),
       .log_short(hold_log),
       .snap_hold(snap_hold),
-      .open_unnumbered(open_unnumbered),
+      .snaps_wanted(snaps_wanted),
+      .summary_wanted(summary_wanted),
       .open_valid(open_valid),
       .open_bank(open_bank),
       .open_seg(open_seg),
@@ -695,6 +701,7 @@ module ppl_jrnl
       .erase_done(space_erase_done),
       .erase_failed(log_erase_failed),
       .log_reserve(log_reserve_q),
+      .unsnapped(unsnapped),
       .dump_pages(dump_pages_q),
       .log_free(log_free),
       .hold_log(hold_log),
@@ -711,10 +718,14 @@ module ppl_jrnl
   logic anc_sts_valid;
   logic anc_sts_mirror;
   logic anc_sts_ok;
-  logic replay_valid;
-  page_no_t replay_page_no;
-  ppl_pkg::seq_t replay_seq;
-  log_pos_t replay_pos;
+  logic front_valid;
+  page_no_t front_page_no;
+  ppl_pkg::seq_t front_first_seq;
+  log_pos_t front_pos;
+  logic front_has_segment;
+  logic [ppl_pkg::SEG_W-1:0] front_segment;
+  logic front_summary;
+  logic [INDEX_W-1:0] pending_index;
   logic prog_fatal;
   logic dram_error_q;
 
@@ -726,7 +737,6 @@ module ppl_jrnl
       .start(start),
       .start_page_no(page_no_q),
       .start_last_seq(last_seq_q),
-      .start_format(format_q),
       .log_base(log_base_q),
       .pad_addr(pad_addr_q),
       .halt(dram_error_q),
@@ -759,15 +769,85 @@ module ppl_jrnl
       .page_limit(page_limit),
       .issue_page_no(issue_page_no),
       .rewrites_waiting(rewrites_waiting),
-      .replay_valid(replay_valid),
-      .replay_page_no(replay_page_no),
-      .replay_seq(replay_seq),
-      .replay_pos(replay_pos),
+      .front_valid(front_valid),
+      .front_page_no(front_page_no),
+      .front_first_seq(front_first_seq),
+      .front_pos(front_pos),
+      .front_has_segment(front_has_segment),
+      .front_segment(front_segment),
+      .front_summary(front_summary),
+      .pending_index(pending_index),
       .fatal(prog_fatal),
       .evt_page_ok(evt_page_ok),
       .evt_rewrite(evt_rewrite),
       .nrg_page_valid(nrg_page_valid),
       .nrg_page_records(nrg_page_records)
+  );
+
+  // replay start: replayed pages before the log runs, then durable pages
+  logic track_q;
+  logic track_init;
+  page_no_t track_page_no_q;
+  ppl_pkg::seq_t track_first_seq_q;
+  log_pos_t track_pos_q;
+  logic track_has_segment_q;
+  logic [ppl_pkg::SEG_W-1:0] track_segment_q;
+  logic track_summary_q;
+  logic feed_valid;
+  logic replay_valid;
+  page_no_t replay_page_no;
+  ppl_pkg::seq_t replay_seq;
+  log_pos_t replay_pos;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_q <= 1'b0;
+      track_page_no_q <= '0;
+      track_first_seq_q <= '0;
+      track_pos_q <= '0;
+      track_has_segment_q <= 1'b0;
+      track_segment_q <= '0;
+      track_summary_q <= 1'b0;
+    end else begin
+      track_q <= track_valid && !running_q;
+      if (track_valid) begin
+        track_page_no_q <= track_page_no;
+        track_first_seq_q <= track_first_seq;
+        track_pos_q <= to_log_pos(track_position);
+        track_has_segment_q <= track_has_segment;
+        track_segment_q <= track_segment;
+        track_summary_q <= track_summary;
+      end
+    end
+  end
+
+  assign track_init = (track_valid && track_first && !running_q) || (start && format_q);
+  assign feed_valid = running_q ? front_valid : track_q;
+
+  ppl_jrnl_start #(
+      .Cfg(Cfg)
+  ) u_start (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init(track_init),
+      .feed_valid(feed_valid),
+      .feed_page_no(running_q ? front_page_no : track_page_no_q),
+      .feed_first_seq(running_q ? front_first_seq : track_first_seq_q),
+      .feed_pos(running_q ? front_pos : track_pos_q),
+      .feed_has_segment(running_q ? front_has_segment : track_has_segment_q),
+      .feed_segment(running_q ? front_segment : track_segment_q),
+      .feed_summary(running_q ? front_summary : track_summary_q),
+      .announce(start && !format_q),
+      .live(running_q),
+      .pending_index(pending_index),
+      .replay_valid(replay_valid),
+      .replay_page_no(replay_page_no),
+      .replay_seq(replay_seq),
+      .replay_pos(replay_pos),
+      .snaps_wanted(snaps_wanted),
+      .summary_wanted(summary_wanted),
+      .unsnapped(unsnapped),
+      .next_segment(resume_segment)
   );
 
   // anchors
@@ -887,12 +967,10 @@ module ppl_jrnl
     end
   end
 
-  // The records of an unnumbered open page start the part-full page that the constant of records
-  // still to come already counts, so the check leaves that page out of the dump's pages.
   a_dump_finds_room :
   assert property (@(posedge clk) disable iff (!rst_n) room_seen_q && dump_active && !$past(
       dump_active
-  ) |-> log_free + LOG_PAGES_W'(open_counted_q) >= dump_pages_q);
+  ) |-> log_free >= dump_pages_q);
   a_erase_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) log_erase_done |-> erase_busy_q);
   a_erase_held :

@@ -10,13 +10,15 @@ module ppl_jrnl_pager
 
     input logic start,
     input page_no_t start_page_no,
+    input logic [ppl_pkg::SEG_W-1:0] start_segment,
     input logic dump_active,
     input logic [SNAP_INTERVAL_W-1:0] snap_interval,
     input logic [MOUNT_W-1:0] mount,
     input logic [ppl_pkg::SB_W-1:0] dump_sb,
     input logic log_short,
     input logic snap_hold,
-    output logic open_unnumbered,
+    input logic snaps_wanted,
+    input logic summary_wanted,
 
     // intake
     output logic open_valid,
@@ -68,6 +70,7 @@ module ppl_jrnl_pager
   localparam int unsigned SEGMENTS = segment_count(Cfg);
   localparam int unsigned SETTLE_CYCLES = 3;
   localparam logic [ppl_pkg::SEG_W-1:0] LAST_SEGMENT = ppl_pkg::SEG_W'(SEGMENTS - 1);
+  localparam logic [SNAP_INTERVAL_W-1:0] INTERVAL_MAX = ppl_pkg::log_snap_interval_max(Cfg);
 
   typedef enum logic [1:0] {
     EXTRA_SUMMARY_ROUND,
@@ -84,7 +87,6 @@ module ppl_jrnl_pager
   page_no_t open_page_no_q;
   logic has_seg_q;
   logic [ppl_pkg::SEG_W-1:0] seg_no_q;
-  logic round_end_q;
   logic force_close_q;
   page_no_t next_page_no_q;
   logic room;
@@ -194,7 +196,6 @@ module ppl_jrnl_pager
       open_page_no_q <= '0;
       has_seg_q <= 1'b0;
       seg_no_q <= '0;
-      round_end_q <= 1'b0;
       force_close_q <= 1'b0;
     end else if (start) begin
       running_q <= 1'b1;
@@ -202,7 +203,6 @@ module ppl_jrnl_pager
       closed_busy_q <= '0;
       numbered_q <= 1'b0;
       has_seg_q <= 1'b0;
-      round_end_q <= 1'b0;
       force_close_q <= 1'b0;
     end else begin
       for (int b = 0; b < BANKS; b++) begin
@@ -215,14 +215,12 @@ module ppl_jrnl_pager
         open_bank_q <= !open_bank_q;
         numbered_q <= 1'b0;
         has_seg_q <= 1'b0;
-        round_end_q <= 1'b0;
         force_close_q <= 1'b0;
       end else begin
         if (do_attach) begin
           numbered_q <= 1'b1;
-          has_seg_q <= 1'b1;
-          seg_no_q <= rr_q;
-          round_end_q <= rr_q == LAST_SEGMENT;
+          has_seg_q  <= 1'b1;
+          seg_no_q   <= rr_q;
           if (!numbered_q) begin
             open_page_no_q <= next_page_no_q;
           end
@@ -243,7 +241,6 @@ module ppl_jrnl_pager
   end
 
   assign open_valid = running_q;
-  assign open_unnumbered = (count != '0) && !numbered_q;
   assign open_bank = open_bank_q;
   assign open_seg = has_seg_q;
   assign switch_page = do_switch;
@@ -274,7 +271,6 @@ module ppl_jrnl_pager
       closing_q.ptype <= ppl_pkg::PG_LOG;
       closing_q.has_segment <= has_seg_q;
       closing_q.segment <= seg_no_q;
-      closing_q.round_end <= round_end_q;
       closing_q.body <= BODY_STAGE;
     end
   end
@@ -289,7 +285,6 @@ module ppl_jrnl_pager
     extra_info.last_of_dump = extra_kind == EXTRA_COMMIT;
     extra_info.first_seq = open_first_seq;
     extra_info.last_seq = open_prev_last_seq;
-    extra_info.round_summary = extra_kind == EXTRA_SUMMARY_ROUND;
     extra_info.body = (extra_kind == EXTRA_COMMIT) ? BODY_COMMIT : BODY_SUMMARY;
   end
 
@@ -347,9 +342,35 @@ module ppl_jrnl_pager
       interval_q <= SNAP_INTERVAL_W'(1'b1);
       snap_due_q <= 1'b0;
     end else begin
-      interval_q <= (snap_interval == '0) ? SNAP_INTERVAL_W'(1'b1) : snap_interval;
-      // a short log takes snapshots back to back, so that the replay start moves without records
-      snap_due_q <= !do_attach && ((since_snap_q >= interval_q) || log_short);
+      if (snap_interval == '0) begin
+        interval_q <= SNAP_INTERVAL_W'(1'b1);
+      end else if (snap_interval > INTERVAL_MAX) begin
+        interval_q <= INTERVAL_MAX;
+      end else begin
+        interval_q <= snap_interval;
+      end
+      // A short log takes snapshots back to back while the oldest log superblock still holds a
+      // needed one, so the replay start moves without records.
+      snap_due_q <= !do_attach && ((since_snap_q >= interval_q) || (log_short && snaps_wanted));
+    end
+  end
+
+  // A short log also takes a summary when the newest one holds the replay start in the oldest log
+  // superblock, one at a time.
+  logic round_wait_q;
+  page_no_t round_page_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_wait_q <= 1'b0;
+      round_page_q <= '0;
+    end else if (start) begin
+      round_wait_q <= 1'b0;
+    end else if (do_extra && (extra_kind == EXTRA_SUMMARY_ROUND)) begin
+      round_wait_q <= 1'b1;
+      round_page_q <= next_page_no_q;
+    end else if (durable_page > round_page_q) begin
+      round_wait_q <= 1'b0;
     end
   end
 
@@ -360,7 +381,7 @@ module ppl_jrnl_pager
       round_summary_done_q <= 1'b0;
       round_pending_q <= 1'b0;
     end else if (start) begin
-      rr_q <= '0;
+      rr_q <= start_segment;
       since_snap_q <= '0;
       round_summary_done_q <= 1'b0;
       round_pending_q <= 1'b1;
@@ -377,6 +398,9 @@ module ppl_jrnl_pager
         since_snap_q <= since_snap_q + 1'b1;
       end
       if (snap_due && !round_summary_done_q && !round_pending_q && !snap_busy) begin
+        round_pending_q <= 1'b1;
+      end
+      if (log_short && summary_wanted && !round_pending_q && !round_wait_q && !dump_active) begin
         round_pending_q <= 1'b1;
       end
       if (do_extra && (extra_kind == EXTRA_SUMMARY_ROUND)) begin

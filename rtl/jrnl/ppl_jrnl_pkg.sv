@@ -98,8 +98,6 @@ package ppl_jrnl_pkg;
     ppl_pkg::seq_t first_seq;
     ppl_pkg::seq_t last_seq;
     count_t record_count;
-    logic round_summary;
-    logic round_end;
     body_e body;
   } page_info_t;
 

@@ -5,7 +5,8 @@ module ppl_jrnl_prog
     parameter type req_hdr_t = ppl_pkg::fl_req_hdr_t,
     parameter type req_unit_t = ppl_pkg::fl_req_unit_t,
     parameter type sts_hdr_t = ppl_pkg::fl_sts_hdr_t,
-    localparam int unsigned DataW = ppl_pkg::FL_DATA_W
+    localparam int unsigned DataW = ppl_pkg::FL_DATA_W,
+    localparam int unsigned INDEX_W = clog2_min1(Cfg.log_sb_count)
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,7 +14,6 @@ module ppl_jrnl_prog
     input logic start,
     input page_no_t start_page_no,
     input ppl_pkg::seq_t start_last_seq,
-    input logic start_format,
     input ppl_pkg::unit_addr_t log_base,
     input ppl_pkg::unit_addr_t pad_addr,
     input logic halt,
@@ -51,10 +51,14 @@ module ppl_jrnl_prog
     output page_no_t page_limit,
     output page_no_t issue_page_no,
     output logic [$clog2(LOG_BUFFERS + 1)-1:0] rewrites_waiting,
-    output logic replay_valid,
-    output page_no_t replay_page_no,
-    output ppl_pkg::seq_t replay_seq,
-    output log_pos_t replay_pos,
+    output logic front_valid,
+    output page_no_t front_page_no,
+    output ppl_pkg::seq_t front_first_seq,
+    output log_pos_t front_pos,
+    output logic front_has_segment,
+    output logic [ppl_pkg::SEG_W-1:0] front_segment,
+    output logic front_summary,
+    output logic [INDEX_W-1:0] pending_index,
     output logic fatal,
     output logic evt_page_ok,
     output logic evt_rewrite,
@@ -80,10 +84,12 @@ module ppl_jrnl_prog
     ppl_pkg::seq_t first_seq;
     ppl_pkg::seq_t last_seq;
     count_t record_count;
-    logic round_summary;
-    logic round_end;
+    logic has_segment;
+    logic [ppl_pkg::SEG_W-1:0] segment;
+    logic summary;
     logic issued_once;
     logic [REWRITE_W-1:0] rewrites;
+    log_pos_t first_pos;
     log_pos_t pos;
   } entry_t;
 
@@ -280,11 +286,6 @@ module ppl_jrnl_prog
   page_no_t limit_q;
   buf_t front_buf;
   logic advance;
-  logic format_pending_q;
-  logic cand_valid_q;
-  page_no_t cand_page_no_q;
-  ppl_pkg::seq_t cand_seq_q;
-  log_pos_t cand_pos_q;
   // the frontier reads the sequence and replay fields of the page it passes
   /* verilator lint_off UNUSEDSIGNAL */
   entry_t front;
@@ -304,15 +305,6 @@ module ppl_jrnl_prog
       limit_q <= page_no_t'(LOG_BUFFERS);
       durable_seq <= '0;
       durable_valid <= 1'b0;
-      format_pending_q <= 1'b0;
-      cand_valid_q <= 1'b0;
-      cand_page_no_q <= '0;
-      cand_seq_q <= '0;
-      cand_pos_q <= '0;
-      replay_valid <= 1'b0;
-      replay_page_no <= '0;
-      replay_seq <= '0;
-      replay_pos <= '0;
     end else if (start) begin
       running_q <= 1'b1;
       issue_page_q <= start_page_no;
@@ -320,10 +312,7 @@ module ppl_jrnl_prog
       limit_q <= start_page_no + page_no_t'(LOG_BUFFERS);
       durable_seq <= start_last_seq;
       durable_valid <= start_last_seq != '0;
-      format_pending_q <= start_format;
-      cand_valid_q <= 1'b0;
     end else begin
-      replay_valid <= 1'b0;
       if (fail_valid && !rw_push) begin
         fatal_q <= 1'b1;
       end
@@ -337,25 +326,43 @@ module ppl_jrnl_prog
         if (front.last_seq != '0) begin
           durable_valid <= 1'b1;
         end
-        if (front.round_summary) begin
-          cand_valid_q <= 1'b1;
-          cand_page_no_q <= front.page_no;
-          cand_seq_q <= front.first_seq;
-          cand_pos_q <= front.pos;
-          if (format_pending_q) begin
-            format_pending_q <= 1'b0;
-            replay_valid <= 1'b1;
-            replay_page_no <= front.page_no;
-            replay_seq <= front.first_seq;
-            replay_pos <= front.pos;
-          end
-        end
-        if (front.round_end && cand_valid_q) begin
-          replay_valid <= 1'b1;
-          replay_page_no <= cand_page_no_q;
-          replay_seq <= cand_seq_q;
-          replay_pos <= cand_pos_q;
-        end
+      end
+    end
+  end
+
+  // Pages after the frontier were first placed at or after its page's first position, or at the
+  // write position when it has none yet, so no page still to become durable lies behind this one.
+  logic front_issued;
+
+  assign front_issued = valid_q[front_buf] && front.issued_once && (front.page_no == durable_page_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_index <= '0;
+    end else begin
+      pending_index <= front_issued ? front.first_pos.index[INDEX_W-1:0] : pos.index[INDEX_W-1:0];
+    end
+  end
+
+  // each durable page, for the replay start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_valid <= 1'b0;
+      front_page_no <= '0;
+      front_first_seq <= '0;
+      front_pos <= '0;
+      front_has_segment <= 1'b0;
+      front_segment <= '0;
+      front_summary <= 1'b0;
+    end else begin
+      front_valid <= advance && !start;
+      if (advance) begin
+        front_page_no <= front.page_no;
+        front_first_seq <= front.first_seq;
+        front_pos <= front.pos;
+        front_has_segment <= front.has_segment;
+        front_segment <= front.segment;
+        front_summary <= front.summary;
       end
     end
   end
@@ -384,10 +391,12 @@ module ppl_jrnl_prog
               first_seq: asm_info[l].first_seq,
               last_seq: asm_info[l].last_seq,
               record_count: asm_info[l].record_count,
-              round_summary: asm_info[l].round_summary,
-              round_end: asm_info[l].round_end,
+              has_segment: asm_info[l].has_segment,
+              segment: asm_info[l].segment,
+              summary: asm_info[l].ptype == PAGE_TYPE_W'(ppl_pkg::PG_SUMMARY),
               issued_once: 1'b0,
               rewrites: '0,
+              first_pos: '0,
               pos: '0
           };
         end
@@ -396,6 +405,9 @@ module ppl_jrnl_prog
         state_q[pick_buf] <= PG_INFLIGHT;
         entry_q[pick_buf].issued_once <= 1'b1;
         entry_q[pick_buf].pos <= pos;
+        if (!entry_q[pick_buf].issued_once) begin
+          entry_q[pick_buf].first_pos <= pos;
+        end
       end
       if (sts_log) begin
         if (sts_ok) begin

@@ -42,6 +42,7 @@ module ppl_jrnl_space
     input die_mask_t erase_failed,
 
     input logic [FREE_W-1:0] log_reserve,
+    input logic [FREE_W-1:0] unsnapped,
     input logic [FREE_W-1:0] dump_pages,
     output logic [FREE_W-1:0] log_free,
     output logic hold_log,
@@ -300,6 +301,7 @@ module ppl_jrnl_space
   logic [FREE_W-1:0] sum_q;
   logic [FREE_W-1:0] term;
   logic scan_valid_q;
+  logic [FREE_W:0] intake_limit_q;
 
   assign term = counts_q ? FREE_W'(good_q * pages_q) + FREE_W'(above_q) : '0;
 
@@ -314,6 +316,7 @@ module ppl_jrnl_space
       counts_q <= 1'b0;
       sum_q <= '0;
       log_free <= '0;
+      intake_limit_q <= '0;
       hold_log <= 1'b1;
       hold_relocation <= 1'b1;
       snap_hold <= 1'b1;
@@ -339,9 +342,11 @@ module ppl_jrnl_space
         end
       end
       // The free count lags the write position by up to one page, so each limit is one page higher.
+      // In the first round after format intake also leaves a page for every segment without a snapshot.
+      intake_limit_q <= (FREE_W + 1)'(log_reserve) + (FREE_W + 1)'(unsnapped);
       hold_relocation <= !running_q || ((FREE_W + 1)'(log_free) < (FREE_W + 1)'(dump_pages) + 3);
       hold_log <= !running_q || ((FREE_W + 1)'(log_free) < (FREE_W + 1)'(dump_pages) + 3) ||
-          (log_free <= log_reserve);
+          ((FREE_W + 1)'(log_free) <= intake_limit_q);
       snap_hold <= !running_q || ((FREE_W + 1)'(log_free) < (FREE_W + 1)'(dump_pages) + 2);
     end
   end

@@ -78,6 +78,14 @@ module tb_jrnl;
   logic [63:0] resume_anchor_no = '0;
   logic [DIE_W-2:0] resume_anchor_pair = '0;
   logic [PAGE_W-1:0] resume_anchor_page = '0;
+  logic track_valid = 1'b0;
+  logic track_first = 1'b0;
+  logic [31:0] track_page_no = '0;
+  logic [63:0] track_first_seq = '0;
+  pos_t track_position = '0;
+  logic track_has_segment = 1'b0;
+  logic [SEG_W-1:0] track_segment = '0;
+  logic track_summary = 1'b0;
   mask_t resume_anchor_bad = '0;
   mask_t [LOG_SBS-1:0] resume_log_bad = '0;
   mask_t [LOG_SBS-1:0] resume_lap_bad = '0;
@@ -172,6 +180,14 @@ module tb_jrnl;
       .resume_anchor_no(resume_anchor_no),
       .resume_anchor_pair(resume_anchor_pair),
       .resume_anchor_page(resume_anchor_page),
+      .track_valid(track_valid),
+      .track_first(track_first),
+      .track_page_no(track_page_no),
+      .track_first_seq(track_first_seq),
+      .track_position(track_position),
+      .track_has_segment(track_has_segment),
+      .track_segment(track_segment),
+      .track_summary(track_summary),
       .resume_anchor_bad(resume_anchor_bad),
       .resume_log_bad(resume_log_bad),
       .resume_lap_bad(resume_lap_bad),
@@ -895,6 +911,7 @@ module tb_jrnl;
   logic [63:0] page_last_seq[int unsigned];
   bit page_summary[int unsigned];
   int page_segment[int unsigned];
+  pos_t page_pos[int unsigned];
   int unsigned expect_page_no = 0;
   logic [63:0] expect_seq = 1;
   int unsigned tb_durable_page = 0;
@@ -1613,6 +1630,7 @@ module tb_jrnl;
             inflight_buffer[op.buffer] = 0;
             if (op.ok) begin
               content[pos_key(op.pos)].ok = 1;
+              page_pos[op.page_no] = op.pos;
               page_durable(op.page_no);
             end else begin
               log_failures++;
@@ -1819,6 +1837,7 @@ module tb_jrnl;
       expect_page_no = tb_durable_page;
       expect_seq = tb_durable_seq + 1;
       seq_base = tb_durable_seq + 1;
+      replay_headers(anchor_durable_start, tb_durable_page);
     end
     anchor_try_valid = 0;
     resume_valid <= 1'b1;
@@ -1826,6 +1845,23 @@ module tb_jrnl;
     resume_valid <= 1'b0;
   endtask
 
+
+  // recovery hands the writer the header of every page it replays, in page order, a few cycles apart
+  task automatic replay_headers(int unsigned first, int unsigned last);
+    for (int unsigned p = first; p < last; p++) begin
+      track_valid <= 1'b1;
+      track_first <= p == first;
+      track_page_no <= p;
+      track_first_seq <= content[pos_key(page_pos[p])].first_seq;
+      track_position <= page_pos[p];
+      track_has_segment <= page_segment[p] >= 0;
+      track_segment <= (page_segment[p] >= 0) ? SEG_W'(page_segment[p]) : '0;
+      track_summary <= page_summary[p];
+      @(posedge clk);
+      track_valid <= 1'b0;
+      repeat ($urandom_range(3)) @(posedge clk);
+    end
+  endtask
 
   // staging ports for recovery
   // half the writes land in the first 64 words, so that words are overwritten and read again
