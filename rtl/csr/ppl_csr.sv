@@ -448,7 +448,7 @@ module ppl_csr
       idle_timeout_q <= RESET_IDLE_TIMEOUT;
       host_reserve_q <= RESET_HOST_RESERVE;
       gc_watermark_q <= RESET_GC_WATERMARK;
-      log_reserve_q <= RESET_LOG_RESERVE;
+      log_reserve_q <= LOG_PAGES_W'(ppl_pkg::log_reserve_pages(Cfg));
     end else if (commit) begin
       case (word_q)
         W_POWER_FAIL_FILTER: filter_q <= apb_pwdata[FILTER_W-1:0];

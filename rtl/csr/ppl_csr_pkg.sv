@@ -238,7 +238,6 @@ package ppl_csr_pkg;
   localparam data_t RESET_IDLE_TIMEOUT = 32'h0000_7D00;
   localparam logic [SB_COUNT_W-1:0] RESET_HOST_RESERVE = 16'h0004;
   localparam logic [SB_COUNT_W-1:0] RESET_GC_WATERMARK = 16'h0008;
-  localparam logic [LOG_PAGES_W-1:0] RESET_LOG_RESERVE = 24'h00_0020;
 
   // DRAM bases: six LO and HI pairs on consecutive words, LO first
   typedef enum logic [2:0] {
