@@ -664,6 +664,13 @@ top-level ports are in :doc:`interface`.
      - out
      - ``ppl_jrnl``
      - Where the log continues, and the new mount number
+   * - ``track_valid``, ``track_first``, ``track_page_no``,
+       ``track_first_seq``, ``track_position``, ``track_has_segment``,
+       ``track_segment``, ``track_summary``
+     - out, push
+     - ``ppl_jrnl``
+     - Header of each page as replay starts to apply it, the first of a
+       mount marked (section Replay start)
 
 ``ppl_csr`` decodes APB, drives ``irq``, and holds the registers of
 :doc:`registers`. It sends each unit its register values and takes status
@@ -1023,35 +1030,71 @@ Checkpoints
 ~~~~~~~~~~~
 
 Segments are snapshotted round robin, one each time ``SNAP_INTERVAL`` records
-have been staged since the last one started, and back to back while
-``hold_log`` is high. A snapshot locks its segment in
-the hazard tracker, waits for the segment's operations in flight to retire,
+have been staged since the last one started, and back to back while the log
+is short (section Log space). A snapshot locks its segment in the hazard
+tracker, waits for the operations of the segment already issued to retire,
 takes the next sequence as its snapshot sequence, streams the segment from the
 map through the ledger (a tag is written as its slot's durable value) into the
-page buffer at offset 0, and releases the lock. It attaches to the open page,
-ahead of that page's records. Replay applies a segment and then every record
-of that page and of later pages, in order. Records are absolute assignments,
-so a record older than the snapshot that is applied again after it leaves the
-same value, and every record newer than the snapshot lies after it.
+page buffer at offset 0, and releases the lock. The remaining range of a trim
+does not hold the lock. Chunks of the trim not yet issued wait for the lock
+like any other operation in the segment, so their records are numbered after
+the snapshot sequence. The snapshot attaches to the open page, ahead of that
+page's records. Replay applies a segment and then every record of that page
+and of later pages, in order. Records are absolute assignments, so a record
+older than the snapshot that is applied again after it leaves the same value,
+and every record newer than the snapshot lies after it.
 
-Each checkpoint round starts with a summary page of the block table. Its
+The round robin runs over stops. A format starts it at segment 0, and a mount
+resumes it at the segment after the last snapshot that replay applied, so a
+snapshot that a stop tore is simply taken again. Snapshots therefore lie in
+the durable log in strict round-robin order, and the writer numbers them with
+an ordinal. The snapshot of ordinal ``n`` is superseded once the snapshot of
+ordinal ``n`` plus the segment count is durable, because that is the next
+snapshot of the same segment.
+
+A summary page of the block table is written at every start of the log
+(a format or a mount) and whenever the round robin returns to segment 0. Its
 valid counts are not trusted by recovery, but its erase counts, bad-die masks,
-modes and states are, brought up to date by the block events after it. Events
-numbered before the summary's ``first_seq`` are in it, and events numbered
-during the export may or may not be, which is harmless because they are
-applied again.
+modes and states are, brought up to date by the block events after it.
+Events numbered before the summary's ``first_seq`` are in it, and events
+numbered during the export may or may not be, which is harmless because they
+are applied again. A summary written by a dump counts like any other.
 
-Every start of the log (a format or a mount) begins a round. The round's
-summary page comes first, then one snapshot of each segment in order, and the
-next round starts with the next snapshot that falls due. The replay start
-moves by rounds: when the page holding the last segment of a round becomes
-durable, the start becomes that round's summary page, with its position and
-its ``first_seq``. Every segment then has a snapshot after that page, and the
-summary covers every block event before it. Until the first round after a
-format is complete, the start is the format's first summary page. The start
-is recorded in an anchor whenever it moves into another log superblock. A log
-superblock is erased for reuse only after an anchor whose start lies beyond it
-is durable on both mirrors.
+Replay start
+~~~~~~~~~~~~
+
+The replay start is the older of two pages: the oldest of the latest durable
+snapshots of all segments, and the newest durable summary. A segment that has
+no snapshot since format counts from the format point (page 0). A snapshot or
+summary counts only once the durable page number has reached its page.
+
+The writer tracks this per log superblock from the durable pages, which it
+takes one per cycle in page number order. For each log superblock it keeps
+the first and last page number placed in it, the ordinal of its last snapshot
+and a flag that it holds one. A log superblock holds a needed snapshot while
+the durable ordinal is below the ordinal of its last snapshot plus the
+segment count. The format point counts as a snapshot of ordinal 0 in the
+first log superblock. One more register holds the log superblock of the
+newest durable summary.
+
+A scan passes every log superblock, oldest first, that holds no needed
+snapshot, is not the newest summary's, and holds no page that is still in
+flight. The replay start follows the scan to the first page of a log
+superblock once that page's number is above every page left behind. A
+rewritten page can sit in the next log superblock with a number below pages
+still in the previous one, and the start then waits until the scan has passed
+both. A new anchor is written whenever the start moves to another log
+superblock, with the first page's number, position and ``first_seq``.
+
+A mount finds the same start again. Recovery hands the writer the header of
+every page it applies, in page order (page number, ``first_seq``, position,
+segment and whether it is a summary), and the writer resumes with the tracker
+state it would have had without the stop. The newest anchor's start can lag
+behind the tracked one, since snapshots written after it still count, which
+only costs replay time. The writer writes a new anchor as soon as it starts
+if the tracked start lies in another log superblock. If the anchor's start is
+page 0, the first round after format has not completed and the format point
+still counts.
 
 Log space
 ~~~~~~~~~
@@ -1059,22 +1102,21 @@ Log space
 Free log space (``LOG_FREE``) is counted in positions, one page each: the rest
 of the write position's superblock and every other log superblock outside the
 ring from the newest durable anchor's replay start to the writer that has been
-erased. A superblock
-still waiting for its erase is not counted, because a dump erases nothing.
-The count is summed over the log superblocks one per cycle, so it lags the
-write position by up to one page, and a die marked bad reaches it only after
-the next pass of the sum.
+erased. A superblock still waiting for its erase is not counted, because a
+dump erases nothing. The count is summed over the log superblocks one per
+cycle, so it lags the write position by up to one page, and a die marked bad
+reaches it only after the next pass of the sum.
 
 The writer also keeps the number of pages that a dump could still need. These
 are the pages that have a page number but no position yet, the rewrites
-waiting, the open page if it holds records, the summary and commit pages, and
-the pages that records still to come can fill. The last term is a constant of
-the configuration: one record for every slot, every map operation in flight,
-every GC slot and the records of a trim chunk, two block events per die, all
-packed at the capacity of a segment page, plus one page they may start part
-full. It is 3 pages in the test configuration and 5 in production. The
-records of an unnumbered open page start that part-full page, so while the
-open page holds records the count is one page above what a dump can write.
+waiting, the summary and commit pages, and the pages that records still to
+come can fill. The last term is a constant of the configuration: one record
+for every slot, every map operation in flight, every GC slot and the records
+of a trim chunk, two block events per die, all packed at the capacity of a
+segment page, plus one page they may start part full. The records of an
+unnumbered open page start that part-full page, so the open page adds
+nothing. The constant is 3 pages in the test configuration and 5 in
+production.
 
 The page timer can close a page after a single record, which would make every
 record still to come a page of its own. The timer therefore closes no page
@@ -1092,80 +1134,89 @@ the one page of lag added, the limits are these:
      - The free pages are fewer than the dump's pages plus 3. No new GC
        relocation starts
    * - ``hold_log``
-     - ``hold_relocation`` is high or the free pages are at or below
-       ``LOG_RESERVE``. WRITE and TRIM wait at intake, and the page timer is
-       stopped
+     - ``hold_relocation`` is high, or the free pages are at or below
+       ``LOG_RESERVE`` plus the segments that have no snapshot since format.
+       WRITE and TRIM wait at intake, and the page timer is stopped
    * - Snapshot hold
      - The free pages are fewer than the dump's pages plus 2. No snapshot
-       and no round summary starts
+       and no summary starts
 
-A round summary or snapshot starts only once the page number taken by the one
+A summary or snapshot starts only once the page number taken by the one
 before it has reached the count, three cycles later, so two of them never
-start on the same margin.
+start on the same margin. The segments without a snapshot are counted only
+in the first round after format, while the format point holds the replay
+start, so intake leaves a page for each of them.
 
-While ``hold_log`` is high, snapshots are due back to back whether records
-arrive or not, so the checkpoint round goes on and the replay start moves.
-A stop therefore always finds a position for every page it writes, and a
-failed page of the dump is covered by the rewrites term only once it has
-failed. Further failures in a row, and positions lost to dies that go bad in
-the log, come out of ``LOG_RESERVE``.
+While ``hold_log`` is high, snapshots are due back to back, whether records
+arrive or not, as long as the oldest log superblock of the window still holds
+a needed snapshot. A summary is taken too when the newest durable summary
+lies in that superblock and the durable log has left it. Each durable
+snapshot supersedes one older one, so the start leaves the oldest superblock
+after at most as many snapshots as that superblock holds, and never more than
+a round. The anchor that follows makes the superblock erasable, and its erase
+returns the space. A mount that finds the free pages at the reserve takes
+these snapshots before it sets ``MOUNTED``. Snapshots written before a cut
+stay durable, so each stop keeps the progress made before it.
 
-``LOG_RESERVE`` must also cover what the next mount needs before its first
-checkpoint round ends: one page per channel that a stop can leave torn or
-beyond the log end, and one round (a summary page and a page per segment).
-A log with room for less than two rounds can never move its replay start,
-because the start moves only at the end of a round, to that round's summary.
-Every configuration therefore gives the log superblocks at least two rounds
-of positions, plus a dump's pages and ``LOG_RESERVE``, and ``ppl_jrnl``
-refuses at elaboration a geometry without two rounds and a dump. Production
-has 12 log superblocks for this: 523,776 positions against 457,766 pages for
-two rounds of 228,882 segments and their summaries.
+``LOG_RESERVE`` covers the following, with ``S`` for the segments, ``P`` for
+the positions of a log superblock, ``D`` for the dump's pages with nothing
+pending (the constant above, the summary and the commit page) and ``T`` for
+the channels:
 
-Unclean stops that follow each other with no completed round between them
-all replay from the same start, and each one costs log space. Because a mount
-sets ``MOUNTED`` only once ``hold_log`` is low, the first mount that finds the
-free pages at or below ``LOG_RESERVE`` completes a round before the host gets
-in, and the run of stops ends there. The limits below use ``R`` for the pages
-of a round (the segments plus one), ``D`` for the dump's pages with nothing
-pending (the constant above plus the open page, summary and commit) and
-``T`` for the channels:
+* the snapshot pages that free the oldest log superblock and one summary,
+  ``min(P, S) + 1``;
+* the snapshot hold and the page of lag, ``D + 3``;
+* ``k`` stops in a row, each costing ``D + T + 2``: the dump's pages, one
+  position per channel left torn or beyond the log end, and the summary and
+  block-event page of the next mount;
+* the rewrite limit of failed pages, and the ``slc_pages`` positions that a
+  die going bad in a log superblock takes.
 
-* A round can complete from ``R + D + 1`` free pages, since its last page
-  must start above the snapshot hold.
-* A stop costs at most ``D + T + 1`` pages: the page of the mount's block
-  events, the dump's pages and one position per channel left torn or beyond
-  the log end.
-* Every mount that follows a stop after ``MOUNTED`` therefore finds room for
-  its round when ``LOG_RESERVE`` is at least ``R + 2D + T + 1``, and then no
-  number of such stops in a row exhausts the log.
-* A stop before ``MOUNTED``, while the mount is completing its round, costs
-  up to ``R - 1`` pages more. ``LOG_RESERVE`` covers ``k`` of them in a row
-  when it is at least ``R + 2D + T + 1 + k (R + D + T)``.
+The specification sets ``k`` to 4. The reset value of ``LOG_RESERVE`` is this
+bound for the configuration. The log must also hold one round of snapshot
+pages, the records of a round at the longest snapshot interval, one log
+superblock, because the start moves by whole superblocks, and the reserve.
+Values of ``SNAP_INTERVAL`` above the longest interval that this allows act
+as that interval, with records counted at the capacity of a page without a
+segment, and ``ppl_jrnl`` refuses at elaboration a geometry in which that
+interval is below the reset value of 1,024. Pages closed part full by the page
+timer can bring the log to the reserve sooner, where the snapshots above
+recover it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 44 28 28
 
    * - Value
      - Test configuration
      - Production
-   * - ``R``, ``D``, ``T``
-     - 13, 6, 8
-     - 228,883, 8, 8
-   * - ``LOG_RESERVE`` for stops after ``MOUNTED``
-     - 34
-     - 228,908
-   * - Each stop before ``MOUNTED`` adds
-     - 27
-     - 228,899
+   * - ``S``, ``P``, log positions
+     - 12, 64, 256
+     - 228,882, 43,648, 523,776
+   * - ``D``, ``T``, cost of a stop
+     - 5, 8, 15
+     - 7, 8, 17
+   * - Snapshot pages and summary, ``min(P, S) + 1``
+     - 13
+     - 43,649
+   * - ``LOG_RESERVE`` bound and reset value, ``k`` = 4
+     - 92
+     - 44,412
+   * - Longest snapshot interval, in records
+     - 29,667
+     - 3,697
 
-At its reset value of 32, ``LOG_RESERVE`` is 2 pages short of the first bound
-in the test configuration, so a run of stops is safe there only while each
-stop costs at most 13 pages, and no stop before ``MOUNTED`` is covered.
-In production the bound is close to one round. The log holds two rounds, the
-dump's margin and little more, so ``LOG_RESERVE`` cannot be set that high, and
-a run of stops that keeps the replay start from moving can end in a mount that
-cannot complete its round at any setting.
+The other configurations meet the bound as well: the 8 MiB dump configuration
+with a reserve of 148 pages, the steady-state configurations with 95, 86 and
+95 pages (the mid-size one with 12 log superblocks) and the layout
+configuration with 6,215. The formal configuration, whose two log superblocks
+cannot hold the bound, never builds the log writer.
+
+A stop after ``MOUNTED`` finds the free pages above the reserve, since the
+mount set ``MOUNTED`` only with ``hold_log`` low, so any number of such stops
+in a row is covered. A stop before ``MOUNTED`` can cost a stop's pages
+without any snapshot of its mount becoming durable, and ``LOG_RESERVE``
+covers ``k`` of those in a row.
 
 Anchors
 ~~~~~~~
@@ -1466,7 +1517,9 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
    writes wait in a four-beat queue while the apply stage reads the same bank.
    A segment is copied into the map with full-strobe bursts, a map delta with
    an LPA in range becomes a ``MOP_REPLAY`` of its new entry, and block events
-   and summary entries go to the block manager in log order.
+   and summary entries go to the block manager in log order. As each page starts
+   to apply, its header goes to the log writer, which finds the replay start
+   from these headers (section Replay start).
 3. Log end. The log ends at the first page number that the window cannot
    supply. A torn page and every record after it are discarded, while a
    rewritten page is still found. The durable sequence is the last record
@@ -1513,9 +1566,9 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
    the dump superblock, erases it and logs ``REC_DUMP_RESERVED``. Recovery
    waits until every record numbered so far is durable and the log writer's
    ``hold_log`` is low, and then sets ``MOUNTED``. While ``hold_log`` is high
-   the writer takes snapshots back to back, so a mount that finds the log
-   short completes a checkpoint round, moves the replay start and frees log
-   superblocks before the host gets in (section Log space).
+   the writer takes snapshots back to back until the replay start leaves the
+   oldest log superblock, whose erase frees the log before the host gets in
+   (section Log space).
 
 A power-fail, a DRAM error or a fatal fault of another unit in steps 1 to 5
 stops the mount. Recovery stops every step, waits until nothing is owed by

@@ -290,10 +290,12 @@ WRITE and TRIM wait at the head of intake while the free superblocks
 (``FREE_SB``) are at or below ``HOST_RESERVE``, while the free log pages
 (``LOG_FREE``) are at or below ``LOG_RESERVE``, or while they are fewer than
 the pages a dump could still need plus three (``STATUS.HOLD_LOG`` shows both
-log conditions). The second limit depends on the pages in flight in the log
-writer. It lies between 8 and 25 free pages in the test configuration and
-between 10 and 27 in production, so intake is always held below 8 (or 10)
-free pages and never held by it at 25 (or 27) or more. READ is not held, but a
+log conditions). In the first round of snapshots after a format, until every
+segment has one, the first limit is ``LOG_RESERVE`` plus the number of
+segments without a snapshot. The second limit depends on the pages in flight
+in the log writer. It lies between 8 and 24 free pages in the test
+configuration and between 10 and 26 in production, so intake is always held
+below 8 (or 10) free pages and never held by it at 24 (or 26) or more. READ is not held, but a
 WRITE or TRIM waiting there holds every later descriptor behind it.
 
 READ

@@ -317,8 +317,9 @@ the same cycle as the clearing write leaves the bit set.
      - FREE_SB at or below HOST_RESERVE
    * - 11
      - ``HOLD_LOG``
-     - LOG_FREE at or below LOG_RESERVE, or below the pages a dump could
-       still need plus three
+     - LOG_FREE at or below LOG_RESERVE (plus, in the first round after
+       format, the segments without a snapshot), or below the pages a dump
+       could still need plus three
    * - 12
      - ``GC_ACTIVE``
      - GC pass in progress
@@ -719,6 +720,11 @@ pages, in page number order from the replay start, whose programs have all
 succeeded. It is zero until the first record is durable. A superblock released
 at sequence ``s`` is freed once ``DURABLE_SEQ`` is at least ``s``.
 
+The reset value of ``LOG_RESERVE`` is the log-space bound of the
+configuration: 0x0000005C (92) in the test configuration and 0x0000AD7C
+(44,412) in production. The bound is derived in the design document, section
+Log space.
+
 .. list-table::
    :header-rows: 1
    :widths: 9 22 7 12 9 41
@@ -734,7 +740,9 @@ at sequence ``s`` is freed once ``DURABLE_SEQ`` is at least ``s``.
      - RW
      - 0x00000400
      -
-     - Records staged between segment snapshot starts, 0 acts as 1
+     - Records staged between segment snapshot starts. 0 acts as 1, and
+       values above the longest interval that the log holds act as that
+       interval (29,667 in the test configuration, 3,697 in production)
    * - 0x204
      - ``TRIM_CHUNK``
      - RW
@@ -762,7 +770,7 @@ at sequence ``s`` is freed once ``DURABLE_SEQ`` is at least ``s``.
    * - 0x214
      - ``LOG_RESERVE``
      - RW
-     - 0x00000020
+     - see text
      -
      - Free log pages at which WRITE and TRIM are held (``PAGES``, bits 23:0)
    * - 0x218
