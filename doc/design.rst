@@ -1489,7 +1489,9 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
    reserved and every other superblock free.
 2. Replay. Recovery walks log positions with the anchor's bad-die masks,
    starting ``W`` positions before the anchor's start position, with
-   ``W = channels × (rewrite_limit + 2)``. For each position it reads the unit
+   ``W = channels × (rewrite_limit + k) + 1``, with ``k`` the stops of the
+   log reserve (section Log space), because every stop before a durable page
+   of its mount can leave one more position per channel without a page. For each position it reads the unit
    that holds the trailer into the probe area of staging, with up to 16 such
    reads in flight, and keeps the trailer fields in a probe table. To choose
    the page with the next expected page number it scans the window from ``W``

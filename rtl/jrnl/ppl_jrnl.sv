@@ -413,7 +413,7 @@ module ppl_jrnl
       .rst_n(rst_n),
       .start(start),
       .start_page_no(page_no_q),
-      .start_segment(resume_segment),
+      .start_segment(format_q ? '0 : resume_segment),
       .dump_active(dump_active),
       .snap_interval(snap_interval_q),
       .mount(mount_q),

@@ -220,14 +220,10 @@ module ppl_jrnl_start
     end
   end
 
-  a_scan_behind_summary :
-  assert property (@(posedge clk) disable iff (!rst_n) advance |-> scan_q != summary_index_q);
-  a_start_behind_scan :
-  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> in_ring(
-      start_q, start_q, scan_q
-  ));
-  a_report_started :
-  assert property (@(posedge clk) disable iff (!rst_n) replay_valid |-> started_q);
+  a_scan_behind_frontier :
+  assert property (@(posedge clk) disable iff (!rst_n) advance |-> scan_q != last_index_q);
+  a_commit_to_first_page :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> first_valid_q[scan_q]);
   a_ordinals_in_round :
   assert property (@(posedge clk) disable iff (!rst_n) first_round_q |-> ord_q <= ord_t'(SEGMENTS));
 

@@ -159,8 +159,10 @@ package ppl_rcv_pkg;
   endfunction
 
   // log window of a mount: the pages in flight at a cut and their rewrites, on every channel
+  // Every stop before a durable page of its mount can leave one more position per channel
+  // without a page, so the window covers the stops of the log reserve.
   function automatic int unsigned window(ppl_pkg::ppl_cfg_t cfg);
-    return cfg.channels * (cfg.rewrite_limit + 2);
+    return cfg.channels * (cfg.rewrite_limit + ppl_pkg::LOG_STOPS) + 1;
   endfunction
 
   function automatic int unsigned segment_beats(ppl_pkg::ppl_cfg_t cfg);

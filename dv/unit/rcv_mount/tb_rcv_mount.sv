@@ -12,7 +12,7 @@ module tb_rcv_mount;
   localparam int LPAS = Cfg.lpas;
   localparam int SEG_ENTRIES = Cfg.segment_entries;
   localparam int SEGMENTS = (LPAS + SEG_ENTRIES - 1) / SEG_ENTRIES;
-  localparam int WINDOW = Cfg.channels * (Cfg.rewrite_limit + 2);
+  localparam int WINDOW = Cfg.channels * (Cfg.rewrite_limit + ppl_pkg::LOG_STOPS) + 1;
   localparam int PAGE_BEATS = 2048;
   localparam int SEG_BEATS = SEG_ENTRIES * 4 / 32;
   localparam int RECORDS_SEG = (65472 - SEG_ENTRIES * 4) / 16;
