@@ -1212,6 +1212,12 @@ with a reserve of 148 pages, the steady-state configurations with 95, 86 and
 configuration with 6,215. The formal configuration, whose two log superblocks
 cannot hold the bound, never builds the log writer.
 
+Without a stop or a failed page, the free pages in a hold stay at or above
+``LOG_RESERVE - min(P, S) - D - 2`` (73 in the test configuration), which
+counts the snapshot pages and summary, the pages of records still to come and
+the page of lag. A mount sets ``MOUNTED`` only once ``hold_log`` is low, that
+is, after the erase that the moved start allows has returned its space.
+
 A stop after ``MOUNTED`` finds the free pages above the reserve, since the
 mount set ``MOUNTED`` only with ``hold_log`` low, so any number of such stops
 in a row is covered. A stop before ``MOUNTED`` can cost a stop's pages
