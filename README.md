@@ -54,7 +54,9 @@ testbench, except where the known issues say otherwise.
   handling.
 - Metadata log with a 64-bit record sequence, staging SRAM, page assembly
   with CRC-32C, one log page per channel in flight, rewrite of failed pages,
-  segment snapshots, block summaries, anchors in mirror pairs and log reclaim.
+  segment snapshots, block summaries, a replay start that follows the
+  snapshots log superblock by log superblock, anchors in mirror pairs and log
+  reclaim.
 - Energy estimator, dump debt and admission for every step that raises the
   debt, including the close of every host or dump stripe, and the capacitor
   health measurement.
@@ -164,28 +166,18 @@ Every failing test, proof or mutant below is listed in
   the 1R1W RAM wrapper. Each is guarded by a range check, so none happens in
   operation.
 - `chain/top_log_space_single_records`, the top-level test of the protocol
-  models' counterexample of records counted by full pages, fails: after a
-  cut taken while intake is held at `LOG_RESERVE` (34), the mount finds about
-  7 free log pages with the replay start not moved, cannot complete a
-  checkpoint round, and never sets `MOUNTED`. The log-space bound of the
-  design document assumes a stop taken with free pages at or above the
-  reserve. The first hold and release of the same test pass.
-- A run of unclean stops, each before a checkpoint round completes, costs log
-  space that only a completed round gives back. `LOG_RESERVE` at its reset
-  value of 32 is 2 pages short of the bound that makes any number of such
-  stops safe in the test configuration, and in production the bound (about
-  one round, 228,908 pages) cannot be met by a log of 12 superblocks, which
-  holds two rounds. The rule and its numbers are in the design document,
-  section Log space. A larger log or a replay start that follows segments
-  rather than rounds would close it. The replay start moves only when the
-  anchor enters another log superblock, so a mount replays about 110 pages
-  in the power-cut chains whatever the snapshot interval.
+  models' counterexample of records counted by full pages, fails in its
+  first run on checks of the earlier rule: right after format intake is now
+  held at `LOG_RESERVE` plus one page per segment without a snapshot (46
+  free pages, not 34), and the hold at the reserve now ends when the replay
+  start leaves the oldest log superblock, before the free pages fall to the
+  level the test aims at. The mount after a cut in that hold, which the
+  chain does not reach after a failed run, was run once by hand on the flash
+  that run saved: it set `MOUNTED` and every LPA read back.
 - A die marked bad in a log superblock between its erase and a dump's entry,
   or a dump that starts before the anchor following that erase is durable,
   leaves the newest anchor with an older walk mask. Recovery then reads
   positions without pages and copes.
-- The log writer's free-page count is one page too high while the open page
-  holds records (design document, section Log space).
 - `top_discarded_pages_remount`, the test of design review row 20, fails
   because its case does not arise: a torn log page leaves at most three later
   pages, and the mount then writes seven, so no discarded page is numbered
