@@ -1415,6 +1415,24 @@ module tb_map;
     // once the trim has started, the buffered slots inside its range commit as the dump
     // would, ahead of the trim
     while (model.trims.size() == 0 || model.trims[0].issued == 0) @(posedge clk);
+    // a snapshot's lock on a segment in the remaining range waits only for operations issued
+    begin
+      int unsigned waited;
+      bit in_range;
+      window_base = base + 1450;
+      window_size = 40;
+      lock_on = 1'b1;
+      waited = 0;
+      while (!lock_granted && waited < 20_000) begin
+        @(posedge clk);
+        waited++;
+      end
+      in_range = model.trims.size() != 0 && model.in_trim_range(model.trims[0], window_base + window_size - 1);
+      lock_on = 1'b0;
+      if (!lock_granted) fail("segment lock in the remaining range of a trim not granted");
+      else if (!in_range) fail("the trim passed the locked segment before the lock was granted");
+      while (lock_state != LOCK_IDLE) @(posedge clk);
+    end
     mix_commit_dump = 100;
     for (int s = 0; s < SLOTS; s++) begin
       if (wb_state[s] == WB_LIVE) wb_commit_due[s] = cycle;
