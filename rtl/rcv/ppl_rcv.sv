@@ -575,13 +575,40 @@ module ppl_rcv
     end
   end
 
-  // each page as replay takes it, so the log writer finds the replay start again
-  assign track_page_no = page.page_no;
-  assign track_first_seq = page.end_seq - ppl_pkg::seq_t'(page.record_count);
-  assign track_position = page.pos;
-  assign track_has_segment = page.segment_valid;
-  assign track_segment = ppl_pkg::SEG_W'(page.segment);
-  assign track_summary = page.ptype == 2'(ppl_pkg::PG_SUMMARY);
+  // Each page as replay takes it, so the log writer finds the replay start again. The header is
+  // registered first, because the sequence subtraction would otherwise follow the page choice.
+  logic tap_valid;
+  logic tap_first;
+  ppl_pkg::seq_t tap_end_seq_q;
+  logic [RECORD_COUNT_W-1:0] tap_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_valid <= 1'b0;
+      track_first <= 1'b0;
+      track_page_no <= '0;
+      tap_end_seq_q <= '0;
+      tap_count_q <= '0;
+      track_position <= '0;
+      track_has_segment <= 1'b0;
+      track_segment <= '0;
+      track_summary <= 1'b0;
+    end else begin
+      track_valid <= tap_valid;
+      if (tap_valid) begin
+        track_first <= tap_first;
+        track_page_no <= page.page_no;
+        tap_end_seq_q <= page.end_seq;
+        tap_count_q <= page.record_count;
+        track_position <= page.pos;
+        track_has_segment <= page.segment_valid;
+        track_segment <= ppl_pkg::SEG_W'(page.segment);
+        track_summary <= page.ptype == 2'(ppl_pkg::PG_SUMMARY);
+      end
+    end
+  end
+
+  assign track_first_seq = tap_end_seq_q - ppl_pkg::seq_t'(tap_count_q);
 
   ppl_rcv_apply #(
       .Cfg(Cfg),
@@ -601,8 +628,8 @@ module ppl_rcv
       .page_done(page_done),
       .hold_valid(hold_valid),
       .hold_pos(hold_pos),
-      .tap_valid(track_valid),
-      .tap_first(track_first),
+      .tap_valid(tap_valid),
+      .tap_first(tap_first),
       .stage_rd_en(stage_rd_en),
       .stage_rd_bank(stage_rd_bank),
       .stage_rd_addr(stage_rd_addr),
