@@ -1172,7 +1172,7 @@ the channels:
 * the rewrite limit of failed pages, and the ``slc_pages`` positions that a
   die going bad in a log superblock takes.
 
-The specification sets ``k`` to 4. The reset value of ``LOG_RESERVE`` is this
+The specification sets ``k`` to 2. The reset value of ``LOG_RESERVE`` is this
 bound for the configuration. The log must also hold one round of snapshot
 pages, the records of a round at the longest snapshot interval, one log
 superblock, because the start moves by whole superblocks, and the reserve.
@@ -1199,21 +1199,20 @@ recover it.
    * - Snapshot pages and summary, ``min(P, S) + 1``
      - 13
      - 43,649
-   * - ``LOG_RESERVE`` bound and reset value, ``k`` = 4
-     - 92
-     - 44,412
+   * - ``LOG_RESERVE`` bound and reset value, ``k`` = 2
+     - 62
+     - 44,378
    * - Longest snapshot interval, in records
-     - 29,667
-     - 3,697
+     - 39,897
+     - 3,698
 
 The other configurations meet the bound as well: the 8 MiB dump configuration
-with a reserve of 148 pages, the steady-state configurations with 95, 86 and
-95 pages (the mid-size one with 12 log superblocks) and the layout
-configuration with 6,215. The formal configuration, whose two log superblocks
+with a reserve of 118 pages, the steady-state configurations with 63, 56 and
+63 pages and the layout configuration with 6,183. The formal configuration, whose two log superblocks
 cannot hold the bound, never builds the log writer.
 
 Without a stop or a failed page, the free pages in a hold stay at or above
-``LOG_RESERVE - min(P, S) - D - 2`` (73 in the test configuration), which
+``LOG_RESERVE - min(P, S) - D - 2`` (43 in the test configuration), which
 counts the snapshot pages and summary, the pages of records still to come and
 the page of lag. A mount sets ``MOUNTED`` only once ``hold_log`` is low, that
 is, after the erase that the moved start allows has returned its space.

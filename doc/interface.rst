@@ -1303,7 +1303,7 @@ Mount
 ``STATUS.MOUNTED``, only while ``STATUS.HOLD_LOG`` is low. A mount that finds
 the free log pages at ``LOG_RESERVE`` first takes snapshots until the oldest
 log superblock can be erased, and ``LOG_RESERVE`` at its reset value covers
-four stops in a row before ``MOUNTED`` (:doc:`design`, section Log space).
+two stops in a row before ``MOUNTED`` (:doc:`design`, section Log space).
 Recovery writes nothing to flash until replay has ended,
 so a cut during replay leaves the same state for the next mount. Every
 acknowledged write that was durable at the cut reads back its content, and

@@ -721,8 +721,8 @@ succeeded. It is zero until the first record is durable. A superblock released
 at sequence ``s`` is freed once ``DURABLE_SEQ`` is at least ``s``.
 
 The reset value of ``LOG_RESERVE`` is the log-space bound of the
-configuration: 0x0000005C (92) in the test configuration and 0x0000AD7C
-(44,412) in production. The bound is derived in the design document, section
+configuration: 0x0000003E (62) in the test configuration and 0x0000AD5A
+(44,378) in production. The bound is derived in the design document, section
 Log space.
 
 .. list-table::
@@ -742,7 +742,7 @@ Log space.
      -
      - Records staged between segment snapshot starts. 0 acts as 1, and
        values above the longest interval that the log holds act as that
-       interval (29,667 in the test configuration, 3,697 in production)
+       interval (39,897 in the test configuration, 3,698 in production)
    * - 0x204
      - ``TRIM_CHUNK``
      - RW

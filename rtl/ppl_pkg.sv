@@ -119,8 +119,7 @@ package ppl_pkg;
 
   // 256 superblocks of 768 units at 7% overprovisioning, small enough for three writes of the
   // logical space in a couple of simulator hours; 32 GC slots per die, against 4 in production,
-  // keep relocation on eight dies from limiting the host rate, and 12 log superblocks hold the log
-  // space bound
+  // keep relocation on eight dies from limiting the host rate
   localparam ppl_cfg_t PPL_CFG_STEADY_MID = '{
       channels: 8,
       dies_per_channel: 1,
@@ -134,7 +133,7 @@ package ppl_pkg;
       host_streams: 4,
       map_inflight: 64,
       log_sb_first: 1,
-      log_sb_count: 12,
+      log_sb_count: 8,
       fop_queue_depth: 8,
       rewrite_limit: 3
   };
@@ -717,7 +716,7 @@ package ppl_pkg;
   // log space: the reserve and the longest snapshot interval that the log superblocks hold
   // each function reads only the sizes it needs from the configuration
   /* verilator lint_off UNUSEDSIGNAL */
-  localparam int unsigned LOG_STOPS = 4;
+  localparam int unsigned LOG_STOPS = 2;
   localparam int unsigned LOG_FULL_RECORDS = (LOG_PAGE_BYTES - TRAILER_BYTES) / (RECORD_W / 8);
   localparam int unsigned SNAP_INTERVAL_RESET = 1024;
 

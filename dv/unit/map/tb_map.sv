@@ -1415,6 +1415,14 @@ module tb_map;
     // once the trim has started, the buffered slots inside its range commit as the dump
     // would, ahead of the trim
     while (model.trims.size() == 0 || model.trims[0].issued == 0) @(posedge clk);
+    mix_commit_dump = 100;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (wb_state[s] == WB_LIVE) wb_commit_due[s] = cycle;
+    end
+    commit_delay_min = 20;
+    commit_delay_max = 400;
+    wait_cycles(20);
+    mix_commit_dump = 10;
     // a snapshot's lock on a segment in the remaining range waits only for operations issued
     begin
       int unsigned waited;
@@ -1433,14 +1441,6 @@ module tb_map;
       else if (!in_range) fail("the trim passed the locked segment before the lock was granted");
       while (lock_state != LOCK_IDLE) @(posedge clk);
     end
-    mix_commit_dump = 100;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (wb_state[s] == WB_LIVE) wb_commit_due[s] = cycle;
-    end
-    commit_delay_min = 20;
-    commit_delay_max = 400;
-    wait_cycles(20);
-    mix_commit_dump = 10;
     for (int i = 0; i < 120; i++) begin
       if (i % 3 == 0) void'(push_write(base + $urandom_range(1499, 0)));
       else if (i % 3 == 1) void'(push_write(base + 1500 + $urandom_range(400, 0)));
