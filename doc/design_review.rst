@@ -268,7 +268,8 @@ hold.
      - A snapshot waits only for its segment's operations already issued.
        Chunks not yet issued wait for the segment lock and are numbered after
        the snapshot
-     - none yet
+     - ``map`` (a lock on a segment in the remaining range of an expanding
+       trim is granted)
    * - 23
      - A segment's new snapshot sits in a page stuck behind a slow program or
        torn by a cut, but the start has moved past its old snapshot and the
