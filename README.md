@@ -109,8 +109,8 @@ unless the row says otherwise.
 | map lookups per cycle, 120-cycle DRAM | none stated | 0.48 | `make test T=map` |
 | map read-modify-write operations per cycle | none stated | 0.256 | `make test T=map` |
 | replay in the mount unit test, deltas per cycle | at least 0.5 | 0.96, and 0.96 with every LPA repeating | `make test T=rcv_mount` |
-| replay at the top level, deltas per cycle, 120-cycle DRAM with backpressure, full pages with segments | at least 0.5 | 0.542 | `make test T=chain/top_replay_rate_segments` |
-| replay at the top level with a quarter of the writes on 8 hot LPAs | at least 0.5 | 0.506 | `make test T=chain/top_replay_rate_dense` |
+| replay at the top level, deltas per cycle, 120-cycle DRAM with backpressure, full pages with segments | at least 0.5 | 0.538 | `make test T=chain/top_replay_rate_segments` |
+| replay at the top level with a quarter of the writes on 8 hot LPAs | at least 0.5 | 0.505 | `make test T=chain/top_replay_rate_dense` |
 | energy estimate against the double model, every ADC code | within 0.25%, never above | 0.0087%, never above | `make test T=nrg` |
 | capacitance measurement, 20% to 100% of nominal | within 1% | 0.23% in the unit test, 0.43% at the top under saturating writes | `make test T=nrg`, `make test T=top/top_health_test_aged` |
 | dump energy used of the energy granted at the cut, 8 MiB of acknowledged data | at most 85% | 46.7% and 47.0% (two seeds); 35.9% and 35.6% with a GC victim relocating at the cut | `make test T=top/top_dump_energy_8mib`, `make dump8m` |
@@ -174,6 +174,10 @@ Every failing test, proof or mutant below is listed in
   level the test aims at. The mount after a cut in that hold, which the
   chain does not reach after a failed run, was run once by hand on the flash
   that run saved: it set `MOUNTED` and every LPA read back.
+- `top_registers` fails on the reset value of `LOG_RESERVE`: it expects the
+  earlier 0x20, and the register now resets to the log-space bound of the
+  configuration, 0x3E (62) in the test configuration. The top-level
+  testbench also writes `LOG_RESERVE` 32 at every start, below that bound.
 - A die marked bad in a log superblock between its erase and a dump's entry,
   or a dump that starts before the anchor following that erase is durable,
   leaves the newest anchor with an older walk mask. Recovery then reads
