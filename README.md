@@ -122,7 +122,7 @@ unless the row says otherwise.
 | mutants | every one killed | 26 killed, 1 proved equivalent (row 15), 1 survives (row 18), 2 waived, of 30 rows | `make mutants` |
 | formal proofs | all proved | 3 of 4: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200); the block manager's erase safety is not proved | `make formal` |
 | line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (two versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (previous version) | `make coverage` |
-| synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: worst slack `ppl_nrg` +52.7 ps, `ppl_rcv` +101.8 ps and `ppl_gc` +284.5 ps on this version; on earlier versions `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_wbuf` +85 ps, `ppl_cmd` +306 ps, `ppl_jrnl` +244 ps, `ppl_fop` +368 ps, `ppl_csr` +490 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
+| synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: worst slack `ppl_nrg` +52.7 ps, `ppl_rcv` +93.0 ps, `ppl_gc` +284.5 ps and `ppl_jrnl` +305.3 ps on this version; on earlier versions `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_wbuf` +85 ps, `ppl_cmd` +306 ps, `ppl_fop` +368 ps, `ppl_csr` +490 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
 | synthesis of `ppl_top`, production configuration, slow corner, bare netlist | 320 MHz | an intermediate state of this version, before the last energy, log writer and GC changes: 600,122 cells, 282 macros, 205,104 um2, layout estimate +10 ps, bare netlist missed in `ppl_nrg` (-253.5 ps) and `ppl_rcv` (-11.9 ps); with this version's energy and recovery RTL, layout estimate +119 ps and one miss, -129.4 ps at the energy unit's debt accumulator | `make synth` |
 
 Layout of each unit alone (`make pnr PNR_UNIT=ppl_<unit>`). Every unit
