@@ -1172,7 +1172,9 @@ the channels:
 * the rewrite limit of failed pages, and the ``slc_pages`` positions that a
   die going bad in a log superblock takes.
 
-The specification sets ``k`` to 2. The reset value of ``LOG_RESERVE`` is this
+The specification sets ``k`` to 2. The recovery window covers the same ``k``
+stops (section Mount, step 2), and a larger ``k`` lengthens the probe walk at
+the start and end of every replay. The reset value of ``LOG_RESERVE`` is this
 bound for the configuration. The log must also hold one round of snapshot
 pages, the records of a round at the longest snapshot interval, one log
 superblock, because the start moves by whole superblocks, and the reserve.
@@ -1208,8 +1210,8 @@ recover it.
 
 The other configurations meet the bound as well: the 8 MiB dump configuration
 with a reserve of 118 pages, the steady-state configurations with 63, 56 and
-63 pages and the layout configuration with 6,183. The formal configuration, whose two log superblocks
-cannot hold the bound, never builds the log writer.
+63 pages and the layout configuration with 6,183. The formal configuration,
+whose two log superblocks cannot hold the bound, never builds the log writer.
 
 Without a stop or a failed page, the free pages in a hold stay at or above
 ``LOG_RESERVE - min(P, S) - D - 2`` (43 in the test configuration), which
