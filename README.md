@@ -171,9 +171,9 @@ Every failing test, proof or mutant below is listed in
   held at `LOG_RESERVE` plus one page per segment without a snapshot (46
   free pages, not 34), and the hold at the reserve now ends when the replay
   start leaves the oldest log superblock, before the free pages fall to the
-  level the test aims at. The mount after a cut in that hold, which the
-  chain does not reach after a failed run, was run once by hand on the flash
-  that run saved: it set `MOUNTED` and every LPA read back.
+  level the test aims at. Its cut then falls just after the hold has ended,
+  so the mount at the reserve after a cut in the hold, the case of design
+  review row 21, is not reached by this test.
 - `top_registers` fails on the reset value of `LOG_RESERVE`: it expects the
   earlier 0x20, and the register now resets to the log-space bound of the
   configuration, 0x3E (62) in the test configuration. The top-level
