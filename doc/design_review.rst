@@ -257,8 +257,7 @@ hold.
      - The replay start follows the snapshots, not the end of a round. The
        reserve holds one log superblock of snapshot pages and ``k`` stops,
        and snapshots run back to back at the reserve, before ``MOUNTED`` too
-     - ``top_log_space_single_records`` (cut in the second hold at the
-       reserve)
+     - none yet
    * - 22
      - The host trims the whole drive. The next snapshot's segment lies in
        the trim's remaining range and waits for the range entry, so the start
