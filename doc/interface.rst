@@ -290,10 +290,12 @@ WRITE and TRIM wait at the head of intake while the free superblocks
 (``FREE_SB``) are at or below ``HOST_RESERVE``, while the free log pages
 (``LOG_FREE``) are at or below ``LOG_RESERVE``, or while they are fewer than
 the pages a dump could still need plus three (``STATUS.HOLD_LOG`` shows both
-log conditions). The second limit depends on the pages in flight in the log
-writer. It lies between 8 and 25 free pages in the test configuration and
-between 10 and 27 in production, so intake is always held below 8 (or 10)
-free pages and never held by it at 25 (or 27) or more. READ is not held, but a
+log conditions). In the first round of snapshots after a format, until every
+segment has one, the first limit is ``LOG_RESERVE`` plus the number of
+segments without a snapshot. The second limit depends on the pages in flight
+in the log writer. It lies between 8 and 24 free pages in the test
+configuration and between 10 and 26 in production, so intake is always held
+below 8 (or 10) free pages and never held by it at 24 (or 26) or more. READ is not held, but a
 WRITE or TRIM waiting there holds every later descriptor behind it.
 
 READ
@@ -1298,7 +1300,11 @@ Mount
 ~~~~~
 
 ``CTRL.MOUNT`` recovers the last durable state and then sets
-``STATUS.MOUNTED``. Recovery writes nothing to flash until replay has ended,
+``STATUS.MOUNTED``, only while ``STATUS.HOLD_LOG`` is low. A mount that finds
+the free log pages at ``LOG_RESERVE`` first takes snapshots until the oldest
+log superblock can be erased, and ``LOG_RESERVE`` at its reset value covers
+two stops in a row before ``MOUNTED`` (:doc:`design`, section Log space).
+Recovery writes nothing to flash until replay has ended,
 so a cut during replay leaves the same state for the next mount. Every
 acknowledged write that was durable at the cut reads back its content, and
 every LPA holds an acknowledged version no older than its last durable one.

@@ -109,6 +109,7 @@ package ppl_rcv_pkg;
     logic [EPOCH_W-1:0] epoch;
     logic [FETCH_SLOT_W-1:0] slot;
     pos_seq_t seq;
+    flash_pos_t pos;
     probe_info_t info;
   } fetch_entry_t;
 
@@ -127,6 +128,7 @@ package ppl_rcv_pkg;
     ppl_pkg::seq_t end_seq;
     logic [ppl_pkg::PAGENO_W-1:0] page_no;
     logic [31:0] mount;
+    flash_pos_t pos;
   } checked_page_t;
 
   // map fill bursts
@@ -157,8 +159,10 @@ package ppl_rcv_pkg;
   endfunction
 
   // log window of a mount: the pages in flight at a cut and their rewrites, on every channel
+  // Every stop before a durable page of its mount can leave one more position per channel
+  // without a page, so the window covers the stops of the log reserve.
   function automatic int unsigned window(ppl_pkg::ppl_cfg_t cfg);
-    return cfg.channels * (cfg.rewrite_limit + 2);
+    return cfg.channels * (cfg.rewrite_limit + ppl_pkg::LOG_STOPS) + 1;
   endfunction
 
   function automatic int unsigned segment_beats(ppl_pkg::ppl_cfg_t cfg);

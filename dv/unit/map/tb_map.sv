@@ -1423,6 +1423,24 @@ module tb_map;
     commit_delay_max = 400;
     wait_cycles(20);
     mix_commit_dump = 10;
+    // a snapshot's lock on a segment in the remaining range waits only for operations issued
+    begin
+      int unsigned waited;
+      bit in_range;
+      window_base = base + 1450;
+      window_size = 40;
+      lock_on = 1'b1;
+      waited = 0;
+      while (!lock_granted && waited < 20_000) begin
+        @(posedge clk);
+        waited++;
+      end
+      in_range = model.trims.size() != 0 && model.in_trim_range(model.trims[0], window_base + window_size - 1);
+      lock_on = 1'b0;
+      if (!lock_granted) fail("segment lock in the remaining range of a trim not granted");
+      else if (!in_range) fail("the trim passed the locked segment before the lock was granted");
+      while (lock_state != LOCK_IDLE) @(posedge clk);
+    end
     for (int i = 0; i < 120; i++) begin
       if (i % 3 == 0) void'(push_write(base + $urandom_range(1499, 0)));
       else if (i % 3 == 1) void'(push_write(base + 1500 + $urandom_range(400, 0)));

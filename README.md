@@ -54,7 +54,9 @@ testbench, except where the known issues say otherwise.
   handling.
 - Metadata log with a 64-bit record sequence, staging SRAM, page assembly
   with CRC-32C, one log page per channel in flight, rewrite of failed pages,
-  segment snapshots, block summaries, anchors in mirror pairs and log reclaim.
+  segment snapshots, block summaries, a replay start that follows the
+  snapshots log superblock by log superblock, anchors in mirror pairs and log
+  reclaim.
 - Energy estimator, dump debt and admission for every step that raises the
   debt, including the close of every host or dump stripe, and the capacitor
   health measurement.
@@ -117,8 +119,8 @@ unless the row says otherwise.
 | map lookups per cycle, 120-cycle DRAM | none stated | 0.48 | `make test T=map` |
 | map read-modify-write operations per cycle | none stated | 0.256 | `make test T=map` |
 | replay in the mount unit test, deltas per cycle | at least 0.5 | 0.96, and 0.96 with every LPA repeating | `make test T=rcv_mount` |
-| replay at the top level, deltas per cycle, 120-cycle DRAM with backpressure, full pages with segments | at least 0.5 | 0.542 | `make test T=chain/top_replay_rate_segments` |
-| replay at the top level with a quarter of the writes on 8 hot LPAs | at least 0.5 | 0.506 | `make test T=chain/top_replay_rate_dense` |
+| replay at the top level, deltas per cycle, 120-cycle DRAM with backpressure, full pages with segments | at least 0.5 | 0.538 | `make test T=chain/top_replay_rate_segments` |
+| replay at the top level with a quarter of the writes on 8 hot LPAs | at least 0.5 | 0.505 | `make test T=chain/top_replay_rate_dense` |
 | energy estimate against the double model, every ADC code | within 0.25%, never above | 0.0087%, never above | `make test T=nrg` |
 | capacitance measurement, 20% to 100% of nominal | within 1% | 0.23% in the unit test, 0.43% at the top under saturating writes | `make test T=nrg`, `make test T=top/top_health_test_aged` |
 | dump energy used of the energy granted at the cut, 8 MiB of acknowledged data | at most 85% | 46.7% and 47.0% (two seeds); 35.9% and 35.6% with a GC victim relocating at the cut | `make test T=top/top_dump_energy_8mib`, `make dump8m` |
@@ -131,6 +133,10 @@ unless the row says otherwise.
 | formal proofs | all proved | 3 of 4: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200); the block manager's erase safety is not proved | `make formal` |
 | line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (two versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (previous version). A merge check on this version, `top_smoke` and the chain `top_cut_host_flood` on seed 1 with `prim_fifo`: 82.2% and 76.7%, 4 of 40 cover points | `make coverage` |
 | synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: worst slack `ppl_nrg` +52.7 ps, `ppl_rcv` +101.8 ps and `ppl_gc` +284.5 ps on this version; on earlier versions `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_wbuf` +85 ps, `ppl_cmd` +306 ps, `ppl_jrnl` +244 ps, `ppl_fop` +368 ps, `ppl_csr` +490 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
+@@THEIRS@@
+| line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (two versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (previous version) | `make coverage` |
+| synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: worst slack `ppl_nrg` +52.7 ps, `ppl_rcv` +93.0 ps, `ppl_gc` +284.5 ps and `ppl_jrnl` +305.3 ps on this version; on earlier versions `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_wbuf` +85 ps, `ppl_cmd` +306 ps, `ppl_fop` +368 ps, `ppl_csr` +490 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
+@@END@@
 | synthesis of `ppl_top`, production configuration, slow corner, bare netlist | 320 MHz | an intermediate state of this version, before the last energy, log writer and GC changes: 600,122 cells, 282 macros, 205,104 um2, layout estimate +10 ps, bare netlist missed in `ppl_nrg` (-253.5 ps) and `ppl_rcv` (-11.9 ps); with this version's energy and recovery RTL, layout estimate +119 ps and one miss, -129.4 ps at the energy unit's debt accumulator | `make synth` |
 
 Layout of each unit alone (`make pnr PNR_UNIT=ppl_<unit>`). Every unit
@@ -174,28 +180,22 @@ Every failing test, proof or mutant below is listed in
   the 1R1W RAM wrapper. Each is guarded by a range check, so none happens in
   operation.
 - `chain/top_log_space_single_records`, the top-level test of the protocol
-  models' counterexample of records counted by full pages, fails: after a
-  cut taken while intake is held at `LOG_RESERVE` (34), the mount finds about
-  7 free log pages with the replay start not moved, cannot complete a
-  checkpoint round, and never sets `MOUNTED`. The log-space bound of the
-  design document assumes a stop taken with free pages at or above the
-  reserve. The first hold and release of the same test pass.
-- A run of unclean stops, each before a checkpoint round completes, costs log
-  space that only a completed round gives back. `LOG_RESERVE` at its reset
-  value of 32 is 2 pages short of the bound that makes any number of such
-  stops safe in the test configuration, and in production the bound (about
-  one round, 228,908 pages) cannot be met by a log of 12 superblocks, which
-  holds two rounds. The rule and its numbers are in the design document,
-  section Log space. A larger log or a replay start that follows segments
-  rather than rounds would close it. The replay start moves only when the
-  anchor enters another log superblock, so a mount replays about 110 pages
-  in the power-cut chains whatever the snapshot interval.
+  models' counterexample of records counted by full pages, fails in its
+  first run on checks of the earlier rule: right after format intake is now
+  held at `LOG_RESERVE` plus one page per segment without a snapshot (46
+  free pages, not 34), and the hold at the reserve now ends when the replay
+  start leaves the oldest log superblock, before the free pages fall to the
+  level the test aims at. Its cut then falls just after the hold has ended,
+  so the mount at the reserve after a cut in the hold, the case of design
+  review row 21, is not reached by this test.
+- `top_registers` fails on the reset value of `LOG_RESERVE`: it expects the
+  earlier 0x20, and the register now resets to the log-space bound of the
+  configuration, 0x3E (62) in the test configuration. The top-level
+  testbench also writes `LOG_RESERVE` 32 at every start, below that bound.
 - A die marked bad in a log superblock between its erase and a dump's entry,
   or a dump that starts before the anchor following that erase is durable,
   leaves the newest anchor with an older walk mask. Recovery then reads
   positions without pages and copes.
-- The log writer's free-page count is one page too high while the open page
-  holds records (design document, section Log space).
 - `top_discarded_pages_remount`, the test of design review row 20, fails
   because its case does not arise: a torn log page leaves at most three later
   pages, and the mount then writes seven, so no discarded page is numbered
