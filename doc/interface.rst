@@ -699,8 +699,8 @@ stream has no ready and samples may arrive in any cycle. A code is read as
 ``floor(V / LSB)`` of the holdup voltage ``V``.
 
 ``holdup_load_en`` is high only while the health test times the discharge. It
-falls in the cycle after the test ends, aborts or sees ``PF_LATCHED``, and it is
-low in reset.
+falls in the cycle after the test ends or aborts, no later than two cycles
+after ``PF_LATCHED`` rises, and it is low in reset.
 
 Energy
 ------
@@ -827,19 +827,47 @@ negative), where ``E_low`` is the estimate formula at code
 but a stripe close, including a host write whose cost is zero. A close that
 costs nothing is granted whatever the debt, and during a dump every close is
 granted at once, because the dump's fixed part pays for its padding. At most
-one step is granted per cycle, and its cost enters the debt in that cycle, so
-every comparison sees every earlier grant. A close that can be granted goes
-first, and requests from intake, GC and the block manager are served round
-robin. A request waits until it is granted, and ``CNT_ADMIT_HELD`` counts the
-requests of intake, GC and the block manager that waited at least one cycle.
+one step is granted per cycle, and its cost enters the debt in the cycle of
+the decision, so every comparison sees every earlier grant. A close that can
+be granted goes first, and requests from intake, GC and the block manager are
+served round robin. A request waits until it is granted, and
+``CNT_ADMIT_HELD`` counts the requests of intake, GC and the block manager
+that were not granted at their first decision.
+
+Requests are registered where they enter ``ppl_nrg`` and grants leave it from
+a register. A request raised in cycle t is first decided in cycle t+1, and a
+grant decided in cycle d is the grant pulse of cycle d+1, so the earliest
+grant comes two cycles after the request rises. Because a request stays
+raised until its pulse, the request seen in the two cycles after a decision
+is still the decided one, and one requester is granted at most once in three
+cycles. When a dump or a fatal error withdraws a request in the cycle of its
+pulse, nothing transfers, and the step leaves the debt again as an event.
+
+A new value of a register that enters the ceiling or a cost takes effect
+before any later grant. A write that changes ``CAP``, ``ADC_LSB``, ``VMIN``,
+``HEADROOM``, ``ERASE_MARGIN``, ``HT_THRESH_LOW``, ``HT_MARGIN`` or a cost
+register holds admission for 24 cycles while the new value passes through the
+estimate and the ceiling. If the APB transfer of the write completes in cycle
+T, no step is granted in cycles T+3 to T+26. A grant in cycle T+1 or T+2 was
+decided before the write and may use the old value, and every grant from
+T+27 on is checked against the new one. A health test that ends with a
+result holds admission in the same way: if ``CAP`` takes the result in cycle
+X, no step is granted in cycles X to X+25. A write of the value that the
+register already holds starts no hold. The hold applies to the requests of
+intake, GC and the block manager and to a stripe close that raises the debt
+outside a dump. It changes no count and lowers no debt. A close that costs
+nothing, every close during a dump and every step that passes no admission
+go ahead while it lasts. A request that the hold keeps from its first
+decision counts in ``CNT_ADMIT_HELD``.
 
 The cost registers are upper bounds set by firmware and are locked while
 mounted, so a cost leaves the debt exactly as it entered. The sum is kept
 without overflow, and ``DEBT`` saturates at all ones. It shows the debt two
 cycles after the grants and events it holds. A program failure
 can raise the debt without admission (its units return to the buffered
-term). While ``ESTIMATE < DEBT``, ``STATUS.ENERGY_LOW`` is set, its interrupt
-fires on the rising edge, and every admission waits. The energy granted to a
+term). ``STATUS.ENERGY_LOW`` is set from the cycle after ``ESTIMATE < DEBT``
+holds until the cycle after it no longer holds, its interrupt fires on the
+rising edge, and every admission waits while it is set. The energy granted to a
 dump is the estimate at the moment ``PF_LATCHED`` sets.
 
 Health test
