@@ -140,6 +140,7 @@ module ppl_top
   logic [15:0] cmd_adm_req_amount;
   logic [STREAM_W-1:0] cmd_adm_req_stream;
   logic cmd_adm_gnt;
+  logic cmd_adm_take;
   logic cq_valid;
   logic cq_ready;
   map_req_t cq_req;
@@ -674,6 +675,10 @@ module ppl_top
   // command intake
   assign intake_mounted = mounted && ledger_ready;
 
+  // The energy unit decides a grant a cycle before its pulse, and intake withdraws a request when
+  // a dump starts, so the pulse transfers only while the request is still raised.
+  assign cmd_adm_take = cmd_adm_gnt && cmd_adm_req_valid;
+
   ppl_cmd #(
       .Cfg(Cfg),
       .cmd_desc_t(cmd_desc_t),
@@ -693,7 +698,7 @@ module ppl_top
       .adm_req_kind(cmd_adm_req_kind),
       .adm_req_amount(cmd_adm_req_amount),
       .adm_req_stream(cmd_adm_req_stream),
-      .adm_gnt(cmd_adm_gnt),
+      .adm_gnt(cmd_adm_take),
       .hold_blk(hold_blk),
       .hold_log(hold_log),
       .trim_chunk(16'(trim_chunk)),
