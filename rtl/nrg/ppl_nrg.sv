@@ -85,15 +85,88 @@ module ppl_nrg
     $error("ppl_nrg takes one flash scheduler lane per channel");
   end
 
+  // admission requests as they arrive
+  logic [REQUESTERS-1:0] req_valid;
+  logic [REQUESTERS-1:0][2:0] req_kind;
+  logic [REQUESTERS-1:0][AMOUNT_W-1:0] req_amount;
+  logic [REQUESTERS-1:0][ppl_pkg::STREAM_W-1:0] req_stream;
+
+  assign req_valid[REQ_CMD] = cmd_adm_req_valid;
+  assign req_kind[REQ_CMD] = cmd_adm_req_kind;
+  assign req_amount[REQ_CMD] = cmd_adm_req_amount;
+  assign req_stream[REQ_CMD] = cmd_adm_req_stream;
+  assign req_valid[REQ_GC] = gc_adm_req_valid;
+  assign req_kind[REQ_GC] = gc_adm_req_kind;
+  assign req_amount[REQ_GC] = gc_adm_req_amount;
+  assign req_stream[REQ_GC] = ppl_pkg::STREAM_GC;
+  assign req_valid[REQ_BLK] = blk_adm_req_valid;
+  assign req_kind[REQ_BLK] = blk_adm_req_kind;
+  assign req_amount[REQ_BLK] = blk_adm_req_amount;
+  assign req_stream[REQ_BLK] = '0;
+
+  // Every input from another unit is registered here before any logic uses it. The flash, write
+  // buffer and log events are registered in the first stage of the event pipeline instead.
+  regs_t regs_q;
+  logic [REQUESTERS-1:0] req_valid_q;
+  nrg_step_t req_step_q[REQUESTERS];
+  logic close_valid_q;
+  logic [ppl_pkg::STREAM_W-1:0] close_stream_q;
+  logic [LIVE_W-1:0] close_live_q;
+  logic ht_start_q;
+  logic dump_active_q;
+  logic pf_latched_q;
+  logic ceiling_change_q;
+  logic ceiling_change;
+
+  // a new value of any register behind the ceiling or the step costs
+  assign ceiling_change = regs.cap != regs_q.cap || regs.adc_lsb != regs_q.adc_lsb
+      || regs.vmin != regs_q.vmin || regs.headroom != regs_q.headroom
+      || regs.erase_margin != regs_q.erase_margin || regs.ht_thresh_low != regs_q.ht_thresh_low
+      || regs.ht_margin != regs_q.ht_margin || regs.cost_tlc_prog != regs_q.cost_tlc_prog
+      || regs.cost_slc_prog != regs_q.cost_slc_prog || regs.cost_read != regs_q.cost_read
+      || regs.cost_erase != regs_q.cost_erase || regs.cost_log_page != regs_q.cost_log_page
+      || regs.cost_fixed != regs_q.cost_fixed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_q <= '0;
+      req_valid_q <= '0;
+      for (int r = 0; r < REQUESTERS; r++) begin
+        req_step_q[r] <= '0;
+      end
+      close_valid_q <= 1'b0;
+      close_stream_q <= '0;
+      close_live_q <= '0;
+      ht_start_q <= 1'b0;
+      dump_active_q <= 1'b0;
+      pf_latched_q <= 1'b0;
+      ceiling_change_q <= 1'b0;
+    end else begin
+      regs_q <= regs;
+      req_valid_q <= req_valid;
+      for (int r = 0; r < REQUESTERS; r++) begin
+        req_step_q[r] <= step_of_request(req_kind[r], req_amount[r], req_stream[r]);
+      end
+      close_valid_q <= close_req_valid;
+      close_stream_q <= close_req_stream;
+      close_live_q <= close_req_live;
+      ht_start_q <= ht_start;
+      dump_active_q <= dump_active;
+      pf_latched_q <= pf_latched;
+      ceiling_change_q <= ceiling_change;
+    end
+  end
+
   // estimator
-  logic [ SCALE_W-1:0] scale;
+  logic [ppl_pkg::ADC_W-1:0] code_used;
+  logic [SCALE_W-1:0] scale;
   logic [ENERGY_W-1:0] low_energy;
 
   ppl_nrg_scale u_scale (
       .clk(clk),
       .rst_n(rst_n),
-      .cap(regs.cap),
-      .adc_lsb(regs.adc_lsb),
+      .cap(regs_q.cap),
+      .adc_lsb(regs_q.adc_lsb),
       .scale(scale)
   );
 
@@ -102,12 +175,12 @@ module ppl_nrg
       .rst_n(rst_n),
       .adc_valid(adc_valid),
       .adc_code(adc_code),
-      .adc_window(regs.adc_window),
-      .vmin(regs.vmin),
-      .low_code(regs.ht_thresh_low),
+      .adc_window(regs_q.adc_window),
+      .vmin(regs_q.vmin),
+      .low_code(regs_q.ht_thresh_low),
       .scale(scale),
       .adc_last(adc_last),
-      .code_used(adc_code_used),
+      .code_used(code_used),
       .estimate(estimate),
       .low_energy(low_energy)
   );
@@ -122,15 +195,15 @@ module ppl_nrg
   ppl_nrg_limit u_limit (
       .clk(clk),
       .rst_n(rst_n),
-      .cost_tlc_prog(regs.cost_tlc_prog),
-      .cost_slc_prog(regs.cost_slc_prog),
-      .cost_read(regs.cost_read),
-      .cost_erase(regs.cost_erase),
-      .cost_log_page(regs.cost_log_page),
-      .cost_fixed(regs.cost_fixed),
-      .erase_margin(regs.erase_margin),
-      .headroom(regs.headroom),
-      .ht_margin(regs.ht_margin),
+      .cost_tlc_prog(regs_q.cost_tlc_prog),
+      .cost_slc_prog(regs_q.cost_slc_prog),
+      .cost_read(regs_q.cost_read),
+      .cost_erase(regs_q.cost_erase),
+      .cost_log_page(regs_q.cost_log_page),
+      .cost_fixed(regs_q.cost_fixed),
+      .erase_margin(regs_q.erase_margin),
+      .headroom(regs_q.headroom),
+      .ht_margin(regs_q.ht_margin),
       .ht_active(ht_active),
       .estimate(estimate),
       .low_energy(low_energy),
@@ -153,15 +226,18 @@ module ppl_nrg
   logic [STREAMS-1:0][LIVE_W-1:0] applied_buffer_add;
   logic applied_closed_remove;
   logic return_pending;
+  logic withdraw_valid;
+  nrg_step_t withdraw_step;
+  logic energy_low_q;
 
   ppl_nrg_events u_events (
       .clk(clk),
       .rst_n(rst_n),
-      .cost_tlc_prog(regs.cost_tlc_prog),
-      .cost_slc_prog(regs.cost_slc_prog),
-      .cost_read(regs.cost_read),
-      .cost_erase(regs.cost_erase),
-      .cost_log_page(regs.cost_log_page),
+      .cost_tlc_prog(regs_q.cost_tlc_prog),
+      .cost_slc_prog(regs_q.cost_slc_prog),
+      .cost_read(regs_q.cost_read),
+      .cost_erase(regs_q.cost_erase),
+      .cost_log_page(regs_q.cost_log_page),
       .stripe_valid(nrg_stripe_valid),
       .stripe_stream(nrg_stripe_stream),
       .stripe_live(nrg_stripe_live),
@@ -181,6 +257,8 @@ module ppl_nrg
       .rec_drop_count(rec_drop_count),
       .read_skip_valid(read_skip_valid),
       .gc_drop_valid(gc_drop_valid),
+      .withdraw_valid(withdraw_valid),
+      .withdraw_step(withdraw_step),
       .applied_valid(applied_valid),
       .applied_linear(applied_linear),
       .applied_class_add(applied_class_add),
@@ -195,68 +273,57 @@ module ppl_nrg
   );
 
   // admission
-  logic [REQUESTERS-1:0] req_valid;
-  logic [REQUESTERS-1:0][2:0] req_kind;
-  logic [REQUESTERS-1:0][AMOUNT_W-1:0] req_amount;
-  logic [REQUESTERS-1:0][ppl_pkg::STREAM_W-1:0] req_stream;
+  logic [REQUESTERS-1:0] req_decide;
   logic [REQUESTERS-1:0] req_gnt;
-  nrg_step_t step[REQUESTERS];
+  logic [REQUESTERS-1:0] held_event;
+  logic close_decide;
   acc_t debt_base;
   acc_t debt_pending_step;
   acc_t debt_pending_linear;
   logic [ROOM_W-1:0] record_room;
   logic [STREAMS-1:0][BUF_ROOM_W-1:0] buffer_room;
 
-  assign req_valid[REQ_CMD] = cmd_adm_req_valid;
-  assign req_kind[REQ_CMD] = cmd_adm_req_kind;
-  assign req_amount[REQ_CMD] = cmd_adm_req_amount;
-  assign req_stream[REQ_CMD] = cmd_adm_req_stream;
-  assign req_valid[REQ_GC] = gc_adm_req_valid;
-  assign req_kind[REQ_GC] = gc_adm_req_kind;
-  assign req_amount[REQ_GC] = gc_adm_req_amount;
-  assign req_stream[REQ_GC] = ppl_pkg::STREAM_GC;
-  assign req_valid[REQ_BLK] = blk_adm_req_valid;
-  assign req_kind[REQ_BLK] = blk_adm_req_kind;
-  assign req_amount[REQ_BLK] = blk_adm_req_amount;
-  assign req_stream[REQ_BLK] = '0;
   assign cmd_adm_gnt = req_gnt[REQ_CMD];
-  assign gc_adm_gnt = req_gnt[REQ_GC];
+  assign gc_adm_gnt  = req_gnt[REQ_GC];
   assign blk_adm_gnt = req_gnt[REQ_BLK];
 
   ppl_nrg_admit u_admit (
       .clk(clk),
       .rst_n(rst_n),
-      .req_valid(req_valid),
-      .req_kind(req_kind),
-      .req_amount(req_amount),
-      .req_stream(req_stream),
+      .req_valid(req_valid_q),
+      .step(req_step_q),
+      .decide(req_decide),
       .req_gnt(req_gnt),
-      .step(step),
-      .held_event(adm_held_event),
-      .close_valid(close_req_valid),
-      .close_stream(close_req_stream),
-      .close_live(close_req_live),
-      .dump_active(dump_active),
+      .held_event(held_event),
+      .withdraw_valid(withdraw_valid),
+      .withdraw_step(withdraw_step),
+      .close_valid(close_valid_q),
+      .close_stream(close_stream_q),
+      .close_live(close_live_q),
+      .dump_active(dump_active_q),
       .return_pending(return_pending),
+      .close_decide(close_decide),
       .close_gnt(close_gnt),
+      .ceiling_change(ceiling_change_q),
+      .cap_write(cap_write),
       .limit(limit),
       .debt_base(debt_base),
       .debt_pending_step(debt_pending_step),
       .debt_pending_linear(debt_pending_linear),
       .record_room(record_room),
       .buffer_room(buffer_room),
-      .energy_low(energy_low),
-      .withdraw_allowed(dump_active || pf_latched),
+      .energy_low(energy_low_q),
+      .withdraw_allowed(dump_active_q || pf_latched_q),
       .events_applied(applied_valid)
   );
 
   logic [COST_CLASSES-1:0][COST_W-1:0] class_cost;
 
-  assign class_cost[NCOST_TLC_PROG] = regs.cost_tlc_prog;
-  assign class_cost[NCOST_SLC_PROG] = regs.cost_slc_prog;
-  assign class_cost[NCOST_READ] = regs.cost_read;
-  assign class_cost[NCOST_ERASE] = regs.cost_erase;
-  assign class_cost[NCOST_LOG_PAGE] = regs.cost_log_page;
+  assign class_cost[NCOST_TLC_PROG] = regs_q.cost_tlc_prog;
+  assign class_cost[NCOST_SLC_PROG] = regs_q.cost_slc_prog;
+  assign class_cost[NCOST_READ] = regs_q.cost_read;
+  assign class_cost[NCOST_ERASE] = regs_q.cost_erase;
+  assign class_cost[NCOST_LOG_PAGE] = regs_q.cost_log_page;
 
   ppl_nrg_debt u_debt (
       .clk(clk),
@@ -264,11 +331,11 @@ module ppl_nrg
       .class_cost(class_cost),
       .fixed_debt(fixed_debt),
       .page_stripe_cost(page_stripe_cost),
-      .grant(req_gnt),
-      .step(step),
-      .close_grant(close_gnt),
-      .close_stream(close_req_stream),
-      .close_live(close_req_live),
+      .grant(req_decide),
+      .step(req_step_q),
+      .close_grant(close_decide),
+      .close_stream(close_stream_q),
+      .close_live(close_live_q),
       .applied_linear(applied_linear),
       .applied_class_add(applied_class_add),
       .applied_class_remove(applied_class_remove),
@@ -286,31 +353,53 @@ module ppl_nrg
       .debt(debt)
   );
 
-  // low energy holds every step that raises the debt
-  assign energy_low = estimate < debt;
+  // outputs to other units, each from a register
+  logic [ppl_pkg::ADC_W-1:0] code_used_q;
+  logic [REQUESTERS-1:0] held_event_q;
+  nrg_ht_status_t ht_status_raw;
+  nrg_ht_status_t ht_status_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      energy_low_q <= 1'b0;
+      code_used_q  <= '0;
+      held_event_q <= '0;
+      ht_status_q  <= '0;
+    end else begin
+      energy_low_q <= estimate < debt;
+      code_used_q  <= code_used;
+      held_event_q <= held_event;
+      ht_status_q  <= ht_status_raw;
+    end
+  end
+
+  assign energy_low = energy_low_q;
+  assign adc_code_used = code_used_q;
+  assign adm_held_event = held_event_q;
+  assign ht_status = ht_status_q;
 
   // health test
   ppl_nrg_health u_health (
       .clk(clk),
       .rst_n(rst_n),
-      .ht_start(ht_start),
-      .dump_active(dump_active),
-      .pf_latched(pf_latched),
+      .ht_start(ht_start_q),
+      .dump_active(dump_active_q),
+      .pf_latched(pf_latched_q),
       .adc_valid(adc_valid),
       .adc_code(adc_code),
-      .thresh_high(regs.ht_thresh_high),
-      .thresh_low(regs.ht_thresh_low),
-      .load_current(regs.ht_load_current),
-      .margin(regs.ht_margin),
-      .timeout(regs.ht_timeout),
-      .adc_lsb(regs.adc_lsb),
+      .thresh_high(regs_q.ht_thresh_high),
+      .thresh_low(regs_q.ht_thresh_low),
+      .load_current(regs_q.ht_load_current),
+      .margin(regs_q.ht_margin),
+      .timeout(regs_q.ht_timeout),
+      .adc_lsb(regs_q.adc_lsb),
       .estimate(estimate),
       .debt(debt),
       .ceiling(ceiling),
       .ceiling_lowered(ceiling_lowered),
       .active(ht_active),
       .holdup_load_en(holdup_load_en),
-      .status(ht_status),
+      .status(ht_status_raw),
       .cap_measured(ht_cap_measured),
       .cycles(ht_cycles),
       .done_event(ht_done_event),
@@ -326,7 +415,7 @@ module ppl_nrg
       cmd_adm_req_valid && cmd_adm_req_kind == ppl_pkg::ADM_TRIM_CHUNK
       |-> 32'(cmd_adm_req_amount) <= RECORDS_PER_PAGE);
   a_hold_when_low :
-  assert property (@(posedge clk) disable iff (!rst_n) energy_low |-> req_gnt == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) energy_low |-> req_decide == '0);
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {req_gnt, close_gnt, energy_low, holdup_load_en, cap_write, ht_done_event}

@@ -103,10 +103,21 @@ module ppl_nrg_debt
   assign close_drop = close_sum >= BUF_SUM_W'(UNITS_PER_STRIPE);
   assign close_room = close_sum[BUF_ROOM_W-1:0];
 
-  // each requester's step on top of the events
+  // each requester's step on top of the events, and the table indices it would give, all before
+  // the grant is known
   logic [REQUESTERS-1:0] page_inc;
   logic [REQUESTERS-1:0] stripe_inc;
   logic [REQUESTERS-1:0][ROOM_W-1:0] step_room;
+  logic [REQUESTERS-1:0][1:0] step_page_index;
+  logic [REQUESTERS-1:0][2:0] step_stripe_index;
+  logic [REQUESTERS-1:0][COST_W-1:0] step_cost;
+  logic [1:0] event_page_index;
+  logic [2:0] event_stripe_index;
+  logic [2:0] close_stripe_index;
+
+  assign event_page_index = 2'(STEP_W'(event_page_step) + STEP_W'(PAGE_STEP_MIN));
+  assign event_stripe_index = 3'(event_stripe_total + STEP_W'(STRIPE_STEP_MIN));
+  assign close_stripe_index = 3'(event_stripe_total + STEP_W'(!close_drop) + STEP_W'(STRIPE_STEP_MIN));
 
   always_comb begin
     for (int r = 0; r < REQUESTERS; r++) begin
@@ -114,36 +125,64 @@ module ppl_nrg_debt
       step_room[r] = page_inc[r] ? ROOM_W'(AMOUNT_W'(event_room) + AMOUNT_W'(RECORDS_PER_PAGE) - step[r].records)
           : ROOM_W'(AMOUNT_W'(event_room) - step[r].records);
       stripe_inc[r] = step[r].buffered && event_buffer_room[step[r].stream] == '0;
+      step_page_index[r] = event_page_index + 2'(page_inc[r]);
+      step_stripe_index[r] = event_stripe_index + 3'(stripe_inc[r]);
+      step_cost[r] = '0;
+      for (int k = 0; k < COST_CLASSES; k++) begin
+        if (step[r].counted && step[r].cost_class == CLASS_W'(k)) begin
+          step_cost[r] = class_cost[k];
+        end
+      end
     end
   end
 
-  // the granted step, chosen late
+  // the granted step, picked late by the one-hot grant
   logic granted;
   nrg_step_t granted_step;
-  logic granted_page_inc;
   logic granted_stripe_inc;
   logic [ROOM_W-1:0] granted_room;
-  logic signed [STEP_W-1:0] page_step;
-  logic signed [STEP_W-1:0] stripe_step;
   logic [1:0] page_index;
   logic [2:0] stripe_index;
+  logic [COST_W-1:0] granted_cost;
+  logic signed [STEP_W-1:0] page_step;
 
   always_comb begin
     granted = 1'b0;
     granted_step = '0;
-    granted_page_inc = 1'b0;
     granted_stripe_inc = 1'b0;
     granted_room = event_room;
+    page_index = event_page_index;
+    stripe_index = close_grant ? close_stripe_index : event_stripe_index;
+    granted_cost = '0;
     for (int r = 0; r < REQUESTERS; r++) begin
       if (grant[r]) begin
         granted = 1'b1;
         granted_step = step[r];
-        granted_page_inc = page_inc[r];
         granted_stripe_inc = stripe_inc[r];
         granted_room = step_room[r];
+        page_index = step_page_index[r];
+        stripe_index = step_stripe_index[r];
+        granted_cost = step_cost[r];
       end
     end
   end
+
+  assign page_step = STEP_W'(page_index) - STEP_W'(PAGE_STEP_MIN);
+
+  // the whole stripe change, for the range check only
+  logic signed [STEP_W-1:0] stripe_step;
+
+  assign stripe_step = event_stripe_total + STEP_W'(granted_stripe_inc) + STEP_W'(close_grant && !close_drop);
+
+  // base plus the parts picked last cycle and the applied events, in carry-save form ahead of one
+  // carry-propagate add; every term comes from a register
+  acc_pair_t base_partial;
+  acc_pair_t base_reduced;
+  acc_t base_sum;
+
+  assign base_partial = carry_save(base_q, pending_step_q, pending_linear_q);
+  assign base_reduced = carry_save(base_partial.sum, base_partial.carry, applied_linear);
+  assign base_sum = base_reduced.sum + base_reduced.carry;
 
   logic [STREAMS-1:0] stream_inc;
 
@@ -151,23 +190,6 @@ module ppl_nrg_debt
     assign stream_inc[s] = granted && granted_step.buffered
         && granted_step.stream == ppl_pkg::STREAM_W'(s);
   end
-
-  logic [COST_W-1:0] granted_cost;
-
-  always_comb begin
-    granted_cost = '0;
-    for (int k = 0; k < COST_CLASSES; k++) begin
-      if (granted_step.cost_class == CLASS_W'(k)) begin
-        granted_cost = class_cost[k];
-      end
-    end
-  end
-
-  assign page_step = STEP_W'(event_page_step) + STEP_W'(granted_page_inc);
-  assign stripe_step = event_stripe_total + STEP_W'(granted_stripe_inc)
-      + STEP_W'(close_grant && !close_drop);
-  assign page_index = 2'(page_step + STEP_W'(PAGE_STEP_MIN));
-  assign stripe_index = 3'(stripe_step + STEP_W'(STRIPE_STEP_MIN));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -181,9 +203,9 @@ module ppl_nrg_debt
       closed_q <= '0;
       op_count_q <= '0;
     end else begin
-      base_q <= base_q + pending_step_q + pending_linear_q + applied_linear;
+      base_q <= base_sum;
       pending_step_q <= (32'(stripe_index) < STRIPE_STEPS) ? page_stripe_cost[page_index][stripe_index] : '0;
-      pending_linear_q <= (granted && granted_step.counted) ? acc_t'(granted_cost) : '0;
+      pending_linear_q <= acc_t'(granted_cost);
       record_room_q <= granted_room;
       pages_q <= pages_q - PAGES_W'(applied_record_pages) + PAGES_W'($signed(page_step));
       for (int s = 0; s < STREAMS; s++) begin
@@ -213,13 +235,17 @@ module ppl_nrg_debt
   assign buffer_room = buffer_room_q;
 
   // visible debt, two cycles after the value the comparisons use, in units of 2^-40 J
-  // The four-term sum takes most of a cycle, so it is registered whole and saturated in a second
-  // stage. Every user of the visible debt then starts from a register.
+  // The four terms are summed like the base and registered whole, then saturated in a second
+  // stage, so every user of the visible debt starts from a register.
+  acc_pair_t debt_partial;
+  acc_pair_t debt_reduced;
   acc_t debt_units;
   acc_t debt_sum_q;
   logic [ENERGY_W-1:0] debt_q;
 
-  assign debt_units = base_q + pending_step_q + pending_linear_q + fixed_debt;
+  assign debt_partial = carry_save(base_q, pending_step_q, pending_linear_q);
+  assign debt_reduced = carry_save(debt_partial.sum, debt_partial.carry, fixed_debt);
+  assign debt_units   = debt_reduced.sum + debt_reduced.carry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

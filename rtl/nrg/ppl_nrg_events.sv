@@ -29,6 +29,10 @@ module ppl_nrg_events
     input logic [DROP_SOURCES-1:0][DROP_COUNT_W-1:0] rec_drop_count,
     input logic read_skip_valid,
     input logic gc_drop_valid,
+    input logic withdraw_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input nrg_step_t withdraw_step,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic applied_valid,
     output acc_t applied_linear,
@@ -54,6 +58,8 @@ module ppl_nrg_events
     logic return_valid;
     logic [ppl_pkg::STREAM_W-1:0] return_stream;
     logic [LIVE_W-1:0] return_count;
+    logic withdraw_valid;
+    logic [ppl_pkg::STREAM_W-1:0] withdraw_stream;
   } buffer_event_t;
 
   // capture
@@ -67,6 +73,9 @@ module ppl_nrg_events
   logic [DROP_SOURCES-1:0][DROP_COUNT_W-1:0] rec_drop1_q;
   logic read_skip1_q;
   logic gc_drop1_q;
+  logic withdraw_class1_q;
+  logic [CLASS_W-1:0] withdraw_cost_class1_q;
+  logic [AMOUNT_W-1:0] withdraw_records1_q;
   logic any1_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -81,6 +90,9 @@ module ppl_nrg_events
       rec_drop1_q <= '0;
       read_skip1_q <= 1'b0;
       gc_drop1_q <= 1'b0;
+      withdraw_class1_q <= 1'b0;
+      withdraw_cost_class1_q <= '0;
+      withdraw_records1_q <= '0;
       any1_q <= 1'b0;
     end else begin
       buffer1_q.stripe_valid <= stripe_valid;
@@ -89,6 +101,8 @@ module ppl_nrg_events
       buffer1_q.return_valid <= return_valid;
       buffer1_q.return_stream <= return_stream;
       buffer1_q.return_count <= return_valid ? return_count : '0;
+      buffer1_q.withdraw_valid <= withdraw_valid && withdraw_step.buffered;
+      buffer1_q.withdraw_stream <= withdraw_step.stream;
       issue1_q <= issue_valid;
       issue_class1_q <= issue_class;
       done1_q <= done_valid;
@@ -100,9 +114,12 @@ module ppl_nrg_events
       end
       read_skip1_q <= read_skip_valid;
       gc_drop1_q <= gc_drop_valid;
+      withdraw_class1_q <= withdraw_valid && withdraw_step.counted;
+      withdraw_cost_class1_q <= withdraw_step.cost_class;
+      withdraw_records1_q <= withdraw_valid ? withdraw_step.records : '0;
       any1_q <= stripe_valid || drop_valid || return_valid || (issue_valid != '0)
           || (done_valid != '0) || rec_valid || page_valid || (rec_drop_valid != '0)
-          || read_skip_valid || gc_drop_valid;
+          || read_skip_valid || gc_drop_valid || withdraw_valid;
     end
   end
 
@@ -135,10 +152,14 @@ module ppl_nrg_events
     class_remove[NCOST_READ] = class_remove[NCOST_READ] + LANE_COUNT_W'(read_skip1_q);
     // an admitted GC program let go in a dump never reaches the scheduler
     class_remove[NCOST_TLC_PROG] = class_remove[NCOST_TLC_PROG] + LANE_COUNT_W'(gc_drop1_q);
+    for (int k = 0; k < COST_CLASSES; k++) begin
+      class_remove[k] = class_remove[k]
+          + LANE_COUNT_W'(withdraw_class1_q && withdraw_cost_class1_q == CLASS_W'(k));
+    end
   end
 
   always_comb begin
-    record_remove = DEC_W'(page_records1_q) + DEC_W'(buffer1_q.drop_valid);
+    record_remove = DEC_W'(page_records1_q) + DEC_W'(buffer1_q.drop_valid) + DEC_W'(withdraw_records1_q);
     for (int s = 0; s < DROP_SOURCES; s++) begin
       record_remove = record_remove + DEC_W'(rec_drop1_q[s]);
     end
@@ -290,7 +311,8 @@ module ppl_nrg_events
       rec5_q <= rec4_q;
       for (int s = 0; s < STREAMS; s++) begin
         buffer_remove5_q[s] <= (LIVE_W + 1)'(
-            buffer4_q.drop_valid && buffer4_q.drop_stream == ppl_pkg::STREAM_W'(s));
+            buffer4_q.drop_valid && buffer4_q.drop_stream == ppl_pkg::STREAM_W'(s))
+            + (LIVE_W + 1)'(buffer4_q.withdraw_valid && buffer4_q.withdraw_stream == ppl_pkg::STREAM_W'(s));
         buffer_add5_q[s] <= (buffer4_q.return_valid && buffer4_q.return_stream == ppl_pkg::STREAM_W'(s))
             ? buffer4_q.return_count : '0;
       end
@@ -312,7 +334,7 @@ module ppl_nrg_events
   assign applied_closed_remove = closed_remove5_q;
 
   // units of a failed program on their way into the buffered counts
-  assign return_pending = return_valid || buffer1_q.return_valid || buffer2_q.return_valid
+  assign return_pending = buffer1_q.return_valid || buffer2_q.return_valid
       || buffer3_q.return_valid || buffer4_q.return_valid || return5_q;
 
   a_remainder_in_page :

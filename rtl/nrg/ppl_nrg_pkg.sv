@@ -20,6 +20,19 @@ package ppl_nrg_pkg;
   localparam int unsigned CEILING_UNIT_SHIFT = 8;
 
   typedef logic signed [ACC_W-1:0] acc_t;
+
+  typedef struct packed {
+    acc_t sum;
+    acc_t carry;
+  } acc_pair_t;
+
+  // three debt terms into two, modulo 2^ACC_W like the sum they stand for
+  function automatic acc_pair_t carry_save(acc_t a, acc_t b, acc_t c);
+    acc_pair_t result;
+    result.sum   = a ^ b ^ c;
+    result.carry = ((a & b) | (a & c) | (b & c)) <<< 1;
+    return result;
+  endfunction
   localparam int unsigned CEILING_U_W = ENERGY_W - CEILING_UNIT_SHIFT;
   localparam int unsigned RECORDS_PER_PAGE = 4092;
   localparam int unsigned ROOM_W = 12;
@@ -43,6 +56,14 @@ package ppl_nrg_pkg;
 
   // floor(x / 4092) for x below 2^18 as (x * 262401) >> 30, with 262401 = 2^18 + 2^8 + 1
   localparam int unsigned RECIPROCAL_SHIFT = 30;
+
+  // Admission holds this long after a new ceiling or cost value, which must cover the path from
+  // the unit's register copy through the scale, the estimate and the ceiling to the limits.
+  localparam int unsigned HOLD_CYCLES = 24;
+  localparam int unsigned HOLD_W = 5;
+  localparam int unsigned SCALE_STAGES = 4;
+  localparam int unsigned ESTIMATE_STAGES = 6;
+  localparam int unsigned LIMIT_STAGES = 5;
 
   // admission requesters, in round-robin order
   localparam int unsigned REQUESTERS = 3;

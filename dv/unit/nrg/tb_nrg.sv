@@ -14,6 +14,7 @@ module tb_nrg;
   localparam int BUFFER_STREAMS = 8;
   localparam int PAGE_RECORDS = 4092;
   localparam int MAX_ERRORS = 20;
+  localparam int HOLD = 24;
 
   // the health test and every-code settings
   localparam real NOMINAL_CAP = 2.2e-3;
@@ -217,37 +218,47 @@ module tb_nrg;
     return (value + divisor - 1) / divisor;
   endfunction
 
-  function automatic longint class_cost(int k);
+  function automatic longint class_cost_of(nrg_regs_t r, int k);
     case (k)
-      NCOST_TLC_PROG: return longint'(regs.cost_tlc_prog);
-      NCOST_SLC_PROG: return longint'(regs.cost_slc_prog);
-      NCOST_READ: return longint'(regs.cost_read);
-      NCOST_ERASE: return longint'(regs.cost_erase);
-      default: return longint'(regs.cost_log_page);
+      NCOST_TLC_PROG: return longint'(r.cost_tlc_prog);
+      NCOST_SLC_PROG: return longint'(r.cost_slc_prog);
+      NCOST_READ: return longint'(r.cost_read);
+      NCOST_ERASE: return longint'(r.cost_erase);
+      default: return longint'(r.cost_log_page);
     endcase
   endfunction
 
-  function automatic longint stripe_cost();
-    return (regs.cost_tlc_prog > regs.cost_slc_prog) ? longint'(regs.cost_tlc_prog)
-        : longint'(regs.cost_slc_prog);
+  function automatic longint stripe_cost_of(nrg_regs_t r);
+    return (r.cost_tlc_prog > r.cost_slc_prog) ? longint'(r.cost_tlc_prog) : longint'(r.cost_slc_prog);
   endfunction
 
-  // DEBT / 256, in units of 2^-32 J
-  function automatic longint debt_units(counts_t c);
+  // DEBT / 256, in units of 2^-32 J, with the costs of a register set
+  function automatic longint debt_units_of(counts_t c, nrg_regs_t r);
     longint stripe;
     longint total;
-    stripe = (regs.cost_tlc_prog > regs.cost_slc_prog) ? longint'(regs.cost_tlc_prog)
-        : longint'(regs.cost_slc_prog);
-    total = longint'(regs.cost_fixed) + 2 * stripe + longint'(regs.cost_log_page);
+    stripe = stripe_cost_of(r);
+    total  = longint'(r.cost_fixed) + 2 * stripe + longint'(r.cost_log_page);
     for (int k = 0; k < CLASSES; k++) begin
-      total += c.ops[k] * class_cost(k);
+      total += c.ops[k] * class_cost_of(r, k);
     end
     for (int s = 0; s < BUFFER_STREAMS; s++) begin
       total += ceil_div(c.buffered[s], 16) * stripe;
     end
     total += c.closed * stripe;
-    total += ceil_div(c.records, PAGE_RECORDS) * longint'(regs.cost_log_page);
+    total += ceil_div(c.records, PAGE_RECORDS) * longint'(r.cost_log_page);
     return total;
+  endfunction
+
+  function automatic longint class_cost(int k);
+    return class_cost_of(regs, k);
+  endfunction
+
+  function automatic longint stripe_cost();
+    return stripe_cost_of(regs);
+  endfunction
+
+  function automatic longint debt_units(counts_t c);
+    return debt_units_of(c, regs);
   endfunction
 
   function automatic longint debt_register(longint value);
@@ -339,17 +350,68 @@ module tb_nrg;
   longint close_dump_grants = 0;
   longint close_held_cycles = 0;
   longint last_return = -100;
+  longint return_before = -100;
   longint close_return_waits = 0;
   int rr_next = 0;
   bit alive = 1'b0;
   int granted = -1;
+
+  // The unit registers every request and close as it arrives, decides on the registered copy and
+  // sends the grant one cycle after the decision. These mirror the registers.
+  request_t seen[REQUESTERS];
+  bit seen_close = 1'b0;
+  int seen_close_stream = 0;
+  int seen_close_live = 0;
+  bit seen_dump = 1'b0;
+  bit [REQUESTERS-1:0] pulse_expected = '0;
+  bit [REQUESTERS-1:0] pulse_expected_next = '0;
+  bit close_pulse_next = 1'b0;
+  bit [REQUESTERS-1:0] after_pulse = '0;
+  bit close_pulse_expected = 1'b0;
+  bit close_after_pulse = 1'b0;
+  bit [REQUESTERS-1:0] waiting = '0;
+  bit [REQUESTERS-1:0] held_expected = '0;
+  bit [ADC_W-1:0] code_expected = '0;
+  bit load_seen = 1'b0;
+  bit low_expected = 1'b0;
+
+  // admission holds after a new ceiling or cost value, over the decision cycles in this range
+  longint hold_begin = -1;
+  longint hold_end = -1;
+  longint hold_cycles = 0;
+  longint fresh_checks = 0;
+
+  function automatic void add_hold(longint first, longint last);
+    if (first <= hold_end + 1 && last >= hold_begin) begin
+      if (first < hold_begin) hold_begin = first;
+      if (last > hold_end) hold_end = last;
+    end else begin
+      hold_begin = first;
+      hold_end   = last;
+    end
+  endfunction
+
+  function automatic bit held_now();
+    return cycle >= hold_begin && cycle <= hold_end;
+  endfunction
+
+  // the registers whose change holds admission
+  function automatic bit ceiling_fields_differ(nrg_regs_t a, nrg_regs_t b);
+    return a.cap != b.cap || a.adc_lsb != b.adc_lsb || a.vmin != b.vmin || a.headroom != b.headroom
+        || a.erase_margin != b.erase_margin || a.ht_thresh_low != b.ht_thresh_low
+        || a.ht_margin != b.ht_margin || a.cost_tlc_prog != b.cost_tlc_prog
+        || a.cost_slc_prog != b.cost_slc_prog || a.cost_read != b.cost_read
+        || a.cost_erase != b.cost_erase || a.cost_log_page != b.cost_log_page
+        || a.cost_fixed != b.cost_fixed;
+  endfunction
   longint grants[REQUESTERS];
   longint held_cycles = 0;
   longint low_cycles = 0;
   longint low_events = 0;
   longint held_events = 0;
 
-  // window reference
+  // window reference, and the unit's copy of the registers
+  nrg_regs_t regs_seen = '0;
   int window_count = 0;
   int window_min = 0;
   int last_min = 0;
@@ -378,7 +440,7 @@ module tb_nrg;
   function automatic void window_sample(int code);
     int size;
     int smallest;
-    size = (regs.adc_window == 0) ? 1 : int'(regs.adc_window);
+    size = (regs_seen.adc_window == 0) ? 1 : int'(regs_seen.adc_window);
     smallest = (window_count == 0 || code < window_min) ? code : window_min;
     last_sample = code;
     if (window_count + 1 >= size) begin
@@ -470,11 +532,17 @@ module tb_nrg;
     bit hold;
     bit [REQUESTERS-1:0] eligible;
     bit [REQUESTERS-1:0] expected;
+    bit [REQUESTERS-1:0] candidate;
     int code_now;
 
+    // a measured capacitance holds admission from the cycle of its write
+    if (cap_write) add_hold(cycle, cycle + HOLD - 1);
+
     code_now = window_code();
-    expect_true(adc_code_used == ADC_W'(code_now), $sformatf(
-                "code used %0d, window reference %0d", adc_code_used, code_now));
+    expect_true(
+        adc_code_used == code_expected, $sformatf(
+        "code used %0d, window reference of the cycle before %0d", adc_code_used, code_expected));
+    code_expected = ADC_W'(code_now);
     expect_true(adc_last == ADC_W'(last_sample), $sformatf(
                 "last sample %0d, expected %0d", adc_last, last_sample));
 
@@ -531,7 +599,7 @@ module tb_nrg;
       longint expected_ceiling;
       past_estimate = estimate_history[(cycle-5)%8];
       expected_ceiling = (past_estimate * longint'(regs.headroom)) >> 16;
-      if (busy_history[(cycle-5)%8]) begin
+      if (busy_history[(cycle-4)%8]) begin
         longint low_energy;
         longint bound;
         low_energy = longint
@@ -546,55 +614,96 @@ module tb_nrg;
     estimate_history[cycle%8] = longint'(estimate);
     busy_history[cycle%8] = ht_status.busy;
 
-    // low energy is the comparison of the two registers
-    hold = estimate < debt;
-    expect_true(energy_low == hold, "energy_low differs from ESTIMATE < DEBT");
+    // low energy is the comparison of the two registers, one cycle later
+    expect_true(energy_low == low_expected,
+                "energy_low differs from ESTIMATE < DEBT of the cycle before");
+    low_expected = estimate < debt;
+    hold = energy_low;
     if (energy_low && !energy_low_before) low_events++;
     energy_low_before = energy_low;
     if (hold) low_cycles++;
 
-    // each grant decision against the rule
-    ceiling_units = longint'(ceiling) >> 8;
-    debt_now = debt_units(applied);
+    // the pulses of this cycle are the decisions of the cycle before
+    if (cycle >= 497085 && cycle <= 497097)
+      $display(
+          cycle,
+          dut.u_admit.hold,
+          dut.u_admit.hold_count_q,
+          dut.u_admit.ceiling_change,
+          dut.u_admit.cap_write,
+          dut.u_admit.fits,
+          dut.u_admit.eligible,
+          dut.u_admit.candidate,
+          dut.u_admit.energy_low,
+          dut.u_admit.limit_index[1],
+          dut.u_admit.debt_base,
+          dut.u_admit.debt_pending_step,
+          dut.u_admit.debt_pending_linear,
+          dut.u_admit.limit[dut.u_admit.limit_index[1]],
+          ceiling,
+          held_now(),
+          hold_begin,
+          hold_end,
+          pulse_expected,
+          req_gnt,
+          regs_changed,
+          debt_units_of(
+              applied, regs_seen
+          ),
+          longint'(ceiling) >> 8,
+          seen[1].kind,
+          seen[1].active
+      );
+    expect_true(req_gnt == pulse_expected, $sformatf(
+                "grant pulses %b, decided the cycle before %b", req_gnt, pulse_expected));
+    expect_true(close_gnt == close_pulse_expected, $sformatf(
+                "close pulse %0d, decided the cycle before %0d", close_gnt, close_pulse_expected));
+    expect_true(adm_held_event == held_expected, $sformatf(
+                "held events %b, expected %b", adm_held_event, held_expected));
     for (int r = 0; r < REQUESTERS; r++) begin
-      eligible[r] = 1'b0;
-      if (requests[r].active && req_valid[r] && alive && !hold) begin
+      if (adm_held_event[r]) held_events++;
+    end
+
+    // each decision against the rule, on the requests as the unit registered them
+    // a decision in the cycle of a register write still uses the values of the cycle before
+    ceiling_units = longint'(ceiling) >> 8;
+    debt_now = debt_units_of(applied, regs_seen);
+    if (held_now()) hold_cycles++;
+    for (int r = 0; r < REQUESTERS; r++) begin
+      eligible[r]  = 1'b0;
+      candidate[r] = seen[r].active && !pulse_expected[r] && !after_pulse[r];
+      if (candidate[r] && alive && !hold && !held_now()) begin
         counts_t after;
         longint  cost;
         longint  margin;
         after = applied;
-        apply_change(after, step_change(requests[r].kind, requests[r].amount, requests[r].stream));
-        cost = debt_units(after) - debt_now;
-        margin = (requests[r].kind == ADM_ERASE) ? longint'(regs.erase_margin) : 0;
+        apply_change(after, step_change(seen[r].kind, seen[r].amount, seen[r].stream));
+        cost = debt_units_of(after, regs_seen) - debt_now;
+        margin = (seen[r].kind == ADM_ERASE) ? longint'(regs_seen.erase_margin) : 0;
         eligible[r] = debt_now + cost + margin <= ceiling_units;
       end
     end
     // a close that raises the debt passes admission outside a dump, and goes ahead of the others
     close_granted = 1'b0;
-    if (close_active && close_req_valid && alive) begin
+    if (seen_close && !close_pulse_expected && !close_after_pulse && alive) begin
       counts_t after;
       longint  cost;
+      bit      returning;
+      longint  returned;
       after = applied;
-      apply_change(after, close_change(close_stream, close_live));
-      cost = debt_units(after) - debt_now;
-      expect_true(cost == 0 || cost == stripe_cost(), $sformatf(
+      apply_change(after, close_change(seen_close_stream, seen_close_live));
+      cost = debt_units_of(after, regs_seen) - debt_now;
+      expect_true(cost == 0 || cost == stripe_cost_of(regs_seen), $sformatf(
                   "a close costs %0d, neither nothing nor a stripe", cost));
       // returned units still on their way in hold the close, since it may take them
-      close_granted = (cycle - last_return >= EVENT_LATENCY) &&
-          (dump_active || cost == 0 || (!hold && debt_now + cost <= ceiling_units));
-      if (cycle - last_return < EVENT_LATENCY) close_return_waits++;
-      if (close_granted && cost != 0 && !dump_active) close_raising_grants++;
-      if (close_granted && dump_active) close_dump_grants++;
+      returned = (last_return < cycle) ? last_return : return_before;
+      returning = cycle - returned >= 1 && cycle - returned < EVENT_LATENCY;
+      close_granted = !returning && (seen_dump || cost == 0
+          || (!hold && !held_now() && debt_now + cost <= ceiling_units));
+      if (returning) close_return_waits++;
+      if (close_granted && cost != 0 && !seen_dump) close_raising_grants++;
+      if (close_granted && seen_dump) close_dump_grants++;
     end
-    expect_true(close_gnt == close_granted, $sformatf(
-                "close grant %0d, rule gives %0d (debt %0d, ceiling %0d, stream %0d, live %0d)",
-                close_gnt,
-                close_granted,
-                debt_now,
-                ceiling_units,
-                close_stream,
-                close_live
-                ));
     if (close_active && !close_granted) close_held_cycles++;
     expected = '0;
     for (int i = 0; i < REQUESTERS; i++) begin
@@ -602,32 +711,44 @@ module tb_nrg;
       r = (rr_next + i) % REQUESTERS;
       if (expected == '0 && eligible[r] && !close_granted) expected[r] = 1'b1;
     end
-    expect_true(req_gnt == expected, $sformatf(
-                "grants %b, rule gives %b (debt %0d, ceiling %0d, hold %0d, requests %b)",
-                req_gnt,
-                expected,
-                debt_now,
-                ceiling_units,
-                hold,
-                req_valid
-                ));
+    // With the code steady, a decision after a register write is judged against the ceiling of
+    // the new registers, computed here from the model.
+    if (expected != '0 && cycle - code_changed >= 16 && cycle > regs_changed
+        && cycle - reset_released >= 30) begin
+      longint fresh;
+      counts_t after;
+      int r;
+      r = 0;
+      for (int i = 0; i < REQUESTERS; i++) if (expected[i]) r = i;
+      fresh = (longint'(ppl_energy_units(regs.cap, regs.adc_lsb, int'(regs.vmin), code_now)) *
+               longint'(regs.headroom)) >> 16;
+      after = applied;
+      apply_change(after, step_change(seen[r].kind, seen[r].amount, seen[r].stream));
+      expect_true(debt_units(after) <= fresh >> 8, $sformatf(
+                  "grant to %0d takes the debt to %0d, above the ceiling %0d of the registers",
+                  r,
+                  debt_units(
+                      after
+                  ),
+                  fresh >> 8
+                  ));
+      fresh_checks++;
+    end
     granted = -1;
     for (int r = 0; r < REQUESTERS; r++) begin
-      if (req_gnt[r]) granted = r;
+      if (expected[r]) granted = r;
       if (requests[r].active && !req_gnt[r]) held_cycles++;
     end
-    for (int r = 0; r < REQUESTERS; r++) begin
-      bit first_wait;
-      first_wait = requests[r].active && req_valid[r] && !req_gnt[r] && requests[r].since == cycle;
-      expect_true(
-          adm_held_event[r] == first_wait, $sformatf(
-          "held event of requester %0d is %0d, expected %0d", r, adm_held_event[r], first_wait));
-      if (adm_held_event[r]) held_events++;
-    end
+    held_expected = candidate & ~expected & ~waiting;
+    waiting = candidate & ~expected;
+    pulse_expected_next = expected;
+    close_pulse_next = close_granted;
 
     // health test load
-    expect_true(!holdup_load_en || ht_status.phase inside {3'd2, 3'd3},
+    // HT_STATUS is registered once more than the load
+    expect_true(!load_seen || ht_status.phase inside {3'd2, 3'd3},
                 "holdup_load_en outside the timed phases");
+    load_seen = holdup_load_en;
     if (ht_done_event) ht_done_count++;
     if (cap_write) begin
       cap_write_count++;
@@ -639,23 +760,34 @@ module tb_nrg;
   function automatic void update_model();
     debt_model_older  = debt_model_before;
     debt_model_before = debt_units(applied);
+    // a decision changes the counts at once, and its requester lets go after the pulse
     if (close_granted) begin
-      apply_change(applied, close_change(close_stream, close_live));
-      close_active  = 1'b0;
+      apply_change(applied, close_change(seen_close_stream, seen_close_live));
       close_granted = 1'b0;
       headers_owed++;
       close_grants++;
     end
+    if (close_pulse_expected) begin
+      close_active = 1'b0;
+    end
     if (granted >= 0) begin
       apply_change(applied, step_change(
-                   requests[granted].kind, requests[granted].amount, requests[granted].stream));
+                   seen[granted].kind, seen[granted].amount, seen[granted].stream));
       apply_change(promised, step_change(
-                   requests[granted].kind, requests[granted].amount, requests[granted].stream));
+                   seen[granted].kind, seen[granted].amount, seen[granted].stream));
       grants[granted]++;
-      requests[granted].active = 1'b0;
       rr_next = (granted + 1) % REQUESTERS;
       granted = -1;
     end
+    for (int r = 0; r < REQUESTERS; r++) begin
+      if (pulse_expected[r]) requests[r].active = 1'b0;
+    end
+    after_pulse = pulse_expected;
+    pulse_expected = pulse_expected_next;
+    close_after_pulse = close_pulse_expected;
+    close_pulse_expected = close_pulse_next;
+    pulse_expected_next = '0;
+    close_pulse_next = 1'b0;
     while (pending.size() > 0 && pending[0].stamp <= cycle - EVENT_LATENCY) begin
       apply_change(applied, pending.pop_front());
     end
@@ -801,6 +933,7 @@ module tb_nrg;
       s = pick(0, BUFFER_STREAMS - 1);
       count = pick(1, 16);
       return_valid = 1'b1;
+      return_before = last_return;
       last_return = cycle;
       return_stream = STREAM_W'(s);
       return_count = LIVE_W'(count);
@@ -905,16 +1038,29 @@ module tb_nrg;
     @(posedge clk);
     cycle++;
 
-    // the unit takes the sample at this edge
+    // the unit takes the sample at this edge, with its copy of the registers of the cycle before
     if (sample_valid) begin
       int code_before;
       code_before = window_code();
       window_sample(sample_code);
       if (window_code() != code_before) code_changed = cycle;
     end
+    regs_seen = rst_n ? regs : '0;
     if (cycle > WATCHDOG) begin
       $fatal(1, "tb_nrg: watchdog expired at cycle %0d", cycle);
     end
+
+    // the unit's border registers take what was driven in the cycle that ended
+    for (int r = 0; r < REQUESTERS; r++) begin
+      seen[r].active = rst_n && req_valid[r];
+      seen[r].kind   = int'(req_kind[r]);
+      seen[r].amount = int'(req_amount[r]);
+      seen[r].stream = (r == REQ_CMD) ? int'(cmd_stream) : (r == REQ_GC) ? int'(STREAM_GC) : 0;
+    end
+    seen_close = rst_n && close_req_valid;
+    seen_close_stream = int'(close_req_stream);
+    seen_close_live = int'(close_req_live);
+    seen_dump = rst_n && dump_active;
     #(0.2);
     if (!in_reset) begin
       update_model();
@@ -936,10 +1082,21 @@ module tb_nrg;
         pending.delete();
         headers_owed = 0;
         last_return = -100;
+        return_before = -100;
         close_granted = 1'b0;
         close_active = 1'b0;
         rr_next = 0;
         granted = -1;
+        pulse_expected = '0;
+        pulse_expected_next = '0;
+        after_pulse = '0;
+        close_pulse_expected = 1'b0;
+        close_pulse_next = 1'b0;
+        close_after_pulse = 1'b0;
+        waiting = '0;
+        held_expected = '0;
+        code_expected = '0;
+        low_expected = 1'b0;
         window_reset();
         code_changed = cycle;
         for (int i = 0; i < 16; i++) exact_history[i] = 0;
@@ -951,6 +1108,8 @@ module tb_nrg;
       rst_n = 1'b1;
       in_reset = 1'b0;
       reset_released = cycle;
+      // the unit's copy of the registers leaves reset at zero, so the first edge sees a change
+      if (ceiling_fields_differ(regs, '0)) add_hold(cycle + 1, cycle + HOLD);
       for (int r = 0; r < REQUESTERS; r++) requests[r].since = cycle;
       debt_model_before = debt_units(applied);
       debt_model_older  = debt_model_before;
@@ -1011,6 +1170,7 @@ module tb_nrg;
   endtask
 
   task automatic set_regs(nrg_regs_t value);
+    if (!in_reset && ceiling_fields_differ(regs, value)) add_hold(cycle + 1, cycle + HOLD);
     regs = value;
     regs_changed = cycle;
   endtask
@@ -1052,6 +1212,7 @@ module tb_nrg;
     value.vmin = 12'(vmin);
     value.adc_window = 16'd1;
     set_regs(value);
+    run(2);
     forced_adc = 1'b1;
     forced_gap = 8;
     gap_left = 0;
@@ -1084,7 +1245,7 @@ module tb_nrg;
     $display("every code %s: above %0d, low %0d", name, above, low);
   endtask
 
-  // ESTIMATE follows a register write within 8 cycles, whichever slot the pipeline is in
+  // ESTIMATE follows a register write within 9 cycles, whichever slot the pipeline is in
   task automatic register_latency();
     nrg_regs_t value;
     forced_adc = 1'b1;
@@ -1101,10 +1262,10 @@ module tb_nrg;
         default: value.vmin = 12'(pick(0, 2500));
       endcase
       set_regs(value);
-      run(8);
+      run(9);
       expect_true(longint'(estimate) == longint'(ppl_energy_units(
                   regs.cap, regs.adc_lsb, int'(regs.vmin), 3000)), $sformatf(
-                  "estimate %0d is not the new value 8 cycles after a register write", estimate));
+                  "estimate %0d is not the new value 9 cycles after a register write", estimate));
       run(i % 2);
     end
     set_regs(default_regs());
@@ -1138,12 +1299,12 @@ module tb_nrg;
     expect_true(grants[requester] == grants_before + 1, $sformatf(
                 "kind %0d held at exactly the ceiling", kind));
 
+    // the request rises in the cycle after the write that raises the cost over the ceiling
     value = regs;
     value.cost_fixed = 32'(ceiling_units - base - entered - extra + 1);
     set_regs(value);
-    run(8);
     requests[requester] = '{active: 1'b1, kind: kind, amount: 1, stream: 0, since: cycle + 1};
-    run(30);
+    run(40);
     expect_true(grants[requester] == grants_before + 1 && requests[requester].active, $sformatf(
                 "kind %0d granted one unit above the ceiling", kind));
 
@@ -1205,7 +1366,7 @@ module tb_nrg;
     ht_timed = 1'b0;
     start_pulse = 1'b1;
     run(1);
-    run(1);
+    run(3);
     expect_true(ht_status.busy || ht_done_count == done_expected, "the health test did not start");
   endtask
 
@@ -1365,7 +1526,7 @@ module tb_nrg;
         pf_latched = 1'b1;
         run(1);
         run(1);
-        expect_true(!holdup_load_en, "load still on the cycle after PF_LATCHED");
+        expect_true(!holdup_load_en, "load still on two cycles after PF_LATCHED");
       end
       HT_REASON_MARGIN: begin
         while (ht_status.phase != 3'(HT_TIMING) && cycle - start < 200000) run(1);
@@ -1377,7 +1538,7 @@ module tb_nrg;
     wait_health_done(400000);
     if (reason == HT_REASON_TIMEOUT) begin
       expect_true(
-          cycle - start >= longint'(regs.ht_timeout) && cycle - start <= longint'(regs.ht_timeout) + 4,
+          cycle - start >= longint'(regs.ht_timeout) && cycle - start <= longint'(regs.ht_timeout) + 5,
           $sformatf(
           "timeout abort after %0d cycles for HT_TIMEOUT %0d", cycle - start, regs.ht_timeout));
     end
@@ -1495,6 +1656,30 @@ module tb_nrg;
       run(1000);
     end
     dump_active = 1'b0;
+
+    // new headroom, capacitance and erase margin values under traffic, each judged at once
+    for (int i = 0; i < 30; i++) begin
+      forced_code = 4000;
+      run(pick(60, 400));
+      value = regs;
+      case (i % 3)
+        0: value.headroom = 16'(pick(int'(0.3 * 65536.0), int'(0.95 * 65536.0)));
+        1:
+        value.cap = 32'(longint'(NOMINAL_CAP * Q32 * (0.3 + 0.7 * real'(pick(0, 1000)) / 1000.0)));
+        default: value.erase_margin = 32'(longint'(Q32 * 0.01 * real'(pick(0, 8))));
+      endcase
+      set_regs(value);
+    end
+    run(400);
+    set_regs(default_regs());
+    run(40);
+    expect_true(hold_cycles > 30 * HOLD && fresh_checks > 1000, $sformatf(
+                "hold: %0d held cycles, %0d grants checked against fresh registers",
+                hold_cycles,
+                fresh_checks
+                ));
+    $display("hold: %0d held cycles, %0d grants checked against fresh registers", hold_cycles,
+             fresh_checks);
 
     // the estimate falls below the debt, and every step waits until it recovers
     begin
