@@ -1,4 +1,7 @@
 ppl_nrg_pkg.sv
+ppl_nrg_fast_add.sv
+ppl_nrg_fast_sum.sv
+ppl_nrg_multiply.sv
 ppl_nrg_scale.sv
 ppl_nrg_estimate.sv
 ppl_nrg_limit.sv

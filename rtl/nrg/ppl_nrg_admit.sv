@@ -73,17 +73,49 @@ module ppl_nrg_admit
     end
   end
 
-  // The sum of debt and cost is compared against each limit as one signed sum, so that no carry
-  // network waits for another.
+  // Each limit less the debt, as limit + ~base + ~step + ~linear + 3, in carry-save form ahead
+  // of one carry tree per limit whose sign is all that is kept. The three ones enter as the free
+  // low bits of the two carry words and as the carry in.
   localparam int unsigned ROOM_W_FULL = ACC_W + 1;
 
+  logic [ROOM_W_FULL-1:0] base_inverted;
+  logic [ROOM_W_FULL-1:0] step_inverted;
+  logic [ROOM_W_FULL-1:0] linear_inverted;
+  logic [ROOM_W_FULL-2:0] debt_majority;
+  logic [ROOM_W_FULL-1:0] debt_sum;
+  logic [ROOM_W_FULL-1:0] debt_carry;
   logic [LIMITS-1:0] fits;
 
-  for (genvar k = 0; k < LIMITS; k++) begin : g_fits
-    logic signed [ROOM_W_FULL-1:0] room;
+  assign base_inverted = ~ROOM_W_FULL'(debt_base);
+  assign step_inverted = ~ROOM_W_FULL'(debt_pending_step);
+  assign linear_inverted = ~ROOM_W_FULL'(debt_pending_linear);
+  assign debt_majority = (ROOM_W_FULL - 1)'((base_inverted & step_inverted)
+      | (base_inverted & linear_inverted) | (step_inverted & linear_inverted));
+  assign debt_sum = base_inverted ^ step_inverted ^ linear_inverted;
+  assign debt_carry = {debt_majority[ROOM_W_FULL-2:0], 1'b1};
 
-    assign room = ROOM_W_FULL'(limit[k]) - ROOM_W_FULL'(debt_base) - ROOM_W_FULL'(debt_pending_step)
-        - ROOM_W_FULL'(debt_pending_linear);
+  for (genvar k = 0; k < LIMITS; k++) begin : g_fits
+    logic [ROOM_W_FULL-1:0] limit_extended;
+    logic [ROOM_W_FULL-2:0] room_majority;
+    logic [ROOM_W_FULL-1:0] room_sum;
+    logic [ROOM_W_FULL-1:0] room_carry;
+    logic [ROOM_W_FULL-1:0] room;
+
+    assign limit_extended = ROOM_W_FULL'(limit[k]);
+    assign room_majority = (ROOM_W_FULL - 1)'((limit_extended & debt_sum)
+        | (limit_extended & debt_carry) | (debt_sum & debt_carry));
+    assign room_sum = limit_extended ^ debt_sum ^ debt_carry;
+    assign room_carry = {room_majority[ROOM_W_FULL-2:0], 1'b1};
+
+    ppl_nrg_fast_add #(
+        .W(ROOM_W_FULL)
+    ) u_room (
+        .a(room_sum),
+        .b(room_carry),
+        .carry_in(1'b1),
+        .sum(room)
+    );
+
     assign fits[k] = !room[ROOM_W_FULL-1];
   end
 

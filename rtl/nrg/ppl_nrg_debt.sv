@@ -182,7 +182,15 @@ module ppl_nrg_debt
 
   assign base_partial = carry_save(base_q, pending_step_q, pending_linear_q);
   assign base_reduced = carry_save(base_partial.sum, base_partial.carry, applied_linear);
-  assign base_sum = base_reduced.sum + base_reduced.carry;
+
+  ppl_nrg_fast_add #(
+      .W(ACC_W)
+  ) u_base_add (
+      .a(base_reduced.sum),
+      .b(base_reduced.carry),
+      .carry_in(1'b0),
+      .sum(base_sum)
+  );
 
   logic [STREAMS-1:0] stream_inc;
 
@@ -245,7 +253,15 @@ module ppl_nrg_debt
 
   assign debt_partial = carry_save(base_q, pending_step_q, pending_linear_q);
   assign debt_reduced = carry_save(debt_partial.sum, debt_partial.carry, fixed_debt);
-  assign debt_units   = debt_reduced.sum + debt_reduced.carry;
+
+  ppl_nrg_fast_add #(
+      .W(ACC_W)
+  ) u_debt_add (
+      .a(debt_reduced.sum),
+      .b(debt_reduced.carry),
+      .carry_in(1'b0),
+      .sum(debt_units)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

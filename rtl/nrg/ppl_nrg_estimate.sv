@@ -104,15 +104,29 @@ module ppl_nrg_estimate
   logic [CODE_W:0] code_minus;
   logic [CODE_W:0] code_plus;
 
+  // the difference of squares always fits SQUARES_W, so the top two product bits are zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2*CODE_W+1:0] squares;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign code_minus = (CODE_W + 1)'(code_q) - (CODE_W + 1)'(vmin_q);
   assign code_plus  = (CODE_W + 1)'(code_q) + (CODE_W + 1)'(vmin_q);
+
+  ppl_nrg_multiply #(
+      .A_W(CODE_W + 1),
+      .B_W(CODE_W + 1)
+  ) u_squares (
+      .a(code_minus),
+      .b(code_plus),
+      .product(squares)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       squares_q <= '0;
       tag2_q <= 1'b0;
     end else begin
-      squares_q <= (code_q > vmin_q) ? SQUARES_W'(code_minus) * SQUARES_W'(code_plus) : '0;
+      squares_q <= (code_q > vmin_q) ? SQUARES_W'(squares) : '0;
       tag2_q <= tag1_q;
     end
   end
@@ -136,10 +150,41 @@ module ppl_nrg_estimate
   assign squares_high = LIMB_W'(squares_q[SQUARES_W-1:LIMB_W]);
 
   for (genvar i = 0; i < HALF_LIMBS; i++) begin : g_product
-    assign row_low_even[i*PP_W+:PP_W]  = limb_product(scale_limb[2*i], squares_low);
-    assign row_low_odd[i*PP_W+:PP_W]   = limb_product(scale_limb[2*i+1], squares_low);
-    assign row_high_even[i*PP_W+:PP_W] = limb_product(scale_limb[2*i], squares_high);
-    assign row_high_odd[i*PP_W+:PP_W]  = limb_product(scale_limb[2*i+1], squares_high);
+    ppl_nrg_multiply #(
+        .A_W(LIMB_W),
+        .B_W(LIMB_W)
+    ) u_low_even (
+        .a(scale_limb[2*i]),
+        .b(squares_low),
+        .product(row_low_even[i*PP_W+:PP_W])
+    );
+
+    ppl_nrg_multiply #(
+        .A_W(LIMB_W),
+        .B_W(LIMB_W)
+    ) u_low_odd (
+        .a(scale_limb[2*i+1]),
+        .b(squares_low),
+        .product(row_low_odd[i*PP_W+:PP_W])
+    );
+
+    ppl_nrg_multiply #(
+        .A_W(LIMB_W),
+        .B_W(LIMB_W)
+    ) u_high_even (
+        .a(scale_limb[2*i]),
+        .b(squares_high),
+        .product(row_high_even[i*PP_W+:PP_W])
+    );
+
+    ppl_nrg_multiply #(
+        .A_W(LIMB_W),
+        .B_W(LIMB_W)
+    ) u_high_odd (
+        .a(scale_limb[2*i+1]),
+        .b(squares_high),
+        .product(row_high_odd[i*PP_W+:PP_W])
+    );
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -171,10 +216,18 @@ module ppl_nrg_estimate
   logic [ROW_W-LOW_W+2*LIMB_W-1:0] high_high_odd_q;
   logic tag4_q;
 
-  assign low_sum = (LOW_W + 2)'(row_low_even_q[LOW_W-1:0])
-      + (LOW_W + 2)'({row_low_odd_q[LOW_W-LIMB_W-1:0], {(LIMB_W) {1'b0}}})
-      + (LOW_W + 2)'({row_high_even_q[LOW_W-LIMB_W-1:0], {(LIMB_W) {1'b0}}})
-      + (LOW_W + 2)'({row_high_odd_q[LOW_W-2*LIMB_W-1:0], {(2 * LIMB_W) {1'b0}}});
+  ppl_nrg_fast_sum #(
+      .W(LOW_W + 2),
+      .N(4)
+  ) u_low_sum (
+      .term({
+        (LOW_W + 2)'(row_low_even_q[LOW_W-1:0]),
+        (LOW_W + 2)'({row_low_odd_q[LOW_W-LIMB_W-1:0], {(LIMB_W) {1'b0}}}),
+        (LOW_W + 2)'({row_high_even_q[LOW_W-LIMB_W-1:0], {(LIMB_W) {1'b0}}}),
+        (LOW_W + 2)'({row_high_odd_q[LOW_W-2*LIMB_W-1:0], {(2 * LIMB_W) {1'b0}}})
+      }),
+      .sum(low_sum)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,8 +257,19 @@ module ppl_nrg_estimate
   logic [ENERGY_W-1:0] low_energy_q;
   logic tag5_q;
 
-  assign high_sum = HIGH_W'(high_low_even_q) + HIGH_W'(high_low_odd_q) + HIGH_W'(high_high_even_q)
-      + high_high_odd_q + HIGH_W'(low_carry_q);
+  ppl_nrg_fast_sum #(
+      .W(HIGH_W),
+      .N(5)
+  ) u_high_sum (
+      .term({
+        HIGH_W'(high_low_even_q),
+        HIGH_W'(high_low_odd_q),
+        HIGH_W'(high_high_even_q),
+        high_high_odd_q,
+        HIGH_W'(low_carry_q)
+      }),
+      .sum(high_sum)
+  );
   assign energy_wide = {high_sum, low_q};
   assign energy = (energy_wide[WIDE_W-1:ENERGY_W] != '0) ? '1 : energy_wide[ENERGY_W-1:0];
 

@@ -201,8 +201,55 @@ module ppl_nrg_events
   assign class_cost[NCOST_ERASE] = cost_erase;
   assign class_cost[NCOST_LOG_PAGE] = cost_log_page;
 
-  assign record_scaled = (SCALED_W'(record_remove2_q) << 18) + (SCALED_W'(record_remove2_q) << 8)
-      + SCALED_W'(record_remove2_q);
+
+  // each class count times its cost, as the added less the removed product
+  localparam int unsigned COUNT_PRODUCT_W = COST_W + LANE_COUNT_W;
+
+  logic [COST_CLASSES-1:0][CLASS_PRODUCT_W-1:0] class_product;
+
+  for (genvar k = 0; k < COST_CLASSES; k++) begin : g_class_product
+    logic [COUNT_PRODUCT_W-1:0] added;
+    logic [COUNT_PRODUCT_W-1:0] removed;
+
+    ppl_nrg_multiply #(
+        .A_W(COST_W),
+        .B_W(LANE_COUNT_W)
+    ) u_added (
+        .a(class_cost[k]),
+        .b(class_add2_q[k]),
+        .product(added)
+    );
+
+    ppl_nrg_multiply #(
+        .A_W(COST_W),
+        .B_W(LANE_COUNT_W)
+    ) u_removed (
+        .a(class_cost[k]),
+        .b(class_remove2_q[k]),
+        .product(removed)
+    );
+
+    ppl_nrg_fast_add #(
+        .W(CLASS_PRODUCT_W)
+    ) u_difference (
+        .a(CLASS_PRODUCT_W'(added)),
+        .b(~CLASS_PRODUCT_W'(removed)),
+        .carry_in(1'b1),
+        .sum(class_product[k])
+    );
+  end
+
+  ppl_nrg_fast_sum #(
+      .W(SCALED_W),
+      .N(3)
+  ) u_record_scaled (
+      .term({
+        SCALED_W'(record_remove2_q) << 18,
+        SCALED_W'(record_remove2_q) << 8,
+        SCALED_W'(record_remove2_q)
+      }),
+      .sum(record_scaled)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,8 +263,7 @@ module ppl_nrg_events
       any3_q <= 1'b0;
     end else begin
       for (int k = 0; k < COST_CLASSES; k++) begin
-        class_product3_q[k] <= (CLASS_PRODUCT_W'(class_add2_q[k]) - CLASS_PRODUCT_W'(class_remove2_q[k]))
-            * CLASS_PRODUCT_W'(class_cost[k]);
+        class_product3_q[k] <= class_product[k];
       end
       record_pages3_q <= PAGE_QUOTIENT_W'(record_scaled >> RECIPROCAL_SHIFT);
       record_remove3_q <= record_remove2_q;
@@ -242,12 +288,46 @@ module ppl_nrg_events
   buffer_event_t buffer4_q;
   logic any4_q;
 
-  always_comb begin
-    class_sum = '0;
-    for (int k = 0; k < COST_CLASSES; k++) begin
-      class_sum = class_sum + ACC_W'($signed(class_product3_q[k]));
-    end
+  logic [COST_CLASSES-1:0][ACC_W-1:0] class_terms;
+  logic [PAGE_QUOTIENT_W-4:0] pages_high;
+  acc_t page_cost_low;
+  acc_t page_cost_high;
+
+  for (genvar k = 0; k < COST_CLASSES; k++) begin : g_class_term
+    assign class_terms[k] = ACC_W'($signed(class_product3_q[k]));
   end
+
+  ppl_nrg_fast_sum #(
+      .W(ACC_W),
+      .N(COST_CLASSES)
+  ) u_class_sum (
+      .term(class_terms),
+      .sum (class_sum)
+  );
+
+  // the page count is multiplied in two parts of three bits, which stage 5 adds
+  assign pages_high = record_pages3_q[PAGE_QUOTIENT_W-1:3];
+
+  ppl_nrg_multiply #(
+      .A_W(COST_W),
+      .B_W(3)
+  ) u_page_cost_low (
+      .a(cost_log_page),
+      .b(record_pages3_q[2:0]),
+      .product(page_cost_low[COST_W+2:0])
+  );
+
+  ppl_nrg_multiply #(
+      .A_W(COST_W),
+      .B_W(PAGE_QUOTIENT_W - 3)
+  ) u_page_cost_high (
+      .a(cost_log_page),
+      .b(pages_high),
+      .product(page_cost_high[COST_W+PAGE_QUOTIENT_W-4:0])
+  );
+
+  assign page_cost_low[ACC_W-1:COST_W+3] = '0;
+  assign page_cost_high[ACC_W-1:COST_W+PAGE_QUOTIENT_W-3] = '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,9 +343,8 @@ module ppl_nrg_events
       any4_q <= 1'b0;
     end else begin
       class_sum4_q <= class_sum;
-      // the page count is multiplied in two halves of three bits, which stage 5 adds
-      page_cost_low4_q <= ACC_W'(record_pages3_q[2:0]) * ACC_W'(cost_log_page);
-      page_cost_high4_q <= ACC_W'(record_pages3_q[PAGE_QUOTIENT_W-1:3]) * ACC_W'(cost_log_page);
+      page_cost_low4_q <= page_cost_low;
+      page_cost_high4_q <= page_cost_high;
       record_remainder4_q <= ROOM_W'(record_remove3_q - DEC_W'(record_pages3_q) * DEC_W'(RECORDS_PER_PAGE));
       record_pages4_q <= record_pages3_q;
       class_add4_q <= class_add3_q;
@@ -275,6 +354,17 @@ module ppl_nrg_events
       any4_q <= any3_q;
     end
   end
+
+  // class costs less the page costs, as class + ~low + ~(high << 3) + 2
+  acc_t linear;
+
+  ppl_nrg_fast_sum #(
+      .W(ACC_W),
+      .N(4)
+  ) u_linear (
+      .term({class_sum4_q, ~page_cost_low4_q, ~(page_cost_high4_q <<< 3), ACC_W'(2)}),
+      .sum (linear)
+  );
 
   // linear part of the change, and the per-stream counts
   acc_t linear5_q;
@@ -303,7 +393,7 @@ module ppl_nrg_events
       return5_q <= 1'b0;
       any5_q <= 1'b0;
     end else begin
-      linear5_q <= class_sum4_q - page_cost_low4_q - (page_cost_high4_q <<< 3);
+      linear5_q <= linear;
       record_remainder5_q <= record_remainder4_q;
       record_pages5_q <= record_pages4_q;
       class_add5_q <= class_add4_q;

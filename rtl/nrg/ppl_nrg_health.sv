@@ -259,9 +259,40 @@ module ppl_nrg_health
   logic calc_start;
 
   assign calc_start = phase_q != HT_DIVIDE && phase_next == HT_DIVIDE;
+
+  // shift-and-add steps of the product and the divisor
+  logic [  NUMERATOR_W-1:0] product_sum;
+  logic [DENOMINATOR_W-1:0] divisor_sum;
+
+  ppl_nrg_fast_add #(
+      .W(NUMERATOR_W)
+  ) u_product_add (
+      .a(product_q),
+      .b(multiplicand_q),
+      .carry_in(1'b0),
+      .sum(product_sum)
+  );
+
+  ppl_nrg_fast_add #(
+      .W(DENOMINATOR_W)
+  ) u_divisor_add (
+      .a(divisor_q),
+      .b(divisor_addend_q),
+      .carry_in(1'b0),
+      .sum(divisor_sum)
+  );
   assign remainder_shifted = {remainder_q, dividend_low_q[TIME_W-1]};
   // one subtraction gives both the new remainder and, by its borrow, the quotient bit
-  assign remainder_difference = (DENOMINATOR_W + 2)'(remainder_shifted) - (DENOMINATOR_W + 2)'(divisor_q);
+
+  ppl_nrg_fast_add #(
+      .W(DENOMINATOR_W + 2)
+  ) u_remainder_sub (
+      .a((DENOMINATOR_W + 2)'(remainder_shifted)),
+      .b(~(DENOMINATOR_W + 2)'(divisor_q)),
+      .carry_in(1'b1),
+      .sum(remainder_difference)
+  );
+
   assign remainder_fits = !remainder_difference[DENOMINATOR_W+1];
   assign divisor_scaled = NUMERATOR_W'({divisor_q, {(FRACTION_SHIFT) {1'b0}}});
   assign calc_finish = phase_q == HT_DIVIDE && ((calc_q == CALC_DIVIDE && calc_count_q == COUNT_W'(QUOTIENT_W - 1))
@@ -297,12 +328,12 @@ module ppl_nrg_health
         end
         CALC_MULTIPLY: begin
           if (multiplier_q[0]) begin
-            product_q <= product_q + multiplicand_q;
+            product_q <= product_sum;
           end
           multiplicand_q <= multiplicand_q << 1;
           multiplier_q   <= multiplier_q >> 1;
           if (divisor_multiplier_q[0]) begin
-            divisor_q <= divisor_q + divisor_addend_q;
+            divisor_q <= divisor_sum;
           end
           divisor_addend_q <= divisor_addend_q << 1;
           divisor_multiplier_q <= divisor_multiplier_q >> 1;

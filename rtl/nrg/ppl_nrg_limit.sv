@@ -87,6 +87,18 @@ module ppl_nrg_limit
   assign page_stripe_cost = page_stripe_q;
 
   acc_t reserve_q[LIMITS];
+  acc_t reserve  [LIMITS];
+
+  for (genvar k = 0; k < LIMITS; k++) begin : g_reserve
+    ppl_nrg_fast_add #(
+        .W(ACC_W)
+    ) u_reserve (
+        .a(fixed_q),
+        .b(step_cost_q[k]),
+        .carry_in(1'b0),
+        .sum(reserve[k])
+    );
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,7 +107,7 @@ module ppl_nrg_limit
       end
     end else begin
       for (int k = 0; k < LIMITS; k++) begin
-        reserve_q[k] <= fixed_q + step_cost_q[k];
+        reserve_q[k] <= reserve[k];
       end
     end
   end
@@ -117,9 +129,32 @@ module ppl_nrg_limit
   assign estimate_limb = estimate;
 
   for (genvar i = 0; i < ESTIMATE_LIMBS; i++) begin : g_headroom
-    assign headroom_low[i] = HALF_PP_W'(estimate_limb[i]) * HALF_PP_W'(headroom[BYTE_W-1:0]);
-    assign headroom_high[i] = HALF_PP_W'(estimate_limb[i]) * HALF_PP_W'(headroom[LIMB_W-1:BYTE_W]);
-    assign headroom_product[i] = PP_W'(headroom_low_q[i]) + (PP_W'(headroom_high_q[i]) << BYTE_W);
+    ppl_nrg_multiply #(
+        .A_W(LIMB_W),
+        .B_W(BYTE_W)
+    ) u_low (
+        .a(estimate_limb[i]),
+        .b(headroom[BYTE_W-1:0]),
+        .product(headroom_low[i])
+    );
+
+    ppl_nrg_multiply #(
+        .A_W(LIMB_W),
+        .B_W(BYTE_W)
+    ) u_high (
+        .a(estimate_limb[i]),
+        .b(headroom[LIMB_W-1:BYTE_W]),
+        .product(headroom_high[i])
+    );
+
+    ppl_nrg_fast_add #(
+        .W(PP_W)
+    ) u_product (
+        .a(PP_W'(headroom_low_q[i])),
+        .b(PP_W'(headroom_high_q[i]) << BYTE_W),
+        .carry_in(1'b0),
+        .sum(headroom_product[i])
+    );
   end
 
   assign margin_energy = {ht_margin, {(CEILING_UNIT_SHIFT) {1'b0}}};
@@ -161,8 +196,14 @@ module ppl_nrg_limit
   logic [ENERGY_W-1:0] test_bound2_q;
   logic active2_q;
 
-  assign headroom_sum = {headroom_product_q[2], headroom_product_q[0][PP_W-1:LIMB_W]}
-      + ENERGY_W'(headroom_product_q[1]);
+  ppl_nrg_fast_add #(
+      .W(ENERGY_W)
+  ) u_headroom_sum (
+      .a({headroom_product_q[2], headroom_product_q[0][PP_W-1:LIMB_W]}),
+      .b(ENERGY_W'(headroom_product_q[1])),
+      .carry_in(1'b0),
+      .sum(headroom_sum)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,6 +245,19 @@ module ppl_nrg_limit
 
   assign ceiling_units = acc_t'(ceiling3_q[ENERGY_W-1:CEILING_UNIT_SHIFT]);
 
+  acc_t limit_room[LIMITS];
+
+  for (genvar k = 0; k < LIMITS; k++) begin : g_limit
+    ppl_nrg_fast_add #(
+        .W(ACC_W)
+    ) u_limit (
+        .a(ceiling_units),
+        .b(~reserve_q[k]),
+        .carry_in(1'b1),
+        .sum(limit_room[k])
+    );
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int k = 0; k < LIMITS; k++) begin
@@ -215,7 +269,7 @@ module ppl_nrg_limit
     end else begin
       settled_q <= {settled_q[CONSTANT_STAGES-2:0], 1'b1};
       for (int k = 0; k < LIMITS; k++) begin
-        limit_q[k] <= settled_q[CONSTANT_STAGES-1] ? ceiling_units - reserve_q[k] : LIMIT_NONE;
+        limit_q[k] <= settled_q[CONSTANT_STAGES-1] ? limit_room[k] : LIMIT_NONE;
       end
       ceiling_q <= ceiling3_q;
       lowered_q <= lowered3_q;

@@ -149,10 +149,6 @@ package ppl_nrg_pkg;
     logic [31:0] ht_timeout;
   } nrg_regs_t;
 
-  function automatic logic [2*LIMB_W-1:0] limb_product(logic [LIMB_W-1:0] a, logic [LIMB_W-1:0] b);
-    return (2 * LIMB_W)'(a) * (2 * LIMB_W)'(b);
-  endfunction
-
   // what one admission step adds to the counts
   typedef struct packed {
     logic legal;

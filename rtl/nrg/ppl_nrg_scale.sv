@@ -20,8 +20,39 @@ module ppl_nrg_scale
   logic [  PP_W-1:0] square_hh_q;
   logic [ Q32_W-1:0] cap1_q;
 
+  logic [  PP_W-1:0] square_ll;
+  logic [  PP_W-1:0] square_lh;
+  logic [  PP_W-1:0] square_hh;
+
   assign lsb_low  = adc_lsb[LIMB_W-1:0];
   assign lsb_high = adc_lsb[Q32_W-1:LIMB_W];
+
+  ppl_nrg_multiply #(
+      .A_W(LIMB_W),
+      .B_W(LIMB_W)
+  ) u_square_ll (
+      .a(lsb_low),
+      .b(lsb_low),
+      .product(square_ll)
+  );
+
+  ppl_nrg_multiply #(
+      .A_W(LIMB_W),
+      .B_W(LIMB_W)
+  ) u_square_lh (
+      .a(lsb_low),
+      .b(lsb_high),
+      .product(square_lh)
+  );
+
+  ppl_nrg_multiply #(
+      .A_W(LIMB_W),
+      .B_W(LIMB_W)
+  ) u_square_hh (
+      .a(lsb_high),
+      .b(lsb_high),
+      .product(square_hh)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -31,10 +62,10 @@ module ppl_nrg_scale
       square_hh_q <= '0;
       cap1_q <= '0;
     end else begin
-      square_ll_q <= limb_product(lsb_low, lsb_low);
-      square_lh_q <= limb_product(lsb_low, lsb_high);
-      square_hl_q <= limb_product(lsb_high, lsb_low);
-      square_hh_q <= limb_product(lsb_high, lsb_high);
+      square_ll_q <= square_ll;
+      square_lh_q <= square_lh;
+      square_hl_q <= square_lh;
+      square_hh_q <= square_hh;
       cap1_q <= cap;
     end
   end
@@ -43,14 +74,26 @@ module ppl_nrg_scale
   logic [LSB_SQUARE_W-1:0] lsb_square_q;
   logic [Q32_W-1:0] cap2_q;
 
+  logic [LSB_SQUARE_W-1:0] lsb_square;
+
+  ppl_nrg_fast_sum #(
+      .W(LSB_SQUARE_W),
+      .N(3)
+  ) u_lsb_square (
+      .term({
+        {square_hh_q, square_ll_q},
+        {{(LIMB_W) {1'b0}}, square_lh_q, {(LIMB_W) {1'b0}}},
+        {{(LIMB_W) {1'b0}}, square_hl_q, {(LIMB_W) {1'b0}}}
+      }),
+      .sum(lsb_square)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lsb_square_q <= '0;
       cap2_q <= '0;
     end else begin
-      lsb_square_q <= {square_hh_q, square_ll_q}
-          + {{(LIMB_W) {1'b0}}, square_lh_q, {(LIMB_W) {1'b0}}}
-          + {{(LIMB_W) {1'b0}}, square_hl_q, {(LIMB_W) {1'b0}}};
+      lsb_square_q <= lsb_square;
       cap2_q <= cap1_q;
     end
   end
@@ -65,17 +108,26 @@ module ppl_nrg_scale
   assign square_limb = lsb_square_q;
 
   for (genvar i = 0; i < CAP_LIMBS; i++) begin : g_row
+    logic [3:0][PP_W-1:0] limb_products;
+
+    for (genvar j = 0; j < 4; j++) begin : g_limb
+      ppl_nrg_multiply #(
+          .A_W(LIMB_W),
+          .B_W(LIMB_W)
+      ) u_product (
+          .a(cap_limb[i]),
+          .b(square_limb[j]),
+          .product(limb_products[j])
+      );
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         row_even_q[i] <= '0;
         row_odd_q[i]  <= '0;
       end else begin
-        row_even_q[i] <= {
-          limb_product(cap_limb[i], square_limb[2]), limb_product(cap_limb[i], square_limb[0])
-        };
-        row_odd_q[i] <= {
-          limb_product(cap_limb[i], square_limb[3]), limb_product(cap_limb[i], square_limb[1])
-        };
+        row_even_q[i] <= {limb_products[2], limb_products[0]};
+        row_odd_q[i]  <= {limb_products[3], limb_products[1]};
       end
     end
   end
@@ -83,14 +135,26 @@ module ppl_nrg_scale
   // sum of the rows
   logic [SCALE_W-1:0] scale_q;
 
+  logic [SCALE_W-1:0] scale_sum;
+
+  ppl_nrg_fast_sum #(
+      .W(SCALE_W),
+      .N(4)
+  ) u_scale_sum (
+      .term({
+        SCALE_W'(row_even_q[0]),
+        SCALE_W'(row_odd_q[0]) << LIMB_W,
+        SCALE_W'(row_even_q[1]) << LIMB_W,
+        SCALE_W'(row_odd_q[1]) << (2 * LIMB_W)
+      }),
+      .sum(scale_sum)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scale_q <= '0;
     end else begin
-      scale_q <= SCALE_W'(row_even_q[0])
-          + (SCALE_W'(row_odd_q[0]) << LIMB_W)
-          + (SCALE_W'(row_even_q[1]) << LIMB_W)
-          + (SCALE_W'(row_odd_q[1]) << (2 * LIMB_W));
+      scale_q <= scale_sum;
     end
   end
 
