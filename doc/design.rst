@@ -1266,6 +1266,68 @@ the product with ``ADC_LSB²`` and ``CAP`` is pipelined over several stages of
 No intermediate bit is dropped, so the only rounding is the final floor. The
 ceiling ``floor(ESTIMATE × HEADROOM / 2^16)`` is a further pipelined product.
 
+Every wide sum, product and compare of ``ppl_nrg`` that completes in one cycle
+is written as a tree: partial products and terms are reduced by carry-save
+adders to two words, which one Kogge-Stone carry tree adds
+(``ppl_nrg_multiply``, ``ppl_nrg_fast_sum`` and ``ppl_nrg_fast_add``).
+Synthesis keeps the depth of such a tree. An operator that it builds itself
+gets the smallest carry network that meets its own layout estimate, and in the
+whole block such networks missed the clock in the bare netlist.
+
+Border of the unit
+~~~~~~~~~~~~~~~~~~
+
+Every signal from another unit enters ``ppl_nrg`` through a register, and every
+signal to another unit leaves one. The ADC samples come from a top-level port
+and feed the window registers directly. The border adds these latencies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Signal
+     - Cycles
+     - Effect
+   * - Energy registers (``regs``)
+     - 1
+     - ``ESTIMATE`` follows a register write one cycle later, the ceiling and
+       the limits likewise
+   * - ``cmd_adm_*``, ``gc_adm_*``, ``blk_adm_*`` requests
+     - 1
+     - A request is first decided in the cycle after it rises
+   * - ``cmd_adm_gnt``, ``gc_adm_gnt``, ``blk_adm_gnt``
+     - 1
+     - The grant pulse follows the decision by one cycle
+   * - ``close_req_*``, ``close_gnt``
+     - 1 each
+     - As for the requests
+   * - ``ht_start``, ``dump_active``, ``pf_latched``
+     - 1
+     - The health test starts, and aborts on a dump, one cycle later
+   * - ``energy_low``
+     - 1
+     - Set in the cycle after ``ESTIMATE < DEBT``, and admission waits on it
+   * - ``adc_code_used``, ``adm_held_event``, ``ht_status``
+     - 1
+     - Registered copies for ``ppl_csr``
+   * - Flash, write buffer, log and map events
+     - 0
+     - Already registered in the first stage of the event pipeline
+
+The admission request and grant are a handshake that answered in the same
+cycle before, so the grant is now decided on the registered request and sent
+one cycle later. The requester still holds its request up to and including
+the cycle of the pulse, so the registered request of the two cycles after a
+decision is the decided one and is skipped. One requester is therefore granted
+at most once in three cycles, and three requesters can together take a grant
+in every cycle. Intake withdraws its request when a dump starts or the block
+turns fatal, and such a request may meet its pulse. ``ppl_top`` passes the
+pulse to ``ppl_cmd`` only while the request is raised, and ``ppl_nrg`` sees in
+its registered request of the next cycle that the requester had gone. It then
+feeds the granted step into the event pipeline as a withdrawn step, which
+takes its records, buffered unit or operation out of the counts again, so the
+debt returns to what it was without the step.
+
 Debt bookkeeping
 ~~~~~~~~~~~~~~~~
 
@@ -1278,6 +1340,20 @@ saturated to 48 bits, after one pipeline stage for the sum and one for the
 saturation. Cost registers are
 locked while mounted, so every cost leaves the debt exactly as it entered.
 
+The debt is the sum of a base register, two pending registers and the fixed
+part. The pending registers hold the change of the last cycle: the page and
+stripe term, looked up from the counts after the events and the decision of
+that cycle, and the class cost of the granted step. Every other term of the
+next base comes from a register as well, the applied events from the last
+stage of the event pipeline. The base, the two pending parts and the applied
+events are reduced in carry-save form to two words ahead of one carry tree,
+and so is the visible debt. A decision compares the debt against each of the
+eight limits (the ceiling less the fixed part and one step cost) as one signed
+carry-save sum per limit whose sign alone is computed. The table indices that
+each candidate step would give are found before the decision, and the
+one-hot decision only picks among them, so a granted step adds its cost before
+the next comparison.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 22 44
@@ -1288,11 +1364,11 @@ locked while mounted, so every cost leaves the debt exactly as it entered.
    * - Grant of a host write, trim chunk, host read, GC read, GC program or
        die erase
      - ``ppl_nrg``
-     - Its cost, in the grant cycle
+     - Its cost, in the decision cycle
    * - Stripe of a host or dump stream closed
      - ``ppl_wbuf``, as a request that ``ppl_nrg`` grants
-     - ``B_s`` falls by the live units and ``C`` rises by one, in the grant
-       cycle
+     - ``B_s`` falls by the live units and ``C`` rises by one, in the
+       decision cycle
    * - Stripe of a host or dump stream handed to the scheduler
      - ``ppl_wbuf`` and ``ppl_fop``, both when the scheduler takes the header
      - ``C`` falls by one, program cost added. A GC stripe adds nothing here,
@@ -1325,17 +1401,29 @@ locked while mounted, so every cost leaves the debt exactly as it entered.
    * - Status of any operation
      - ``ppl_fop``
      - Its class cost removed
+   * - Grant whose request was withdrawn at its pulse
+     - ``ppl_nrg``
+     - The step's records, buffered unit and operation removed
 
 Admission serves ``ppl_cmd``, ``ppl_gc`` and ``ppl_blk`` round robin with at
-most one grant per cycle, and adds the cost in the grant cycle. Erases need
-``ERASE_MARGIN`` more room, so they are the first steps held as the debt
+most one decision per cycle, and adds the cost in the decision cycle. Erases
+need ``ERASE_MARGIN`` more room, so they are the first steps held as the debt
 rises. A stripe close from ``ppl_wbuf`` (``close_req_valid``, its stream and
 live units, held until ``close_gnt``) is decided from the stream's remainder
 before the cycle's events. It is granted ahead of the other requests when it
 costs nothing, during a dump, or when ``STRIPE`` more fits under the ceiling,
-and no other request is granted in that cycle. A close also waits while the
-units of a failed program are still on their way into ``B_s`` (up to six
-cycles), since the close may hold them and the count must not go below zero.
+and no other request is decided in that cycle. A close also waits while the
+units of a failed program are still on their way into ``B_s`` (the five
+cycles after the return arrives), since the close may hold them and the count
+must not go below zero.
+
+A change of any register behind the ceiling or the step costs, seen by
+comparing the register inputs with the unit's own copy, and the result of a
+health test each load a hold counter. While it runs no step that raises the
+debt is decided. The 24 cycles of the hold cover the longest way of a new
+value to the limits: one cycle into the register copy, four through the
+scale, six through the estimate with its alternating slots, and five through
+the ceiling and the limits. Elaboration refuses a hold shorter than that sum.
 
 Health test
 ~~~~~~~~~~~
@@ -1344,9 +1432,14 @@ The health test is a small state machine in ``ppl_nrg``. It lowers the
 ceiling to the energy at ``HT_THRESH_LOW`` less ``HT_MARGIN``, waits for the
 debt to fall below it, turns the load on, times the fall between the
 thresholds on raw samples while tracking the longest sample gap, turns the
-load off and runs an iterative restoring divider of 48 quotient bits for the
+load off and runs an iterative restoring divider of 32 quotient bits for the
 capacitance. The divider takes one quotient bit per cycle, which is far
 shorter than any fall. Abort conditions and rounding are in :doc:`interface`.
+The start, ``dump_active`` and ``PF_LATCHED`` reach it through the border
+registers, so the load turns off no later than two cycles after
+``PF_LATCHED`` rises. A result holds admission from the cycle it is written,
+because the lowered ceiling of the test ends with it and the new capacitance
+has yet to reach the limits.
 
 Dump
 ----

@@ -724,7 +724,7 @@ The estimate is in units of 2\ :sup:`-40` J, 48 bits wide::
 voltage as an ADC code. The formula is ½·C·(V² − Vmin²) with every rounding
 downward. A result that does not fit 48 bits reads as all ones, which is
 below the exact value. ``ESTIMATE`` shows E no more than 8 cycles after the
-sample or register write that changed it. Over every code the estimate is
+sample and 9 cycles after the register write that changed it. Over every code the estimate is
 never above the exact value of the formula and within 0.25% of it.
 
 Debt and admission

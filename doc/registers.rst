@@ -482,7 +482,10 @@ Energy
 Energy registers written by firmware are in units of 2\ :sup:`-32` J. The
 estimate, the debt and the ceiling are in units of 2\ :sup:`-40` J. Their use
 is defined in :doc:`interface`, section Energy. The cost registers reset to all
-ones, so nothing is admitted until firmware has set them.
+ones, so nothing is admitted until firmware has set them. A write that changes
+``CAP``, ``ADC_LSB``, ``VMIN``, ``HEADROOM``, ``ERASE_MARGIN``, a cost register,
+``HT_THRESH_LOW`` or ``HT_MARGIN`` holds admission for the time that
+:doc:`interface`, section Debt and admission, gives.
 
 .. list-table::
    :header-rows: 1
@@ -1051,5 +1054,5 @@ at that edge are added to the written value, so none is lost.
      - RW
      - 0x00000000
      -
-     - Admission requests not granted in the cycle they were first raised,
-       each counted once
+     - Admission requests not granted at their first decision, each counted
+       once
