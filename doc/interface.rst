@@ -848,9 +848,9 @@ before any later grant. A write that changes ``CAP``, ``ADC_LSB``, ``VMIN``,
 ``HEADROOM``, ``ERASE_MARGIN``, ``HT_THRESH_LOW``, ``HT_MARGIN`` or a cost
 register holds admission for 24 cycles while the new value passes through the
 estimate and the ceiling. If the APB transfer of the write completes in cycle
-T, no step is granted in cycles T+3 to T+26. A grant in cycle T+1 or T+2 was
-decided before the write and may use the old value, and every grant from
-T+27 on is checked against the new one. A health test that ends with a
+T, no step is granted in cycles T+3 to T+26. A grant in cycle T+1 or T+2 may
+still use the old value, and every grant from T+27 on is checked against the
+new one. A health test that ends with a
 result holds admission in the same way: if ``CAP`` takes the result in cycle
 X, no step is granted in cycles X to X+25. A write of the value that the
 register already holds starts no hold. The hold applies to the requests of
