@@ -843,22 +843,21 @@ is still the decided one, and one requester is granted at most once in three
 cycles. When a dump or a fatal error withdraws a request in the cycle of its
 pulse, nothing transfers, and the step leaves the debt again as an event.
 
-A new value of a register that enters the ceiling or a cost takes effect
-before any later grant. A write that changes ``CAP``, ``ADC_LSB``, ``VMIN``,
+A new value of a register that enters the ceiling or a cost takes effect before
+any later grant. A write that changes ``CAP``, ``ADC_LSB``, ``VMIN``,
 ``HEADROOM``, ``ERASE_MARGIN``, ``HT_THRESH_LOW``, ``HT_MARGIN`` or a cost
 register holds admission for 24 cycles while the new value passes through the
 estimate and the ceiling. If the APB transfer of the write completes in cycle
 T, no step is granted in cycles T+3 to T+26. A grant in cycle T+1 or T+2 may
 still use the old value, and every grant from T+27 on is checked against the
-new one. A health test that ends with a
-result holds admission in the same way: if ``CAP`` takes the result in cycle
-X, no step is granted in cycles X to X+25. A write of the value that the
-register already holds starts no hold. The hold applies to the requests of
-intake, GC and the block manager and to a stripe close that raises the debt
-outside a dump. It changes no count and lowers no debt. A close that costs
-nothing, every close during a dump and every step that passes no admission
-go ahead while it lasts. A request that the hold keeps from its first
-decision counts in ``CNT_ADMIT_HELD``.
+new one. A health test that ends with a result holds admission in the same way:
+if ``CAP`` takes the result in cycle X, no step is granted in cycles X to X+25.
+A write of the value that the register already holds starts no hold. The hold
+applies to the requests of intake, GC and the block manager and to a stripe
+close that raises the debt outside a dump. It changes no count and lowers no
+debt. A close that costs nothing, every close during a dump and every step that
+passes no admission go ahead while it lasts. A request that the hold keeps from
+its first decision counts in ``CNT_ADMIT_HELD``.
 
 The cost registers are upper bounds set by firmware and are locked while
 mounted, so a cost leaves the debt exactly as it entered. The sum is kept
