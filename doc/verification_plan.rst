@@ -156,9 +156,10 @@ Only the primitives and the hardest units have testbenches of their own.
    * - ``nrg_admission``
      - Random grants from three requesters against an independent debt
        computation in the testbench, including erase margin and program
-       failures, and the hold after writes of ``HEADROOM``, ``CAP``,
-       ``ERASE_MARGIN`` and ``COST_FIXED``, with every later grant checked
-       against the ceiling of the new registers
+       failures, grants whose request a dump withdraws at the pulse, and the
+       hold after writes of ``HEADROOM``, ``CAP``, ``ERASE_MARGIN`` and
+       ``COST_FIXED``, with every later grant checked against the ceiling of
+       the new registers
    * - ``nrg_health_test``
      - Capacitor model from 20% to 100% of nominal, every abort reason
    * - ``fop_order``

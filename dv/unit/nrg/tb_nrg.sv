@@ -319,6 +319,18 @@ module tb_nrg;
     return d;
   endfunction
 
+  // a grant withdrawn at its pulse takes out again what the step added
+  function automatic change_t withdraw_change(int kind, int amount, int stream);
+    change_t added;
+    change_t d;
+    added = step_change(kind, amount, stream);
+    clear_change(d);
+    for (int k = 0; k < CLASSES; k++) d.ops_remove[k] = added.ops_add[k];
+    for (int s = 0; s < BUFFER_STREAMS; s++) d.buffered_remove[s] = added.buffered_add[s];
+    d.records_remove = added.records_add;
+    return d;
+  endfunction
+
   // a stripe close takes its live units out of the stream and counts one closed stripe
   function automatic change_t close_change(int stream, int live);
     change_t d;
@@ -394,6 +406,12 @@ module tb_nrg;
   function automatic bit held_now();
     return cycle >= hold_begin && cycle <= hold_end;
   endfunction
+
+  // requests that a dump withdraws in the cycle of their pulse
+  bit [REQUESTERS-1:0] withdrawn = '0;
+  request_t withdrawn_request[REQUESTERS];
+  int withdraw_percent = 0;
+  longint withdraws = 0;
 
   // the registers whose change holds admission
   function automatic bit ceiling_fields_differ(nrg_regs_t a, nrg_regs_t b);
@@ -818,7 +836,7 @@ module tb_nrg;
       end
     end
     for (int r = 0; r < REQUESTERS; r++) begin
-      if (!requests[r].active && chance(request_percent)) begin
+      if (!requests[r].active && !withdrawn[r] && chance(request_percent)) begin
         requests[r].active = 1'b1;
         requests[r].since  = cycle;
         requests[r].stream = 0;
@@ -1080,6 +1098,7 @@ module tb_nrg;
         clear_counts(applied);
         clear_counts(promised);
         pending.delete();
+        withdrawn = '0;
         headers_owed = 0;
         last_return = -100;
         return_before = -100;
@@ -1126,6 +1145,30 @@ module tb_nrg;
 
     drive_idle();
     if (!in_reset) begin
+      // the unit sees a withdrawn request one cycle after its pulse, as an event of this cycle
+      for (int r = 0; r < REQUESTERS; r++) begin
+        if (withdrawn[r]) begin
+          change_t d;
+          d = withdraw_change(withdrawn_request[r].kind, withdrawn_request[r].amount,
+                              withdrawn_request[r].stream);
+          d.stamp = cycle;
+          pending.push_back(d);
+          withdrawn[r] = 1'b0;
+        end
+      end
+      for (int r = 0; r < REQUESTERS; r++) begin
+        if (dump_active && pulse_expected[r] && requests[r].active && chance(
+                withdraw_percent
+            )) begin
+          withdrawn_request[r] = requests[r];
+          requests[r].active = 1'b0;
+          withdrawn[r] = 1'b1;
+          withdraws++;
+          apply_change(promised, withdraw_change(
+                       requests[r].kind, requests[r].amount, requests[r].stream));
+        end
+      end
+
       if (traffic) begin
         start_requests();
         drive_events();
@@ -1650,12 +1693,19 @@ module tb_nrg;
     run(20);
     traffic = 1'b1;
     raising_events = 1'b1;
+    // in a dump a third of the grants meet a withdrawn request, never in the dump's last cycle
     for (int block = 0; block < 40; block++) begin
       forced_code = pick(3000, 4095);
       dump_active = (block % 8 == 7);
-      run(1000);
+      withdraw_percent = dump_active ? 30 : 0;
+      run(999);
+      withdraw_percent = 0;
+      run(1);
     end
     dump_active = 1'b0;
+    run(20);
+    expect_true(withdraws > 10, $sformatf("only %0d grants withdrawn at their pulse", withdraws));
+    $display("withdrawn at the pulse: %0d grants", withdraws);
 
     // new headroom, capacitance and erase margin values under traffic, each judged at once
     for (int i = 0; i < 30; i++) begin
