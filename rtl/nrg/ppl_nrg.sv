@@ -191,6 +191,7 @@ module ppl_nrg
   acc_t fixed_debt;
   acc_t page_stripe_cost[PAGE_STEPS][STRIPE_STEPS];
   acc_t limit[LIMITS];
+  acc_t limit_next[LIMITS];
 
   ppl_nrg_limit u_limit (
       .clk(clk),
@@ -210,6 +211,7 @@ module ppl_nrg
       .fixed_debt(fixed_debt),
       .page_stripe_cost(page_stripe_cost),
       .limit(limit),
+      .limit_next(limit_next),
       .ceiling(ceiling),
       .ceiling_lowered(ceiling_lowered)
   );
@@ -278,6 +280,7 @@ module ppl_nrg
   logic [REQUESTERS-1:0] held_event;
   logic close_decide;
   acc_t debt_base;
+  acc_t debt_base_next;
   acc_t debt_pending_step;
   acc_t debt_pending_linear;
   logic [ROOM_W-1:0] record_room;
@@ -307,7 +310,9 @@ module ppl_nrg
       .ceiling_change(ceiling_change_q),
       .cap_write(cap_write),
       .limit(limit),
+      .limit_next(limit_next),
       .debt_base(debt_base),
+      .debt_base_next(debt_base_next),
       .debt_pending_step(debt_pending_step),
       .debt_pending_linear(debt_pending_linear),
       .record_room(record_room),
@@ -346,6 +351,7 @@ module ppl_nrg
       .applied_buffer_add(applied_buffer_add),
       .applied_closed_remove(applied_closed_remove),
       .debt_base(debt_base),
+      .debt_base_next(debt_base_next),
       .debt_pending_step(debt_pending_step),
       .debt_pending_linear(debt_pending_linear),
       .record_room(record_room),

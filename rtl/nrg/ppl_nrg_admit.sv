@@ -29,7 +29,9 @@ module ppl_nrg_admit
     input logic cap_write,
 
     input acc_t limit[LIMITS],
+    input acc_t limit_next[LIMITS],
     input acc_t debt_base,
+    input acc_t debt_base_next,
     input acc_t debt_pending_step,
     input acc_t debt_pending_linear,
     input logic [ROOM_W-1:0] record_room,
@@ -73,51 +75,80 @@ module ppl_nrg_admit
     end
   end
 
-  // Each limit less the debt, as limit + ~base + ~step + ~linear + 3, in carry-save form ahead
-  // of one carry tree per limit whose sign is all that is kept. The three ones enter as the free
-  // low bits of the two carry words and as the carry in.
+  // Each limit less the base is taken a cycle ahead from the next values of both, because the base
+  // of a cycle comes from registers of the cycle before. The decision then subtracts only the two
+  // pending parts, which lie within +/-2^35, so a room beyond +/-2^37 decides alone and the rest
+  // needs a sign of NEAR_W bits: room + ~step + ~linear + 2, with the ones as the free low bit of
+  // the carry word and as the carry in.
   localparam int unsigned ROOM_W_FULL = ACC_W + 1;
+  localparam int unsigned NEAR_W = 39;
+  localparam int unsigned FAR_SHIFT = 37;
 
-  logic [ROOM_W_FULL-1:0] base_inverted;
-  logic [ROOM_W_FULL-1:0] step_inverted;
-  logic [ROOM_W_FULL-1:0] linear_inverted;
-  logic [ROOM_W_FULL-2:0] debt_majority;
-  logic [ROOM_W_FULL-1:0] debt_sum;
-  logic [ROOM_W_FULL-1:0] debt_carry;
   logic [LIMITS-1:0] fits;
+  logic [LIMITS-1:0] far_above_q;
+  logic [LIMITS-1:0] far_below_q;
+  logic [LIMITS-1:0][NEAR_W-1:0] near_room_q;
+  logic [NEAR_W-1:0] step_inverted;
+  logic [NEAR_W-1:0] linear_inverted;
 
-  assign base_inverted = ~ROOM_W_FULL'(debt_base);
-  assign step_inverted = ~ROOM_W_FULL'(debt_pending_step);
-  assign linear_inverted = ~ROOM_W_FULL'(debt_pending_linear);
-  assign debt_majority = (ROOM_W_FULL - 1)'((base_inverted & step_inverted)
-      | (base_inverted & linear_inverted) | (step_inverted & linear_inverted));
-  assign debt_sum = base_inverted ^ step_inverted ^ linear_inverted;
-  assign debt_carry = {debt_majority[ROOM_W_FULL-2:0], 1'b1};
+  assign step_inverted   = ~NEAR_W'(debt_pending_step);
+  assign linear_inverted = ~NEAR_W'(debt_pending_linear);
 
   for (genvar k = 0; k < LIMITS; k++) begin : g_fits
-    logic [ROOM_W_FULL-1:0] limit_extended;
-    logic [ROOM_W_FULL-2:0] room_majority;
-    logic [ROOM_W_FULL-1:0] room_sum;
-    logic [ROOM_W_FULL-1:0] room_carry;
-    logic [ROOM_W_FULL-1:0] room;
-
-    assign limit_extended = ROOM_W_FULL'(limit[k]);
-    assign room_majority = (ROOM_W_FULL - 1)'((limit_extended & debt_sum)
-        | (limit_extended & debt_carry) | (debt_sum & debt_carry));
-    assign room_sum = limit_extended ^ debt_sum ^ debt_carry;
-    assign room_carry = {room_majority[ROOM_W_FULL-2:0], 1'b1};
+    logic [ROOM_W_FULL-1:0] room_next;
+    logic [ROOM_W_FULL-1:0] room_high;
+    logic [NEAR_W-2:0] near_majority;
+    logic [NEAR_W-1:0] near_sum;
+    logic [NEAR_W-1:0] near_carry;
+    logic [NEAR_W-1:0] near;
 
     ppl_nrg_fast_add #(
         .W(ROOM_W_FULL)
     ) u_room (
-        .a(room_sum),
-        .b(room_carry),
+        .a(ROOM_W_FULL'(limit_next[k])),
+        .b(~ROOM_W_FULL'(debt_base_next)),
         .carry_in(1'b1),
-        .sum(room)
+        .sum(room_next)
     );
 
-    assign fits[k] = !room[ROOM_W_FULL-1];
+    assign room_high = $signed(room_next) >>> FAR_SHIFT;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        far_above_q[k] <= 1'b0;
+        far_below_q[k] <= 1'b1;
+        near_room_q[k] <= '0;
+      end else begin
+        far_above_q[k] <= !room_next[ROOM_W_FULL-1] && room_high != '0;
+        far_below_q[k] <= room_next[ROOM_W_FULL-1] && room_high != '1;
+        near_room_q[k] <= NEAR_W'(room_next);
+      end
+    end
+
+    assign near_majority = (NEAR_W - 1)'((near_room_q[k] & step_inverted)
+        | (near_room_q[k] & linear_inverted) | (step_inverted & linear_inverted));
+    assign near_sum = near_room_q[k] ^ step_inverted ^ linear_inverted;
+    assign near_carry = {near_majority, 1'b1};
+
+    ppl_nrg_fast_add #(
+        .W(NEAR_W)
+    ) u_near (
+        .a(near_sum),
+        .b(near_carry),
+        .carry_in(1'b1),
+        .sum(near)
+    );
+
+    assign fits[k] = far_above_q[k] || (!far_below_q[k] && !near[NEAR_W-1]);
   end
+
+  a_pending_near :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      debt_pending_step < (acc_t'(1) <<< 35) && debt_pending_step > -(acc_t'(1) <<< 35)
+      && debt_pending_linear >= 0 && debt_pending_linear < (acc_t'(1) <<< 35));
+  a_fits_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 fits[LIM_ZERO] == (
+      debt_base + debt_pending_step + debt_pending_linear <= limit[LIM_ZERO]));
 
   // A request is seen for the first time in the cycle after it rises. Its grant pulse follows the
   // decision by one cycle, and the request is still raised in that cycle, so the two cycles after

@@ -25,6 +25,7 @@ module ppl_nrg_debt
     input logic applied_closed_remove,
 
     output acc_t debt_base,
+    output acc_t debt_base_next,
     output acc_t debt_pending_step,
     output acc_t debt_pending_linear,
     output logic [ROOM_W-1:0] record_room,
@@ -136,14 +137,31 @@ module ppl_nrg_debt
     end
   end
 
+  // The table entry of every candidate is looked up before the decision, so that the decision
+  // only picks one of them. A lookup after it put a wide multiplexer at the end of the loop.
+  function automatic acc_t table_entry(logic [1:0] page, logic [2:0] stripe);
+    return (32'(stripe) < STRIPE_STEPS) ? page_stripe_cost[page][stripe] : '0;
+  endfunction
+
+  acc_t [REQUESTERS-1:0] step_entry;
+  acc_t event_entry;
+  acc_t close_entry;
+
+  assign event_entry = table_entry(event_page_index, event_stripe_index);
+  assign close_entry = table_entry(event_page_index, close_stripe_index);
+
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_entry
+    assign step_entry[r] = table_entry(step_page_index[r], step_stripe_index[r]);
+  end
+
   // the granted step, picked late by the one-hot grant
   logic granted;
   nrg_step_t granted_step;
   logic granted_stripe_inc;
   logic [ROOM_W-1:0] granted_room;
   logic [1:0] page_index;
-  logic [2:0] stripe_index;
   logic [COST_W-1:0] granted_cost;
+  acc_t granted_entry;
   logic signed [STEP_W-1:0] page_step;
 
   always_comb begin
@@ -152,7 +170,7 @@ module ppl_nrg_debt
     granted_stripe_inc = 1'b0;
     granted_room = event_room;
     page_index = event_page_index;
-    stripe_index = close_grant ? close_stripe_index : event_stripe_index;
+    granted_entry = close_grant ? close_entry : event_entry;
     granted_cost = '0;
     for (int r = 0; r < REQUESTERS; r++) begin
       if (grant[r]) begin
@@ -161,7 +179,7 @@ module ppl_nrg_debt
         granted_stripe_inc = stripe_inc[r];
         granted_room = step_room[r];
         page_index = step_page_index[r];
-        stripe_index = step_stripe_index[r];
+        granted_entry = step_entry[r];
         granted_cost = step_cost[r];
       end
     end
@@ -212,7 +230,7 @@ module ppl_nrg_debt
       op_count_q <= '0;
     end else begin
       base_q <= base_sum;
-      pending_step_q <= (32'(stripe_index) < STRIPE_STEPS) ? page_stripe_cost[page_index][stripe_index] : '0;
+      pending_step_q <= granted_entry;
       pending_linear_q <= acc_t'(granted_cost);
       record_room_q <= granted_room;
       pages_q <= pages_q - PAGES_W'(applied_record_pages) + PAGES_W'($signed(page_step));
@@ -237,6 +255,7 @@ module ppl_nrg_debt
   end
 
   assign debt_base = base_q;
+  assign debt_base_next = base_sum;
   assign debt_pending_step = pending_step_q;
   assign debt_pending_linear = pending_linear_q;
   assign record_room = record_room_q;

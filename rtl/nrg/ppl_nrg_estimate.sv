@@ -210,11 +210,28 @@ module ppl_nrg_estimate
   /* verilator lint_on UNUSEDSIGNAL */
   logic [LOW_W-1:ENERGY_SHIFT] low_q;
   logic [1:0] low_carry_q;
-  logic [ROW_W-LOW_W-1:0] high_low_even_q;
-  logic [ROW_W-LOW_W+LIMB_W-1:0] high_low_odd_q;
-  logic [ROW_W-LOW_W+LIMB_W-1:0] high_high_even_q;
-  logic [ROW_W-LOW_W+2*LIMB_W-1:0] high_high_odd_q;
+  logic [HIGH_W-1:0] high_sum_q;
+  logic [HIGH_W-1:0] high_carry_q;
   logic tag4_q;
+
+  // the four high parts of the rows, taken to two words in carry-save form here so that the last
+  // stage holds one carry tree and the saturation
+  logic [3:0][HIGH_W-1:0] high_term;
+  logic [HIGH_W-1:0] high_partial;
+  logic [HIGH_W-1:0] high_partial_carry;
+  logic [HIGH_W-1:0] high_sum;
+  logic [HIGH_W-1:0] high_carry;
+
+  assign high_term[0] = HIGH_W'(row_low_even_q[ROW_W-1:LOW_W]);
+  assign high_term[1] = HIGH_W'(row_low_odd_q[ROW_W-1:LOW_W-LIMB_W]);
+  assign high_term[2] = HIGH_W'(row_high_even_q[ROW_W-1:LOW_W-LIMB_W]);
+  assign high_term[3] = row_high_odd_q[ROW_W-1:LOW_W-2*LIMB_W];
+  assign high_partial = high_term[0] ^ high_term[1] ^ high_term[2];
+  assign high_partial_carry = ((high_term[0] & high_term[1]) | (high_term[0] & high_term[2])
+      | (high_term[1] & high_term[2])) << 1;
+  assign high_sum = high_partial ^ high_partial_carry ^ high_term[3];
+  assign high_carry = ((high_partial & high_partial_carry) | (high_partial & high_term[3])
+      | (high_partial_carry & high_term[3])) << 1;
 
   ppl_nrg_fast_sum #(
       .W(LOW_W + 2),
@@ -233,24 +250,20 @@ module ppl_nrg_estimate
     if (!rst_n) begin
       low_q <= '0;
       low_carry_q <= '0;
-      high_low_even_q <= '0;
-      high_low_odd_q <= '0;
-      high_high_even_q <= '0;
-      high_high_odd_q <= '0;
+      high_sum_q <= '0;
+      high_carry_q <= '0;
       tag4_q <= 1'b0;
     end else begin
       low_q <= low_sum[LOW_W-1:ENERGY_SHIFT];
       low_carry_q <= low_sum[LOW_W+1:LOW_W];
-      high_low_even_q <= row_low_even_q[ROW_W-1:LOW_W];
-      high_low_odd_q <= row_low_odd_q[ROW_W-1:LOW_W-LIMB_W];
-      high_high_even_q <= row_high_even_q[ROW_W-1:LOW_W-LIMB_W];
-      high_high_odd_q <= row_high_odd_q[ROW_W-1:LOW_W-2*LIMB_W];
+      high_sum_q <= high_sum;
+      high_carry_q <= high_carry;
       tag4_q <= tag3_q;
     end
   end
 
   // high product bits, shift and saturate
-  logic [HIGH_W-1:0] high_sum;
+  logic [HIGH_W-1:0] high_total;
   logic [WIDE_W-1:0] energy_wide;
   logic [ENERGY_W-1:0] energy;
   logic [ENERGY_W-1:0] estimate_q;
@@ -259,18 +272,13 @@ module ppl_nrg_estimate
 
   ppl_nrg_fast_sum #(
       .W(HIGH_W),
-      .N(5)
+      .N(3)
   ) u_high_sum (
-      .term({
-        HIGH_W'(high_low_even_q),
-        HIGH_W'(high_low_odd_q),
-        HIGH_W'(high_high_even_q),
-        high_high_odd_q,
-        HIGH_W'(low_carry_q)
-      }),
-      .sum(high_sum)
+      .term({high_sum_q, high_carry_q, HIGH_W'(low_carry_q)}),
+      .sum (high_total)
   );
-  assign energy_wide = {high_sum, low_q};
+
+  assign energy_wide = {high_total, low_q};
   assign energy = (energy_wide[WIDE_W-1:ENERGY_W] != '0) ? '1 : energy_wide[ENERGY_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -20,6 +20,7 @@ module ppl_nrg_limit
     output acc_t fixed_debt,
     output acc_t page_stripe_cost[PAGE_STEPS][STRIPE_STEPS],
     output acc_t limit[LIMITS],
+    output acc_t limit_next[LIMITS],
     output logic [ENERGY_W-1:0] ceiling,
     output logic ceiling_lowered
 );
@@ -246,6 +247,7 @@ module ppl_nrg_limit
   assign ceiling_units = acc_t'(ceiling3_q[ENERGY_W-1:CEILING_UNIT_SHIFT]);
 
   acc_t limit_room[LIMITS];
+  acc_t limit_d[LIMITS];
 
   for (genvar k = 0; k < LIMITS; k++) begin : g_limit
     ppl_nrg_fast_add #(
@@ -269,14 +271,19 @@ module ppl_nrg_limit
     end else begin
       settled_q <= {settled_q[CONSTANT_STAGES-2:0], 1'b1};
       for (int k = 0; k < LIMITS; k++) begin
-        limit_q[k] <= settled_q[CONSTANT_STAGES-1] ? limit_room[k] : LIMIT_NONE;
+        limit_q[k] <= limit_d[k];
       end
       ceiling_q <= ceiling3_q;
       lowered_q <= lowered3_q;
     end
   end
 
+  for (genvar k = 0; k < LIMITS; k++) begin : g_limit_d
+    assign limit_d[k] = settled_q[CONSTANT_STAGES-1] ? limit_room[k] : LIMIT_NONE;
+  end
+
   assign limit = limit_q;
+  assign limit_next = limit_d;
   assign ceiling = ceiling_q;
   assign ceiling_lowered = lowered_q;
 
