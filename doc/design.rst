@@ -1348,11 +1348,14 @@ next base comes from a register as well, the applied events from the last
 stage of the event pipeline. The base, the two pending parts and the applied
 events are reduced in carry-save form to two words ahead of one carry tree,
 and so is the visible debt. A decision compares the debt against each of the
-eight limits (the ceiling less the fixed part and one step cost) as one signed
-carry-save sum per limit whose sign alone is computed. The table indices that
-each candidate step would give are found before the decision, and the
-one-hot decision only picks among them, so a granted step adds its cost before
-the next comparison.
+eight limits (the ceiling less the fixed part and one step cost). Because the
+next base and the next limits depend on registers alone, each limit less the
+base is computed a cycle ahead and registered, as a flag for a room beyond
+±2\ :sup:`37` and the low 39 bits. The two pending parts lie within
+±2\ :sup:`35`, so in the decision cycle only a 39-bit sign of the room less
+them remains. The table entry that each candidate step would give is looked up
+before the decision, and the one-hot decision only picks among them, so a
+granted step adds its cost before the next comparison.
 
 .. list-table::
    :header-rows: 1
