@@ -252,8 +252,11 @@ module ppl_nrg_health
   end
 
   // capacitance by shift and add, an overflow check and a restoring division
+  // a kept or reduced remainder is below the divisor, so the top bits of both words are zero
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [DENOMINATOR_W:0] remainder_shifted;
   logic [DENOMINATOR_W+1:0] remainder_difference;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic remainder_fits;
   logic [NUMERATOR_W-1:0] divisor_scaled;
   logic calc_start;
@@ -282,18 +285,49 @@ module ppl_nrg_health
       .sum(divisor_sum)
   );
   assign remainder_shifted = {remainder_q, dividend_low_q[TIME_W-1]};
-  // one subtraction gives both the new remainder and, by its borrow, the quotient bit
+
+  // The difference of each step is taken a step ahead for both outcomes of the step before, so
+  // its borrow comes from a register and picks the quotient bit, the remainder and the next
+  // difference, where one subtraction in the step left a carry tree and a wide choice in a loop.
+  logic [DENOMINATOR_W+1:0] difference_q;
+  logic [DENOMINATOR_W+1:0] fit_difference;
+  logic [DENOMINATOR_W+1:0] keep_difference;
+  logic [DENOMINATOR_W+1:0] first_difference;
+  logic next_bit;
+
+  assign next_bit = dividend_low_q[TIME_W-2];
 
   ppl_nrg_fast_add #(
       .W(DENOMINATOR_W + 2)
-  ) u_remainder_sub (
-      .a((DENOMINATOR_W + 2)'(remainder_shifted)),
+  ) u_fit_sub (
+      .a((DENOMINATOR_W + 2)'({difference_q[DENOMINATOR_W-1:0], next_bit})),
       .b(~(DENOMINATOR_W + 2)'(divisor_q)),
       .carry_in(1'b1),
-      .sum(remainder_difference)
+      .sum(fit_difference)
   );
 
-  assign remainder_fits = !remainder_difference[DENOMINATOR_W+1];
+  ppl_nrg_fast_add #(
+      .W(DENOMINATOR_W + 2)
+  ) u_keep_sub (
+      .a((DENOMINATOR_W + 2)'({remainder_shifted[DENOMINATOR_W-1:0], next_bit})),
+      .b(~(DENOMINATOR_W + 2)'(divisor_q)),
+      .carry_in(1'b1),
+      .sum(keep_difference)
+  );
+
+  ppl_nrg_fast_add #(
+      .W(DENOMINATOR_W + 2)
+  ) u_first_sub (
+      .a((DENOMINATOR_W + 2)'({
+        DENOMINATOR_W'(product_q >> FRACTION_SHIFT), product_q[FRACTION_SHIFT-1]
+      })),
+      .b(~(DENOMINATOR_W + 2)'(divisor_q)),
+      .carry_in(1'b1),
+      .sum(first_difference)
+  );
+
+  assign remainder_difference = difference_q;
+  assign remainder_fits = !difference_q[DENOMINATOR_W+1];
   assign divisor_scaled = NUMERATOR_W'({divisor_q, {(FRACTION_SHIFT) {1'b0}}});
   assign calc_finish = phase_q == HT_DIVIDE && ((calc_q == CALC_DIVIDE && calc_count_q == COUNT_W'(QUOTIENT_W - 1))
       || (calc_q == CALC_CHECK && (divisor_q == '0 || product_q >= divisor_scaled)));
@@ -309,6 +343,7 @@ module ppl_nrg_health
       divisor_addend_q <= '0;
       divisor_multiplier_q <= '0;
       remainder_q <= '0;
+      difference_q <= '0;
       dividend_low_q <= '0;
       quotient_q <= '0;
     end else if (calc_start) begin
@@ -345,12 +380,14 @@ module ppl_nrg_health
         CALC_CHECK: begin
           calc_count_q <= '0;
           remainder_q <= DENOMINATOR_W'(product_q >> FRACTION_SHIFT);
+          difference_q <= first_difference;
           dividend_low_q <= {product_q[FRACTION_SHIFT-1:0], {(FRACTION_SHIFT) {1'b0}}};
           calc_q <= CALC_DIVIDE;
         end
         default: begin
           remainder_q <= remainder_fits ? DENOMINATOR_W'(remainder_difference)
               : DENOMINATOR_W'(remainder_shifted);
+          difference_q <= remainder_fits ? fit_difference : keep_difference;
           dividend_low_q <= dividend_low_q << 1;
           quotient_q <= {quotient_q[QUOTIENT_W-3:0], remainder_fits};
           calc_count_q <= calc_count_q + 1'b1;
