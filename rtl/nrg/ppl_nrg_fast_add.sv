@@ -9,7 +9,7 @@ module ppl_nrg_fast_add #(
 
   localparam int unsigned LEVELS = (W > 1) ? $clog2(W) : 1;
 
-  logic [LEVELS:0][W-1:0] generate_bits;
+  (* keep *) logic [LEVELS:0][W-1:0] generate_bits;
   logic [LEVELS-1:0][W-1:0] propagate_bits;
   logic [W-1:0] half_sum;
 

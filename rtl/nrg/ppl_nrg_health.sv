@@ -128,7 +128,9 @@ module ppl_nrg_health
   logic [TIME_W-1:0] elapsed_next;
 
   assign sample_gap = (gap_q == '1) ? gap_q : gap_q + 1'b1;
-  assign longest_gap = (sample_gap > longest_gap_q) ? sample_gap : longest_gap_q;
+  // gap + 1 > longest is gap >= longest, which leaves the increment out of the compare; at a
+  // saturated gap both choices give the same value
+  assign longest_gap = (gap_q >= longest_gap_q) ? sample_gap : longest_gap_q;
   assign elapsed_next = (elapsed_q == '1) ? elapsed_q : elapsed_q + 1'b1;
   assign timed_interval = timed_q ? elapsed_q - longest_gap_q : '0;
 
