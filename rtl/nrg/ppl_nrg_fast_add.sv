@@ -15,10 +15,9 @@ module ppl_nrg_fast_add #(
 
   assign half_sum = a ^ b;
 
-  // Synthesis keeps a sum written out as gates in the form it is written, so the carries are
-  // written as a Kogge-Stone tree. Left to itself it builds the smallest carry chain that its own
-  // estimate allows, and that chain missed the clock once the unit sat inside the whole block.
-
+  // The carries are written as a Kogge-Stone tree whose nets are kept. Left to itself, synthesis
+  // reshapes any adder down to what its own layout estimate needs, and inside the whole block such
+  // adders missed the clock in the bare netlist.
   assign generate_bits[0] = {(a[W-1:1] & b[W-1:1]), (a[0] & b[0]) | (half_sum[0] & carry_in)};
   assign propagate_bits[0] = half_sum;
 

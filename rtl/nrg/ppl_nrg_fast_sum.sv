@@ -24,8 +24,7 @@ module ppl_nrg_fast_sum #(
   localparam int unsigned ROWS = (N < 2) ? 2 : N;
   localparam int unsigned LAYERS = layers_for(ROWS);
 
-  // Like the carry tree of ppl_nrg_fast_add, the terms are reduced to two by layers of
-  // three-to-two adders written out as gates, so synthesis keeps the depth of the tree.
+  // layers of three-to-two adders take the terms to two words for one carry tree
   logic [LAYERS:0][ROWS-1:0][W-1:0] row;
 
   always_comb begin
