@@ -1269,10 +1269,11 @@ ceiling ``floor(ESTIMATE × HEADROOM / 2^16)`` is a further pipelined product.
 Every wide sum, product and compare of ``ppl_nrg`` that completes in one cycle
 is written as a tree: partial products and terms are reduced by carry-save
 adders to two words, which one Kogge-Stone carry tree adds
-(``ppl_nrg_multiply``, ``ppl_nrg_fast_sum`` and ``ppl_nrg_fast_add``).
-Synthesis keeps the depth of such a tree. An operator that it builds itself
-gets the smallest carry network that meets its own layout estimate, and in the
-whole block such networks missed the clock in the bare netlist.
+(``ppl_nrg_multiply``, ``ppl_nrg_fast_sum`` and ``ppl_nrg_fast_add``). The
+nets of the carry tree carry the ``keep`` attribute, so synthesis keeps its
+depth. An operator that synthesis builds itself, or a tree whose nets it may
+merge, gets the smallest carry network that meets its own layout estimate, and
+in the whole block such networks missed the clock in the bare netlist.
 
 Border of the unit
 ~~~~~~~~~~~~~~~~~~
