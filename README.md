@@ -110,9 +110,9 @@ unless the row says otherwise.
 | replay at the top level, deltas per cycle, 120-cycle DRAM with backpressure, full pages with segments | at least 0.5 | 0.542 | `make test T=chain/top_replay_rate_segments` |
 | replay at the top level with a quarter of the writes on 8 hot LPAs | at least 0.5 | 0.506 | `make test T=chain/top_replay_rate_dense` |
 | energy estimate against the double model, every ADC code | within 0.25%, never above | 0.0087%, never above | `make test T=nrg` |
-| capacitance measurement, 20% to 100% of nominal | within 1% | 0.23% in the unit test, 0.43% at the top under saturating writes | `make test T=nrg`, `make test T=top/top_health_test_aged` |
-| dump energy used of the energy granted at the cut, 8 MiB of acknowledged data | at most 85% | 46.7% and 47.0% (two seeds); 35.9% and 35.6% with a GC victim relocating at the cut | `make test T=top/top_dump_energy_8mib`, `make dump8m` |
-| highest debt against the estimate times the headroom, saturating writes with GC and reads, sampled every 0 to 20 cycles | at most 1 | 0.880 | `make test T=top/top_admission_saturate_gc` |
+| capacitance measurement, 20% to 100% of nominal | within 1% | 0.23% in the unit test (worst of three seeds), 0.21% at the top under writes (worst of two seeds) | `make test T=nrg`, `make test T=top/top_health_test_aged` |
+| dump energy used of the energy granted at the cut, 8 MiB of acknowledged data | at most 85% | 47.1% and 47.0% (two seeds); 35.9% and 35.6% with a GC victim relocating at the cut, on the previous version | `make test T=top/top_dump_energy_8mib`, `make dump8m` |
+| highest debt against the estimate times the headroom, saturating writes with GC and reads, sampled every 0 to 20 cycles | at most 1 | 0.844 | `make test T=top/top_admission_saturate_gc` |
 | `make test` runs (19 unit tests, 52 top-level tests and 20 power-cut chains, on their seeds) | all pass | 197 of 201 pass; the other 4 are the listed known failures `top_discarded_pages_remount` and `chain/top_log_space_single_records` | `make test` |
 | power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 474 cuts made, all passed: 222 on the RTL of the previous version with the present flow (each run cuts after 32 to 480 acknowledged writes; median 287 writes per cut, 205 cuts with a GC victim in their run, every dump complete; 124 s per cut on a loaded machine), and 252 on older versions with a flow whose later cuts wrote little; the campaign has not been run to its end | `make powercut` |
 | steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint | three passes over the logical space | 529,704 host writes, 3.00 passes over the 176,568 LPAs of the mid-size configuration, 4,886 GC victims, write amplification 10.7 from the first victim (near 7 once past the fill), 0.0082 host writes per cycle, all 6 checkpoints and the shutdown matched | `make steady` |
@@ -120,8 +120,8 @@ unless the row says otherwise.
 | mutants | every one killed | 26 killed, 1 proved equivalent (row 15), 1 survives (row 18), 2 waived, of 30 rows | `make mutants` |
 | formal proofs | all proved | 3 of 4: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200); the block manager's erase safety is not proved | `make formal` |
 | line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (two versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (previous version) | `make coverage` |
-| synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: worst slack `ppl_nrg` +52.7 ps, `ppl_rcv` +101.8 ps and `ppl_gc` +284.5 ps on this version; on earlier versions `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_wbuf` +85 ps, `ppl_cmd` +306 ps, `ppl_jrnl` +244 ps, `ppl_fop` +368 ps, `ppl_csr` +490 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
-| synthesis of `ppl_top`, production configuration, slow corner, bare netlist | 320 MHz | an intermediate state of this version, before the last energy, log writer and GC changes: 600,122 cells, 282 macros, 205,104 um2, layout estimate +10 ps, bare netlist missed in `ppl_nrg` (-253.5 ps) and `ppl_rcv` (-11.9 ps); with this version's energy and recovery RTL, layout estimate +119 ps and one miss, -129.4 ps at the energy unit's debt accumulator | `make synth` |
+| synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: worst slack `ppl_nrg` +176.2 ps (66,140 cells, layout estimate +369 ps), `ppl_rcv` +101.8 ps and `ppl_gc` +284.5 ps on this version; on earlier versions `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_wbuf` +85 ps, `ppl_cmd` +306 ps, `ppl_jrnl` +244 ps, `ppl_fop` +368 ps, `ppl_csr` +490 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
+| synthesis of `ppl_top`, production configuration, slow corner, bare netlist | 320 MHz | 622,735 cells, 282 macros, 208,404 um2, layout estimate +6 ps, bare netlist missed by -6.1 ps on one path of the energy unit (applied records to the record room of the admission); every other unit at +15.6 ps or more | `make synth` |
 
 Layout of each unit alone (`make pnr PNR_UNIT=ppl_<unit>`). Every unit
 routed with no router violation and its routed netlist was proved equal to
@@ -148,14 +148,15 @@ Every failing test, proof or mutant below is listed in
 `dv/known_failures.txt`, which keeps it in the run without failing CI.
 
 - Timing of the whole top at full size misses 320 MHz in the bare netlist
-  although every unit alone meets it. Two rounds of fixes brought the worst
-  path from -356 ps to -129.4 ps (`make synth`, with this version's energy
-  and recovery RTL), at the energy unit's debt accumulator (`base_q`); the
-  layout estimate of the same run meets the clock by +119 ps. Unrelated
-  changes move the worst path by up to about 300 ps from one run to the
-  next, so a single run does not settle it. The layouts of `ppl_cmd` and
-  `ppl_rcv` ran on the previous version's RTL and that of `ppl_nrg` on this
-  version's before its last health-test change. A reduced-size layout does
+  by -6.1 ps (`make synth`), on one path of the energy unit from the applied
+  records of its event pipeline through the record room to the admission
+  decision. The energy unit's debt accumulator, comparisons, estimate and
+  divider no longer limit it. Synthesis sizes every operator that it builds
+  to its own layout estimate, so unrelated changes move the worst path by up
+  to about 300 ps from one run to the next, and a single run does not settle
+  it. The layouts of `ppl_cmd` and `ppl_rcv` ran on the previous version's
+  RTL and that of `ppl_nrg` on a version before its registered border and
+  carry trees, which took it from 26,935 to 66,140 cells. A reduced-size layout does
   not show that the unit meets timing at full size, and `ppl_blk` at
   production size still has 47 router violations.
 - The equivalence checks of ten units treat x values of the RTL reference as
@@ -220,5 +221,3 @@ Every failing test, proof or mutant below is listed in
   cuts in two rounds, all passed (table above), about 20 machine-hours short
   at the present time per cut. The target reports such a partial run as
   failed.
-- A command that reaches intake within about 15 cycles of a `HEADROOM` write
-  is still granted under the old ceiling. No latency for this is specified.
