@@ -30,15 +30,24 @@ module ppl_ram_1p #(
   assign wr_bits = wr_data;
 
   if (!USE_MACROS) begin : g_array
-    logic [DATA_W-1:0] memory [WORDS];
+    logic [DATA_W-1:0] memory[WORDS];
     logic [DATA_W-1:0] read_q;
+    logic in_range;
+
+    // An address past a depth that is not a power of two reads zero and writes nothing, so no
+    // access leaves the array.
+    if (WORDS == 2 ** ADDR_W) begin : g_full_range
+      assign in_range = 1'b1;
+    end else begin : g_part_range
+      assign in_range = addr < ADDR_W'(WORDS);
+    end
 
     always_ff @(posedge clk) begin
       if (enable) begin
-        if (write) begin
+        if (write && in_range) begin
           memory[addr] <= wr_bits;
         end
-        read_q <= memory[addr];
+        read_q <= in_range ? memory[addr] : '0;
       end
     end
 
@@ -47,7 +56,7 @@ module ppl_ram_1p #(
     // the word under the address, for the read-first check
     logic [DATA_W-1:0] addressed_word;
 
-    assign addressed_word = memory[addr];
+    assign addressed_word = in_range ? memory[addr] : '0;
   end else begin : g_macros
     // macro shape by width and depth
     typedef enum int unsigned {
@@ -75,6 +84,7 @@ module ppl_ram_1p #(
     localparam int unsigned COLUMNS = (DATA_W + MACRO_BITS - 1) / MACRO_BITS;
     localparam int unsigned ROWS = (WORDS + MACRO_WORDS - 1) / MACRO_WORDS;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned ROW_SLOTS = 2 ** ROW_W;
     localparam int unsigned WIDE_ADDR_W = (ROWS > 1) ? ROW_W + MACRO_ADDR_W : MACRO_ADDR_W;
     localparam int unsigned WIDE_DATA_W = COLUMNS * MACRO_BITS;
 
@@ -82,7 +92,7 @@ module ppl_ram_1p #(
     logic [ROW_W-1:0] row_select;
     logic [ROW_W-1:0] row_q;
     logic [WIDE_DATA_W-1:0] wide_wr_data;
-    logic [WIDE_DATA_W-1:0] row_rd_data[ROWS];
+    logic [WIDE_DATA_W-1:0] row_rd_data[ROW_SLOTS];
     // the padding columns above the data width are written as zero and never read
     /* verilator lint_off UNUSEDSIGNAL */
     logic [WIDE_DATA_W-1:0] wide_rd_data;
@@ -162,6 +172,11 @@ module ppl_ram_1p #(
           );
         end
       end
+    end
+
+    // rows past the last macro read as zero
+    for (genvar row = ROWS; row < ROW_SLOTS; row++) begin : g_empty_row
+      assign row_rd_data[row] = '0;
     end
 
     assign wide_rd_data = row_rd_data[row_q];

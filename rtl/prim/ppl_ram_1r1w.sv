@@ -45,15 +45,27 @@ module ppl_ram_1r1w #(
   assign wr_bits = wr_data;
 
   if (!USE_MACROS) begin : g_array
-    logic [DATA_W-1:0] memory [WORDS];
+    logic [DATA_W-1:0] memory[WORDS];
     logic [DATA_W-1:0] read_q;
+    logic rd_in_range;
+    logic wr_in_range;
+
+    // An address past a depth that is not a power of two reads zero and writes nothing, so no
+    // access leaves the array.
+    if (WORDS == 2 ** ADDR_W) begin : g_full_range
+      assign rd_in_range = 1'b1;
+      assign wr_in_range = 1'b1;
+    end else begin : g_part_range
+      assign rd_in_range = rd_addr < ADDR_W'(WORDS);
+      assign wr_in_range = wr_addr < ADDR_W'(WORDS);
+    end
 
     always_ff @(posedge clk) begin
-      if (wr_en) begin
+      if (wr_en && wr_in_range) begin
         memory[wr_addr] <= (memory[wr_addr] & ~wr_bit_mask) | (wr_bits & wr_bit_mask);
       end
       if (rd_en) begin
-        read_q <= memory[rd_addr];
+        read_q <= rd_in_range ? memory[rd_addr] : '0;
       end
     end
 
@@ -62,7 +74,7 @@ module ppl_ram_1r1w #(
     // the word under the read address, for the read-first check
     logic [DATA_W-1:0] addressed_word;
 
-    assign addressed_word = memory[rd_addr];
+    assign addressed_word = rd_in_range ? memory[rd_addr] : '0;
   end else begin : g_macros
     localparam int unsigned MACRO_WORDS = (WORDS <= 64) ? 64 : 128;
     localparam int unsigned MACRO_BITS = 64;
@@ -70,6 +82,7 @@ module ppl_ram_1r1w #(
     localparam int unsigned COLUMNS = (DATA_W + MACRO_BITS - 1) / MACRO_BITS;
     localparam int unsigned ROWS = (WORDS + MACRO_WORDS - 1) / MACRO_WORDS;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned ROW_SLOTS = 2 ** ROW_W;
     localparam int unsigned WIDE_ADDR_W = (ROWS > 1) ? ROW_W + MACRO_ADDR_W : MACRO_ADDR_W;
     localparam int unsigned WIDE_DATA_W = COLUMNS * MACRO_BITS;
 
@@ -80,7 +93,7 @@ module ppl_ram_1r1w #(
     logic [ROW_W-1:0] rd_row_q;
     logic [WIDE_DATA_W-1:0] wide_wr_data;
     logic [WIDE_DATA_W-1:0] wide_wr_mask;
-    logic [WIDE_DATA_W-1:0] row_rd_data[ROWS];
+    logic [WIDE_DATA_W-1:0] row_rd_data[ROW_SLOTS];
     // the padding columns above the data width are written as zero and never read
     /* verilator lint_off UNUSEDSIGNAL */
     logic [WIDE_DATA_W-1:0] wide_rd_data;
@@ -147,6 +160,11 @@ module ppl_ram_1r1w #(
           );
         end
       end
+    end
+
+    // rows past the last macro read as zero
+    for (genvar row = ROWS; row < ROW_SLOTS; row++) begin : g_empty_row
+      assign row_rd_data[row] = '0;
     end
 
     assign wide_rd_data = row_rd_data[rd_row_q];
