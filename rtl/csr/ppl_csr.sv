@@ -133,29 +133,6 @@ module ppl_csr
     input logic [ADMIT_REQUESTERS-1:0] evt_admit_held
 );
 
-  localparam geo_dies_t GEO_DIES = '{
-      rewrite_limit: 8'(Cfg.rewrite_limit),
-      host_streams: 8'(Cfg.host_streams),
-      dies_per_channel: 8'(Cfg.dies_per_channel),
-      channels: 8'(Cfg.channels)
-  };
-  localparam geo_pages_t GEO_PAGES = '{
-      slc_pages: 16'(Cfg.slc_pages),
-      tlc_pages: 16'(Cfg.tlc_pages)
-  };
-  localparam geo_superblocks_t GEO_SUPERBLOCKS = '{
-      log_sb_count: 8'(Cfg.log_sb_count),
-      log_sb_first: 8'(Cfg.log_sb_first),
-      superblocks: 16'(Cfg.superblocks)
-  };
-  localparam data_t GEO_LPAS = Cfg.lpas;
-  localparam geo_slots_t GEO_SLOTS = '{gc_slots: 16'(Cfg.gc_slots), slots: 16'(Cfg.slots)};
-  localparam geo_map_t GEO_MAP = '{
-      fop_queue_depth: 8'(Cfg.fop_queue_depth),
-      map_inflight: 8'(Cfg.map_inflight),
-      segment_entries: 16'(Cfg.segment_entries)
-  };
-
   // out of reset from the first edge on, so nothing completes at that edge
   logic live_q;
 
@@ -190,11 +167,6 @@ module ppl_csr
   logic [SB_COUNT_W-1:0] host_reserve_q;
   logic [SB_COUNT_W-1:0] gc_watermark_q;
   logic [LOG_PAGES_W-1:0] log_reserve_q;
-  logic [ENERGY_HI_W-1:0] estimate_hi_q;
-  logic [ENERGY_HI_W-1:0] debt_hi_q;
-  logic [ENERGY_HI_W-1:0] ceiling_hi_q;
-  logic [SEQ_HI_W-1:0] durable_seq_hi_q;
-  logic [INFLIGHT_W-1:0] inflight_peak_q;
   logic [COUNTERS-1:0][COUNTER_W-1:0] count;
 
   // access decode, in the first cycle of the access phase
@@ -266,10 +238,6 @@ module ppl_csr
 
   // read data
   logic [STATUS_BITS-1:0] status;
-  base_e base_index;
-  cost_e cost_index;
-  logic [COUNTER_INDEX_W-1:0] counter_index;
-  logic counter_word;
 
   always_comb begin
     status = '0;
@@ -288,138 +256,89 @@ module ppl_csr
     status[STATUS_GC_ACTIVE] = gc_active;
   end
 
-  assign base_index = base_e'(word[3:1]);
-  assign cost_index = cost_e'(word[2:0]);
-  assign counter_index = word[COUNTER_INDEX_W-1:0];
-  assign counter_word = (word >= W_CNT_FIRST) && (word < W_CNT_FIRST + word_t'(COUNTERS));
+  // banks as flat vectors
+  logic [BASES*ppl_pkg::UNIT_ADDR_W-1:0] bases_flat;
+  logic [COSTS*DATA_W-1:0] costs_flat;
 
   always_comb begin
-    read_value = '0;
-    case (word)
-      W_ID: read_value = ID_VALUE;
-      W_VERSION: read_value = VERSION_VALUE;
-      W_GEO_DIES: read_value = GEO_DIES;
-      W_GEO_PAGES: read_value = GEO_PAGES;
-      W_GEO_SUPERBLOCKS: read_value = GEO_SUPERBLOCKS;
-      W_GEO_LPAS: read_value = GEO_LPAS;
-      W_GEO_SLOTS: read_value = GEO_SLOTS;
-      W_GEO_MAP: read_value = GEO_MAP;
-      W_STATUS: read_value = DATA_W'(status);
-      W_IRQ_STATUS: read_value = DATA_W'(irq_status);
-      W_IRQ_ENABLE: read_value = DATA_W'(irq_enable);
-      W_POWER_FAIL_FILTER: read_value = DATA_W'(filter_q);
-      W_MAP_BASE_LO, W_SLOT_BASE_LO, W_GC_BASE_LO, W_LOG_BASE_LO, W_STAGE_BASE_LO, W_PAD_ADDR_LO: begin
-        read_value = {base_q[base_index][BASE_LO_W-1:0], BASE_LO_SHIFT'(0)};
-      end
-      W_MAP_BASE_HI, W_SLOT_BASE_HI, W_GC_BASE_HI, W_LOG_BASE_HI, W_STAGE_BASE_HI, W_PAD_ADDR_HI: begin
-        read_value = DATA_W'(base_q[base_index][ppl_pkg::UNIT_ADDR_W-1:BASE_LO_W]);
-      end
-      W_CAP: read_value = cap_q;
-      W_ADC_LSB: read_value = adc_lsb_q;
-      W_VMIN: read_value = DATA_W'(vmin_q);
-      W_ADC_WINDOW: read_value = DATA_W'(adc_window_q);
-      W_HEADROOM: read_value = DATA_W'(headroom_q);
-      W_ERASE_MARGIN: read_value = erase_margin_q;
-      W_ADC_CODE: read_value = adc_code_t'{code: adc_code_used, last: adc_last, default: '0};
-      W_ESTIMATE_LO: read_value = estimate[DATA_W-1:0];
-      W_ESTIMATE_HI: read_value = DATA_W'(estimate_hi_q);
-      W_DEBT_LO: read_value = debt[DATA_W-1:0];
-      W_DEBT_HI: read_value = DATA_W'(debt_hi_q);
-      W_CEILING_LO: read_value = ceiling[DATA_W-1:0];
-      W_CEILING_HI: read_value = DATA_W'(ceiling_hi_q);
-      W_COST_TLC_PROG, W_COST_SLC_PROG, W_COST_READ, W_COST_ERASE, W_COST_LOG_PAGE, W_COST_FIXED: begin
-        read_value = cost_q[cost_index];
-      end
-      W_HT_THRESH_HIGH: read_value = DATA_W'(ht_thresh_high_q);
-      W_HT_THRESH_LOW: read_value = DATA_W'(ht_thresh_low_q);
-      W_HT_LOAD_CURRENT: read_value = ht_load_current_q;
-      W_HT_MARGIN: read_value = ht_margin_q;
-      W_HT_TIMEOUT: read_value = ht_timeout_q;
-      W_HT_STATUS: begin
-        read_value = ht_status_t'{
-            reason: ht_status_reason,
-            phase: ht_status_phase,
-            aborted: ht_status_aborted,
-            done: ht_status_done,
-            busy: ht_busy,
-            default: '0
-        };
-      end
-      W_HT_CAP_MEASURED: read_value = ht_cap_measured;
-      W_HT_CYCLES: read_value = ht_cycles;
-      W_SNAP_INTERVAL: read_value = snap_interval_q;
-      W_TRIM_CHUNK: read_value = DATA_W'(trim_chunk_q);
-      W_IDLE_TIMEOUT: read_value = idle_timeout_q;
-      W_HOST_RESERVE: read_value = DATA_W'(host_reserve_q);
-      W_GC_WATERMARK: read_value = DATA_W'(gc_watermark_q);
-      W_LOG_RESERVE: read_value = DATA_W'(log_reserve_q);
-      W_FREE_SB: read_value = DATA_W'(free_sb);
-      W_LOG_FREE: read_value = DATA_W'(log_free);
-      W_DURABLE_SEQ_LO: read_value = durable_seq[DATA_W-1:0];
-      W_DURABLE_SEQ_HI: read_value = durable_seq_hi_q;
-      W_NEXT_PAGE_NO: read_value = next_page_no;
-      W_MOUNT_NO: read_value = mount_no;
-      W_DUMP_STATUS: begin
-        read_value = dump_status_t'{
-            dump_sb: dump_sb,
-            summary_skipped: dump_summary_skipped,
-            summary_written: dump_summary_written,
-            cause: dump_cause,
-            phase: dump_phase,
-            default: '0
-        };
-      end
-      W_DUMP_UNITS: read_value = dump_units;
-      W_RCV_STATUS: begin
-        read_value = rcv_status_t'{
-            summary_counts: rcv_summary_counts,
-            error: rcv_error,
-            state: rcv_state,
-            default: '0
-        };
-      end
-      W_RCV_PAGES: read_value = rcv_pages;
-      W_RCV_RECORDS: read_value = rcv_records;
-      W_RCV_CYCLES: read_value = rcv_cycles;
-      W_GC_STATUS: read_value = gc_status_t'{victim: gc_victim, active: gc_active, default: '0};
-      W_MAP_INFLIGHT: begin
-        read_value = map_inflight_t'{peak: inflight_peak_q, current: map_inflight, default: '0};
-      end
-      W_CTRL: read_value = '0;
-      default: begin
-        if (counter_word) begin
-          read_value = count[counter_index];
-        end
-      end
-    endcase
+    for (int unsigned b = 0; b < BASES; b++) begin
+      bases_flat[b*ppl_pkg::UNIT_ADDR_W+:ppl_pkg::UNIT_ADDR_W] = base_q[b];
+    end
+    for (int unsigned c = 0; c < COSTS; c++) begin
+      costs_flat[c*DATA_W+:DATA_W] = cost_q[c];
+    end
   end
 
-  // 64-bit values: a LO read keeps the upper bits for the HI read
+  // a LO read keeps the upper bits for the HI read
   logic latch_read;
 
   assign latch_read = access_start && !apb_pwrite && aligned;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      estimate_hi_q <= '0;
-      debt_hi_q <= '0;
-      ceiling_hi_q <= '0;
-      durable_seq_hi_q <= '0;
-    end else if (latch_read) begin
-      if (word == W_ESTIMATE_LO) begin
-        estimate_hi_q <= estimate[ENERGY_W-1:DATA_W];
-      end
-      if (word == W_DEBT_LO) begin
-        debt_hi_q <= debt[ENERGY_W-1:DATA_W];
-      end
-      if (word == W_CEILING_LO) begin
-        ceiling_hi_q <= ceiling[ENERGY_W-1:DATA_W];
-      end
-      if (word == W_DURABLE_SEQ_LO) begin
-        durable_seq_hi_q <= durable_seq[ppl_pkg::SEQ_W-1:DATA_W];
-      end
-    end
-  end
+  ppl_csr_read #(
+      .Cfg(Cfg)
+  ) u_read (
+      .clk(clk),
+      .rst_n(rst_n),
+      .word(word),
+      .latch_read(latch_read),
+      .read_value(read_value),
+      .status(status),
+      .irq_status(irq_status),
+      .irq_enable(irq_enable),
+      .power_fail_filter(filter_q),
+      .bases(bases_flat),
+      .costs(costs_flat),
+      .cap(cap_q),
+      .adc_lsb(adc_lsb_q),
+      .vmin(vmin_q),
+      .adc_window(adc_window_q),
+      .headroom(headroom_q),
+      .erase_margin(erase_margin_q),
+      .ht_thresh_high(ht_thresh_high_q),
+      .ht_thresh_low(ht_thresh_low_q),
+      .ht_load_current(ht_load_current_q),
+      .ht_margin(ht_margin_q),
+      .ht_timeout(ht_timeout_q),
+      .snap_interval(snap_interval_q),
+      .trim_chunk(trim_chunk_q),
+      .idle_timeout(idle_timeout_q),
+      .host_reserve(host_reserve_q),
+      .gc_watermark(gc_watermark_q),
+      .log_reserve(log_reserve_q),
+      .count(count),
+      .adc_last(adc_last),
+      .adc_code_used(adc_code_used),
+      .estimate(estimate),
+      .debt(debt),
+      .ceiling(ceiling),
+      .ht_busy(ht_busy),
+      .ht_status_done(ht_status_done),
+      .ht_status_aborted(ht_status_aborted),
+      .ht_status_phase(ht_status_phase),
+      .ht_status_reason(ht_status_reason),
+      .ht_cap_measured(ht_cap_measured),
+      .ht_cycles(ht_cycles),
+      .free_sb(free_sb),
+      .log_free(log_free),
+      .durable_seq(durable_seq),
+      .next_page_no(next_page_no),
+      .mount_no(mount_no),
+      .dump_phase(dump_phase),
+      .dump_cause(dump_cause),
+      .dump_summary_written(dump_summary_written),
+      .dump_summary_skipped(dump_summary_skipped),
+      .dump_sb(dump_sb),
+      .dump_units(dump_units),
+      .rcv_state(rcv_state),
+      .rcv_error(rcv_error),
+      .rcv_summary_counts(rcv_summary_counts),
+      .rcv_pages(rcv_pages),
+      .rcv_records(rcv_records),
+      .rcv_cycles(rcv_cycles),
+      .gc_active(gc_active),
+      .gc_victim(gc_victim),
+      .map_inflight(map_inflight)
+  );
 
   // writes take effect at the edge that completes the transfer
   base_e commit_base;
@@ -427,6 +346,28 @@ module ppl_csr
 
   assign commit_base = base_e'(word_q[3:1]);
   assign commit_cost = cost_e'(word_q[2:0]);
+
+  // each entry compares its own index, so no write leaves a bank
+  ppl_pkg::unit_addr_t base_lo_written[BASES];
+  ppl_pkg::unit_addr_t base_hi_written[BASES];
+  data_t cost_written[COSTS];
+
+  always_comb begin
+    base_lo_written = base_q;
+    base_hi_written = base_q;
+    cost_written = cost_q;
+    for (int unsigned b = 0; b < BASES; b++) begin
+      if (commit_base == base_e'(b)) begin
+        base_lo_written[b][BASE_LO_W-1:0] = apb_pwdata[DATA_W-1:BASE_LO_SHIFT];
+        base_hi_written[b][ppl_pkg::UNIT_ADDR_W-1:BASE_LO_W] = apb_pwdata[BASE_HI_W-1:0];
+      end
+    end
+    for (int unsigned c = 0; c < COSTS; c++) begin
+      if (commit_cost == cost_e'(c)) begin
+        cost_written[c] = apb_pwdata;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -453,13 +394,13 @@ module ppl_csr
       case (word_q)
         W_POWER_FAIL_FILTER: filter_q <= apb_pwdata[FILTER_W-1:0];
         W_MAP_BASE_LO, W_SLOT_BASE_LO, W_GC_BASE_LO, W_LOG_BASE_LO, W_STAGE_BASE_LO, W_PAD_ADDR_LO: begin
-          base_q[commit_base][BASE_LO_W-1:0] <= apb_pwdata[DATA_W-1:BASE_LO_SHIFT];
+          base_q <= base_lo_written;
         end
         W_MAP_BASE_HI, W_SLOT_BASE_HI, W_GC_BASE_HI, W_LOG_BASE_HI, W_STAGE_BASE_HI, W_PAD_ADDR_HI: begin
-          base_q[commit_base][ppl_pkg::UNIT_ADDR_W-1:BASE_LO_W] <= apb_pwdata[BASE_HI_W-1:0];
+          base_q <= base_hi_written;
         end
         W_COST_TLC_PROG, W_COST_SLC_PROG, W_COST_READ, W_COST_ERASE, W_COST_LOG_PAGE, W_COST_FIXED: begin
-          cost_q[commit_cost] <= apb_pwdata;
+          cost_q <= cost_written;
         end
         W_ADC_LSB: adc_lsb_q <= apb_pwdata;
         W_VMIN: vmin_q <= apb_pwdata[CODE_W-1:0];
@@ -542,15 +483,6 @@ module ppl_csr
       .irq_enable(irq_enable),
       .irq(irq)
   );
-
-  // map operations in flight, highest since reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inflight_peak_q <= '0;
-    end else if (map_inflight > inflight_peak_q) begin
-      inflight_peak_q <= map_inflight;
-    end
-  end
 
   // event counters
   // The held-admission events come late in the cycle from the admission compare of ppl_nrg, so
@@ -639,21 +571,9 @@ module ppl_csr
   assign gc_watermark = gc_watermark_q;
   assign log_reserve = log_reserve_q;
 
-  // registers that only APB writes change
-  logic [BASES*ppl_pkg::UNIT_ADDR_W-1:0] bases_flat;
-  logic [COSTS*DATA_W-1:0] costs_flat;
   localparam int unsigned CONFIG_W = FILTER_W + 3 * CODE_W + WINDOW_W + FRACTION_W +
       TRIM_CHUNK_W + 2 * SB_COUNT_W + LOG_PAGES_W + 7 * DATA_W;
   logic [CONFIG_W-1:0] config_flat;
-
-  always_comb begin
-    for (int unsigned b = 0; b < BASES; b++) begin
-      bases_flat[b*ppl_pkg::UNIT_ADDR_W+:ppl_pkg::UNIT_ADDR_W] = base_q[b];
-    end
-    for (int unsigned c = 0; c < COSTS; c++) begin
-      costs_flat[c*DATA_W+:DATA_W] = cost_q[c];
-    end
-  end
 
   assign config_flat = {
     filter_q,
