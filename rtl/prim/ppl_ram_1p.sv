@@ -30,33 +30,72 @@ module ppl_ram_1p #(
   assign wr_bits = wr_data;
 
   if (!USE_MACROS) begin : g_array
-    logic [DATA_W-1:0] memory[WORDS];
+    // The words sit in arrays of power-of-two depth, one for each bit set in WORDS, the largest
+    // at address zero, so that no address can leave an array. An address past the depth falls
+    // in none of them, reads zero and writes nothing.
+    logic [ADDR_W:0][DATA_W-1:0] segment_word;
     logic [DATA_W-1:0] read_q;
-    logic in_range;
 
-    // An address past a depth that is not a power of two reads zero and writes nothing, so no
-    // access leaves the array.
-    if (WORDS == 2 ** ADDR_W) begin : g_full_range
-      assign in_range = 1'b1;
-    end else begin : g_part_range
-      assign in_range = addr < ADDR_W'(WORDS);
+    for (genvar k = 0; k <= ADDR_W; k++) begin : g_segment
+      localparam int unsigned OFFSET = (WORDS >> (k + 1)) << (k + 1);
+
+      if (((WORDS >> k) & 1) == 0) begin : g_none
+        assign segment_word[k] = '0;
+      end else if (k == 0) begin : g_word
+        logic [DATA_W-1:0] memory;
+        logic hit;
+
+        assign hit = addr == ADDR_W'(OFFSET);
+
+        always_ff @(posedge clk) begin
+          if (enable && write && hit) begin
+            memory <= wr_bits;
+          end
+        end
+
+        assign segment_word[k] = hit ? memory : '0;
+      end else begin : g_words
+        localparam int unsigned TOP_W = (k < ADDR_W) ? ADDR_W - k : 1;
+
+        logic [DATA_W-1:0] memory[2**k];
+        logic [k-1:0] index;
+        logic hit;
+
+        assign index = addr[k-1:0];
+
+        if (k < ADDR_W) begin : g_part
+          assign hit = addr[ADDR_W-1:ADDR_W-TOP_W] == TOP_W'(OFFSET >> k);
+        end else begin : g_whole
+          assign hit = 1'b1;
+        end
+
+        always_ff @(posedge clk) begin
+          if (enable && write && hit) begin
+            memory[index] <= wr_bits;
+          end
+        end
+
+        assign segment_word[k] = hit ? memory[index] : '0;
+      end
+    end
+
+    // the word under the address, also for the read-first check
+    logic [DATA_W-1:0] addressed_word;
+
+    always_comb begin
+      addressed_word = '0;
+      for (int unsigned k = 0; k <= ADDR_W; k++) begin
+        addressed_word |= segment_word[k];
+      end
     end
 
     always_ff @(posedge clk) begin
       if (enable) begin
-        if (write && in_range) begin
-          memory[addr] <= wr_bits;
-        end
-        read_q <= in_range ? memory[addr] : '0;
+        read_q <= addressed_word;
       end
     end
 
     assign rd_data = read_q;
-
-    // the word under the address, for the read-first check
-    logic [DATA_W-1:0] addressed_word;
-
-    assign addressed_word = in_range ? memory[addr] : '0;
   end else begin : g_macros
     // macro shape by width and depth
     typedef enum int unsigned {

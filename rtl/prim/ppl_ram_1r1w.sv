@@ -45,36 +45,79 @@ module ppl_ram_1r1w #(
   assign wr_bits = wr_data;
 
   if (!USE_MACROS) begin : g_array
-    logic [DATA_W-1:0] memory[WORDS];
+    // The words sit in arrays of power-of-two depth, one for each bit set in WORDS, the largest
+    // at address zero, so that no address can leave an array. An address past the depth falls
+    // in none of them, reads zero and writes nothing.
+    logic [ADDR_W:0][DATA_W-1:0] segment_word;
     logic [DATA_W-1:0] read_q;
-    logic rd_in_range;
-    logic wr_in_range;
 
-    // An address past a depth that is not a power of two reads zero and writes nothing, so no
-    // access leaves the array.
-    if (WORDS == 2 ** ADDR_W) begin : g_full_range
-      assign rd_in_range = 1'b1;
-      assign wr_in_range = 1'b1;
-    end else begin : g_part_range
-      assign rd_in_range = rd_addr < ADDR_W'(WORDS);
-      assign wr_in_range = wr_addr < ADDR_W'(WORDS);
+    for (genvar k = 0; k <= ADDR_W; k++) begin : g_segment
+      localparam int unsigned OFFSET = (WORDS >> (k + 1)) << (k + 1);
+
+      if (((WORDS >> k) & 1) == 0) begin : g_none
+        assign segment_word[k] = '0;
+      end else if (k == 0) begin : g_word
+        logic [DATA_W-1:0] memory;
+        logic rd_hit;
+        logic wr_hit;
+
+        assign rd_hit = rd_addr == ADDR_W'(OFFSET);
+        assign wr_hit = wr_addr == ADDR_W'(OFFSET);
+
+        always_ff @(posedge clk) begin
+          if (wr_en && wr_hit) begin
+            memory <= (memory & ~wr_bit_mask) | (wr_bits & wr_bit_mask);
+          end
+        end
+
+        assign segment_word[k] = rd_hit ? memory : '0;
+      end else begin : g_words
+        localparam int unsigned TOP_W = (k < ADDR_W) ? ADDR_W - k : 1;
+
+        logic [DATA_W-1:0] memory[2**k];
+        logic [k-1:0] rd_index;
+        logic [k-1:0] wr_index;
+        logic rd_hit;
+        logic wr_hit;
+
+        assign rd_index = rd_addr[k-1:0];
+        assign wr_index = wr_addr[k-1:0];
+
+        if (k < ADDR_W) begin : g_part
+          assign rd_hit = rd_addr[ADDR_W-1:ADDR_W-TOP_W] == TOP_W'(OFFSET >> k);
+          assign wr_hit = wr_addr[ADDR_W-1:ADDR_W-TOP_W] == TOP_W'(OFFSET >> k);
+        end else begin : g_whole
+          assign rd_hit = 1'b1;
+          assign wr_hit = 1'b1;
+        end
+
+        always_ff @(posedge clk) begin
+          if (wr_en && wr_hit) begin
+            memory[wr_index] <= (memory[wr_index] & ~wr_bit_mask) | (wr_bits & wr_bit_mask);
+          end
+        end
+
+        assign segment_word[k] = rd_hit ? memory[rd_index] : '0;
+      end
+    end
+
+    // the word under the read address, also for the read-first check
+    logic [DATA_W-1:0] addressed_word;
+
+    always_comb begin
+      addressed_word = '0;
+      for (int unsigned k = 0; k <= ADDR_W; k++) begin
+        addressed_word |= segment_word[k];
+      end
     end
 
     always_ff @(posedge clk) begin
-      if (wr_en && wr_in_range) begin
-        memory[wr_addr] <= (memory[wr_addr] & ~wr_bit_mask) | (wr_bits & wr_bit_mask);
-      end
       if (rd_en) begin
-        read_q <= rd_in_range ? memory[rd_addr] : '0;
+        read_q <= addressed_word;
       end
     end
 
     assign rd_data = read_q;
-
-    // the word under the read address, for the read-first check
-    logic [DATA_W-1:0] addressed_word;
-
-    assign addressed_word = rd_in_range ? memory[rd_addr] : '0;
   end else begin : g_macros
     localparam int unsigned MACRO_WORDS = (WORDS <= 64) ? 64 : 128;
     localparam int unsigned MACRO_BITS = 64;
