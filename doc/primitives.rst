@@ -47,6 +47,13 @@ read. A read of a word that is written in the same cycle returns the old
 word, and in the one-port wrapper a write cycle also reads, returning the old
 word. The contents are not reset and survive a reset.
 
+An address at or past ``WORDS`` must not be used, and an assertion checks
+every enabled port. The behavioural array is built from arrays of
+power-of-two depth, one for each bit set in ``WORDS``, so no index can pass
+the end of an array: an address past the depth reads zero and writes
+nothing. In the macro view the row multiplexer is padded with zero rows to a
+power of two.
+
 Without a define both wrappers hold a behavioural array. With
 ``PPL_SRAM_MACROS`` defined, an array of more than 4,096 bits is built from
 ASAP7 fakeram macros, tiled in rows by address and columns by width, with the
