@@ -160,9 +160,13 @@ Every failing test, proof or mutant below is listed in
   production size still has 47 router violations.
 - The equivalence checks of ten units treat x values of the RTL reference as
   free, so they do not prove behaviour where the RTL reads past an array's
-  end. Synthesis warns of such reads in `ppl_csr`, the recovery reader and
-  the 1R1W RAM wrapper. Each is guarded by a range check, so none happens in
-  operation.
+  end. Synthesis lint still warns of such reads in the recovery reader
+  (`walk_bad`, `resume_bad` and `entered_q`, 12 entries for a 4-bit index),
+  the log writer's superblock state (`ppl_jrnl_space`), the write-buffer
+  assembler and banked RAM (5 streams and 5 banks) and the flop storage of
+  `ppl_fifo`. Each is guarded by a range check, so none happens in
+  operation. The registers and the RAM wrappers no longer have any, and
+  the equivalence checks have not been run again since.
 - `chain/top_log_space_single_records`, the top-level test of the protocol
   models' counterexample of records counted by full pages, fails: after a
   cut taken while intake is held at `LOG_RESERVE` (34), the mount finds about
