@@ -30,24 +30,72 @@ module ppl_ram_1p #(
   assign wr_bits = wr_data;
 
   if (!USE_MACROS) begin : g_array
-    logic [DATA_W-1:0] memory [WORDS];
+    // The words sit in arrays of power-of-two depth, one for each bit set in WORDS, the largest
+    // at address zero, so that no address can leave an array. An address past the depth falls
+    // in none of them, reads zero and writes nothing.
+    logic [ADDR_W:0][DATA_W-1:0] segment_word;
     logic [DATA_W-1:0] read_q;
+
+    for (genvar k = 0; k <= ADDR_W; k++) begin : g_segment
+      localparam int unsigned OFFSET = (WORDS >> (k + 1)) << (k + 1);
+
+      if (((WORDS >> k) & 1) == 0) begin : g_none
+        assign segment_word[k] = '0;
+      end else if (k == 0) begin : g_word
+        logic [DATA_W-1:0] memory;
+        logic hit;
+
+        assign hit = addr == ADDR_W'(OFFSET);
+
+        always_ff @(posedge clk) begin
+          if (enable && write && hit) begin
+            memory <= wr_bits;
+          end
+        end
+
+        assign segment_word[k] = hit ? memory : '0;
+      end else begin : g_words
+        localparam int unsigned TOP_W = (k < ADDR_W) ? ADDR_W - k : 1;
+
+        logic [DATA_W-1:0] memory[2**k];
+        logic [k-1:0] index;
+        logic hit;
+
+        assign index = addr[k-1:0];
+
+        if (k < ADDR_W) begin : g_part
+          assign hit = addr[ADDR_W-1:ADDR_W-TOP_W] == TOP_W'(OFFSET >> k);
+        end else begin : g_whole
+          assign hit = 1'b1;
+        end
+
+        always_ff @(posedge clk) begin
+          if (enable && write && hit) begin
+            memory[index] <= wr_bits;
+          end
+        end
+
+        assign segment_word[k] = hit ? memory[index] : '0;
+      end
+    end
+
+    // the word under the address, also for the read-first check
+    logic [DATA_W-1:0] addressed_word;
+
+    always_comb begin
+      addressed_word = '0;
+      for (int unsigned k = 0; k <= ADDR_W; k++) begin
+        addressed_word |= segment_word[k];
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (enable) begin
-        if (write) begin
-          memory[addr] <= wr_bits;
-        end
-        read_q <= memory[addr];
+        read_q <= addressed_word;
       end
     end
 
     assign rd_data = read_q;
-
-    // the word under the address, for the read-first check
-    logic [DATA_W-1:0] addressed_word;
-
-    assign addressed_word = memory[addr];
   end else begin : g_macros
     // macro shape by width and depth
     typedef enum int unsigned {
@@ -75,6 +123,7 @@ module ppl_ram_1p #(
     localparam int unsigned COLUMNS = (DATA_W + MACRO_BITS - 1) / MACRO_BITS;
     localparam int unsigned ROWS = (WORDS + MACRO_WORDS - 1) / MACRO_WORDS;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned ROW_SLOTS = 2 ** ROW_W;
     localparam int unsigned WIDE_ADDR_W = (ROWS > 1) ? ROW_W + MACRO_ADDR_W : MACRO_ADDR_W;
     localparam int unsigned WIDE_DATA_W = COLUMNS * MACRO_BITS;
 
@@ -82,7 +131,7 @@ module ppl_ram_1p #(
     logic [ROW_W-1:0] row_select;
     logic [ROW_W-1:0] row_q;
     logic [WIDE_DATA_W-1:0] wide_wr_data;
-    logic [WIDE_DATA_W-1:0] row_rd_data[ROWS];
+    logic [WIDE_DATA_W-1:0] row_rd_data[ROW_SLOTS];
     // the padding columns above the data width are written as zero and never read
     /* verilator lint_off UNUSEDSIGNAL */
     logic [WIDE_DATA_W-1:0] wide_rd_data;
@@ -162,6 +211,11 @@ module ppl_ram_1p #(
           );
         end
       end
+    end
+
+    // rows past the last macro read as zero
+    for (genvar row = ROWS; row < ROW_SLOTS; row++) begin : g_empty_row
+      assign row_rd_data[row] = '0;
     end
 
     assign wide_rd_data = row_rd_data[row_q];
