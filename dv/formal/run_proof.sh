@@ -1,5 +1,6 @@
 #!/bin/bash
-# run one proof and its covers, print one line, and pass only if both passed
+# run one proof and its covers, print one line, and pass only if the proof was proved and every
+# cover reached
 name=$1
 sby_file=$2
 out=$3
@@ -23,6 +24,13 @@ task_depth() {
   sed -n "s/^$1: depth \([0-9]*\)/\1/p" "$sby_file" | head -1
 }
 
+# the engine of a task, from a line of the engines section prefixed with the task or with none
+task_engine() {
+  local engines
+  engines=$(sed -n '/^\[engines\]/,/^\[/p' "$sby_file" | grep -v -e '^\[' -e '^$')
+  { grep "^$1: " <<< "$engines" | sed "s/^$1: //"; grep -v '^[a-z]*: ' <<< "$engines"; } | head -1
+}
+
 # status of one task: PASS, FAIL, UNKNOWN, ERROR or TIMEOUT
 run_task() {
   local task=$1
@@ -40,64 +48,58 @@ run_task() {
   task_step=$(grep -o 'step [0-9]*' "$out/$task.log" | tail -1 | awk '{ print $2 }')
 }
 
-# the prove task first, and the bmc task where there is none or induction stays open
+# the prove task where there is one, otherwise the bmc task
 total=0
+result=undecided
 method=
-result=FAIL
 note=
 
 if has_task prove; then
-  run_task prove
-  total=$((total + task_time))
-  case $task_status in
-    PASS)
-      result=PASS
-      method="k-induction depth $(task_depth prove)"
-      ;;
-    FAIL)
-      note="counterexample at step $task_step, see $out/prove"
-      method="k-induction"
-      ;;
-    *)
-      note="induction did not close within depth $(task_depth prove) ($task_status after $task_time s)"
-      ;;
+  task=prove
+  case $(task_engine prove) in
+    "abc pdr"*) method="PDR" ;;
+    *) method="k-induction depth $(task_depth prove)" ;;
   esac
+else
+  task=bmc
+  method="bounded depth $(task_depth bmc)"
 fi
 
-if [ -z "$method" ]; then
-  run_task bmc
-  total=$((total + task_time))
-  case $task_status in
-    PASS)
-      result=PASS
-      method="bounded depth $(task_depth bmc)"
-      ;;
-    FAIL)
-      method="bounded"
-      note="${note:+$note; }counterexample at step $task_step, see $out/bmc"
-      ;;
-    *)
-      method="bounded"
-      note="${note:+$note; }$task_status after $task_time s at step ${task_step:-0} of $(task_depth bmc)"
-      ;;
-  esac
-fi
+run_task $task
+total=$((total + task_time))
+case $task_status in
+  PASS) result=proved ;;
+  FAIL) result=failed; note="counterexample at step $task_step, see $out/$task" ;;
+  *) note="$task_status after $task_time s${task_step:+ at step $task_step}, see $out/$task.log" ;;
+esac
 
-# the covers show that the environment reaches what the proof is about, so they run after a pass
+# The covers show that the environment reaches what the proof is about, so they run after a
+# proof. A reach task states a deep cover as an assertion of its negation, whose counterexample
+# is the witness, because the bounded engines of the prover find it far sooner than cover mode.
 covers=
-if [ "$result" = PASS ] && has_task cover; then
+if [ $result = proved ] && has_task cover; then
   run_task cover
   total=$((total + task_time))
   reached=$(grep -c 'summary: *reached cover statement' "$out/cover.log")
   if [ "$task_status" = PASS ]; then
     covers="covers $reached reached"
   else
-    result=FAIL
+    result=failed
     covers="covers $task_status, $reached reached, see $out/cover"
+  fi
+fi
+if [ $result = proved ] && has_task reach; then
+  run_task reach
+  total=$((total + task_time))
+  if [ "$task_status" = FAIL ]; then
+    covers="${covers:+$covers, }deep cover reached at step $task_step"
+  else
+    result=failed
+    covers="${covers:+$covers, }deep cover $task_status within depth $(task_depth reach), see $out/reach"
   fi
 fi
 
 line="formal $name: $result, $method, ${covers:+$covers, }$total s${note:+ ($note)}"
 echo "$line"
-if [ "$result" = PASS ]; then echo PASS > "$out/result"; else echo "FAIL ${line#*: }" > "$out/result"; fi
-[ "$result" = PASS ]
+if [ $result = proved ]; then echo PASS > "$out/result"; else echo "FAIL ${line#*: }" > "$out/result"; fi
+[ $result = proved ]
