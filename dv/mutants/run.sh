@@ -55,6 +55,18 @@ run_copy() {
     return
   fi
 
+  # a row whose test is formal/NAME is proved equivalent by that proof, run on the mutant's copy
+  if [[ $test == formal/* ]]; then
+    make -C "$dir" --no-print-directory "formal.${test#formal/}" FORMAL_TIMEOUT=$((limit * 10)) > "$dir/formal.log" 2>&1
+    result=$(cat "$dir/build/formal/${test#formal/}/result" 2> /dev/null || echo "FAIL no result")
+    case $result in
+      PASS) echo "equivalent" ;;
+      "FAIL failed"*) echo "survived" ;;
+      *) echo "error: proof ${result#FAIL }, see formal.log" ;;
+    esac > "$dir/verdict"
+    return
+  fi
+
   seed=$(first_seed "$test")
   if [ -z "$seed" ]; then
     echo "error: test $test has no seed" > "$dir/verdict"
@@ -83,7 +95,7 @@ for row in "${rows[@]}"; do
   IFS=$'\t' read -r _ unit _ <<< "$row"
   [[ $units == *" $unit "* ]] && joined+=("$row")
 done
-tests=$(printf '%s\n' "${joined[@]}" | cut -f 8 | grep -v -x eqy | sort -u)
+tests=$(printf '%s\n' "${joined[@]}" | cut -f 8 | grep -v -x -e eqy -e 'formal/.*' | sort -u)
 
 # the unchanged tree must pass every test first, or no kill means anything
 {
