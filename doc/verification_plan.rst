@@ -1095,6 +1095,13 @@ simulator are errors of the run. The target fails on any error and on any
 survivor that is not waived, and at most two rows may be waived, each with a
 reason. A survivor gets a new test or is proved equivalent with eqy or mcy.
 
+A row whose test is ``formal/NAME`` is not simulated either. The named
+proof runs on the mutant's copy (``make formal.NAME``), with ten times
+``MUTANT_TIMEOUT`` as its limit. A proof that holds there shows that the
+changed line cannot reach an output and counts the row as proved
+equivalent, a counterexample counts it as a survivor, and an undecided proof
+is an error of the run.
+
 A row whose test is ``eqy`` is not simulated. Its mutant is proved
 equivalent to the unchanged tree by eqy, with the configuration
 ``dv/mutants/equiv/ID.eqy`` (the row's number), in which the runner puts the
@@ -1109,10 +1116,14 @@ known failures as ``mutant/N`` is reported and does not fail the target,
 in the same way as a known test failure.
 
 Every unit's share has been drawn (30 rows, 15 control and 15 datapath). On
-the last run of ``make mutants`` 26 were killed, 1 is proved equivalent, 2
-are waived and 1 survives. Row 23 was killed in a second run of its unit,
-because in the first its assertion failed on every cycle until the time
-limit, which is an error of the run and not a kill. Runs now end at the
+the last run of ``make mutants`` over every unit 26 were killed, 1 was proved
+equivalent, 2 were waived and 1 (row 18) survived. Row 18 is now decided by
+a formal proof, and the rows of ``ppl_nrg`` alone (``make mutants
+MUTANT_UNITS=ppl_nrg``) end with 2 killed and 1 proved equivalent, so the
+table stands at 26 killed, 2 proved equivalent and 2 waived. Row 23 was
+killed in a second run of its unit, because in the first its assertion
+failed on every cycle until the time limit, which is an error of the run and
+not a kill. Runs now end at the
 hundredth error.
 
 .. list-table::
@@ -1148,15 +1159,12 @@ hundredth error.
    * - 18
      - Reset value of the code register at the head of the energy
        estimate pipeline of ``ppl_nrg`` set to all ones
-     - Survives, and is listed as a known failure. The register is loaded
-       in the first cycle after reset, and the squares it gives in the
-       second cycle meet a scale that is still zero, so no port shows it and
-       no test can kill it. An equivalence proof is still open. A miter of
-       the estimator and scale of both trees, with reset in the first cycle,
-       was not decided by the SMT engines, by k-induction or by a bounded
-       run, beyond the cycle in which two equal squares held in separate
-       registers enter the multipliers. PDR on the same miter as an AIG
-       did not end within 400 s
+     - Proved equivalent by the formal proof ``nrg_code_reset`` (section
+       Formal proofs), which the runner runs on the mutant's copy. The
+       register's reset value is read once, into the squares of the first
+       cycle after reset, and those squares meet a scale that is still zero.
+       An equivalence checker had given no answer on this row, and a miter
+       of both copies had not been decided by the SMT engines or by PDR
 
 Coverage
 --------
