@@ -117,7 +117,7 @@ unless the row says otherwise.
 | power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 474 cuts made, all passed: 222 on the RTL of the previous version with the present flow (each run cuts after 32 to 480 acknowledged writes; median 287 writes per cut, 205 cuts with a GC victim in their run, every dump complete; 124 s per cut on a loaded machine), and 252 on older versions with a flow whose later cuts wrote little; the campaign has not been run to its end | `make powercut` |
 | steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint | three passes over the logical space | 529,704 host writes, 3.00 passes over the 176,568 LPAs of the mid-size configuration, 4,886 GC victims, write amplification 10.7 from the first victim (near 7 once past the fill), 0.0082 host writes per cycle, all 6 checkpoints and the shutdown matched | `make steady` |
 | steady state in `make test`, 3,072 LPAs written 3.26 times on a 37.5% overprovisioned configuration, with and without trims | none stated | write amplification 1.39 to 1.45, 0.029 to 0.030 host writes per cycle, checkpoints matched | `make test T="top/top_steady_state_short top/top_steady_state_short_trim"` |
-| mutants | every one killed | 26 killed, 1 proved equivalent (row 15), 1 survives (row 18), 2 waived, of 30 rows | `make mutants` |
+| mutants | every one killed | 26 killed, 2 proved equivalent (rows 15 and 18), 2 waived, of 30 rows; row 18 from a run of the `ppl_nrg` rows alone | `make mutants` |
 | formal proofs | all proved | 3 of 4: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200); the block manager's erase safety is not proved | `make formal` |
 | line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (two versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (previous version) | `make coverage` |
 | synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: worst slack `ppl_nrg` +52.7 ps, `ppl_rcv` +101.8 ps and `ppl_gc` +284.5 ps on this version; on earlier versions `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_wbuf` +85 ps, `ppl_cmd` +306 ps, `ppl_jrnl` +244 ps, `ppl_fop` +368 ps, `ppl_csr` +490 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
@@ -194,11 +194,6 @@ Every failing test, proof or mutant below is listed in
 - The block manager's erase-safety proof is not proved: induction does not
   end in the time limit and the bounded pass reaches no erase. The map proof
   and the dump-progress proof are bounded, not complete.
-- Mutant row 18 (reset value of the estimator's code register) survives after
-  two rounds of attempts. No port shows it, so no test can kill it. The
-  equivalence checker gave no answer, and a miter of the unit and its
-  mutant stalls the SMT solvers where equal values meet the two copies'
-  multipliers. The record of the attempts is in the verification plan.
 - GC reads or programs at most `gc_slots`/16 pages at once, because a live
   unit keeps its GC slot until its remap issues. With 32 slots
   `top_steady_state_short` relocates 0.012 to 0.015 units per active GC
