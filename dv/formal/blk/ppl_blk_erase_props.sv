@@ -80,13 +80,16 @@ module ppl_blk_erase_props
   end
 
   // per superblock: valid units, pending units, sequence of the last delta out of it, and the
-  // lookup count after the last host lookup that found a unit in it
+  // lookup count after the last host lookup that found a unit in it, with whether reads up to
+  // that count are still owed to the dies
   vcount_t valid_q[SUPERBLOCKS];
   pend_t pending_q[SUPERBLOCKS];
   seq_t out_seq_q[SUPERBLOCKS];
   logic [SUPERBLOCKS-1:0] moved_out_q;
   logic [COUNT_W-1:0] lookup_mark_q[SUPERBLOCKS];
-  logic [SUPERBLOCKS-1:0] looked_up_q;
+  logic [SUPERBLOCKS-1:0] reads_owed_q;
+  logic [SUPERBLOCKS-1:0] sb_durable;
+  logic [SUPERBLOCKS-1:0] sb_drained;
 
   for (genvar g = 0; g < SUPERBLOCKS; g++) begin : g_sb
     localparam logic [SB_W-1:0] SB = SB_W'(g);
@@ -94,6 +97,7 @@ module ppl_blk_erase_props
     logic in_here;
     pend_t plus;
     pend_t minus;
+    logic [COUNT_W-1:0] gap;
 
     assign out_here = moved_old_q && moved_old_sb_q == SB;
     assign in_here = moved_new_q && moved_new_sb_q == SB;
@@ -108,7 +112,7 @@ module ppl_blk_erase_props
         out_seq_q[g] <= '0;
         moved_out_q[g] <= 1'b0;
         lookup_mark_q[g] <= '0;
-        looked_up_q[g] <= 1'b0;
+        reads_owed_q[g] <= 1'b0;
       end else begin
         if (import_valid && import_sb == SB) begin
           valid_q[g] <= import_count;
@@ -122,10 +126,17 @@ module ppl_blk_erase_props
         end
         if (lookup_valid && lookup_sb == SB) begin
           lookup_mark_q[g] <= rd_lookup_count + 1'b1;
-          looked_up_q[g] <= 1'b1;
+          reads_owed_q[g] <= 1'b1;
+        end else if (!gap[COUNT_W-1]) begin
+          reads_owed_q[g] <= 1'b0;
         end
       end
     end
+
+    // the queued count has reached the mark once the gap is no longer negative
+    assign gap = rd_queued_count - lookup_mark_q[g];
+    assign sb_drained[g] = !reads_owed_q[g] || !gap[COUNT_W-1];
+    assign sb_durable[g] = !moved_out_q[g] || (durable_valid && (durable_seq >= out_seq_q[g]));
 
     assign holds_valid[g] = valid_q[g] != '0;
     assign holds_pending[g] = pending_q[g] != '0;
@@ -136,7 +147,6 @@ module ppl_blk_erase_props
   fl_req_hdr_t header;
   logic erase;
   logic [SB_W-1:0] erase_sb;
-  logic [COUNT_W-1:0] drain_gap;
   logic unreferenced;
   logic durable;
   logic drained;
@@ -144,11 +154,9 @@ module ppl_blk_erase_props
   assign header = fl_req_hdr_t'(ers_req_data);
   assign erase = ers_req_valid && ers_req_ready;
   assign erase_sb = header.block;
-  assign drain_gap = rd_queued_count - lookup_mark_q[erase_sb];
   assign unreferenced = (valid_q[erase_sb] == '0) && (pending_q[erase_sb] == '0);
-  assign durable = !moved_out_q[erase_sb] ||
-      (durable_valid && (durable_seq >= out_seq_q[erase_sb]));
-  assign drained = !looked_up_q[erase_sb] || !drain_gap[COUNT_W-1];
+  assign durable = sb_durable[erase_sb];
+  assign drained = sb_drained[erase_sb];
 
   // no erase of a superblock that valid or pending units reference, whose last delta out is not
   // durable, or whose read drain has not finished

@@ -54,7 +54,7 @@ module ppl_blk_fv_dut
 );
 
   ppl_blk #(
-      .Cfg(PPL_CFG_FORMAL)
+      .Cfg(ppl_fv_pkg::PPL_CFG_BLK_PROOF)
   ) u_blk (
       .clk(clk),
       .rst_n(rst_n),

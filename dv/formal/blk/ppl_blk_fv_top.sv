@@ -2,7 +2,7 @@ module ppl_blk_fv_top
   import ppl_pkg::*;
   import ppl_blk_pkg::*;
 #(
-    localparam ppl_cfg_t Cfg = PPL_CFG_FORMAL,
+    localparam ppl_cfg_t Cfg = ppl_fv_pkg::PPL_CFG_BLK_PROOF,
     localparam int unsigned SUPERBLOCKS = Cfg.superblocks,
     localparam int unsigned ERASES = ERASE_SLOTS * CHANNELS,
     localparam int unsigned ERASE_PTR_W = $clog2(ERASES),
@@ -284,6 +284,28 @@ module ppl_blk_fv_top
   assign old_sb = entry_ppa(delta.old_entry).sb;
   assign new_sb = entry_ppa(delta.new_entry).sb;
 
+  // The checker counts a delta two cycles late, so the map's own count of units is kept here
+  // without that delay, to avoid moving one unit out twice.
+  logic [VCOUNT_W-1:0] units_q[SUPERBLOCKS];
+  logic [SUPERBLOCKS-1:0] holds_units;
+
+  for (genvar g = 0; g < SUPERBLOCKS; g++) begin : g_units
+    logic unit_in;
+    logic unit_out;
+
+    assign unit_in = delta_valid && entry_is_ppa(delta.new_entry) && new_sb == SB_W'(g);
+    assign unit_out = delta_valid && entry_is_ppa(delta.old_entry) && old_sb == SB_W'(g);
+    assign holds_units[g] = units_q[g] != '0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        units_q[g] <= '0;
+      end else begin
+        units_q[g] <= units_q[g] + VCOUNT_W'(unit_in) - VCOUNT_W'(unit_out);
+      end
+    end
+  end
+
   always_comb begin
     assume (rst_n == !first_q);
     assume (host_reserve <= (SB_W + 1)'(SUPERBLOCKS));
@@ -299,7 +321,7 @@ module ppl_blk_fv_top
     assume (!durable_valid_q || durable_valid);
 
     assume (entry_is_unmapped(delta.old_entry) ||
-            (entry_is_ppa(delta.old_entry) && old_sb < SB_W'(SUPERBLOCKS) && holds_valid[old_sb]));
+            (entry_is_ppa(delta.old_entry) && old_sb < SB_W'(SUPERBLOCKS) && holds_units[old_sb]));
     assume (entry_is_unmapped(delta.new_entry) ||
             (entry_is_ppa(delta.new_entry) && new_sb < SB_W'(SUPERBLOCKS) && holds_pending[new_sb]));
     assume (!(pend_sub_valid || pend_dec_valid) || mounted);
@@ -312,8 +334,13 @@ module ppl_blk_fv_top
     assume (!(pend_add_valid && pend_dec_valid && pend_add_sb == pend_dec_sb));
 
     // a host lookup finds a unit only where the map holds one, and one op retires a cycle
-    assume (!lookup_valid || (mounted && lookup_sb < SB_W'(SUPERBLOCKS) && holds_valid[lookup_sb] &&
+    assume (!lookup_valid || (mounted && lookup_sb < SB_W'(SUPERBLOCKS) && holds_units[lookup_sb] &&
                               !delta_valid));
+
+    // reads in flight stay within the map's operations, and sequences do not wrap
+    assume (!lookup_valid || RD_COUNT_W'(lookups_q - queued_q) < RD_COUNT_W'(Cfg.map_inflight));
+    assume ((SEQ_LIMIT_W + 1)'(cur_q) + (SEQ_LIMIT_W + 1)'(delta_valid) + (SEQ_LIMIT_W + 1)'(bevt_take) <
+            (SEQ_LIMIT_W + 1)'(2 ** SEQ_LIMIT_W));
 
     assume (!adm_gnt || adm_req_valid);
   end
@@ -329,10 +356,59 @@ module ppl_blk_fv_top
     end
   end
 
+`ifdef PPL_FV_REACH
+  // One host stream writes, and each superblock it opens gets one unit that is moved out again
+  // at once, after which its pending units resolve. Every handshake completes at once and the log
+  // is durable at once. A witness found under these tighter rules is one of the full environment.
+  logic [SB_W-1:0] target_q;
+  ppa_t target_ppa;
+  logic move_in;
+  logic move_out;
+  logic resolve;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_q <= '0;
+    end else if (pend_add_valid) begin
+      target_q <= pend_add_sb;
+    end
+  end
+
+  always_comb begin
+    target_ppa = '0;
+    target_ppa.sb = target_q;
+  end
+
+  assign move_in = mounted && holds_pending[target_q] && !used_q[target_q];
+  assign move_out = mounted && holds_units[target_q];
+  assign resolve = mounted && used_q[target_q] && !holds_units[target_q] && holds_pending[target_q] &&
+      !(pend_add_valid && pend_add_sb == target_q);
+
+  always_comb begin
+    assume (init_start && dump_log);
+    assume (adm_gnt == adm_req_valid && ers_req_ready && bevt_ready);
+    assume (status_free && !status_fail_free);
+    assume (durable_step && durable_valid && queued_step);
+    assume (!log_erase_valid && !lookup_valid && !pend_dec_valid);
+    assume (place_req_valid && place_req.stream == '0);
+    assume (pend_add_count == PEND_COUNT_W'(1));
+    assume (delta_free == (move_in || move_out));
+    assume (delta_old_free == (move_out ? entry_from_ppa(target_ppa) : ENTRY_UNMAPPED));
+    assume (delta_new_free == ((move_in && !move_out) ? entry_from_ppa(target_ppa) : ENTRY_UNMAPPED));
+    assume (pend_sub_valid == resolve);
+    assume (pend_sub_sb == target_q && pend_sub_count == PEND_COUNT_W'(pending_count[target_q]));
+  end
+`endif
+
   always_comb begin
     if (rst_n) begin
+`ifdef PPL_FV_REACH
+      reach_used_erase :
+      assert (!(erase_issue && used_q[erase_header.block]));
+`else
       cover (erase_issue && mounted);
       cover (erase_issue && used_q[erase_header.block]);
+`endif
     end
   end
 
