@@ -21,7 +21,7 @@ module ppl_map_fv_dut
 );
 
   ppl_map #(
-      .Cfg(PPL_CFG_FORMAL)
+      .Cfg(ppl_fv_pkg::PPL_CFG_MAP_PROOF)
   ) u_map (
       .clk(clk),
       .rst_n(rst_n),

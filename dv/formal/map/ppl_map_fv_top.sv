@@ -1,7 +1,7 @@
 module ppl_map_fv_top
   import ppl_pkg::*;
 #(
-    localparam ppl_cfg_t Cfg = PPL_CFG_FORMAL,
+    localparam ppl_cfg_t Cfg = ppl_fv_pkg::PPL_CFG_MAP_PROOF,
     localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES),
     localparam int unsigned BEAT_W = AXI_ADDR_W - BEAT_SHIFT,
     localparam int unsigned WORD_W = $clog2(BEAT_BYTES / (ENTRY_W / 8))
@@ -76,7 +76,10 @@ module ppl_map_fv_top
   assign watched_beat = map_base[AXI_ADDR_W-1:BEAT_SHIFT] + BEAT_W'(watched_lpa >> WORD_W);
   assign watched_word = watched_lpa[WORD_W-1:0];
 
-  ppl_map_fv_dram u_dram (
+  ppl_map_fv_dram #(
+      .READS (ppl_fv_pkg::MAP_DRAM_READS),
+      .WRITES(ppl_fv_pkg::MAP_DRAM_WRITES)
+  ) u_dram (
       .clk(clk),
       .rst_n(rst_n),
       .watched_beat(watched_beat),
@@ -99,7 +102,9 @@ module ppl_map_fv_top
   // property
   logic watched_busy;
 
-  ppl_map_stale_props u_props (
+  ppl_map_stale_props #(
+      .WRITES_AHEAD(ppl_fv_pkg::MAP_WRITES_AHEAD)
+  ) u_props (
       .clk(clk),
       .rst_n(rst_n),
       .watched_lpa(watched_lpa),

@@ -13,8 +13,8 @@ smtbmc yices
 
 [script]
 read_verilog -formal ppl_fv_anyconst.v
-read_slang --ignore-assertions ppl_pkg.sv ppl_ram_1r1w.sv ppl_fifo.sv ppl_map_pkg.sv ppl_map_frd.sv ppl_map_eval.sv ppl_map_write.sv ppl_map.sv ppl_map_fv_dut.sv --top ppl_map_fv_dut
-read_slang -D FORMAL ppl_pkg.sv ppl_map_stale_props.sv ppl_map_fv_dram.sv ppl_map_fv_top.sv --top ppl_map_fv_top
+read_slang --ignore-assertions ppl_pkg.sv ppl_ram_1r1w.sv ppl_fifo.sv ppl_map_pkg.sv ppl_map_frd.sv ppl_map_eval.sv ppl_map_write.sv ppl_map.sv ppl_fv_pkg.sv ppl_map_fv_dut.sv --top ppl_map_fv_dut
+read_slang -D FORMAL ppl_pkg.sv ppl_fv_pkg.sv ppl_map_stale_props.sv ppl_map_fv_dram.sv ppl_map_fv_top.sv --top ppl_map_fv_top
 prep -top ppl_map_fv_top
 flatten
 memory_map
@@ -22,6 +22,7 @@ opt -fast
 
 [files]
 ../ppl_fv_anyconst.v
+../ppl_fv_pkg.sv
 ../../../rtl/ppl_pkg.sv
 ../../../rtl/prim/ppl_ram_1r1w.sv
 ../../../rtl/prim/ppl_fifo.sv
