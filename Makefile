@@ -253,7 +253,8 @@ model.%:
 # as name:file; a proof fails when it, or a cover of its environment, does not pass within FORMAL_TIMEOUT s a task
 FORMAL_PROOFS ?= stale_overwrite_hazard:dv/formal/map/stale_overwrite_hazard.sby \
   stale_overwrite_map:dv/formal/map/stale_overwrite_map.sby erase_safety:dv/formal/blk/erase_safety.sby \
-  dump_progress:dv/formal/dump/dump_progress.sby nrg_code_reset:dv/formal/nrg/code_reset.sby
+  stale_overwrite_map_pdr:dv/formal/map/stale_overwrite_map_pdr.sby dump_progress:dv/formal/dump/dump_progress.sby \
+  nrg_code_reset:dv/formal/nrg/code_reset.sby
 FORMAL_DIR ?= $(BUILD)/formal
 FORMAL_TIMEOUT ?= 900
 SBY ?= sby

@@ -48,54 +48,70 @@ run_task() {
   task_step=$(grep -o 'step [0-9]*' "$out/$task.log" | tail -1 | awk '{ print $2 }')
 }
 
-# the prove task where there is one, otherwise the bmc task
+# The prove task where there is one, otherwise the bmc task. A bmc task beside a prove task
+# that stays undecided still runs, so that the line gives the depth the bounded pass holds to,
+# but the proof remains undecided.
 total=0
 result=undecided
 method=
 note=
 
 if has_task prove; then
-  task=prove
   case $(task_engine prove) in
-    "abc pdr"*) method="PDR" ;;
+    "abc "*pdr) method="PDR" ;;
     *) method="k-induction depth $(task_depth prove)" ;;
   esac
-else
-  task=bmc
-  method="bounded depth $(task_depth bmc)"
+  run_task prove
+  total=$((total + task_time))
+  case $task_status in
+    PASS) result=proved ;;
+    FAIL) result=failed; note="counterexample at step $task_step, see $out/prove" ;;
+    *) note="$task_status after $task_time s" ;;
+  esac
 fi
 
-run_task $task
-total=$((total + task_time))
-case $task_status in
-  PASS) result=proved ;;
-  FAIL) result=failed; note="counterexample at step $task_step, see $out/$task" ;;
-  *) note="$task_status after $task_time s${task_step:+ at step $task_step}, see $out/$task.log" ;;
-esac
+if [ $result = undecided ] && has_task bmc; then
+  run_task bmc
+  total=$((total + task_time))
+  if [ -z "$method" ]; then
+    method="bounded depth $(task_depth bmc)"
+    case $task_status in
+      PASS) result=proved ;;
+      FAIL) result=failed; note="counterexample at step $task_step, see $out/bmc" ;;
+      *) note="$task_status after $task_time s${task_step:+ at step $task_step}, see $out/bmc.log" ;;
+    esac
+  else
+    case $task_status in
+      PASS) note="$note; bounded to depth $(task_depth bmc) with no failure" ;;
+      FAIL) result=failed; note="$note; bounded counterexample at step $task_step, see $out/bmc" ;;
+      *) note="$note; bounded $task_status after $task_time s${task_step:+ at step $task_step}" ;;
+    esac
+  fi
+fi
 
 # The covers show that the environment reaches what the proof is about, so they run after a
 # proof. A reach task states a deep cover as an assertion of its negation, whose counterexample
 # is the witness, because the bounded engines of the prover find it far sooner than cover mode.
 covers=
-if [ $result = proved ] && has_task cover; then
+if [ $result != failed ] && has_task cover; then
   run_task cover
   total=$((total + task_time))
   reached=$(grep -c 'summary: *reached cover statement' "$out/cover.log")
   if [ "$task_status" = PASS ]; then
     covers="covers $reached reached"
   else
-    result=failed
+    [ $result = undecided ] || result=failed
     covers="covers $task_status, $reached reached, see $out/cover"
   fi
 fi
-if [ $result = proved ] && has_task reach; then
+if [ $result != failed ] && has_task reach; then
   run_task reach
   total=$((total + task_time))
-  if [ "$task_status" = FAIL ]; then
+  if [ "$task_status" = FAIL ] && grep -q 'failed assertion.*reach_' "$out/reach.log"; then
     covers="${covers:+$covers, }deep cover reached at step $task_step"
   else
-    result=failed
-    covers="${covers:+$covers, }deep cover $task_status within depth $(task_depth reach), see $out/reach"
+    [ $result = undecided ] || result=failed
+    covers="${covers:+$covers, }deep cover not reached ($task_status) within depth $(task_depth reach), see $out/reach"
   fi
 fi
 
