@@ -158,26 +158,45 @@ A proof is a SymbiYosys file in ``dv/formal/<unit>/``, and ``FORMAL_PROOFS``
 lists them as ``name:file``. The unit is read first with its own assertions
 left out, because the prover takes only immediate assertions and clocked
 assertions of one expression. A small module (``*_fv_dut.sv``) sets
-``PPL_CFG_FORMAL`` and brings out internal signals that lemmas need. A
+the configuration of the proof and brings out internal signals that lemmas
+need. A
 second read adds the formal top (``*_fv_top.sv``) with the abstract
 environment and its assumptions, and the property checker. Constants of a run,
 such as the watched LPA, come from ``dv/formal/ppl_fv_anyconst.v``, which
 Yosys reads as Verilog.
 
-A proof file has a ``prove`` task, a ``bmc`` task, a ``cover`` task, or
-several of them. ``dv/formal/run_proof.sh`` runs the ``prove`` task, and the
-``bmc`` task when there is no ``prove`` task or induction does not close.
-Only after a pass it runs the ``cover`` task, whose cover statements must all
-be reached. A task that runs out of time, ends undecided or reaches no status
-fails the proof. The line printed gives the result, the method with its
-depth, the covers reached and the time, and for a failure the step reached
-and the folder of the counterexample. A proof that fails and is listed in
-the known failures is printed as ``XFAIL`` with its reason and still counts
-in the totals, so it stays in sight until it passes.
+A proof file has a ``prove`` task, a ``bmc`` task, or both, and may add a
+``cover`` task and a ``reach`` task. ``dv/formal/run_proof.sh`` runs the
+``prove`` task, by k-induction or by PDR as its engine line says, and
+otherwise the ``bmc`` task. A ``bmc`` task beside a ``prove`` task runs only
+when the prove task ends undecided, and then only to report the depth that
+the bounded pass holds to. The proof stays undecided. After a proof the
+script runs the ``cover`` task, whose cover statements must all be reached,
+and the ``reach`` task, which states one deep cover as an assertion of its
+negation (``reach_*``) under the define ``PPL_FV_REACH``. The assertion must
+fail, and its counterexample is the witness. A bounded engine finds such a
+witness far sooner than cover mode does.
+
+Each proof ends as proved, failed or undecided, and only proved passes. A
+task that runs out of time, ends undecided or reaches no status leaves the
+proof undecided, and a counterexample fails it. The line printed gives the
+result, the method with its depth, the covers reached and the time, and for
+a failure the step reached and the folder of the counterexample. A proof
+that does not pass and is listed in the known failures is printed as
+``XFAIL`` with its reason and still counts in the totals, so it stays in
+sight until it passes.
+
+Proofs that run on the bit-level engines of ABC (``abc pdr``, ``abc
+bmc3``) map memories and cells to gates in their script and turn undefined
+bits into free inputs, because the AIGER netlist that the engines read has
+no undefined constants. A proof may also set its own configuration in a
+small package (``dv/formal/ppl_fv_pkg.sv``) where ``PPL_CFG_FORMAL`` is
+larger than the proof needs.
 
 The property checkers also run in simulation. ``dv/formal/sim.f`` binds all
-three into the top-level testbench, and each unit folder has a ``bind.f``
-that the map, block manager and dump unit tests include.
+four into the top-level testbench, and each unit folder has a ``bind.f``
+that the map, block manager and dump unit tests include. The energy unit's
+test does not include its ``bind.f`` yet.
 
 Synthesis and layout
 --------------------

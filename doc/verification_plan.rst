@@ -819,19 +819,28 @@ in every simulation.
 Formal proofs
 -------------
 
-SymbiYosys runs four proofs of three properties at ``PPL_CFG_FORMAL`` sizes.
-Each unit is read without its own assertions, inside a formal top that holds
-an abstract environment, the assumptions that state the interface rules, and
-a property checker. The prover takes immediate assertions and clocked assertions of one
-expression, so every proved property is written in that form. The checkers are
-also bound into the top-level testbench and the map, block manager and dump
-unit tests, where the same properties run again as implications in every
-simulation. ``make formal`` runs the proofs, and the build chapter describes
-the files.
+SymbiYosys runs six proofs of four properties. Each unit is read without its
+own assertions, inside a formal top that holds an abstract environment, the
+assumptions that state the interface rules, and a property checker. The
+prover takes immediate assertions and clocked assertions of one expression,
+so every proved property is written in that form. The checkers are also bound
+into the top-level testbench and the map, block manager and dump unit tests,
+where the same properties run again as implications in every simulation.
+``make formal`` runs the proofs, and the build chapter describes the files
+and how a result is decided.
+
+Proofs run at ``PPL_CFG_FORMAL`` unless the table names a smaller
+configuration. ``PPL_CFG_BLK_PROOF`` has 2 dies of one TLC page and 4
+superblocks (superblock 0, one log superblock and two data superblocks) with
+one host stream, so that a superblock fills with two placements.
+``PPL_CFG_MAP_PROOF`` keeps ``PPL_CFG_FORMAL`` with 2 map operations in
+flight, the fewest at which two operations meet on one DRAM beat, and its
+abstract DRAM holds 2 reads and 2 writes. Both are set in
+``dv/formal/ppl_fv_pkg.sv``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 44 30
+   :widths: 24 46 30
 
    * - Proof
      - Property
@@ -842,71 +851,25 @@ the files.
        by an install, a trim, a commit whose slot's tag it holds, a remap that
        finds its expected PPA, or a replay
      - The ordering part on ``ppl_cmd``: k-induction, depth 3. The entry
-       rule on ``ppl_map``: bounded, depth 19
+       rule on ``ppl_map``: bounded, depth 19, and PDR at
+       ``PPL_CFG_MAP_PROOF``, which does not finish
    * - No erase of referenced block
      - On ``ppl_blk`` with an abstract log writer and map delta stream, no
        erase is issued to a superblock whose valid or pending count is
-       non-zero, whose release sequence is above the durable sequence, or
-       whose read drain has not finished
-     - Bounded, depth 24
+       non-zero, whose last delta out is not durable, or whose read drain has
+       not finished
+     - At ``PPL_CFG_BLK_PROOF``: PDR, which does not finish, and bounded,
+       depth 24
    * - Bounded dump progress
      - On ``ppl_dump`` with abstract units that finish each request within 16
        cycles, every phase starts within 32 cycles after the previous one
        finished, and the commit page is requested within 160 cycles of the
        start
      - Bounded, depth 200
-
-No stale overwrite
-~~~~~~~~~~~~~~~~~~
-
-The proof is split in two at the port between the units. The hazard proof
-shows on ``ppl_cmd_hazard``, the part of ``ppl_cmd`` that orders map
-operations, that at most one operation on the watched LPA is between its
-transfer to ``ppl_map`` and its retire. The map proof assumes exactly that
-and shows the entry rule on ``ppl_map``. Both use the same checker, so the
-assertion proved in the first is the assumption of the second.
-
-The watched LPA is any constant below ``lpas``, and the DRAM holds any
-constant entry for it at reset. The checker pairs the map's write addresses
-and data in order, as the memory does, keeps the entry as the writes have
-left it, and checks every write to the watched entry against the operation
-in flight on that LPA. An install must write its own tag, a trim unmapped, a
-replay its PPA, a commit its PPA over its own tag and a remap its PPA over
-the expected PPA. A lookup or a GC check must write nothing, and no
-operation writes twice.
-
-The abstract DRAM answers reads in order after any delay, with any response
-code. Writes are taken at any time, take effect in order at any later time,
-and are answered after they took effect, again with any code. Only the
-watched entry is stored, and every other word of a read beat returns one free
-value. Requests reach the map as the tracker's sources send them and are held
-until taken. Replays come only before the mount, the mount waits for the
-response of every replay write, and every other operation comes after it.
-Commits of the dump source come only after the dump started, and delta
-credits return only for deltas taken.
-
-The environment leaves out the following.
-
-* Intake, trim expansion and completions of ``ppl_cmd``. Host and trim
-  operations enter the tracker as free requests with their interface rules,
-  and the trim range is free within the LPA space.
-* Host read statuses. The flash read port takes requests and returns none.
-* Fields that only ride along (command id, destination, GC slot, last trim
-  operation) are zero. In the hazard proof every field but the operation,
-  source and LPA is zero. In the map proof entries are tags, unmapped, or
-  PPAs whose bits 30 to 4 are zero, which keeps every kind of match and
-  mismatch between tags, PPAs and unmapped.
-
-Seven lemmas make the hazard proof inductive. Every operation from the
-tracker's output register to the end of its retire owns a distinct valid
-entry that holds its LPA, no two valid entries hold one LPA, an operation in
-a source's issue stage has marked every entry of its LPA or sees it as the
-previous pick, the previous pick's entry is valid and holds its LPA, the
-abstract map's queue is consistent, and the checker's view of the watched
-operation matches the entries. With them k-induction closes at depth 3. The
-map proof has no such lemmas. They would have to follow an operation through
-the read, evaluate and retire queues of the pipeline, and induction does not
-close without them.
+   * - Code register reset
+     - On ``ppl_nrg``, the reset value of the estimator's code register
+       reaches no product
+     - k-induction, depth 4
 
 No erase of referenced block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -917,25 +880,57 @@ pending units from the pending updates, the newest sequence one cycle after
 the last delta that moved a unit out, and the lookup count after the last
 host lookup that found a unit in it. An erase may be issued only for a
 superblock with no valid and no pending unit, whose last delta out is
-durable, and whose reads counted up to its last lookup have all been queued
-(``rd_queued_count``). The last delta out is the one whose sequence the
-release sequence must not be below, so this is the rule of the plan stated
-on the inputs rather than on the table.
+durable, and whose reads counted up to its last lookup have been queued
+(``rd_queued_count``) at some time since that lookup. The last delta out is
+the one whose sequence the release sequence must not be below, so this is
+the rule of the plan stated on the inputs rather than on the table. The read
+rule is kept as a flag that is set by a lookup and cleared when the queued
+count reaches it, because a difference of two 16-bit counts taken at the
+erase would turn negative again after 32,768 more reads.
 
 The abstract log writer numbers deltas and block events in arrival order and
 makes any prefix of them durable at any time. The abstract map delta stream
 moves a unit out of a superblock that holds one and into a superblock with a
 stripe pending, a pending count follows each placement one cycle later with
 1 to 16 units, as the write buffer sends it, and pending counts never fall
-below zero. A host lookup finds a unit only in a superblock that holds one,
-and read requests are queued at any time but never ahead of the lookups. The
-scheduler answers every erase in issue order at any time, with success or
-failure, and grants admission at any time to a request.
+below zero. The environment counts units itself on the cycle of each delta,
+because the checker's count follows two cycles later and would let one unit
+be moved out twice. A host lookup finds a unit only in a superblock that
+holds one, and read requests are queued at any time but never ahead of the
+lookups or more than ``map_inflight`` behind them. The scheduler answers
+every erase in issue order at any time, with success or failure, and grants
+admission at any time to a request.
 
 The environment formats and leaves out the mount (summary import, block event
-replay and the close walk), program and erase failure reports from the
-scheduler, the GC sweep and victims with their relocation counts, and the
-summary export. Sequences stay below 256.
+replay and the close walk), bad-die reports from the scheduler, the GC sweep
+and victims with their relocation counts, and the summary export. Sequences
+stay below 256, and the environment holds back deltas and block events that
+would wrap them.
+
+The proof runs at ``PPL_CFG_BLK_PROOF``. An erase of a superblock that has
+held data comes only after the format walk, the erase and opening of the
+dump superblock, the erase of a data superblock, and its fill, close,
+release and read drain. The cover is therefore a reach task: an assertion
+that no such erase is issued, checked by ABC's ``bmc3`` under a directed
+environment in which one host stream writes, every handshake completes at
+once, the log is durable at once, and each superblock gets one unit that is
+moved out again before its pending units resolve. Its counterexample, the
+witness, issues that erase at step 86, and no assertion of the checker fails
+before it.
+
+The property is not proved. k-induction fails at once without lemmas, and
+PDR does not finish within its limit of 120 seconds, nor in runs of up to
+half an hour on the shared machine. The bounded proof holds to depth 24,
+which holds no erase of a superblock that has held data. Induction needs
+lemmas that tie the checker's counts to the block manager's state, for
+each superblock: where it is (free pool, erase slot, erased pool, open bank,
+closed, release queue, table pipeline or drain queue) and that it is in one
+place only, that its bank's valid and pending counts equal the checker's
+counts less the updates in flight, that the count memories' added minus
+removed count equals the checker's count once it is closed, that its table
+entry's base equals the removed count while it is free, and that every entry
+of the release and drain queues holds a superblock with no unit, a sequence
+at or above its last delta out, and a lookup count at or above its mark.
 
 Bounded dump progress
 ~~~~~~~~~~~~~~~~~~~~~
@@ -952,6 +947,24 @@ responses are free. The log keeps running and at most one DRAM error comes,
 because a stopped log or a second error ends the dump in phase 7 by design.
 In simulation the commit bound is checked only while the units have answered
 within 16 cycles, which the testbenches' flash and log models rarely do.
+The bounded proof runs on ABC's ``bmc3``, which reaches depth 200 in a
+third of the time that the SMT engine took.
+
+Code register reset
+~~~~~~~~~~~~~~~~~~~
+
+The code register at the head of the estimate pipeline (``code_q`` in
+``ppl_nrg_estimate``) loads on every cycle after reset, so its reset value is
+read once, by the squares register in the first cycle after reset. The proof
+runs on the whole ``ppl_nrg`` with free register values and ADC samples and
+reset in the first cycle. The checker asserts that the scale is zero in the
+cycle in which the squares come from the reset value, and that the rows of
+partial products made from them in the next cycle are zero. Nothing else
+reads the code register or those squares, so no reset value of the register
+reaches an output. The covers reach the checked cycle and a later one with a
+non-zero scale and non-zero rows. A copy whose scale rows reset to all ones
+fails the first assertion at step 3, in the proof and in ``top_smoke``. The
+mutant runner runs the same proof on the copy of mutant row 18.
 
 Results
 ~~~~~~~
