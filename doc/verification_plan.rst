@@ -874,6 +874,68 @@ abstract DRAM holds 2 reads and 2 writes. Both are set in
        reaches no product
      - k-induction, depth 4
 
+No stale overwrite
+~~~~~~~~~~~~~~~~~~
+
+The proof is split in two at the port between the units. The hazard proof
+shows on ``ppl_cmd_hazard``, the part of ``ppl_cmd`` that orders map
+operations, that at most one operation on the watched LPA is between its
+transfer to ``ppl_map`` and its retire. The map proof assumes exactly that
+and shows the entry rule on ``ppl_map``. Both use the same checker, so the
+assertion proved in the first is the assumption of the second.
+
+The watched LPA is any constant below ``lpas``, and the DRAM holds any
+constant entry for it at reset. The checker pairs the map's write addresses
+and data in order, as the memory does, keeps the entry as the writes have
+left it, and checks every write to the watched entry against the operation
+in flight on that LPA. An install must write its own tag, a trim unmapped, a
+replay its PPA, a commit its PPA over its own tag and a remap its PPA over
+the expected PPA. A lookup or a GC check must write nothing, and no
+operation writes twice.
+
+The abstract DRAM answers reads in order after any delay, with any response
+code. Writes are taken at any time, take effect in order at any later time,
+and are answered after they took effect, again with any code. Only the
+watched entry is stored, and every other word of a read beat returns one free
+value. Requests reach the map as the tracker's sources send them and are held
+until taken. Replays come only before the mount, the mount waits for the
+response of every replay write, and every other operation comes after it.
+Commits of the dump source come only after the dump started, and delta
+credits return only for deltas taken.
+
+The environment leaves out the following.
+
+* Intake, trim expansion and completions of ``ppl_cmd``. Host and trim
+  operations enter the tracker as free requests with their interface rules,
+  and the trim range is free within the LPA space.
+* Host read statuses. The flash read port takes requests and returns none.
+* Fields that only ride along (command id, destination, GC slot, last trim
+  operation) are zero. In the hazard proof every field but the operation,
+  source and LPA is zero. In the map proof entries are tags, unmapped, or
+  PPAs whose bits 30 to 4 are zero, which keeps every kind of match and
+  mismatch between tags, PPAs and unmapped.
+
+Seven lemmas make the hazard proof inductive. Every operation from the
+tracker's output register to the end of its retire owns a distinct valid
+entry that holds its LPA, no two valid entries hold one LPA, an operation in
+a source's issue stage has marked every entry of its LPA or sees it as the
+previous pick, the previous pick's entry is valid and holds its LPA, the
+abstract map's queue is consistent, and the checker's view of the watched
+operation matches the entries. With them k-induction closes at depth 3. The
+map proof has no such lemmas. They would have to follow an operation through
+the read, evaluate and retire queues of the pipeline, and induction does not
+close without them.
+
+The map proof therefore runs twice. The bounded proof at ``PPL_CFG_FORMAL``
+holds to depth 19. The unbounded proof runs PDR at ``PPL_CFG_MAP_PROOF``,
+after ABC has merged the latches that signal correspondence shows equal or
+constant. PDR proves two of the four assertions within a minute (one
+operation per LPA, which the hazard proof's assumption makes trivial, and
+the room of the write pairing), but it has closed neither the entry rule nor
+the rule that every retire matches an issue within its limit of 300
+seconds, nor in runs of up to half an hour on the shared machine, so the
+entry rule is proved to depth 19 only.
+
 No erase of referenced block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -118,7 +118,7 @@ unless the row says otherwise.
 | steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint | three passes over the logical space | 529,704 host writes, 3.00 passes over the 176,568 LPAs of the mid-size configuration, 4,886 GC victims, write amplification 10.7 from the first victim (near 7 once past the fill), 0.0082 host writes per cycle, all 6 checkpoints and the shutdown matched | `make steady` |
 | steady state in `make test`, 3,072 LPAs written 3.26 times on a 37.5% overprovisioned configuration, with and without trims | none stated | write amplification 1.39 to 1.45, 0.029 to 0.030 host writes per cycle, checkpoints matched | `make test T="top/top_steady_state_short top/top_steady_state_short_trim"` |
 | mutants | every one killed | 26 killed, 2 proved equivalent (rows 15 and 18), 2 waived, of 30 rows; row 18 from a run of the `ppl_nrg` rows alone | `make mutants` |
-| formal proofs | all proved | 3 of 4: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200); the block manager's erase safety is not proved | `make formal` |
+| formal proofs | all proved | 4 of 6: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200), estimator code register reset by k-induction (depth 4); not proved: the map entry rule without a bound (PDR at two operations in flight, undecided) and the block manager's erase safety (PDR at four superblocks, undecided; bounded to depth 24; its cover, an erase of a superblock that held data, reached at step 86) | `make formal` |
 | line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (two versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (previous version) | `make coverage` |
 | synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: worst slack `ppl_nrg` +52.7 ps, `ppl_rcv` +101.8 ps and `ppl_gc` +284.5 ps on this version; on earlier versions `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_wbuf` +85 ps, `ppl_cmd` +306 ps, `ppl_jrnl` +244 ps, `ppl_fop` +368 ps, `ppl_csr` +490 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
 | synthesis of `ppl_top`, production configuration, slow corner, bare netlist | 320 MHz | an intermediate state of this version, before the last energy, log writer and GC changes: 600,122 cells, 282 macros, 205,104 um2, layout estimate +10 ps, bare netlist missed in `ppl_nrg` (-253.5 ps) and `ppl_rcv` (-11.9 ps); with this version's energy and recovery RTL, layout estimate +119 ps and one miss, -129.4 ps at the energy unit's debt accumulator | `make synth` |
@@ -191,9 +191,13 @@ Every failing test, proof or mutant below is listed in
   pages, and the mount then writes seven, so no discarded page is numbered
   past the new log end. The rule it would check is covered in the mount unit
   test only.
-- The block manager's erase-safety proof is not proved: induction does not
-  end in the time limit and the bounded pass reaches no erase. The map proof
-  and the dump-progress proof are bounded, not complete.
+- The block manager's erase safety is not proved. At a configuration of
+  four superblocks PDR does not finish, k-induction fails without lemmas
+  that tie the checker's counts to the block manager's state, and the
+  bounded pass (depth 24) holds no erase of a superblock that has held data,
+  whose first witness is at step 86. The map's entry rule is proved only to
+  depth 19, because PDR at two operations in flight does not finish either.
+  The dump-progress proof is bounded by design (depth 200).
 - GC reads or programs at most `gc_slots`/16 pages at once, because a live
   unit keeps its GC slot until its remap issues. With 32 slots
   `top_steady_state_short` relocates 0.012 to 0.015 units per active GC
