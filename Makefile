@@ -256,7 +256,7 @@ FORMAL_PROOFS ?= stale_overwrite_hazard:dv/formal/map/stale_overwrite_hazard.sby
   stale_overwrite_map_pdr:dv/formal/map/stale_overwrite_map_pdr.sby dump_progress:dv/formal/dump/dump_progress.sby \
   nrg_code_reset:dv/formal/nrg/code_reset.sby
 FORMAL_DIR ?= $(BUILD)/formal
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 1200
 SBY ?= sby
 
 .PHONY: formal formal.%

@@ -67,7 +67,7 @@ Targets
        Outside CI
    * - ``make formal``
      - Every proof of ``FORMAL_PROOFS``, each in its own folder under
-       ``build/formal``, with a limit of ``FORMAL_TIMEOUT`` seconds (900) per
+       ``build/formal``, with a limit of ``FORMAL_TIMEOUT`` seconds (1,200) per
        task, up to ``JOBS`` at a time. Prints one line per proof and the
        totals, and fails if a proof fails that ``dv/known_failures.txt``
        does not list as ``formal/NAME``
