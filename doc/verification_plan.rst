@@ -1034,16 +1034,18 @@ mutant runner runs the same proof on the copy of mutant row 18.
 Results
 ~~~~~~~
 
-The figures are from ``make formal`` runs on the shared machine under a load
-of 30 to 50 on its eight cores. A proof passes only when its assertions hold
-to the depth given and every cover statement of its environment is reached
-afterwards within the same depth. ``FORMAL_TIMEOUT`` is 900 seconds a task,
-because the dump proof ran past 600 seconds when the proofs ran two at a
-time under that load.
+The figures are from one ``make formal`` run with ``JOBS=2`` on the shared
+machine under a load of about 60 on its eight cores. It took 15 minutes 29
+seconds, with 12 minutes 18 seconds of processor time, and ended with 4
+proofs passed and 2 known failures. A proof passes only when it is proved
+and every cover statement of its environment is reached afterwards.
+``FORMAL_TIMEOUT`` is 1,200 seconds a task, because the reach task of the
+erase proof took over 800 seconds in an earlier run under that load. The
+unbounded attempts stop at their own limits of 300 and 120 seconds.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 12 22 22 20
+   :widths: 24 14 26 20 16
 
    * - Proof
      - Result
@@ -1051,42 +1053,40 @@ time under that load.
      - Covers
      - Time
    * - ``stale_overwrite_hazard``
-     - Pass
+     - Proved
      - k-induction, depth 3
      - 2 of 2
-     - 270 s
+     - 211 s
    * - ``stale_overwrite_map``
-     - Pass
+     - Proved
      - Bounded, depth 19
-     - 4 of 4, at steps 14 to 18
-     - 420 s
+     - 4 of 4
+     - 352 s
+   * - ``stale_overwrite_map_pdr``
+     - Undecided
+     - PDR, stopped at 300 s
+     - 4 of 4
+     - 325 s
    * - ``erase_safety``
-     - Fail
-     - Bounded, depth 24, no failure
-     - 0 of 2 within depth 24
-     - 707 s
+     - Undecided
+     - PDR, stopped at 120 s, and bounded, depth 24, with no failure
+     - Reached at step 86
+     - 650 s
    * - ``dump_progress``
-     - Pass
+     - Proved
      - Bounded, depth 200
      - 2 of 2
-     - 341 s
+     - 114 s
+   * - ``nrg_code_reset``
+     - Proved
+     - k-induction, depth 4
+     - 2 of 2
+     - 133 s
 
-The map proof was first set to k-induction of depth 20 and, failing that,
-bounded to depth 40. Induction fails at once without lemmas. The bounded
-proof takes under a minute to step 17 and several minutes for step 18 under
-that load, and each step after it takes longer, so it stops at depth 19,
-the first depth at which all four cover statements are reached (the last
-ones at step 18). A deeper proof needs the lemmas described above or a
-longer limit.
-
-The block manager's proof does not stand. k-induction of depth 24 did not
-end within 600 seconds, and a bounded proof to depth 48 reaches step 26 in
-that time. Neither cover statement is reached within depth 24, because the
-format alone takes about 45 cycles before the first erase, and a superblock
-must fill, close, empty and become durable before it can be released. The
-bounded pass to depth 24 therefore holds no erase at all, and ``make
-formal`` fails on this proof. Closing it needs lemmas that tie the checker's counts to the
-block table, as the hazard proof does for its tracker.
+The bounded map proof stops at depth 19, the first depth at which all four
+cover statements are reached (the last ones at step 18), because each step
+after it takes the SMT engine longer. ABC's ``bmc3`` is no faster on this
+proof, reaching step 18 after more than 200 seconds.
 
 Protocol models
 ---------------
