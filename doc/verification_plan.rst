@@ -985,8 +985,10 @@ before it.
 
 The property is not proved. k-induction fails at once without lemmas, and
 PDR does not finish within its limit of 120 seconds, nor in runs of up to
-half an hour on the shared machine. The bounded proof holds to depth 24,
-which holds no erase of a superblock that has held data. Induction needs
+half an hour on the shared machine. The bounded proof holds to depth 24
+with no failure, while the witness of an erase of a superblock that has held
+data needs 86 steps, so the bounded pass is far from showing that such an
+erase is safe. Induction needs
 lemmas that tie the checker's counts to the block manager's state, for
 each superblock: where it is (free pool, erase slot, erased pool, open bank,
 closed, release queue, table pipeline or drain queue) and that it is in one
