@@ -345,7 +345,10 @@ module ppl_blk_fv_top
     assume (!adm_gnt || adm_req_valid);
   end
 
-  // reachability: erases of data superblocks, and one that had held data
+`ifdef PPL_FV_REACH
+  // One host stream writes, and each superblock it opens gets one unit that is moved out again
+  // at once, after which its pending units resolve. Every handshake completes at once and the log
+  // is durable at once. A witness found under these tighter rules is one of the full environment.
   logic [SUPERBLOCKS-1:0] used_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -356,10 +359,7 @@ module ppl_blk_fv_top
     end
   end
 
-`ifdef PPL_FV_REACH
-  // One host stream writes, and each superblock it opens gets one unit that is moved out again
-  // at once, after which its pending units resolve. Every handshake completes at once and the log
-  // is durable at once. A witness found under these tighter rules is one of the full environment.
+  // the superblock being written, and the unit moved in and out of it
   logic [SB_W-1:0] target_q;
   ppa_t target_ppa;
   logic move_in;
@@ -398,18 +398,15 @@ module ppl_blk_fv_top
     assume (pend_sub_valid == resolve);
     assume (pend_sub_sb == target_q && pend_sub_count == PEND_COUNT_W'(pending_count[target_q]));
   end
-`endif
 
+  // the reach task's cover, an erase of a superblock that has held data, as the assertion that
+  // fails on its witness
   always_comb begin
     if (rst_n) begin
-`ifdef PPL_FV_REACH
       reach_used_erase :
       assert (!(erase_issue && used_q[erase_header.block]));
-`else
-      cover (erase_issue && mounted);
-      cover (erase_issue && used_q[erase_header.block]);
-`endif
     end
   end
+`endif
 
 endmodule

@@ -194,10 +194,10 @@ Every failing test, proof or mutant below is listed in
 - The block manager's erase safety is not proved. At a configuration of
   four superblocks PDR does not finish, k-induction fails without lemmas
   that tie the checker's counts to the block manager's state, and the
-  bounded pass (depth 24) is far shorter than the 86 steps of the witness of
-  an erase of a superblock that has held data. The map's entry rule is proved only to
-  depth 19, because PDR at two operations in flight does not finish either.
-  The dump-progress proof is bounded by design (depth 200).
+  bounded pass (depth 24) is far shorter than the 86 steps of the witness
+  of an erase of a superblock that has held data. The map's entry rule is
+  proved only to depth 19, because PDR at two operations in flight does not
+  finish either. The dump-progress proof is bounded by design (depth 200).
 - GC reads or programs at most `gc_slots`/16 pages at once, because a live
   unit keeps its GC slot until its remap issues. With 32 slots
   `top_steady_state_short` relocates 0.012 to 0.015 units per active GC
