@@ -157,13 +157,12 @@ Formal proofs
 A proof is a SymbiYosys file in ``dv/formal/<unit>/``, and ``FORMAL_PROOFS``
 lists them as ``name:file``. The unit is read first with its own assertions
 left out, because the prover takes only immediate assertions and clocked
-assertions of one expression. A small module (``*_fv_dut.sv``) sets
-the configuration of the proof and brings out internal signals that lemmas
-need. A
-second read adds the formal top (``*_fv_top.sv``) with the abstract
-environment and its assumptions, and the property checker. Constants of a run,
-such as the watched LPA, come from ``dv/formal/ppl_fv_anyconst.v``, which
-Yosys reads as Verilog.
+assertions of one expression. A small module (``*_fv_dut.sv``) sets the
+configuration of the proof and brings out internal signals that lemmas need.
+A second read adds the formal top (``*_fv_top.sv``) with the abstract
+environment and its assumptions, and the property checker. Constants of a
+run, such as the watched LPA, come from ``dv/formal/ppl_fv_anyconst.v``,
+which Yosys reads as Verilog.
 
 A proof file has a ``prove`` task, a ``bmc`` task, or both, and may add a
 ``cover`` task and a ``reach`` task. ``dv/formal/run_proof.sh`` runs the
