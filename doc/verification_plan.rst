@@ -822,19 +822,28 @@ in every simulation.
 Formal proofs
 -------------
 
-SymbiYosys runs four proofs of three properties at ``PPL_CFG_FORMAL`` sizes.
-Each unit is read without its own assertions, inside a formal top that holds
-an abstract environment, the assumptions that state the interface rules, and
-a property checker. The prover takes immediate assertions and clocked assertions of one
-expression, so every proved property is written in that form. The checkers are
-also bound into the top-level testbench and the map, block manager and dump
-unit tests, where the same properties run again as implications in every
-simulation. ``make formal`` runs the proofs, and the build chapter describes
-the files.
+SymbiYosys runs six proofs of four properties. Each unit is read without its
+own assertions, inside a formal top that holds an abstract environment, the
+assumptions that state the interface rules, and a property checker. The
+prover takes immediate assertions and clocked assertions of one expression,
+so every proved property is written in that form. The checkers are also bound
+into the top-level testbench and the map, block manager and dump unit tests,
+where the same properties run again as implications in every simulation.
+``make formal`` runs the proofs, and the build chapter describes the files
+and how a result is decided.
+
+Proofs run at ``PPL_CFG_FORMAL`` unless the table names a smaller
+configuration. ``PPL_CFG_BLK_PROOF`` has 2 dies of one TLC page and 4
+superblocks (superblock 0, one log superblock and two data superblocks) with
+one host stream, so that a superblock fills with two placements.
+``PPL_CFG_MAP_PROOF`` keeps ``PPL_CFG_FORMAL`` with 2 map operations in
+flight, the fewest at which two operations meet on one DRAM beat, and its
+abstract DRAM holds 2 reads and 2 writes. Both are set in
+``dv/formal/ppl_fv_pkg.sv``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 44 30
+   :widths: 24 46 30
 
    * - Proof
      - Property
@@ -845,19 +854,25 @@ the files.
        by an install, a trim, a commit whose slot's tag it holds, a remap that
        finds its expected PPA, or a replay
      - The ordering part on ``ppl_cmd``: k-induction, depth 3. The entry
-       rule on ``ppl_map``: bounded, depth 19
+       rule on ``ppl_map``: bounded, depth 19, and PDR at
+       ``PPL_CFG_MAP_PROOF``, which does not finish
    * - No erase of referenced block
      - On ``ppl_blk`` with an abstract log writer and map delta stream, no
        erase is issued to a superblock whose valid or pending count is
-       non-zero, whose release sequence is above the durable sequence, or
-       whose read drain has not finished
-     - Bounded, depth 24
+       non-zero, whose last delta out is not durable, or whose read drain has
+       not finished
+     - At ``PPL_CFG_BLK_PROOF``: PDR, which does not finish, and bounded,
+       depth 24
    * - Bounded dump progress
      - On ``ppl_dump`` with abstract units that finish each request within 16
        cycles, every phase starts within 32 cycles after the previous one
        finished, and the commit page is requested within 160 cycles of the
        start
      - Bounded, depth 200
+   * - Code register reset
+     - On ``ppl_nrg``, the reset value of the estimator's code register
+       reaches no product
+     - k-induction, depth 4
 
 No stale overwrite
 ~~~~~~~~~~~~~~~~~~
@@ -911,6 +926,16 @@ map proof has no such lemmas. They would have to follow an operation through
 the read, evaluate and retire queues of the pipeline, and induction does not
 close without them.
 
+The map proof therefore runs twice. The bounded proof at ``PPL_CFG_FORMAL``
+holds to depth 19. The unbounded proof runs PDR at ``PPL_CFG_MAP_PROOF``,
+after ABC has merged the latches that signal correspondence shows equal or
+constant. PDR proves two of the four assertions within a minute (one
+operation per LPA, which the hazard proof's assumption makes trivial, and
+the room of the write pairing), but it has closed neither the entry rule nor
+the rule that every retire matches an issue within its limit of 300
+seconds, nor in runs of up to half an hour on the shared machine, so the
+entry rule is proved to depth 19 only.
+
 No erase of referenced block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -920,25 +945,59 @@ pending units from the pending updates, the newest sequence one cycle after
 the last delta that moved a unit out, and the lookup count after the last
 host lookup that found a unit in it. An erase may be issued only for a
 superblock with no valid and no pending unit, whose last delta out is
-durable, and whose reads counted up to its last lookup have all been queued
-(``rd_queued_count``). The last delta out is the one whose sequence the
-release sequence must not be below, so this is the rule of the plan stated
-on the inputs rather than on the table.
+durable, and whose reads counted up to its last lookup have been queued
+(``rd_queued_count``) at some time since that lookup. The last delta out is
+the one whose sequence the release sequence must not be below, so this is
+the rule of the plan stated on the inputs rather than on the table. The read
+rule is kept as a flag that is set by a lookup and cleared when the queued
+count reaches it, because a difference of two 16-bit counts taken at the
+erase would turn negative again after 32,768 more reads.
 
 The abstract log writer numbers deltas and block events in arrival order and
 makes any prefix of them durable at any time. The abstract map delta stream
 moves a unit out of a superblock that holds one and into a superblock with a
 stripe pending, a pending count follows each placement one cycle later with
 1 to 16 units, as the write buffer sends it, and pending counts never fall
-below zero. A host lookup finds a unit only in a superblock that holds one,
-and read requests are queued at any time but never ahead of the lookups. The
-scheduler answers every erase in issue order at any time, with success or
-failure, and grants admission at any time to a request.
+below zero. The environment counts units itself on the cycle of each delta,
+because the checker's count follows two cycles later and would let one unit
+be moved out twice. A host lookup finds a unit only in a superblock that
+holds one, and read requests are queued at any time but never ahead of the
+lookups or more than ``map_inflight`` behind them. The scheduler answers
+every erase in issue order at any time, with success or failure, and grants
+admission at any time to a request.
 
 The environment formats and leaves out the mount (summary import, block event
-replay and the close walk), program and erase failure reports from the
-scheduler, the GC sweep and victims with their relocation counts, and the
-summary export. Sequences stay below 256.
+replay and the close walk), bad-die reports from the scheduler, the GC sweep
+and victims with their relocation counts, and the summary export. Sequences
+stay below 256, and the environment holds back deltas and block events that
+would wrap them.
+
+The proof runs at ``PPL_CFG_BLK_PROOF``. An erase of a superblock that has
+held data comes only after the format walk, the erase and opening of the
+dump superblock, the erase of a data superblock, and its fill, close,
+release and read drain. The cover is therefore a reach task: an assertion
+that no such erase is issued, checked by ABC's ``bmc3`` under a directed
+environment in which one host stream writes, every handshake completes at
+once, the log is durable at once, and each superblock gets one unit that is
+moved out again before its pending units resolve. Its counterexample, the
+witness, issues that erase at step 86, and no assertion of the checker fails
+before it.
+
+The property is not proved. k-induction fails at once without lemmas, and
+PDR does not finish within its limit of 120 seconds, nor in runs of up to
+half an hour on the shared machine. The bounded proof holds to depth 24
+with no failure, while the witness of an erase of a superblock that has held
+data needs 86 steps, so the bounded pass is far from showing that such an
+erase is safe. Induction needs
+lemmas that tie the checker's counts to the block manager's state, for
+each superblock: where it is (free pool, erase slot, erased pool, open bank,
+closed, release queue, table pipeline or drain queue) and that it is in one
+place only, that its bank's valid and pending counts equal the checker's
+counts less the updates in flight, that the count memories' added minus
+removed count equals the checker's count once it is closed, that its table
+entry's base equals the removed count while it is free, and that every entry
+of the release and drain queues holds a superblock with no unit, a sequence
+at or above its last delta out, and a lookup count at or above its mark.
 
 Bounded dump progress
 ~~~~~~~~~~~~~~~~~~~~~
@@ -955,20 +1014,40 @@ responses are free. The log keeps running and at most one DRAM error comes,
 because a stopped log or a second error ends the dump in phase 7 by design.
 In simulation the commit bound is checked only while the units have answered
 within 16 cycles, which the testbenches' flash and log models rarely do.
+The bounded proof runs on ABC's ``bmc3``, which reaches depth 200 in a
+third of the time that the SMT engine took.
+
+Code register reset
+~~~~~~~~~~~~~~~~~~~
+
+The code register at the head of the estimate pipeline (``code_q`` in
+``ppl_nrg_estimate``) loads on every cycle after reset, so its reset value is
+read once, by the squares register in the first cycle after reset. The proof
+runs on the whole ``ppl_nrg`` with free register values and ADC samples and
+reset in the first cycle. The checker asserts that the scale is zero in the
+cycle in which the squares come from the reset value, and that the rows of
+partial products made from them in the next cycle are zero. Nothing else
+reads the code register or those squares, so no reset value of the register
+reaches an output. The covers reach the checked cycle and a later one with a
+non-zero scale and non-zero rows. A copy whose scale rows reset to all ones
+fails the first assertion at step 3, in the proof and in ``top_smoke``. The
+mutant runner runs the same proof on the copy of mutant row 18.
 
 Results
 ~~~~~~~
 
-The figures are from ``make formal`` runs on the shared machine under a load
-of 30 to 50 on its eight cores. A proof passes only when its assertions hold
-to the depth given and every cover statement of its environment is reached
-afterwards within the same depth. ``FORMAL_TIMEOUT`` is 900 seconds a task,
-because the dump proof ran past 600 seconds when the proofs ran two at a
-time under that load.
+The figures are from one ``make formal`` run with ``JOBS=2`` on the shared
+machine under a load of about 60 on its eight cores. It took 15 minutes 29
+seconds, with 12 minutes 18 seconds of processor time, and ended with 4
+proofs passed and 2 known failures. A proof passes only when it is proved
+and every cover statement of its environment is reached afterwards.
+``FORMAL_TIMEOUT`` is 1,200 seconds a task, because the reach task of the
+erase proof took over 800 seconds in an earlier run under that load. The
+unbounded attempts stop at their own limits of 300 and 120 seconds.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 12 22 22 20
+   :widths: 24 14 26 20 16
 
    * - Proof
      - Result
@@ -976,42 +1055,40 @@ time under that load.
      - Covers
      - Time
    * - ``stale_overwrite_hazard``
-     - Pass
+     - Proved
      - k-induction, depth 3
      - 2 of 2
-     - 270 s
+     - 211 s
    * - ``stale_overwrite_map``
-     - Pass
+     - Proved
      - Bounded, depth 19
-     - 4 of 4, at steps 14 to 18
-     - 420 s
+     - 4 of 4
+     - 352 s
+   * - ``stale_overwrite_map_pdr``
+     - Undecided
+     - PDR, stopped at 300 s
+     - 4 of 4
+     - 325 s
    * - ``erase_safety``
-     - Fail
-     - Bounded, depth 24, no failure
-     - 0 of 2 within depth 24
-     - 707 s
+     - Undecided
+     - PDR, stopped at 120 s, and bounded, depth 24, with no failure
+     - Reached at step 86
+     - 650 s
    * - ``dump_progress``
-     - Pass
+     - Proved
      - Bounded, depth 200
      - 2 of 2
-     - 341 s
+     - 114 s
+   * - ``nrg_code_reset``
+     - Proved
+     - k-induction, depth 4
+     - 2 of 2
+     - 133 s
 
-The map proof was first set to k-induction of depth 20 and, failing that,
-bounded to depth 40. Induction fails at once without lemmas. The bounded
-proof takes under a minute to step 17 and several minutes for step 18 under
-that load, and each step after it takes longer, so it stops at depth 19,
-the first depth at which all four cover statements are reached (the last
-ones at step 18). A deeper proof needs the lemmas described above or a
-longer limit.
-
-The block manager's proof does not stand. k-induction of depth 24 did not
-end within 600 seconds, and a bounded proof to depth 48 reaches step 26 in
-that time. Neither cover statement is reached within depth 24, because the
-format alone takes about 45 cycles before the first erase, and a superblock
-must fill, close, empty and become durable before it can be released. The
-bounded pass to depth 24 therefore holds no erase at all, and ``make
-formal`` fails on this proof. Closing it needs lemmas that tie the checker's counts to the
-block table, as the hazard proof does for its tracker.
+The bounded map proof stops at depth 19, the first depth at which all four
+cover statements are reached (the last ones at step 18), because each step
+after it takes the SMT engine longer. ABC's ``bmc3`` is no faster on this
+proof, reaching step 18 after more than 200 seconds.
 
 Protocol models
 ---------------
@@ -1098,6 +1175,13 @@ simulator are errors of the run. The target fails on any error and on any
 survivor that is not waived, and at most two rows may be waived, each with a
 reason. A survivor gets a new test or is proved equivalent with eqy or mcy.
 
+A row whose test is ``formal/NAME`` is not simulated either. The named
+proof runs on the mutant's copy (``make formal.NAME``), with ten times
+``MUTANT_TIMEOUT`` as its limit. A proof that holds there shows that the
+changed line cannot reach an output and counts the row as proved
+equivalent, a counterexample counts it as a survivor, and an undecided proof
+is an error of the run.
+
 A row whose test is ``eqy`` is not simulated. Its mutant is proved
 equivalent to the unchanged tree by eqy, with the configuration
 ``dv/mutants/equiv/ID.eqy`` (the row's number), in which the runner puts the
@@ -1112,10 +1196,14 @@ known failures as ``mutant/N`` is reported and does not fail the target,
 in the same way as a known test failure.
 
 Every unit's share has been drawn (30 rows, 15 control and 15 datapath). On
-the last run of ``make mutants`` 26 were killed, 1 is proved equivalent, 2
-are waived and 1 survives. Row 23 was killed in a second run of its unit,
-because in the first its assertion failed on every cycle until the time
-limit, which is an error of the run and not a kill. Runs now end at the
+the last run of ``make mutants`` over every unit 26 were killed, 1 was proved
+equivalent, 2 were waived and 1 (row 18) survived. Row 18 is now decided by
+a formal proof, and the rows of ``ppl_nrg`` alone (``make mutants
+MUTANT_UNITS=ppl_nrg``) end with 2 killed and 1 proved equivalent, so the
+table stands at 26 killed, 2 proved equivalent and 2 waived. Row 23 was
+killed in a second run of its unit, because in the first its assertion
+failed on every cycle until the time limit, which is an error of the run and
+not a kill. Runs now end at the
 hundredth error.
 
 .. list-table::
@@ -1151,15 +1239,12 @@ hundredth error.
    * - 18
      - Reset value of the code register at the head of the energy
        estimate pipeline of ``ppl_nrg`` set to all ones
-     - Survives, and is listed as a known failure. The register is loaded
-       in the first cycle after reset, and the squares it gives in the
-       second cycle meet a scale that is still zero, so no port shows it and
-       no test can kill it. An equivalence proof is still open. A miter of
-       the estimator and scale of both trees, with reset in the first cycle,
-       was not decided by the SMT engines, by k-induction or by a bounded
-       run, beyond the cycle in which two equal squares held in separate
-       registers enter the multipliers. PDR on the same miter as an AIG
-       did not end within 400 s
+     - Proved equivalent by the formal proof ``nrg_code_reset`` (section
+       Formal proofs), which the runner runs on the mutant's copy. The
+       register's reset value is read once, into the squares of the first
+       cycle after reset, and those squares meet a scale that is still zero.
+       An equivalence checker had given no answer on this row, and a miter
+       of both copies had not been decided by the SMT engines or by PDR
 
 Coverage
 --------

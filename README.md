@@ -139,6 +139,11 @@ unless the row says otherwise.
 | mutants | every one killed | 26 killed, 1 proved equivalent (row 15), 1 survives (row 18), 2 waived, of 30 rows | `make mutants` |
 | formal proofs | all proved | 3 of 4: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200); the block manager's erase safety is not proved | `make formal` |
 | line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (two versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (previous version). A merge check on this version, `top_smoke` and the chain `top_cut_host_flood` on seed 1 with `prim_fifo`: 82.2% and 76.7%, 4 of 40 cover points | `make coverage` |
+@@THEIRS@@
+| mutants | every one killed | 26 killed, 2 proved equivalent (rows 15 and 18), 2 waived, of 30 rows; row 18 from a run of the `ppl_nrg` rows alone | `make mutants` |
+| formal proofs | all proved | 4 of 6: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200), estimator code register reset by k-induction (depth 4); not proved: the map entry rule without a bound (PDR at two operations in flight, undecided) and the block manager's erase safety (PDR at four superblocks, undecided; bounded to depth 24; its cover, an erase of a superblock that held data, reached at step 86) | `make formal` |
+| line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (two versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (previous version) | `make coverage` |
+@@END@@
 | synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: worst slack `ppl_nrg` +52.7 ps, `ppl_rcv` +101.8 ps and `ppl_gc` +284.5 ps on this version; on earlier versions `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_wbuf` +85 ps, `ppl_cmd` +306 ps, `ppl_jrnl` +244 ps, `ppl_fop` +368 ps, `ppl_csr` +490 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
 @@THEIRS@@
 | line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (two versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (previous version) | `make coverage` |
@@ -218,14 +223,13 @@ Every failing test, proof or mutant below is listed in
   pages, and the mount then writes seven, so no discarded page is numbered
   past the new log end. The rule it would check is covered in the mount unit
   test only.
-- The block manager's erase-safety proof is not proved: induction does not
-  end in the time limit and the bounded pass reaches no erase. The map proof
-  and the dump-progress proof are bounded, not complete.
-- Mutant row 18 (reset value of the estimator's code register) survives after
-  two rounds of attempts. No port shows it, so no test can kill it. The
-  equivalence checker gave no answer, and a miter of the unit and its
-  mutant stalls the SMT solvers where equal values meet the two copies'
-  multipliers. The record of the attempts is in the verification plan.
+- The block manager's erase safety is not proved. At a configuration of
+  four superblocks PDR does not finish, k-induction fails without lemmas
+  that tie the checker's counts to the block manager's state, and the
+  bounded pass (depth 24) is far shorter than the 86 steps of the witness
+  of an erase of a superblock that has held data. The map's entry rule is
+  proved only to depth 19, because PDR at two operations in flight does not
+  finish either. The dump-progress proof is bounded by design (depth 200).
 - GC reads or programs at most `gc_slots`/16 pages at once, because a live
   unit keeps its GC slot until its remap issues. With 32 slots
   `top_steady_state_short` relocates 0.012 to 0.015 units per active GC
