@@ -73,7 +73,8 @@ class ppl_test_registers extends ppl_test;
     add(IDLE_TIMEOUT, RW, 32'h7d00);
     add(HOST_RESERVE, RW, 4, 32'hffff);
     add(GC_WATERMARK, RW, 8, 32'hffff);
-    add(LOG_RESERVE, RW, 32'h20, 32'hff_ffff);
+    // the log-space bound of the test configuration, registers document
+    add(LOG_RESERVE, RW, 32'h3e, 32'hff_ffff);
     add(FREE_SB, RO, 0);
     add(LOG_FREE, RO, 0);
     add(DURABLE_SEQ_HI, RO, 0);
