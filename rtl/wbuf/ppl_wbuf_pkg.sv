@@ -3,7 +3,7 @@ package ppl_wbuf_pkg;
   import ppl_pkg::*;
 
   // widths fixed for every configuration
-  localparam int unsigned STRIPE_W = 8;
+  localparam int unsigned STRIPE_W = 9;
   localparam int unsigned QUEUE_W = 3;
   localparam int unsigned COUNT_W = UNIT_W + 1;
   localparam int unsigned PIN_W = 8;
