@@ -9,6 +9,7 @@ package ppl_pkg;
     int unsigned superblocks;
     int unsigned lpas;
     int unsigned slots;
+    // two GC stripes of 16 units per die
     int unsigned gc_slots;
     int unsigned segment_entries;
     int unsigned host_streams;
@@ -27,7 +28,7 @@ package ppl_pkg;
       superblocks: 1024,
       lpas: 1875000000,
       slots: 2048,
-      gc_slots: 256,
+      gc_slots: 2048,
       segment_entries: 8192,
       host_streams: 4,
       map_inflight: 64,
@@ -46,7 +47,7 @@ package ppl_pkg;
       superblocks: 32,
       lpas: 12288,
       slots: 128,
-      gc_slots: 32,
+      gc_slots: 256,
       segment_entries: 1024,
       host_streams: 4,
       map_inflight: 64,
@@ -65,7 +66,7 @@ package ppl_pkg;
       superblocks: 64,
       lpas: 12288,
       slots: 2048,
-      gc_slots: 32,
+      gc_slots: 256,
       segment_entries: 1024,
       host_streams: 4,
       map_inflight: 64,
@@ -86,7 +87,7 @@ package ppl_pkg;
       superblocks: 1024,
       lpas: 722063,
       slots: 64,
-      gc_slots: 32,
+      gc_slots: 256,
       segment_entries: 8192,
       host_streams: 4,
       map_inflight: 64,
@@ -107,7 +108,7 @@ package ppl_pkg;
       superblocks: 32,
       lpas: 12288,
       slots: 64,
-      gc_slots: 32,
+      gc_slots: 256,
       segment_entries: 1024,
       host_streams: 4,
       map_inflight: 64,
@@ -118,8 +119,7 @@ package ppl_pkg;
   };
 
   // 256 superblocks of 768 units at 7% overprovisioning, small enough for three writes of the
-  // logical space in a couple of simulator hours; 32 GC slots per die, against 4 in production,
-  // keep relocation on eight dies from limiting the host rate
+  // logical space in a couple of simulator hours
   localparam ppl_cfg_t PPL_CFG_STEADY_MID = '{
       channels: 8,
       dies_per_channel: 1,
@@ -147,7 +147,7 @@ package ppl_pkg;
       superblocks: 8,
       lpas: 64,
       slots: 8,
-      gc_slots: 4,
+      gc_slots: 256,
       segment_entries: 32,
       host_streams: 2,
       map_inflight: 4,
@@ -189,7 +189,7 @@ package ppl_pkg;
   localparam int unsigned PPA_W = SB_W + PAGE_W + DIE_W + UNIT_W;
   localparam int unsigned ENTRY_W = 32;
   localparam int unsigned SLOT_W = 11;
-  localparam int unsigned GC_SLOT_W = 8;
+  localparam int unsigned GC_SLOT_W = 11;
   localparam int unsigned STREAM_W = 3;
   localparam int unsigned CMD_ID_W = 16;
   localparam int unsigned HZ_W = 6;
