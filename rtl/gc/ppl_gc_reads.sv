@@ -132,6 +132,10 @@ module ppl_gc_reads
   logic u1_last_q;
   tag_t u1_tag_q;
   logic u1_good;
+  logic free_valid_q;
+  gc_slot_t free_slot_q;
+  logic tag_release_q;
+  tag_t release_tag_q;
 
   // cursor
   assign dies_above = good_dies_q & ({MAX_DIES{1'b1}} << ((DIE_W + 1)'(die_q) + 1'b1));
@@ -266,7 +270,7 @@ module ppl_gc_reads
   assign job_pop = beat_push && (beat_q == LAST_BEAT);
   assign slot_alloc = beat_push && (beat_q != '0);
   assign map_write = slot_alloc;
-  assign map_write_addr = MAP_ADDR_W'(int'(job_tag) * READ_UNITS + int'(beat_q) - 1);
+  assign map_write_addr = MAP_ADDR_W'({job_tag, UNIT_W'(beat_q - 1'b1)});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -317,7 +321,7 @@ module ppl_gc_reads
   assign sts_header = sts_hdr_t'(gc_sts_data);
   assign sts_unit = sts_unit_t'(gc_sts_data);
   assign unit_beat = gc_sts_valid && in_units_q;
-  assign map_read_addr = MAP_ADDR_W'(int'(sts_tag_q) * READ_UNITS + int'(sts_unit.unit));
+  assign map_read_addr = MAP_ADDR_W'({sts_tag_q, sts_unit.unit});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -356,11 +360,28 @@ module ppl_gc_reads
   assign cand_info.ppa.page = tag_page_q[u1_tag_q];
   assign cand_info.ppa.die = tag_die_q[u1_tag_q];
   assign cand_info.ppa.unit = u1_unit_q.unit;
-  assign free_valid = u1_valid_q && !(u1_good && !stop_q);
-  assign free_slot = map_slot;
+  // Units that are no candidate free their slots a cycle later, off the RAM read, and the tag
+  // of the read is released with its last unit's slot, so that a pass never ends with a slot
+  // still on its way back.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid_q  <= 1'b0;
+      tag_release_q <= 1'b0;
+    end else begin
+      free_valid_q  <= u1_valid_q && !(u1_good && !stop_q);
+      tag_release_q <= u1_valid_q && u1_last_q;
+    end
+  end
 
-  assign tag_release = u1_valid_q && u1_last_q;
-  assign release_tag = u1_tag_q;
+  always_ff @(posedge clk) begin
+    free_slot_q   <= map_slot;
+    release_tag_q <= u1_tag_q;
+  end
+
+  assign free_valid  = free_valid_q;
+  assign free_slot   = free_slot_q;
+  assign tag_release = tag_release_q;
+  assign release_tag = release_tag_q;
 
   ppl_handshake_check #(
       .payload_t(beat_t)

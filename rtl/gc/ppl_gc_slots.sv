@@ -23,35 +23,31 @@ module ppl_gc_slots
   localparam int unsigned FREES_W = $clog2(FREE_PORTS + 1);
   localparam int unsigned INDEX_W = (GC_SLOTS > 1) ? $clog2(GC_SLOTS) : 1;
   localparam logic [ppl_pkg::GC_SLOT_W:0] SLOT_LIMIT = (ppl_pkg::GC_SLOT_W + 1)'(GC_SLOTS);
-  localparam int unsigned GROUP = 16;
-  localparam int unsigned GROUPS = (GC_SLOTS + GROUP - 1) / GROUP;
 
-  // lowest free slot in two levels, first the group of 16 and then the slot in it
+  localparam int unsigned LEVELS = (GC_SLOTS > 1) ? $clog2(GC_SLOTS) : 1;
+  localparam int unsigned PADDED = 2 ** LEVELS;
+
+  // lowest free slot by a tree of pairs, each level halving the candidates
   function automatic gc_slot_t lowest_free(logic [GC_SLOTS-1:0] map);
-    logic [GROUPS*GROUP-1:0] padded;
-    logic [GROUP-1:0] slots;
-    int unsigned group;
-    int unsigned index;
-    padded = '0;
-    padded[GC_SLOTS-1:0] = map;
-    group = 0;
-    for (int g = GROUPS - 1; g >= 0; g--) begin
-      if (padded[g*GROUP+:GROUP] != '0) begin
-        group = g;
+    logic [PADDED-1:0] found;
+    gc_slot_t [PADDED-1:0] index;
+    found = '0;
+    found[GC_SLOTS-1:0] = map;
+    for (int s = 0; s < PADDED; s++) begin
+      index[s] = gc_slot_t'(s);
+    end
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int pair = 0; pair < (PADDED >> (level + 1)); pair++) begin
+        index[pair] = found[2*pair] ? index[2*pair] : index[2*pair+1];
+        found[pair] = found[2*pair] || found[2*pair+1];
       end
     end
-    slots = padded[group*GROUP+:GROUP];
-    index = 0;
-    for (int s = GROUP - 1; s >= 0; s--) begin
-      if (slots[s]) begin
-        index = s;
-      end
-    end
-    return gc_slot_t'(group * GROUP + index);
+    return index[0];
   endfunction
 
   logic [GC_SLOTS-1:0] free_map_q;
   logic [GC_SLOTS-1:0] free_map_d;
+  logic [GC_SLOTS-1:0] find_map;
   gc_slot_t next_slot_q;
   logic [GC_SLOTS-1:0] free_set;
   logic [GC_SLOTS-1:0] alloc_clear;
@@ -80,6 +76,11 @@ module ppl_gc_slots
   assign reserve_ok = (free_count_q - reserved_q) >= READ_SLOTS;
   assign free_map_d = (free_map_q & ~alloc_clear) | free_set;
 
+  // The search skips the slots freed in this cycle and finds them a cycle later, so that the
+  // free ports stay off its path. A reservation leaves at least the reserved slots in the
+  // search map, so an allocation never finds it empty.
+  assign find_map   = free_map_q & ~alloc_clear;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_map_q   <= '1;
@@ -88,7 +89,7 @@ module ppl_gc_slots
       reserved_q   <= '0;
     end else begin
       free_map_q   <= free_map_d;
-      next_slot_q  <= lowest_free(free_map_d);
+      next_slot_q  <= lowest_free(find_map);
       free_count_q <= free_count_q + COUNT_W'(frees) - COUNT_W'(alloc);
       reserved_q   <= reserved_q + (reserve ? READ_SLOTS : '0) - COUNT_W'(alloc);
     end
@@ -103,7 +104,7 @@ module ppl_gc_slots
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> free_map_q[alloc_slot[INDEX_W-1:0]]);
   a_next_lowest :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_map_q != '0 |-> next_slot_q == lowest_free(free_map_q));
+      find_map != '0 |=> next_slot_q == lowest_free($past(find_map)));
   a_reserve_ok :
   assert property (@(posedge clk) disable iff (!rst_n) reserve |-> reserve_ok);
   a_count_matches :
