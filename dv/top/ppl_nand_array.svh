@@ -42,6 +42,8 @@ class ppl_nand_array;
   int erase_fail_next[int];
   int log_fail_next[int];
   int gc_program_fail_next;
+  // GC programs that reached a block after an earlier program on it had failed
+  int gc_programs_after_failure;
   int log_fail_page[longint];
   int fail_block_next[int];
   int hold_die = -1;
@@ -148,6 +150,9 @@ class ppl_nand_array;
 
     if (target.factory_bad || target.failed) begin
       fail = 1;
+      if (target.failed && !log_class && from_gc_slots(unit_list)) begin
+        gc_programs_after_failure++;
+      end
     end else if (program_fail_next.exists(die) && program_fail_next[die] > 0 && !log_class) begin
       program_fail_next[die]--;
       fail = 1;

@@ -838,9 +838,13 @@ class ppl_test_gc_program_fail extends ppl_gc_test;
     wait_gc_idle(1_000_000);
     env.drain();
 
-    ppl_tb_report::check(tally.failed[ppl_flash_tally::GC_PROGRAM] == 2, $sformatf(
-                         "%0d GC programs failed, 2 were injected",
-                         tally.failed[ppl_flash_tally::GC_PROGRAM]
+    // a GC stripe already queued on a die when the block there fails fails as well
+    ppl_tb_report::check(env.nand_array.gc_program_fail_next == 0 &&
+                         tally.failed[ppl_flash_tally::GC_PROGRAM] ==
+                         2 + env.nand_array.gc_programs_after_failure, $sformatf(
+                         "%0d GC programs failed, 2 were injected and %0d reached a failed block",
+                         tally.failed[ppl_flash_tally::GC_PROGRAM],
+                         env.nand_array.gc_programs_after_failure
                          ));
     ppl_tb_report::check(tally.live_units[ppl_flash_tally::GC_PROGRAM] == size / 2, $sformatf(
                          "%0d live units in successful GC programs, the victim held %0d",
