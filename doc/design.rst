@@ -1602,10 +1602,56 @@ the new one, so a host write or trim in between wins.
 
 A page read reserves 16 GC slots, and a live unit keeps its slot until its
 program has succeeded and its remap has issued, because a failed program
-places the unit again from that slot. At most ``gc_slots / 16`` pages are
-therefore read or programmed by GC at once (two in the test configurations,
-16 in production), and this bounds the relocation rate well below what the
-dies could program.
+places the unit again from that slot. A configuration has 32 GC slots per
+die, which is two GC stripes for every die: one can be at the die while the
+next is read, checked and assembled. Victim reads therefore overlap the GC
+programs, and the slots do not set the relocation rate. Up to
+``gc_slots / 16`` page reads are in flight, as many as two for every die, and
+a read starts only when 16 slots are free beyond those already reserved. The
+slot search looks at the free map of the cycle before, so a slot freed in one
+cycle can be handed out from the second cycle after.
+
+Every unit read still takes a GC check and every relocated unit a remap. Both
+pass the hazard tracker and the map pipeline together with host operations,
+and a pass ends only when its last remap has returned, so the next victim
+waits for the drain of the last. These, rather than the slots, can then bound
+the relocation rate below what the dies allow.
+
+The slots cost DRAM at ``GC_BASE`` and on-chip state in ``ppl_gc`` and
+``ppl_wbuf``, in RAM wrappers except where noted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 32
+
+   * - Item
+     - Per GC slot
+     - Production, 2,048 slots
+   * - DRAM at ``GC_BASE``
+     - 4 KiB
+     - 8 MiB
+   * - ``ppl_gc`` unit table (LPA and old PPA)
+     - 62 bits
+     - 124 Kibit
+   * - ``ppl_gc`` check, live and remap queues
+     - 64 bits
+     - 128 Kibit
+   * - ``ppl_gc`` slot map of the reads
+     - 11 bits
+     - 22 Kibit
+   * - ``ppl_gc`` free map and read tags, in flops
+     - 2.1 bits
+     - 4.3 Kibit
+   * - ``ppl_wbuf`` superblock and LPA of each GC unit
+     - 41 bits
+     - 82 Kibit
+   * - ``ppl_wbuf`` unit entries, job and status of the stripe numbers
+       that the GC slots add (one per 16 slots)
+     - 15 bits
+     - 31 Kibit
+   * - On-chip in all
+     - 195 bits
+     - 390 Kibit
 
 A unit whose entry holds a tag is not copied, because its slot will commit
 over it. Its superblock keeps the unit in its valid count until that commit,

@@ -137,7 +137,7 @@ report the built values.
    * - LPAs (4 KiB each)
      - 1,875,000,000
    * - Write buffer slots, GC slots
-     - 2,048, 256
+     - 2,048, 2,048
    * - Map segment
      - 8,192 entries (32 KiB)
    * - Host streams
