@@ -1072,7 +1072,7 @@ the pages that records still to come can fill. The last term is a constant of
 the configuration: one record for every slot, every map operation in flight,
 every GC slot and the records of a trim chunk, two block events per die, all
 packed at the capacity of a segment page, plus one page they may start part
-full. It is 3 pages in the test configuration and 5 in production. The
+full. It is 3 pages in the test configuration and 6 in production. The
 records of an unnumbered open page start that part-full page, so while the
 open page holds records the count is one page above what a dump can write.
 
@@ -1151,13 +1151,13 @@ pending (the constant above plus the open page, summary and commit) and
      - Production
    * - ``R``, ``D``, ``T``
      - 13, 6, 8
-     - 228,883, 8, 8
+     - 228,883, 9, 8
    * - ``LOG_RESERVE`` for stops after ``MOUNTED``
      - 34
-     - 228,908
+     - 228,910
    * - Each stop before ``MOUNTED`` adds
      - 27
-     - 228,899
+     - 228,900
 
 At its reset value of 32, ``LOG_RESERVE`` is 2 pages short of the first bound
 in the test configuration, so a run of stops is safe there only while each
