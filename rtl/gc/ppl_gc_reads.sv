@@ -132,10 +132,6 @@ module ppl_gc_reads
   logic u1_last_q;
   tag_t u1_tag_q;
   logic u1_good;
-  logic free_valid_q;
-  gc_slot_t free_slot_q;
-  logic tag_release_q;
-  tag_t release_tag_q;
 
   // cursor
   assign dies_above = good_dies_q & ({MAX_DIES{1'b1}} << ((DIE_W + 1)'(die_q) + 1'b1));
@@ -360,6 +356,11 @@ module ppl_gc_reads
   assign cand_info.ppa.page = tag_page_q[u1_tag_q];
   assign cand_info.ppa.die = tag_die_q[u1_tag_q];
   assign cand_info.ppa.unit = u1_unit_q.unit;
+  logic free_valid_q;
+  gc_slot_t free_slot_q;
+  logic tag_release_q;
+  tag_t release_tag_q;
+
   // Units that are no candidate free their slots a cycle later, off the RAM read, and the tag
   // of the read is released with its last unit's slot, so that a pass never ends with a slot
   // still on its way back.
