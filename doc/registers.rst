@@ -80,7 +80,7 @@ values listed are those of the production configuration.
    * - 0x018
      - ``GEO_SLOTS``
      - RO
-     - 0x01000800
+     - 0x08000800
      -
      - Buffer and GC slots
    * - 0x01C
