@@ -685,6 +685,12 @@ class ppl_test_idle_partial_stripe_gc extends ppl_gc_test;
                            ));
     end
     wait_gc_idle(1_000_000);
+
+    // background writes that arrive after the pass has flushed the host streams wait in a partial
+    // stripe while the idle timeout is off
+    if (idle_timeout == 0) begin
+      env.reg_write(IDLE_TIMEOUT, cfg.idle_timeout);
+    end
     env.drain();
 
     // freed superblocks are erased only when needed, so FREE_SB shows the release: it must
