@@ -695,7 +695,8 @@ endclass
 // that the log never fills and the hold clears once the replay start moves on
 class ppl_test_log_space_gc_relocations extends ppl_test_messages;
   localparam logic [31:0] STATUS_GC_ACTIVE = 32'h0000_1000;
-  localparam int RESERVE = 180;
+  // log pages that the pass must take before it reaches the reserve
+  localparam int RESERVE_BELOW_FREE = 8;
 
   function new(ppl_env env);
     super.new(env);
@@ -707,6 +708,7 @@ class ppl_test_log_space_gc_relocations extends ppl_test_messages;
     bit [31:0] status;
     bit [31:0] relocations;
     int lowest;
+    int reserve;
     int holds = 0;
     bit was_held = 0;
     longint start;
@@ -722,10 +724,13 @@ class ppl_test_log_space_gc_relocations extends ppl_test_messages;
     end
     env.drain(2_000_000);
 
-    // GC of the first superblock with every snapshot making a page, and the reserve in reach
-    env.reg_write(LOG_RESERVE, RESERVE);
+    // GC of the first superblock with every snapshot making a page, and the reserve in reach. A
+    // pass takes fewer log pages the faster it relocates, so the reserve is set from the free
+    // pages when it starts.
     env.reg_read(LOG_FREE, free);
     lowest = int'(free);
+    reserve = int'(free) - RESERVE_BELOW_FREE;
+    env.reg_write(LOG_RESERVE, reserve);
     env.reg_read(FREE_SB, free);
     env.reg_write(GC_WATERMARK, free + 1);
     start = env.sys.cycle;
@@ -750,7 +755,7 @@ class ppl_test_log_space_gc_relocations extends ppl_test_messages;
     env.reg_read(CNT_GC_RELOCATIONS, relocations);
     ppl_tb_report::info($sformatf(
                         "LOG_RESERVE %0d, lowest LOG_FREE %0d, %0d holds, %0d relocations, STATUS %h at the end",
-                        RESERVE, lowest, holds, relocations, status));
+                        reserve, lowest, holds, relocations, status));
     ppl_tb_report::check(relocations > 0 && holds > 0, $sformatf(
                          "%0d relocations, %0d holds at the log reserve: nothing was tested",
                          relocations, holds));
