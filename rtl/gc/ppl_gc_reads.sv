@@ -266,7 +266,7 @@ module ppl_gc_reads
   assign job_pop = beat_push && (beat_q == LAST_BEAT);
   assign slot_alloc = beat_push && (beat_q != '0);
   assign map_write = slot_alloc;
-  assign map_write_addr = MAP_ADDR_W'({job_tag, UNIT_W'(beat_q - 1'b1)});
+  assign map_write_addr = {job_tag, UNIT_W'(beat_q - 1'b1)};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -317,7 +317,7 @@ module ppl_gc_reads
   assign sts_header = sts_hdr_t'(gc_sts_data);
   assign sts_unit = sts_unit_t'(gc_sts_data);
   assign unit_beat = gc_sts_valid && in_units_q;
-  assign map_read_addr = MAP_ADDR_W'({sts_tag_q, sts_unit.unit});
+  assign map_read_addr = {sts_tag_q, sts_unit.unit};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
