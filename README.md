@@ -112,15 +112,15 @@ unless the row says otherwise.
 | energy estimate against the double model, every ADC code | within 0.25%, never above | 0.0087%, never above | `make test T=nrg` |
 | capacitance measurement, 20% to 100% of nominal | within 1% | 0.23% in the unit test, 0.43% at the top under saturating writes | `make test T=nrg`, `make test T=top/top_health_test_aged` |
 | dump energy used of the energy granted at the cut, 8 MiB of acknowledged data | at most 85% | 46.7% and 47.0% (two seeds); 35.9% and 35.6% with a GC victim relocating at the cut | `make test T=top/top_dump_energy_8mib`, `make dump8m` |
-| highest debt against the estimate times the headroom, saturating writes with GC and reads, sampled every 0 to 20 cycles | at most 1 | 0.880 | `make test T=top/top_admission_saturate_gc` |
+| highest debt against the estimate times the headroom, saturating writes with GC and reads, sampled every 0 to 20 cycles | at most 1 | 0.998 and 0.996 (two seeds, 256 GC slots) | `make test T=top/top_admission_saturate_gc` |
 | `make test` runs (19 unit tests, 52 top-level tests and 20 power-cut chains, on their seeds) | all pass | 197 of 201 pass; the other 4 are the listed known failures `top_discarded_pages_remount` and `chain/top_log_space_single_records` | `make test` |
 | power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 474 cuts made, all passed: 222 on the RTL of the previous version with the present flow (each run cuts after 32 to 480 acknowledged writes; median 287 writes per cut, 205 cuts with a GC victim in their run, every dump complete; 124 s per cut on a loaded machine), and 252 on older versions with a flow whose later cuts wrote little; the campaign has not been run to its end | `make powercut` |
-| steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint | three passes over the logical space | 529,704 host writes, 3.00 passes over the 176,568 LPAs of the mid-size configuration, 4,886 GC victims, write amplification 10.7 from the first victim (near 7 once past the fill), 0.0082 host writes per cycle, all 6 checkpoints and the shutdown matched | `make steady` |
-| steady state in `make test`, 3,072 LPAs written 3.26 times on a 37.5% overprovisioned configuration, with and without trims | none stated | write amplification 1.39 to 1.45, 0.029 to 0.030 host writes per cycle, checkpoints matched | `make test T="top/top_steady_state_short top/top_steady_state_short_trim"` |
+| steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint | three passes over the logical space | 529,704 host writes, 3.00 passes over the 176,568 LPAs of the mid-size configuration, 4,886 GC victims, write amplification 10.7 from the first victim (near 7 once past the fill), 0.0082 host writes per cycle, all 6 checkpoints and the shutdown matched (previous version); on this version, a partial run: checkpoints 1 to 3 of 6 matched, 0.00365 host writes per cycle and write amplification 24.7 from the first victim to checkpoint 3, 0.085 GC units relocated per active GC cycle | `make steady` |
+| steady state in `make test`, 3,072 LPAs written 3.26 times on a 37.5% overprovisioned configuration, with and without trims | none stated | with 256 GC slots: write amplification 3.53 to 3.71, 0.024 to 0.025 host writes per cycle and 0.059 to 0.061 GC units relocated per active GC cycle (both seeds of the run without trims, seed 1 with trims), checkpoints matched; with the former 32 GC slots 1.39 to 1.45, 0.029 to 0.030 and 0.010 | `make test T="top/top_steady_state_short top/top_steady_state_short_trim"` |
 | mutants | every one killed | 26 killed, 1 proved equivalent (row 15), 1 survives (row 18), 2 waived, of 30 rows | `make mutants` |
 | formal proofs | all proved | 3 of 4: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200); the block manager's erase safety is not proved | `make formal` |
 | line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (two versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (previous version) | `make coverage` |
-| synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: worst slack `ppl_nrg` +52.7 ps, `ppl_rcv` +101.8 ps and `ppl_gc` +284.5 ps on this version; on earlier versions `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_wbuf` +85 ps, `ppl_cmd` +306 ps, `ppl_jrnl` +244 ps, `ppl_fop` +368 ps, `ppl_csr` +490 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
+| synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: worst slack `ppl_nrg` +52.7 ps, `ppl_rcv` +101.8 ps, `ppl_gc` +16.7 ps (53,212 cells, 2,048 GC slots) and `ppl_wbuf` +258.1 ps (33,648 cells) on this version; on earlier versions `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_cmd` +306 ps, `ppl_jrnl` +244 ps, `ppl_fop` +368 ps, `ppl_csr` +490 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
 | synthesis of `ppl_top`, production configuration, slow corner, bare netlist | 320 MHz | an intermediate state of this version, before the last energy, log writer and GC changes: 600,122 cells, 282 macros, 205,104 um2, layout estimate +10 ps, bare netlist missed in `ppl_nrg` (-253.5 ps) and `ppl_rcv` (-11.9 ps); with this version's energy and recovery RTL, layout estimate +119 ps and one miss, -129.4 ps at the energy unit's debt accumulator | `make synth` |
 
 Layout of each unit alone (`make pnr PNR_UNIT=ppl_<unit>`). Every unit
@@ -174,7 +174,7 @@ Every failing test, proof or mutant below is listed in
   space that only a completed round gives back. `LOG_RESERVE` at its reset
   value of 32 is 2 pages short of the bound that makes any number of such
   stops safe in the test configuration, and in production the bound (about
-  one round, 228,908 pages) cannot be met by a log of 12 superblocks, which
+  one round, 228,910 pages) cannot be met by a log of 12 superblocks, which
   holds two rounds. The rule and its numbers are in the design document,
   section Log space. A larger log or a replay start that follows segments
   rather than rounds would close it. The replay start moves only when the
@@ -199,13 +199,23 @@ Every failing test, proof or mutant below is listed in
   equivalence checker gave no answer, and a miter of the unit and its
   mutant stalls the SMT solvers where equal values meet the two copies'
   multipliers. The record of the attempts is in the verification plan.
-- GC reads or programs at most `gc_slots`/16 pages at once, because a live
-  unit keeps its GC slot until its remap issues. With 32 slots
-  `top_steady_state_short` relocates 0.012 to 0.015 units per active GC
-  cycle, far below what the dies could program (measured with a probe on a
-  copy). No GC rate is specified. The mid-size steady configuration has 32
-  GC slots per die against 4 in production so that `make steady` ends in
-  about half an hour.
+- GC has 32 GC slots per die (2,048 in production, 8 MiB of DRAM at
+  `GC_BASE`), so the slots no longer bound its rate. In
+  `top_steady_state_short` it relocates 0.059 to 0.061 units per active GC
+  cycle against 0.010 with the former 32 slots, and 0.085 in `make steady`,
+  while the dies are busy 34% and 40% of the time. The bound is now the map
+  path and the pass drain: of about 199 GC slots in use, about 118 wait for
+  their GC check and about 30 for their remap to issue, the hazard tracker is
+  full in 30% to 34% of the cycles, and about a third of each pass follows
+  its last read, because a pass ends only when its last remap returns. GC
+  reads take about 420 cycles against 120 at the die, behind host work of
+  the scheduler. The stripe assembly of the GC stream holds almost nothing
+  (measured with a probe on a copy). No GC rate is specified.
+- `top_steady_state_short` sets `GC_WATERMARK` above the pool, so GC never
+  pauses. With the faster GC it takes nearly full victims, and write
+  amplification rises from about 1.4 to about 3.5 while host writes per
+  cycle fall by about 15%. No check fails, and no write amplification is
+  specified.
 - The steady-state runs of `make test` are on a 37.5% overprovisioned
   configuration, because a configuration at 7% small enough for CI would
   have fewer spare superblocks than the host reserve. `make steady` runs the
