@@ -135,12 +135,12 @@ its RTL. Slacks are in ps at the slow (WC) and fast (BC) corners. Units over
 | `ppl_csr` | production | 5,960 | 0 | +592 / +1,124 | +88 / +37 |
 | `ppl_dump` | production | 461 | 0 | +620 / +1,102 | +68 / +32 |
 | `ppl_fop` | reduced | 46,988 | 24 | +872 / +1,253 | +72 / +12 |
-| `ppl_gc` | production | 46,602 | 5 | +755 / +1,178 | +51 / +4 |
+| `ppl_gc` | production with 256 GC slots, previous version | 46,602 | 5 | +755 / +1,178 | +51 / +4 |
 | `ppl_jrnl` | reduced | 81,032 | 33 | +399 / +511 | +16 / +24 |
 | `ppl_map` | production | 29,320 | 9 | +276 / +538 | +39 / +11 |
 | `ppl_nrg` | production | 26,935 | 0 | +112 / +373 | +58 / +26 |
 | `ppl_rcv` | reduced | 95,786 | 8 | +150 / +394 | +66 / +14 |
-| `ppl_wbuf` | production | 35,264 | 73 | +516 / +571 | +56 / +13 |
+| `ppl_wbuf` | production with 256 GC slots, previous version | 35,264 | 73 | +516 / +571 | +56 / +13 |
 
 ## Known issues
 
