@@ -80,7 +80,7 @@ values listed are those of the production configuration.
    * - 0x018
      - ``GEO_SLOTS``
      - RO
-     - 0x01000800
+     - 0x08000800
      -
      - Buffer and GC slots
    * - 0x01C
@@ -724,8 +724,8 @@ succeeded. It is zero until the first record is durable. A superblock released
 at sequence ``s`` is freed once ``DURABLE_SEQ`` is at least ``s``.
 
 The reset value of ``LOG_RESERVE`` is the log-space bound of the
-configuration: 0x0000003E (62) in the test configuration and 0x0000AD5A
-(44,378) in production. The bound is derived in the design document, section
+configuration: 0x0000003E (62) in the test configuration and 0x0000AD5D
+(44,381) in production. The bound is derived in the design document, section
 Log space.
 
 .. list-table::

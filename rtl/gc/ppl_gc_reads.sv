@@ -266,7 +266,7 @@ module ppl_gc_reads
   assign job_pop = beat_push && (beat_q == LAST_BEAT);
   assign slot_alloc = beat_push && (beat_q != '0);
   assign map_write = slot_alloc;
-  assign map_write_addr = MAP_ADDR_W'(int'(job_tag) * READ_UNITS + int'(beat_q) - 1);
+  assign map_write_addr = {job_tag, UNIT_W'(beat_q - 1'b1)};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -317,7 +317,7 @@ module ppl_gc_reads
   assign sts_header = sts_hdr_t'(gc_sts_data);
   assign sts_unit = sts_unit_t'(gc_sts_data);
   assign unit_beat = gc_sts_valid && in_units_q;
-  assign map_read_addr = MAP_ADDR_W'(int'(sts_tag_q) * READ_UNITS + int'(sts_unit.unit));
+  assign map_read_addr = {sts_tag_q, sts_unit.unit};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -356,11 +356,33 @@ module ppl_gc_reads
   assign cand_info.ppa.page = tag_page_q[u1_tag_q];
   assign cand_info.ppa.die = tag_die_q[u1_tag_q];
   assign cand_info.ppa.unit = u1_unit_q.unit;
-  assign free_valid = u1_valid_q && !(u1_good && !stop_q);
-  assign free_slot = map_slot;
+  logic free_valid_q;
+  gc_slot_t free_slot_q;
+  logic tag_release_q;
+  tag_t release_tag_q;
 
-  assign tag_release = u1_valid_q && u1_last_q;
-  assign release_tag = u1_tag_q;
+  // Units that are no candidate free their slots a cycle later, off the RAM read, and the tag
+  // of the read is released with its last unit's slot, so that a pass never ends with a slot
+  // still on its way back.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid_q  <= 1'b0;
+      tag_release_q <= 1'b0;
+    end else begin
+      free_valid_q  <= u1_valid_q && !(u1_good && !stop_q);
+      tag_release_q <= u1_valid_q && u1_last_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    free_slot_q   <= map_slot;
+    release_tag_q <= u1_tag_q;
+  end
+
+  assign free_valid  = free_valid_q;
+  assign free_slot   = free_slot_q;
+  assign tag_release = tag_release_q;
+  assign release_tag = release_tag_q;
 
   ppl_handshake_check #(
       .payload_t(beat_t)

@@ -136,6 +136,13 @@ unless the row says otherwise.
 @@END@@
 | steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint | three passes over the logical space | 529,704 host writes, 3.00 passes over the 176,568 LPAs of the mid-size configuration, 4,886 GC victims, write amplification 10.7 from the first victim (near 7 once past the fill), 0.0082 host writes per cycle, all 6 checkpoints and the shutdown matched | `make steady` |
 | steady state in `make test`, 3,072 LPAs written 3.26 times on a 37.5% overprovisioned configuration, with and without trims | none stated | write amplification 1.39 to 1.45, 0.029 to 0.030 host writes per cycle, checkpoints matched | `make test T="top/top_steady_state_short top/top_steady_state_short_trim"` |
+@@THEIRS@@
+| highest debt against the estimate times the headroom, saturating writes with GC and reads, sampled every 0 to 20 cycles | at most 1 | 0.998 and 0.996 (two seeds, 256 GC slots) | `make test T=top/top_admission_saturate_gc` |
+| `make test` runs (19 unit tests, 52 top-level tests and 20 power-cut chains, on their seeds) | all pass | 197 of 201 pass; the other 4 are the listed known failures `top_discarded_pages_remount` and `chain/top_log_space_single_records` | `make test` |
+| power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 474 cuts made, all passed: 222 on the RTL of the previous version with the present flow (each run cuts after 32 to 480 acknowledged writes; median 287 writes per cut, 205 cuts with a GC victim in their run, every dump complete; 124 s per cut on a loaded machine), and 252 on older versions with a flow whose later cuts wrote little; the campaign has not been run to its end | `make powercut` |
+| steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint | three passes over the logical space | 529,704 host writes, 3.00 passes over the 176,568 LPAs of the mid-size configuration, 4,886 GC victims, write amplification 10.7 from the first victim (near 7 once past the fill), 0.0082 host writes per cycle, all 6 checkpoints and the shutdown matched on the previous version; on this version 529,800 host writes, 4,889 GC victims, write amplification 10.7, 0.0081 host writes per cycle and 0.077 GC units relocated per active GC cycle (the configuration had 256 GC slots on both), all 6 checkpoints and the shutdown matched | `make steady` |
+| steady state in `make test`, 3,072 LPAs written 3.26 times on a 37.5% overprovisioned configuration, with and without trims | none stated | with 256 GC slots: write amplification 3.53 to 3.72, 0.024 to 0.025 host writes per cycle and 0.059 to 0.061 GC units relocated per active GC cycle, checkpoints matched; with the former 32 GC slots 1.39 to 1.45, 0.029 to 0.030 and 0.010 | `make test T="top/top_steady_state_short top/top_steady_state_short_trim"` |
+@@END@@
 | mutants | every one killed | 26 killed, 1 proved equivalent (row 15), 1 survives (row 18), 2 waived, of 30 rows | `make mutants` |
 | formal proofs | all proved | 3 of 4: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200); the block manager's erase safety is not proved | `make formal` |
 | line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (two versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (previous version). A merge check on this version, `top_smoke` and the chain `top_cut_host_flood` on seed 1 with `prim_fifo`: 82.2% and 76.7%, 4 of 40 cover points | `make coverage` |
@@ -148,6 +155,9 @@ unless the row says otherwise.
 @@THEIRS@@
 | line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (two versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (previous version) | `make coverage` |
 | synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: worst slack `ppl_nrg` +52.7 ps, `ppl_rcv` +93.0 ps, `ppl_gc` +284.5 ps and `ppl_jrnl` +305.3 ps on this version; on earlier versions `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_wbuf` +85 ps, `ppl_cmd` +306 ps, `ppl_fop` +368 ps, `ppl_csr` +490 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
+@@END@@
+@@THEIRS@@
+| synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: worst slack `ppl_nrg` +52.7 ps, `ppl_rcv` +101.8 ps, `ppl_gc` +16.7 ps (53,212 cells, 2,048 GC slots) and `ppl_wbuf` +258.1 ps (33,648 cells) on this version; on earlier versions `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_cmd` +306 ps, `ppl_jrnl` +244 ps, `ppl_fop` +368 ps, `ppl_csr` +490 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
 @@END@@
 | synthesis of `ppl_top`, production configuration, slow corner, bare netlist | 320 MHz | an intermediate state of this version, before the last energy, log writer and GC changes: 600,122 cells, 282 macros, 205,104 um2, layout estimate +10 ps, bare netlist missed in `ppl_nrg` (-253.5 ps) and `ppl_rcv` (-11.9 ps); with this version's energy and recovery RTL, layout estimate +119 ps and one miss, -129.4 ps at the energy unit's debt accumulator | `make synth` |
 @@THEIRS@@
@@ -168,12 +178,12 @@ its RTL. Slacks are in ps at the slow (WC) and fast (BC) corners. Units over
 | `ppl_csr` | production | 5,960 | 0 | +592 / +1,124 | +88 / +37 |
 | `ppl_dump` | production | 461 | 0 | +620 / +1,102 | +68 / +32 |
 | `ppl_fop` | reduced | 46,988 | 24 | +872 / +1,253 | +72 / +12 |
-| `ppl_gc` | production | 46,602 | 5 | +755 / +1,178 | +51 / +4 |
+| `ppl_gc` | production with 256 GC slots, previous version | 46,602 | 5 | +755 / +1,178 | +51 / +4 |
 | `ppl_jrnl` | reduced | 81,032 | 33 | +399 / +511 | +16 / +24 |
 | `ppl_map` | production | 29,320 | 9 | +276 / +538 | +39 / +11 |
 | `ppl_nrg` | production | 26,935 | 0 | +112 / +373 | +58 / +26 |
 | `ppl_rcv` | reduced | 95,786 | 8 | +150 / +394 | +66 / +14 |
-| `ppl_wbuf` | production | 35,264 | 73 | +516 / +571 | +56 / +13 |
+| `ppl_wbuf` | production with 256 GC slots, previous version | 35,264 | 73 | +516 / +571 | +56 / +13 |
 
 ## Known issues
 
@@ -214,6 +224,24 @@ Every failing test, proof or mutant below is listed in
   earlier 0x20, and the register now resets to the log-space bound of the
   configuration, 0x3E (62) in the test configuration. The top-level
   testbench also writes `LOG_RESERVE` 32 at every start, below that bound.
+@@THEIRS@@
+  models' counterexample of records counted by full pages, fails: after a
+  cut taken while intake is held at `LOG_RESERVE` (34), the mount finds about
+  7 free log pages with the replay start not moved, cannot complete a
+  checkpoint round, and never sets `MOUNTED`. The log-space bound of the
+  design document assumes a stop taken with free pages at or above the
+  reserve. The first hold and release of the same test pass.
+- A run of unclean stops, each before a checkpoint round completes, costs log
+  space that only a completed round gives back. `LOG_RESERVE` at its reset
+  value of 32 is 2 pages short of the bound that makes any number of such
+  stops safe in the test configuration, and in production the bound (about
+  one round, 228,910 pages) cannot be met by a log of 12 superblocks, which
+  holds two rounds. The rule and its numbers are in the design document,
+  section Log space. A larger log or a replay start that follows segments
+  rather than rounds would close it. The replay start moves only when the
+  anchor enters another log superblock, so a mount replays about 110 pages
+  in the power-cut chains whatever the snapshot interval.
+@@END@@
 - A die marked bad in a log superblock between its erase and a dump's entry,
   or a dump that starts before the anchor following that erase is durable,
   leaves the newest anchor with an older walk mask. Recovery then reads
@@ -237,6 +265,34 @@ Every failing test, proof or mutant below is listed in
   copy). No GC rate is specified. The mid-size steady configuration has 32
   GC slots per die against 4 in production so that `make steady` ends in
   about half an hour.
+@@THEIRS@@
+- The block manager's erase-safety proof is not proved: induction does not
+  end in the time limit and the bounded pass reaches no erase. The map proof
+  and the dump-progress proof are bounded, not complete.
+- Mutant row 18 (reset value of the estimator's code register) survives after
+  two rounds of attempts. No port shows it, so no test can kill it. The
+  equivalence checker gave no answer, and a miter of the unit and its
+  mutant stalls the SMT solvers where equal values meet the two copies'
+  multipliers. The record of the attempts is in the verification plan.
+- GC has 32 GC slots per die (2,048 in production, 8 MiB of DRAM at
+  `GC_BASE`), so the slots no longer bound its rate. In
+  `top_steady_state_short` it relocates 0.059 to 0.061 units per active GC
+  cycle against 0.010 with the former 32 slots, and 0.077 in `make steady`,
+  while the dies are busy 34% and 41% of the time. The bound is now the map
+  path and the pass drain: of about 199 GC slots in use in the short run,
+  about 118 wait for their GC check and about 30 for their remap to issue,
+  the hazard tracker is full in about a third of the cycles in both runs,
+  and about a third of each pass follows its last read, because a pass ends
+  only when its last remap returns. GC reads take about 420 cycles against
+  120 at the die, behind host work in the scheduler. The stripe assembly of
+  the GC stream holds almost nothing (measured with a probe on a copy). No
+  GC rate is specified.
+- `top_steady_state_short` sets `GC_WATERMARK` above the pool, so GC never
+  pauses. With the faster GC it takes nearly full victims, and write
+  amplification rises from about 1.4 to about 3.5 while host writes per
+  cycle fall by about 15%. No check fails, and no write amplification is
+  specified.
+@@END@@
 - The steady-state runs of `make test` are on a 37.5% overprovisioned
   configuration, because a configuration at 7% small enough for CI would
   have fewer spare superblocks than the host reserve. `make steady` runs the
