@@ -197,7 +197,7 @@ $(OUT)/%/result: $(OUT)/build/$$(call build_key,$$(call run_test,$$*))/status
 
 # the steady state over three writes of the logical space at 7% overprovisioning, outside CI, on the
 # 176,568 LPAs of the mid-size geometry; STEADY_FULL=1 runs the 722,063 LPAs of the full one instead.
-# Programs and erases are shortened so that the run ends within hours
+# The test sets the die times of a production TLC die, scaled to one cycle per microsecond
 STEADY_FULL ?= 0
 ifeq ($(STEADY_FULL),1)
 STEADY_TEST ?= top_steady_state_op7
@@ -209,7 +209,7 @@ STEADY_WRITES ?= 529704
 STEADY_CHECKPOINTS ?= 6
 endif
 STEADY_PLUSARGS ?= +steady_full +steady_writes=$(STEADY_WRITES) +steady_checkpoints=$(STEADY_CHECKPOINTS) \
-  +steady_min_passes=3 +watchdog=1000000000 +t_prog_tlc=300 +t_erase=1200
+  +steady_min_passes=3 +watchdog=1000000000
 STEADY_SEED ?= 1
 
 .PHONY: steady

@@ -45,6 +45,9 @@ class ppl_flash_channel;
   int stray_op_id = -1;
   ppl_flash_op held[$];
 
+  // die cycles spent on each operation, indexed by its opcode
+  longint busy_cycles[4];
+
   function new(int channel, virtual ppl_flash_if vif, virtual ppl_sys_if sys, ppl_tb_config cfg,
                ppl_nand_array nand_array, ppl_dram_model dram, ppl_cap_model cap);
     this.channel = channel;
@@ -282,6 +285,8 @@ class ppl_flash_channel;
         finish(busy[die]);
         done.push_back(busy[die]);
         busy.delete(die);
+      end else begin
+        busy_cycles[busy[die].hdr.op]++;
       end
     end
   endfunction

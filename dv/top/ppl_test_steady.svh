@@ -1,3 +1,29 @@
+// counts over a part of the steady-state run
+class ppl_steady_counts;
+  longint cycles;
+  longint writes;
+  longint units;
+  longint gc_units;
+  longint records;
+  longint tlc_cycles;
+  longint slc_cycles;
+  longint read_cycles;
+  longint erase_cycles;
+
+  // adds later minus earlier
+  function void add(ppl_steady_counts later, ppl_steady_counts earlier);
+    cycles += later.cycles - earlier.cycles;
+    writes += later.writes - earlier.writes;
+    units += later.units - earlier.units;
+    gc_units += later.gc_units - earlier.gc_units;
+    records += later.records - earlier.records;
+    tlc_cycles += later.tlc_cycles - earlier.tlc_cycles;
+    slc_cycles += later.slc_cycles - earlier.slc_cycles;
+    read_cycles += later.read_cycles - earlier.read_cycles;
+    erase_cycles += later.erase_cycles - earlier.erase_cycles;
+  endfunction
+endclass
+
 // seeded random writes at 7% overprovisioning until GC runs without pause, with the map and the
 // block states rebuilt from flash by the model at every checkpoint
 class ppl_test_steady_state_op7 extends ppl_gc_test;
@@ -20,13 +46,12 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
   bit watching;
   bit pausing;
   longint pause_start;
-  longint paused_cycles;
 
-  // steady window: from the first victim on
+  // steady window: from the first victim on, with the checkpoints left out
   longint steady_start = -1;
-  int steady_writes_start;
-  int steady_units_start;
-  longint steady_records_start;
+  ppl_steady_counts steady_base;
+  ppl_steady_counts pause_base;
+  ppl_steady_counts paused = new();
 
   function new(ppl_env env);
     super.new(env);
@@ -54,6 +79,11 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
     if (cfg.test_name == "top_steady_state_short_trim") begin
       trims_from = 0;
     end
+
+    // the long runs take the die times of a production TLC die at one cycle per microsecond
+    if (cfg.test_name inside {"top_steady_state_mid", "top_steady_state_op7"}) begin
+      production_times();
+    end
     if ($test$plusargs("steady_full")) begin
       span = int'(cfg.geometry.lpas);
       gc_watermark = -1;
@@ -67,9 +97,66 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
     end
   endfunction
 
+  // a plusarg still overrides each time
+  function void production_times();
+    if (!$test$plusargs("t_prog_tlc")) begin
+      cfg.t_prog_tlc = 700;
+    end
+    if (!$test$plusargs("t_prog_slc")) begin
+      cfg.t_prog_slc = 200;
+    end
+    if (!$test$plusargs("t_read=")) begin
+      cfg.t_read = 60;
+    end
+    if (!$test$plusargs("t_read_slc")) begin
+      cfg.t_read_slc = 30;
+    end
+    if (!$test$plusargs("t_erase")) begin
+      cfg.t_erase = 5000;
+    end
+  endfunction
+
   function int data_units();
     return (tally.passed[ppl_flash_tally::HOST_PROGRAM] + tally.passed[ppl_flash_tally::GC_PROGRAM]) *
         UNITS_PER_PAGE;
+  endfunction
+
+  function ppl_steady_counts counts_now();
+    ppl_steady_counts now = new();
+    now.cycles = env.sys.cycle;
+    now.writes = host.acked_writes;
+    now.units = data_units();
+    now.gc_units = tally.live_units[ppl_flash_tally::GC_PROGRAM];
+    now.records = tally.log_records;
+    foreach (env.channels[c]) begin
+      now.tlc_cycles += env.channels[c].busy_cycles[FOP_PROGRAM];
+      now.slc_cycles += env.channels[c].busy_cycles[FOP_SLC_PROGRAM];
+      now.read_cycles += env.channels[c].busy_cycles[FOP_READ];
+      now.erase_cycles += env.channels[c].busy_cycles[FOP_ERASE];
+    end
+    return now;
+  endfunction
+
+  // a checkpoint pause ends; only its part after the first victim leaves the window
+  function void pause_ended();
+    if (steady_start < 0) begin
+      return;
+    end
+    paused.add(counts_now(), pause_start >= steady_start ? pause_base : steady_base);
+  endfunction
+
+  // the window so far, less the pauses and the pause in progress
+  function ppl_steady_counts window();
+    ppl_steady_counts result = new();
+    ppl_steady_counts empty = new();
+    result.add(counts_now(), steady_base);
+    result.add(empty, paused);
+    if (pausing) begin
+      ppl_steady_counts open_pause = new();
+      open_pause.add(counts_now(), pause_start >= steady_start ? pause_base : steady_base);
+      result.add(empty, open_pause);
+    end
+    return result;
   endfunction
 
   // intake must never wait for log pages
@@ -113,12 +200,8 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
                             ));
       end
       if (steady_start < 0 && tally.victims.size() > 0) begin
-        bit [31:0] counted;
-        env.reg_read(CNT_WRITES, counted);
         steady_start = env.sys.cycle;
-        steady_writes_start = int'(counted);
-        steady_units_start = data_units();
-        steady_records_start = tally.log_records;
+        steady_base = counts_now();
       end
       env.cycles(100);
     end
@@ -478,49 +561,38 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
     end
   endtask
 
-  // cycles of a pause that fall after GC first chose a victim
-  function longint traffic_cycles(longint from, longint to);
-    if (steady_start < 0 || to <= steady_start) begin
-      return 0;
-    end
-    return to - (from > steady_start ? from : steady_start);
-  endfunction
-
-  // write amplification, host writes and log records per cycle since GC first chose a victim,
-  // the checkpoints left out
+  // rates from the first victim on, the checkpoints left out; the die shares are of every die's
+  // cycles, from the flash channel models
   task figures(string when);
-    bit [31:0] counted;
-    longint steady_cycles;
-    int steady_writes;
-    int steady_units;
-    env.reg_read(CNT_WRITES, counted);
+    ppl_steady_counts part;
+    real die_cycles;
     if (steady_start < 0) begin
       ppl_tb_report::info($sformatf("steady state %s: %0d host writes, GC has chosen no victim yet",
-                                    when, counted));
+                                    when, host.acked_writes));
       return;
     end
-    steady_cycles = env.sys.cycle - steady_start - paused_cycles;
-    if (pausing) begin
-      steady_cycles -= traffic_cycles(pause_start, env.sys.cycle);
-    end
-    steady_writes = int'(counted) - steady_writes_start;
-    steady_units = data_units() - steady_units_start;
+    part = window();
+    die_cycles = real'(part.cycles) * real'(cfg.dies);
     ppl_tb_report::info($sformatf(
-                        "steady state %s: %0d host writes in %0d cycles, %0.5f writes per cycle, write amplification %0.3f (%0d units programmed, padding included)",
+                        "steady state %s: %0d cycles, %0d host writes, %0.5f host writes per cycle, %0d GC units relocated, %0.5f per cycle, write amplification %0.3f (%0d units programmed, padding included)",
                         when,
-                        steady_writes,
-                        steady_cycles,
-                        real'(steady_writes) / real'(steady_cycles),
-                        steady_writes > 0 ? real'(steady_units) / real'(steady_writes) : 0.0,
-                        steady_units
+                        part.cycles,
+                        part.writes,
+                        real'(part.writes) / real'(part.cycles),
+                        part.gc_units,
+                        real'(part.gc_units) / real'(part.cycles),
+                        part.writes > 0 ? real'(part.units) / real'(part.writes) : 0.0,
+                        part.units
                         ));
     ppl_tb_report::info($sformatf(
-                        "steady state %s: %0d log records in %0d cycles, %0.5f records per cycle, %0d host writes in all",
+                        "steady state %s: dies programming %0.1f%% of the time (TLC %0.1f%%, SLC %0.1f%%), reading %0.1f%%, erasing %0.1f%%; %0.5f log records per cycle",
                         when,
-                        tally.log_records - steady_records_start,
-                        steady_cycles,
-                        real'(tally.log_records - steady_records_start) / real'(steady_cycles),
-                        counted
+                        100.0 * real'(part.tlc_cycles + part.slc_cycles) / die_cycles,
+                        100.0 * real'(part.tlc_cycles) / die_cycles,
+                        100.0 * real'(part.slc_cycles) / die_cycles,
+                        100.0 * real'(part.read_cycles) / die_cycles,
+                        100.0 * real'(part.erase_cycles) / die_cycles,
+                        real'(part.records) / real'(part.cycles)
                         ));
   endtask
 
@@ -549,13 +621,14 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
       traffic(chunk, c >= trims_from);
       pausing = 1;
       pause_start = env.sys.cycle;
+      pause_base = counts_now();
       quiesce();
       checkpoint($sformatf("%0d of %0d", c + 1, checkpoints), 0);
       victim_figures($sformatf("checkpoint %0d", c + 1));
       figures($sformatf("at checkpoint %0d", c + 1));
       resume_gc();
+      pause_ended();
       pausing = 0;
-      paused_cycles += traffic_cycles(pause_start, env.sys.cycle);
       fork
         first_victim();
       join_none
@@ -563,6 +636,7 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
     watching = 0;
     pausing = 1;
     pause_start = env.sys.cycle;
+    pause_base = counts_now();
 
     // the dump writes an exact summary of the block table
     env.reg_write(CTRL, CTRL_SHUTDOWN_MASK);
