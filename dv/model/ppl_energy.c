@@ -92,3 +92,42 @@ double ppl_cap_measured(double current_amps, double seconds, double volts_high, 
 {
   return current_amps * seconds / (volts_high - volts_low);
 }
+
+/* admission: the ceiling, the fixed terms of the debt and the cost of one host write, all in 2^-40 J */
+#define RECORDS_PER_LOG_PAGE 4092u
+
+unsigned long long ppl_nrg_ceiling(unsigned long long estimate, unsigned headroom)
+{
+  return (estimate * (unsigned long long)(headroom & 0xffffu)) >> 16;
+}
+
+static unsigned long long stripe_cost(unsigned tlc_prog, unsigned slc_prog)
+{
+  return tlc_prog > slc_prog ? tlc_prog : slc_prog;
+}
+
+static unsigned long long pages_for(unsigned long long count, unsigned long long per_page)
+{
+  return (count + per_page - 1) / per_page;
+}
+
+unsigned long long ppl_nrg_fixed_debt(unsigned tlc_prog, unsigned slc_prog, unsigned log_page,
+                                      unsigned fixed)
+{
+  return 256ull * ((unsigned long long)fixed + 2 * stripe_cost(tlc_prog, slc_prog) + log_page);
+}
+
+/* a write to a stream holding `buffered` admitted units while `records` are expected */
+unsigned long long ppl_nrg_write_cost(unsigned tlc_prog, unsigned slc_prog, unsigned log_page,
+                                      unsigned buffered, unsigned records)
+{
+  unsigned long long stripes = pages_for(buffered + 1ull, 16) - pages_for(buffered, 16);
+  unsigned long long pages =
+      pages_for(records + 1ull, RECORDS_PER_LOG_PAGE) - pages_for(records, RECORDS_PER_LOG_PAGE);
+  return 256ull * (stripes * stripe_cost(tlc_prog, slc_prog) + pages * log_page);
+}
+
+int ppl_nrg_admits(unsigned long long debt, unsigned long long cost, unsigned long long ceiling)
+{
+  return debt + cost <= ceiling;
+}

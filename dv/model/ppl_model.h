@@ -169,6 +169,12 @@ double ppl_energy_error(unsigned long long estimate, unsigned cap_q32, unsigned 
                         int vmin_code, int code);
 double ppl_cap_measured(double current_amps, double seconds, double volts_high,
                         double volts_low);
+unsigned long long ppl_nrg_ceiling(unsigned long long estimate, unsigned headroom);
+unsigned long long ppl_nrg_fixed_debt(unsigned tlc_prog, unsigned slc_prog, unsigned log_page,
+                                      unsigned fixed);
+unsigned long long ppl_nrg_write_cost(unsigned tlc_prog, unsigned slc_prog, unsigned log_page,
+                                      unsigned buffered, unsigned records);
+int ppl_nrg_admits(unsigned long long debt, unsigned long long cost, unsigned long long ceiling);
 
 #ifdef __cplusplus
 }

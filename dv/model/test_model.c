@@ -820,6 +820,24 @@ static void test_energy(void)
          "C = I dt / dV");
 }
 
+/* ceiling, fixed debt and write cost of the admission rule */
+static void test_admission(void)
+{
+  unsigned long long fixed = ppl_nrg_fixed_debt(100, 40, 30, 1000);
+  EXPECT(ppl_nrg_ceiling(0xffffffffffffull, 0xffff) == 0xfffeffffffffull,
+         "ceiling of the largest estimate at the largest headroom");
+  EXPECT(ppl_nrg_ceiling(1000, 0x8000) == 500 && ppl_nrg_ceiling(1001, 0x8000) == 500,
+         "ceiling rounds down");
+  EXPECT(fixed == 256ull * (1000 + 200 + 30), "fixed terms use the dearer program twice");
+  EXPECT(ppl_nrg_write_cost(100, 40, 30, 0, 0) == 256ull * 130, "first write opens a stripe and a page");
+  EXPECT(ppl_nrg_write_cost(100, 40, 30, 1, 1) == 0, "second write costs nothing");
+  EXPECT(ppl_nrg_write_cost(40, 100, 30, 16, 5) == 256ull * 100, "seventeenth write opens a stripe");
+  EXPECT(ppl_nrg_write_cost(100, 40, 30, 3, 4092) == 256ull * 30, "record 4,093 opens a page");
+  EXPECT(ppl_nrg_admits(fixed, 256ull * 130, fixed + 256ull * 130) &&
+             !ppl_nrg_admits(fixed, 256ull * 130, fixed + 256ull * 130 - 1),
+         "a step that reaches the ceiling exactly is admitted");
+}
+
 static void test_gc_score(void)
 {
   /* age 9,000 at u = 1/4 scores 13,500, age 3,000 at u = 3/16 scores 6,500 */
@@ -850,6 +868,7 @@ int main(void)
   test_crc();
   test_log();
   test_energy();
+  test_admission();
   test_gc_score();
   printf("model self-test: %d checks\n", checks);
   printf("%d passed, %d failed\n", checks - failures, failures);

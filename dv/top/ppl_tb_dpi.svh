@@ -161,6 +161,28 @@ import "DPI-C" function int ppl_energy_check(
   input int vmin_code,
   input int code
 );
+import "DPI-C" function longint unsigned ppl_nrg_ceiling(
+  input longint unsigned estimate,
+  input int unsigned headroom
+);
+import "DPI-C" function longint unsigned ppl_nrg_fixed_debt(
+  input int unsigned tlc_prog,
+  input int unsigned slc_prog,
+  input int unsigned log_page,
+  input int unsigned fixed
+);
+import "DPI-C" function longint unsigned ppl_nrg_write_cost(
+  input int unsigned tlc_prog,
+  input int unsigned slc_prog,
+  input int unsigned log_page,
+  input int unsigned buffered,
+  input int unsigned records
+);
+import "DPI-C" function int ppl_nrg_admits(
+  input longint unsigned debt,
+  input longint unsigned cost,
+  input longint unsigned ceiling
+);
 import "DPI-C" function real ppl_energy_error(
   input longint unsigned estimate,
   input int unsigned cap_q32,

@@ -1,3 +1,5 @@
+`include "ppl_test_admission.svh"
+
 function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_smoke smoke;
   ppl_test_write_read_random write_read_random;
@@ -66,6 +68,7 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_two_cuts_summary_skipped two_cuts_summary_skipped;
   ppl_test_remount_unclean_reset remount_unclean_reset;
   ppl_test_log_space_single_records log_space_single_records;
+  ppl_test_admission_change admission_change;
 
   case (name)
     "top_smoke": begin
@@ -335,6 +338,10 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_log_rewrite_limit_mount": begin
       log_rewrite_limit_mount = new(env);
       return log_rewrite_limit_mount;
+    end
+    "top_admission_headroom_change", "top_admission_cost_change", "top_admission_health_test": begin
+      admission_change = new(env);
+      return admission_change;
     end
     default: return null;
   endcase
