@@ -105,6 +105,15 @@ four host streams and GC take more than half of its spare space, against
 about 18% in ``PPL_CFG_STEADY``, so the room left to GC is smaller than the
 overprovisioning suggests.
 
+``make steady`` takes the die times of a production die in proportion.
+They are round figures typical of a current enterprise TLC die, not those of
+a particular datasheet: TLC program 700 µs, SLC program 200 µs, TLC read
+60 µs, SLC read 30 µs and block erase 5 ms. The test scales them to one
+cycle per microsecond (700, 200, 60, 30 and 5,000 cycles), which is 1/320 of
+real time at 320 MHz, so the block's own latencies, such as the 120-cycle
+DRAM, weigh 320 times more against the dies than in production. The short
+runs keep programs of 300 and erases of 1,200 cycles.
+
 The short steady-state runs of ``make test`` run on
 ``PPL_CFG_STEADY_SHORT``, the test configuration with 6 TLC and 2 SLC pages
 per block, 64 slots and 8 log superblocks. They are not at 7%
@@ -393,6 +402,35 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_admission_stripe_drain``
      - Debt held at the ceiling and a health test started, while every
        buffered stripe must still drain without admission
+   * - ``top_admission_headroom_change``
+     - On an idle block with the ADC code forced, whose ``DEBT`` must first
+       equal the model's fixed terms, ``HEADROOM`` is lowered to the largest
+       value at which the model's ceiling no longer holds the debt plus the
+       cost of one write, and one WRITE reaches the command port at an
+       offset of 0 to 44 cycles from the cycle in which the APB transfer
+       completes. The write must not be acknowledged within 1,200 cycles and
+       ``DEBT`` must not rise. ``HEADROOM`` is then restored and the write
+       must complete. The same sweep with ``HEADROOM`` one step higher, where
+       the write just fits, must acknowledge it. Every offset is judged both
+       ways. The ceiling, the fixed terms and the write's cost come from the
+       model's energy and cost arithmetic
+   * - ``top_admission_cost_change``
+     - The same sweep with ``HEADROOM`` leaving room for one and a half
+       writes and ``COST_TLC_PROG`` raised while mounted, to the least value
+       at which the write no longer fits and one below it
+   * - ``top_admission_health_test``
+     - A health test on a capacitor aged to 75% of ``CAP``, with
+       ``HT_MARGIN`` set so that the write does not fit the test's lowered
+       ceiling, and the fixed cost set so that it fits the ceiling of the
+       old ``CAP`` but not that of the measured one at any code the
+       capacitor reaches. One WRITE per test reaches the port at an offset
+       of 0 to 44 cycles from the earliest cycle in which ``CAP`` can have
+       taken the result. That cycle is found once per run from
+       back-to-back ``CAP`` reads and the ``HT_DONE`` interrupt, so each
+       write is at its stated offset or up to two cycles nearer the change.
+       No write may be acknowledged before ``CAP`` is written back, and
+       ``HT_STATUS``, ``HT_CAP_MEASURED`` and ``CAP`` must show a measurement
+       at or below the aged capacitance
    * - ``top_dump_energy_8mib``
      - On ``PPL_CFG_DUMP8M``: every one of the 2,048 slots acknowledged and
        held by the block, with flash statuses withheld so that none commits,
@@ -491,8 +529,13 @@ initial state and with assertions on. Random tests run on fixed seeds.
        anchor: its map must equal the DUT's map at every LPA, its valid
        counts the scan's, and its erase counts the flash model's. After a
        final shutdown the dump's summary must match the replay in valid
-       count and state. ``HOLD_LOG`` must never be seen. Reports write
-       amplification, host writes per cycle and log records per cycle.
+       count and state. ``HOLD_LOG`` must never be seen. From the
+       first GC victim on, with the checkpoints left out, it reports host
+       writes per cycle, GC units relocated per cycle (live units of
+       successful GC programs at the channels), write amplification (units
+       programmed, padding included, per host write), the share of die
+       cycles spent programming, reading and erasing, counted in the flash
+       channel models, and log records per cycle.
        Staging occupancy is not visible at the ports or registers, so
        ``STATUS`` is sampled every 100 cycles. ``make steady`` writes the
        whole logical space three times at the reset watermark, as

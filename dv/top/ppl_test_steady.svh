@@ -198,6 +198,7 @@ class ppl_test_steady_state_op7 extends ppl_gc_test;
                             gc_active_samples,
                             steady_samples
                             ));
+        figures("so far");
       end
       if (steady_start < 0 && tally.victims.size() > 0) begin
         steady_start = env.sys.cycle;
