@@ -747,6 +747,20 @@ Targets
      - worst 0.29%, never high (``nrg``). Worst 0.43% on seed 1 and 0.25%
        on seed 2, never high, over the five capacitances of
        ``top_health_test_aged``
+   * - Admission after a ceiling change
+     - A new capacitance, headroom or cost value takes effect before any
+       later grant
+     - ``top_admission_headroom_change``, ``top_admission_cost_change``,
+       ``top_admission_health_test``
+     - ``test``
+     - With the energy unit's admission hold, seeds 1 and 2 pass the
+       ``HEADROOM`` sweep (90 writes each, none judged wrong) and the health
+       test sweep (45 health tests each). On the version before the hold,
+       the write was acknowledged under the old ceiling at offsets 0 to 2
+       after a ``HEADROOM`` write and 0 to 9 (seed 1) or 0 to 8 (seed 2)
+       after a health test. The cost sweep fails on both versions, because
+       the cost registers are locked while mounted and the raised value is
+       refused with PSLVERR
    * - Power cuts
      - 2,000 seeded cuts, every acknowledged LPA reads back its last content
      - ``top_powercut`` (100 seeds)

@@ -222,3 +222,7 @@ Every failing test, proof or mutant below is listed in
   failed.
 - A command that reaches intake within about 15 cycles of a `HEADROOM` write
   is still granted under the old ceiling. No latency for this is specified.
+- `top_admission_cost_change` fails: the cost registers are locked while
+  mounted, so the raised `COST_TLC_PROG` is refused with PSLVERR and every
+  write of the sweep is admitted under the old cost. The specification does
+  not yet say whether a cost may change while mounted.
