@@ -1072,7 +1072,7 @@ the pages that records still to come can fill. The last term is a constant of
 the configuration: one record for every slot, every map operation in flight,
 every GC slot and the records of a trim chunk, two block events per die, all
 packed at the capacity of a segment page, plus one page they may start part
-full. It is 3 pages in the test configuration and 5 in production. The
+full. It is 3 pages in the test configuration and 6 in production. The
 records of an unnumbered open page start that part-full page, so while the
 open page holds records the count is one page above what a dump can write.
 
@@ -1151,13 +1151,13 @@ pending (the constant above plus the open page, summary and commit) and
      - Production
    * - ``R``, ``D``, ``T``
      - 13, 6, 8
-     - 228,883, 8, 8
+     - 228,883, 9, 8
    * - ``LOG_RESERVE`` for stops after ``MOUNTED``
      - 34
-     - 228,908
+     - 228,910
    * - Each stop before ``MOUNTED`` adds
      - 27
-     - 228,899
+     - 228,900
 
 At its reset value of 32, ``LOG_RESERVE`` is 2 pages short of the first bound
 in the test configuration, so a run of stops is safe there only while each
@@ -1695,10 +1695,56 @@ the new one, so a host write or trim in between wins.
 
 A page read reserves 16 GC slots, and a live unit keeps its slot until its
 program has succeeded and its remap has issued, because a failed program
-places the unit again from that slot. At most ``gc_slots / 16`` pages are
-therefore read or programmed by GC at once (two in the test configurations,
-16 in production), and this bounds the relocation rate well below what the
-dies could program.
+places the unit again from that slot. A configuration has 32 GC slots per
+die, which is two GC stripes for every die: one can be at the die while the
+next is read, checked and assembled. Victim reads therefore overlap the GC
+programs, and the slots do not set the relocation rate. Up to
+``gc_slots / 16`` page reads are in flight, as many as two for every die, and
+a read starts only when 16 slots are free beyond those already reserved. The
+slot search looks at the free map of the cycle before, so a slot freed in one
+cycle can be handed out from the second cycle after.
+
+Every unit read still takes a GC check and every relocated unit a remap. Both
+pass the hazard tracker and the map pipeline together with host operations,
+and a pass ends only when its last remap has returned, so the next victim
+waits for the drain of the last. These, rather than the slots, can then bound
+the relocation rate below what the dies allow.
+
+The slots cost DRAM at ``GC_BASE`` and on-chip state in ``ppl_gc`` and
+``ppl_wbuf``, in RAM wrappers except where noted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 32
+
+   * - Item
+     - Per GC slot
+     - Production, 2,048 slots
+   * - DRAM at ``GC_BASE``
+     - 4 KiB
+     - 8 MiB
+   * - ``ppl_gc`` unit table (LPA and old PPA)
+     - 62 bits
+     - 124 Kibit
+   * - ``ppl_gc`` check, live and remap queues
+     - 64 bits
+     - 128 Kibit
+   * - ``ppl_gc`` slot map of the reads
+     - 11 bits
+     - 22 Kibit
+   * - ``ppl_gc`` free map and read tags, in flops
+     - 2.1 bits
+     - 4.3 Kibit
+   * - ``ppl_wbuf`` superblock and LPA of each GC unit
+     - 41 bits
+     - 82 Kibit
+   * - ``ppl_wbuf`` unit entries, job and status of the stripe numbers
+       that the GC slots add (one per 16 slots)
+     - 15 bits
+     - 31 Kibit
+   * - On-chip in all
+     - 195 bits
+     - 390 Kibit
 
 A unit whose entry holds a tag is not copied, because its slot will commit
 over it. Its superblock keeps the unit in its valid count until that commit,
