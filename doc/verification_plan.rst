@@ -111,8 +111,11 @@ a particular datasheet: TLC program 700 µs, SLC program 200 µs, TLC read
 60 µs, SLC read 30 µs and block erase 5 ms. The test scales them to one
 cycle per microsecond (700, 200, 60, 30 and 5,000 cycles), which is 1/320 of
 real time at 320 MHz, so the block's own latencies, such as the 120-cycle
-DRAM, weigh 320 times more against the dies than in production. The short
-runs keep programs of 300 and erases of 1,200 cycles.
+DRAM, weigh 320 times more against the dies than in production. A block of
+the test geometries holds 6 TLC pages where a production block holds 2,048,
+so an erase takes longer than programming its whole block, and erases take a
+far larger share of die time than they would in production. The short runs
+keep programs of 300 and erases of 1,200 cycles.
 
 The short steady-state runs of ``make test`` run on
 ``PPL_CFG_STEADY_SHORT``, the test configuration with 6 TLC and 2 SLC pages
