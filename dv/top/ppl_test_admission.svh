@@ -1,6 +1,5 @@
-// one host write at each cycle offset after a change of the admission ceiling, on an idle block
-// whose debt the model knows: a HEADROOM write that lowers the ceiling, a cost register write
-// that raises a cost, and a health test that lowers CAP
+// one host write at each cycle offset after the admission ceiling changes, on an idle block
+// whose debt the model knows
 class ppl_test_admission_change extends ppl_holdup_test;
   localparam int WINDOW = 1200;
   localparam int SETTLE_LIMIT = 200_000;
@@ -59,7 +58,6 @@ class ppl_test_admission_change extends ppl_holdup_test;
     tlc_cost = cfg.cost_units(cfg.cost_tlc_prog);
     slc_cost = cfg.cost_units(cfg.cost_slc_prog);
     log_cost = cfg.cost_units(cfg.cost_log_page);
-    fixed_cost = 0;
     fixed_cost = int'((longint'(0.70 * real'(estimate_at(cap_reg, full_code()))) - write_cost()) / 256) -
         2 * (tlc_cost > slc_cost ? tlc_cost : slc_cost) - log_cost;
     cfg.cost_fixed = real'(fixed_cost) / 4294967296.0;
