@@ -786,42 +786,39 @@ Targets
      - ``test``, ``steady``
      - The short runs pass on seeds 1 and 2 (``make test
        T="top/top_steady_state_short top/top_steady_state_short_trim"``), at
-       37.5% overprovisioning and not at 7%. From the first victim on, with
-       the checkpoints left out, seeds 1 and 2 of the short run and then of
-       the trim run reach write amplification 1.40, 1.39, 1.41 and 1.45,
-       0.0299, 0.0295, 0.0296 and 0.0290 host writes per cycle, and 0.049,
-       0.048, 0.051 and 0.047 log records per cycle, with 9 to 12 GC
-       victims, GC active in every sample outside the checkpoints, and
-       ``HOLD_LOG`` in none of about 4,000 samples (lowest ``LOG_FREE`` 107).
-       ``make steady`` passes on seed 1, on an earlier version of the design
-       that padded short GC groups sooner: 529,704 writes (3.00 passes over
-       176,568 LPAs) in 49.96 million cycles, checkpoints 1 to 6 and the
-       shutdown matching, 5,018 GC victims and 3,399,038 relocations, GC
-       active in 99.6% of the samples outside the checkpoints, and
-       ``HOLD_LOG`` in none of 447,551 samples (lowest ``LOG_FREE`` 66).
-       From the first victim on, write amplification is 11.0 at 0.0080 host
-       writes and 0.087 log records per cycle. Between checkpoints it falls
-       from 25.5 right after the fill, when every closed superblock is
-       nearly full, to 10.9 between checkpoints 3 and 4 and 4.6 between 4
-       and 5, with trims. The valid counts are bunched a little below full
-       with a few far lower, so the victims' mean is close to that of the
-       closed superblocks (673.1 against 670.8 between checkpoints 3 and 4).
-       ``make steady`` also passes on seed 1 of the current design: 3.00
-       passes in 48.89 million cycles, 4,886 victims, write amplification
-       10.7 at 0.0082 host writes and 0.087 log records per cycle, and
-       ``HOLD_LOG`` in none of 438,001 samples (lowest ``LOG_FREE`` 66). The
-       first victim after checkpoints 2 to 5, against the frozen state, had
-       7 of 232, 2 of 235, 42 of 234 and 3 of 234 closed superblocks with
-       fewer valid units.
-       Before the first pass became a shuffled fill, the same geometry
-       completed three passes in 19.8 million cycles with write amplification
-       2.45, because the LPAs never written (about 5% after three uniform
-       passes) and those not yet written added to the spare space.
-       ``STEADY_FULL=1`` has not completed: a run of seed 1 on an
-       earlier version of the test was stopped after 63.4 million cycles
-       at 983,962 host writes (1.36 passes over the LPAs) and 1,981 GC
-       victims, with checkpoints 1 to 5 matching and write amplification
-       3.40 from the first victim to checkpoint 5
+       37.5% overprovisioning and not at 7%. With 256 GC slots, from the
+       first victim on and with the checkpoints left out, seeds 1 and 2 of
+       the short run and then of the trim run reach 0.0238, 0.0239, 0.0242
+       and 0.0235 host writes per cycle, 0.0567, 0.0560, 0.0569 and 0.0576
+       GC units relocated per cycle, write amplification 3.56, 3.50, 3.51
+       and 3.61, with the dies programming 20.0% to 20.4% of the time,
+       reading 11.2% to 11.5% and erasing 13.7% to 14.3%. With the 32 GC
+       slots of the previous version the same runs reached 0.0282 to 0.0298
+       host writes and 0.0095 to 0.0097 GC units per cycle, write
+       amplification 1.35 to 1.37 and 9.2% to 9.8% programming. Their
+       ``GC_WATERMARK`` above the pool keeps GC running, so faster GC moves
+       more units of superblocks that are still nearly full.
+       ``make steady`` with the production die times has not been run to its
+       end. A run of seed 1 on the version before the admission hold and the
+       GC slot change, with the same 256 GC slots, matched checkpoints 1 to
+       3 and reached 264,802 writes (1.50 passes) at 49.2 million cycles.
+       From the first victim to checkpoint 3 it made 0.00226 host writes and
+       0.0525 GC units relocated per cycle, write amplification 24.8, with
+       the dies programming 31.0% of the time, erasing 39.5% and reading
+       2.8%. In that part of the run there are no trims yet, and GC moved
+       717.2 units per victim against a mean of 744.5 valid units in the
+       closed superblocks. A run on the present version gave the same
+       figures within 2% at checkpoint 2 (0.00364 host writes and 0.0513 GC
+       units per cycle, write amplification 15.6) and was then stopped.
+       With programs of 300 and erases of 1,200 cycles (the previous version
+       of the test), ``make steady`` passed on seed 1: 3.00 passes in 48.89
+       million cycles, 4,886 victims, write amplification 10.7 at 0.0082
+       host writes and 0.087 log records per cycle, every checkpoint and the
+       shutdown matching, and ``HOLD_LOG`` in none of 438,001 samples.
+       ``STEADY_FULL=1`` has not completed: a run of seed 1 on an earlier
+       version of the test was stopped after 63.4 million cycles at 983,962
+       host writes (1.36 passes over the LPAs), with checkpoints 1 to 5
+       matching
    * - Coverage
      - 90% of lines and branches, every cover point hit
      - all tests
