@@ -807,8 +807,8 @@ Targets
        the dies programming 31.0% of the time, erasing 39.5% and reading
        2.8%. In that part of the run there are no trims yet, and GC moved
        717.2 units per victim against a mean of 744.5 valid units in the
-       closed superblocks. A run on the present version gave the same
-       figures within 2% at checkpoint 2 (0.00364 host writes and 0.0513 GC
+       closed superblocks. A run on a later version, with the admission hold
+       and the GC slot change, gave the same figures within 2% at checkpoint 2 (0.00364 host writes and 0.0513 GC
        units per cycle, write amplification 15.6) and was then stopped.
        With programs of 300 and erases of 1,200 cycles (the previous version
        of the test), ``make steady`` passed on seed 1: 3.00 passes in 48.89
