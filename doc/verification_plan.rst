@@ -798,18 +798,23 @@ Targets
        amplification 1.35 to 1.37 and 9.2% to 9.8% programming. Their
        ``GC_WATERMARK`` above the pool keeps GC running, so faster GC moves
        more units of superblocks that are still nearly full.
-       ``make steady`` with the production die times has not been run to its
-       end. A run of seed 1 on the version before the admission hold and the
-       GC slot change, with the same 256 GC slots, matched checkpoints 1 to
-       3 and reached 264,802 writes (1.50 passes) at 49.2 million cycles.
-       From the first victim to checkpoint 3 it made 0.00226 host writes and
-       0.0525 GC units relocated per cycle, write amplification 24.8, with
-       the dies programming 31.0% of the time, erasing 39.5% and reading
-       2.8%. In that part of the run there are no trims yet, and GC moved
-       717.2 units per victim against a mean of 744.5 valid units in the
-       closed superblocks. A run on a later version, with the admission hold
-       and the GC slot change, gave the same figures within 2% at checkpoint 2 (0.00364 host writes and 0.0513 GC
-       units per cycle, write amplification 15.6) and was then stopped.
+       ``make steady`` with the production die times passes on seed 1, on
+       the version before the admission hold and the GC slot change, with the
+       same 256 GC slots: 529,704 writes (3.00 passes over 176,568 LPAs) in
+       81.76 million cycles, checkpoints 1 to 6 and the shutdown matching,
+       5,344 GC victims, ``HOLD_LOG`` in none of 732,040 samples and lowest
+       ``LOG_FREE`` 35. From the first victim on, with the checkpoints left
+       out, it made 0.00488 host writes and 0.0491 GC units relocated per
+       cycle, write amplification 11.5, with the dies programming 30.8% of
+       the time (TLC 30.6%, SLC 0.2%), erasing 39.1% and reading 3.0%.
+       Between checkpoints, write amplification falls from 24.8 (2 to 3, no
+       trims yet, GC moving 717.2 units per victim against a mean of 744.5
+       valid units in the closed superblocks) to 11.3, 5.2 and 4.0, and host
+       writes per cycle rise from 0.0023 to 0.0050, 0.0109 and 0.0134.
+       A run on a later version, with the admission hold and the GC slot
+       change, gave the same figures within 2% at checkpoint 2 (0.00364 host
+       writes and 0.0513 GC units per cycle, write amplification 15.6) and
+       was then stopped.
        With programs of 300 and erases of 1,200 cycles (the previous version
        of the test), ``make steady`` passed on seed 1: 3.00 passes in 48.89
        million cycles, 4,886 victims, write amplification 10.7 at 0.0082

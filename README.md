@@ -115,7 +115,7 @@ unless the row says otherwise.
 | highest debt against the estimate times the headroom, saturating writes with GC and reads, sampled every 0 to 20 cycles | at most 1 | 0.880 | `make test T=top/top_admission_saturate_gc` |
 | `make test` runs (19 unit tests, 52 top-level tests and 20 power-cut chains, on their seeds) | all pass | 197 of 201 pass; the other 4 are the listed known failures `top_discarded_pages_remount` and `chain/top_log_space_single_records` | `make test` |
 | power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 474 cuts made, all passed: 222 on the RTL of the previous version with the present flow (each run cuts after 32 to 480 acknowledged writes; median 287 writes per cut, 205 cuts with a GC victim in their run, every dump complete; 124 s per cut on a loaded machine), and 252 on older versions with a flow whose later cuts wrote little; the campaign has not been run to its end | `make powercut` |
-| steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint, production die times in proportion | three passes over the logical space | not run to its end: checkpoints 1 to 3 of 6 matched at 1.50 passes over the 176,568 LPAs of the mid-size configuration; from the first victim to checkpoint 3, 0.00226 host writes and 0.0525 GC units relocated per cycle, write amplification 24.8, dies programming 31.0%, erasing 39.5% and reading 2.8% of the time (version before the admission hold). With the earlier 300 and 1,200-cycle program and erase times, 3.00 passes, write amplification 10.7 and 0.0082 host writes per cycle, all checkpoints matched | `make steady` |
+| steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint, production die times in proportion | three passes over the logical space | 529,704 host writes, 3.00 passes over the 176,568 LPAs of the mid-size configuration, all 6 checkpoints and the shutdown matched (version before the admission hold); from the first victim on, 0.00488 host writes and 0.0491 GC units relocated per cycle, write amplification 11.5 (24.8 right after the fill, 4.0 between the last checkpoints), dies programming 30.8%, erasing 39.1% and reading 3.0% of the time | `make steady` |
 | steady state in `make test`, 3,072 LPAs written 3.26 times on a 37.5% overprovisioned configuration, with and without trims | none stated | 0.0235 to 0.0242 host writes and 0.0560 to 0.0576 GC units relocated per cycle, write amplification 3.50 to 3.61, dies programming 20.0% to 20.4% of the time, checkpoints matched | `make test T="top/top_steady_state_short top/top_steady_state_short_trim"` |
 | mutants | every one killed | 26 killed, 1 proved equivalent (row 15), 1 survives (row 18), 2 waived, of 30 rows | `make mutants` |
 | formal proofs | all proved | 3 of 4: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200); the block manager's erase safety is not proved | `make formal` |
