@@ -115,6 +115,7 @@ unless the row says otherwise.
 | highest debt against the estimate times the headroom, saturating writes with GC and reads, sampled every 0 to 20 cycles | at most 1 | 0.998 and 0.996 (two seeds, 256 GC slots) | `make test T=top/top_admission_saturate_gc` |
 | `make test` runs (19 unit tests, 52 top-level tests and 20 power-cut chains, on their seeds) | all pass | 197 of 201 pass; the other 4 are the listed known failures `top_discarded_pages_remount` and `chain/top_log_space_single_records` | `make test` |
 | power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 474 cuts made, all passed: 222 on the RTL of the previous version with the present flow (each run cuts after 32 to 480 acknowledged writes; median 287 writes per cut, 205 cuts with a GC victim in their run, every dump complete; 124 s per cut on a loaded machine), and 252 on older versions with a flow whose later cuts wrote little; the campaign has not been run to its end | `make powercut` |
+| admission after a change of `HEADROOM` or of `CAP` by a health test, one write reaching the command port at each offset of 0 to 44 cycles | no grant under the old value | none wrong: 90 writes after `HEADROOM` writes and 45 health tests on each of two seeds; before the admission hold, writes at offsets 0 to 2 and 0 to 9 were acknowledged under the old ceiling. The same sweep after a cost write fails, because the cost registers are locked while mounted | `make test T="top/top_admission_headroom_change top/top_admission_health_test top/top_admission_cost_change"` |
 | steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint, production die times in proportion | three passes over the logical space | 529,704 host writes, 3.00 passes over the 176,568 LPAs of the mid-size configuration, all 6 checkpoints and the shutdown matched (version before the admission hold, 256 GC slots); from the first victim on, 0.00488 host writes and 0.0491 GC units relocated per cycle, write amplification 11.5 (24.8 right after the fill, 4.0 between the last checkpoints), dies programming 30.8%, erasing 39.1% and reading 3.0% of the time. With the earlier 300 and 1,200-cycle program and erase times, 3.00 passes and all checkpoints matched on the previous version (write amplification 10.7, 0.0082 host writes per cycle) and on the version with the GC slot change (529,800 host writes, 4,889 GC victims, write amplification 10.7, 0.0081 host writes per cycle, 0.077 GC units relocated per active GC cycle) | `make steady` |
 | steady state in `make test`, 3,072 LPAs written 3.26 times on a 37.5% overprovisioned configuration, with and without trims | none stated | with 256 GC slots: 0.0235 to 0.0242 host writes and 0.0560 to 0.0576 GC units relocated per cycle (0.059 to 0.061 per active GC cycle), write amplification 3.50 to 3.72, dies programming 20.0% to 20.4% of the time, checkpoints matched; with the former 32 GC slots write amplification 1.39 to 1.45, 0.029 to 0.030 host writes and 0.010 GC units per cycle | `make test T="top/top_steady_state_short top/top_steady_state_short_trim"` |
 | mutants | every one killed | 26 killed, 1 proved equivalent (row 15), 1 survives (row 18), 2 waived, of 30 rows | `make mutants` |
@@ -231,8 +232,6 @@ Every failing test, proof or mutant below is listed in
   cuts in two rounds, all passed (table above), about 20 machine-hours short
   at the present time per cut. The target reports such a partial run as
   failed.
-- A command that reaches intake within about 15 cycles of a `HEADROOM` write
-  is still granted under the old ceiling. No latency for this is specified.
 - `top_admission_cost_change` fails: the cost registers are locked while
   mounted, so the raised `COST_TLC_PROG` is refused with PSLVERR and every
   write of the sweep is admitted under the old cost. The specification does
