@@ -105,6 +105,18 @@ four host streams and GC take more than half of its spare space, against
 about 18% in ``PPL_CFG_STEADY``, so the room left to GC is smaller than the
 overprovisioning suggests.
 
+``make steady`` takes the die times of a production die in proportion.
+They are round figures typical of a current enterprise TLC die, not those of
+a particular datasheet: TLC program 700 µs, SLC program 200 µs, TLC read
+60 µs, SLC read 30 µs and block erase 5 ms. The test scales them to one
+cycle per microsecond (700, 200, 60, 30 and 5,000 cycles), which is 1/320 of
+real time at 320 MHz, so the block's own latencies, such as the 120-cycle
+DRAM, weigh 320 times more against the dies than in production. A block of
+the test geometries holds 6 TLC pages where a production block holds 2,048,
+so an erase takes longer than programming its whole block, and erases take a
+far larger share of die time than they would in production. The short runs
+keep programs of 300 and erases of 1,200 cycles.
+
 The short steady-state runs of ``make test`` run on
 ``PPL_CFG_STEADY_SHORT``, the test configuration with 6 TLC and 2 SLC pages
 per block, 64 slots and 8 log superblocks. They are not at 7%
@@ -396,6 +408,35 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_admission_stripe_drain``
      - Debt held at the ceiling and a health test started, while every
        buffered stripe must still drain without admission
+   * - ``top_admission_headroom_change``
+     - On an idle block with the ADC code forced, whose ``DEBT`` must first
+       equal the model's fixed terms, ``HEADROOM`` is lowered to the largest
+       value at which the model's ceiling no longer holds the debt plus the
+       cost of one write, and one WRITE reaches the command port at an
+       offset of 0 to 44 cycles from the cycle in which the APB transfer
+       completes. The write must not be acknowledged within 1,200 cycles and
+       ``DEBT`` must not rise. ``HEADROOM`` is then restored and the write
+       must complete. The same sweep with ``HEADROOM`` one step higher, where
+       the write just fits, must acknowledge it. Every offset is judged both
+       ways. The ceiling, the fixed terms and the write's cost come from the
+       model's energy and cost arithmetic
+   * - ``top_admission_cost_change``
+     - The same sweep with ``HEADROOM`` leaving room for one and a half
+       writes and ``COST_TLC_PROG`` raised while mounted, to the least value
+       at which the write no longer fits and one below it
+   * - ``top_admission_health_test``
+     - A health test on a capacitor aged to 75% of ``CAP``, with
+       ``HT_MARGIN`` set so that the write does not fit the test's lowered
+       ceiling, and the fixed cost set so that it fits the ceiling of the
+       old ``CAP`` but not that of the measured one at any code the
+       capacitor reaches. One WRITE per test reaches the port at an offset
+       of 0 to 44 cycles from the earliest cycle in which ``CAP`` can have
+       taken the result. That cycle is found once per run from
+       back-to-back ``CAP`` reads and the ``HT_DONE`` interrupt, so each
+       write is at its stated offset or up to two cycles nearer the change.
+       No write may be acknowledged before ``CAP`` is written back, and
+       ``HT_STATUS``, ``HT_CAP_MEASURED`` and ``CAP`` must show a measurement
+       at or below the aged capacitance
    * - ``top_dump_energy_8mib``
      - On ``PPL_CFG_DUMP8M``: every one of the 2,048 slots acknowledged and
        held by the block, with flash statuses withheld so that none commits,
@@ -494,8 +535,13 @@ initial state and with assertions on. Random tests run on fixed seeds.
        anchor: its map must equal the DUT's map at every LPA, its valid
        counts the scan's, and its erase counts the flash model's. After a
        final shutdown the dump's summary must match the replay in valid
-       count and state. ``HOLD_LOG`` must never be seen. Reports write
-       amplification, host writes per cycle and log records per cycle.
+       count and state. ``HOLD_LOG`` must never be seen. From the
+       first GC victim on, with the checkpoints left out, it reports host
+       writes per cycle, GC units relocated per cycle (live units of
+       successful GC programs at the channels), write amplification (units
+       programmed, padding included, per host write), the share of die
+       cycles spent programming, reading and erasing, counted in the flash
+       channel models, and log records per cycle.
        Staging occupancy is not visible at the ports or registers, so
        ``STATUS`` is sampled every 100 cycles. ``make steady`` writes the
        whole logical space three times at the reset watermark, as
@@ -705,6 +751,20 @@ Targets
      - worst 0.29%, never high (``nrg``). Worst 0.43% on seed 1 and 0.25%
        on seed 2, never high, over the five capacitances of
        ``top_health_test_aged``
+   * - Admission after a ceiling change
+     - A new capacitance, headroom or cost value takes effect before any
+       later grant
+     - ``top_admission_headroom_change``, ``top_admission_cost_change``,
+       ``top_admission_health_test``
+     - ``test``
+     - With the energy unit's admission hold, seeds 1 and 2 pass the
+       ``HEADROOM`` sweep (90 writes each, none judged wrong) and the health
+       test sweep (45 health tests each). On the version before the hold,
+       the write was acknowledged under the old ceiling at offsets 0 to 2
+       after a ``HEADROOM`` write and 0 to 9 (seed 1) or 0 to 8 (seed 2)
+       after a health test. The cost sweep fails on both versions, because
+       the cost registers are locked while mounted and the raised value is
+       refused with PSLVERR
    * - Power cuts
      - 2,000 seeded cuts, every acknowledged LPA reads back its last content
      - ``top_powercut`` (100 seeds)
@@ -726,42 +786,44 @@ Targets
      - ``test``, ``steady``
      - The short runs pass on seeds 1 and 2 (``make test
        T="top/top_steady_state_short top/top_steady_state_short_trim"``), at
-       37.5% overprovisioning and not at 7%. From the first victim on, with
-       the checkpoints left out, seeds 1 and 2 of the short run and then of
-       the trim run reach write amplification 1.40, 1.39, 1.41 and 1.45,
-       0.0299, 0.0295, 0.0296 and 0.0290 host writes per cycle, and 0.049,
-       0.048, 0.051 and 0.047 log records per cycle, with 9 to 12 GC
-       victims, GC active in every sample outside the checkpoints, and
-       ``HOLD_LOG`` in none of about 4,000 samples (lowest ``LOG_FREE`` 107).
-       ``make steady`` passes on seed 1, on an earlier version of the design
-       that padded short GC groups sooner: 529,704 writes (3.00 passes over
-       176,568 LPAs) in 49.96 million cycles, checkpoints 1 to 6 and the
-       shutdown matching, 5,018 GC victims and 3,399,038 relocations, GC
-       active in 99.6% of the samples outside the checkpoints, and
-       ``HOLD_LOG`` in none of 447,551 samples (lowest ``LOG_FREE`` 66).
-       From the first victim on, write amplification is 11.0 at 0.0080 host
-       writes and 0.087 log records per cycle. Between checkpoints it falls
-       from 25.5 right after the fill, when every closed superblock is
-       nearly full, to 10.9 between checkpoints 3 and 4 and 4.6 between 4
-       and 5, with trims. The valid counts are bunched a little below full
-       with a few far lower, so the victims' mean is close to that of the
-       closed superblocks (673.1 against 670.8 between checkpoints 3 and 4).
-       ``make steady`` also passes on seed 1 of the current design: 3.00
-       passes in 48.89 million cycles, 4,886 victims, write amplification
-       10.7 at 0.0082 host writes and 0.087 log records per cycle, and
-       ``HOLD_LOG`` in none of 438,001 samples (lowest ``LOG_FREE`` 66). The
-       first victim after checkpoints 2 to 5, against the frozen state, had
-       7 of 232, 2 of 235, 42 of 234 and 3 of 234 closed superblocks with
-       fewer valid units.
-       Before the first pass became a shuffled fill, the same geometry
-       completed three passes in 19.8 million cycles with write amplification
-       2.45, because the LPAs never written (about 5% after three uniform
-       passes) and those not yet written added to the spare space.
-       ``STEADY_FULL=1`` has not completed: a run of seed 1 on an
-       earlier version of the test was stopped after 63.4 million cycles
-       at 983,962 host writes (1.36 passes over the LPAs) and 1,981 GC
-       victims, with checkpoints 1 to 5 matching and write amplification
-       3.40 from the first victim to checkpoint 5
+       37.5% overprovisioning and not at 7%. With 256 GC slots, from the
+       first victim on and with the checkpoints left out, seeds 1 and 2 of
+       the short run and then of the trim run reach 0.0238, 0.0239, 0.0242
+       and 0.0235 host writes per cycle, 0.0567, 0.0560, 0.0569 and 0.0576
+       GC units relocated per cycle, write amplification 3.56, 3.50, 3.51
+       and 3.61, with the dies programming 20.0% to 20.4% of the time,
+       reading 11.2% to 11.5% and erasing 13.7% to 14.3%. With the 32 GC
+       slots of the previous version the same runs reached 0.0282 to 0.0298
+       host writes and 0.0095 to 0.0097 GC units per cycle, write
+       amplification 1.35 to 1.37 and 9.2% to 9.8% programming. Their
+       ``GC_WATERMARK`` above the pool keeps GC running, so faster GC moves
+       more units of superblocks that are still nearly full.
+       ``make steady`` with the production die times passes on seed 1, on
+       the version before the admission hold and the GC slot change, with the
+       same 256 GC slots: 529,704 writes (3.00 passes over 176,568 LPAs) in
+       81.76 million cycles, checkpoints 1 to 6 and the shutdown matching,
+       5,344 GC victims, ``HOLD_LOG`` in none of 732,040 samples and lowest
+       ``LOG_FREE`` 35. From the first victim on, with the checkpoints left
+       out, it made 0.00488 host writes and 0.0491 GC units relocated per
+       cycle, write amplification 11.5, with the dies programming 30.8% of
+       the time (TLC 30.6%, SLC 0.2%), erasing 39.1% and reading 3.0%.
+       Between checkpoints, write amplification falls from 24.8 (2 to 3, no
+       trims yet, GC moving 717.2 units per victim against a mean of 744.5
+       valid units in the closed superblocks) to 11.3, 5.2 and 4.0, and host
+       writes per cycle rise from 0.0023 to 0.0050, 0.0109 and 0.0134.
+       A run on a later version, with the admission hold and the GC slot
+       change, gave the same figures within 2% at checkpoint 2 (0.00364 host
+       writes and 0.0513 GC units per cycle, write amplification 15.6) and
+       was then stopped.
+       With programs of 300 and erases of 1,200 cycles (the previous version
+       of the test), ``make steady`` passed on seed 1: 3.00 passes in 48.89
+       million cycles, 4,886 victims, write amplification 10.7 at 0.0082
+       host writes and 0.087 log records per cycle, every checkpoint and the
+       shutdown matching, and ``HOLD_LOG`` in none of 438,001 samples.
+       ``STEADY_FULL=1`` has not completed: a run of seed 1 on an earlier
+       version of the test was stopped after 63.4 million cycles at 983,962
+       host writes (1.36 passes over the LPAs), with checkpoints 1 to 5
+       matching
    * - Coverage
      - 90% of lines and branches, every cover point hit
      - all tests

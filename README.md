@@ -143,6 +143,11 @@ unless the row says otherwise.
 | steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint | three passes over the logical space | 529,704 host writes, 3.00 passes over the 176,568 LPAs of the mid-size configuration, 4,886 GC victims, write amplification 10.7 from the first victim (near 7 once past the fill), 0.0082 host writes per cycle, all 6 checkpoints and the shutdown matched on the previous version; on this version 529,800 host writes, 4,889 GC victims, write amplification 10.7, 0.0081 host writes per cycle and 0.077 GC units relocated per active GC cycle (the configuration had 256 GC slots on both), all 6 checkpoints and the shutdown matched | `make steady` |
 | steady state in `make test`, 3,072 LPAs written 3.26 times on a 37.5% overprovisioned configuration, with and without trims | none stated | with 256 GC slots: write amplification 3.53 to 3.72, 0.024 to 0.025 host writes per cycle and 0.059 to 0.061 GC units relocated per active GC cycle, checkpoints matched; with the former 32 GC slots 1.39 to 1.45, 0.029 to 0.030 and 0.010 | `make test T="top/top_steady_state_short top/top_steady_state_short_trim"` |
 @@END@@
+@@THEIRS@@
+| admission after a change of `HEADROOM` or of `CAP` by a health test, one write reaching the command port at each offset of 0 to 44 cycles | no grant under the old value | none wrong: 90 writes after `HEADROOM` writes and 45 health tests on each of two seeds; before the admission hold, writes at offsets 0 to 2 and 0 to 9 were acknowledged under the old ceiling. The same sweep after a cost write fails, because the cost registers are locked while mounted | `make test T="top/top_admission_headroom_change top/top_admission_health_test top/top_admission_cost_change"` |
+| steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint, production die times in proportion | three passes over the logical space | 529,704 host writes, 3.00 passes over the 176,568 LPAs of the mid-size configuration, all 6 checkpoints and the shutdown matched (version before the admission hold, 256 GC slots); from the first victim on, 0.00488 host writes and 0.0491 GC units relocated per cycle, write amplification 11.5 (24.8 right after the fill, 4.0 between the last checkpoints), dies programming 30.8%, erasing 39.1% and reading 3.0% of the time. With the earlier 300 and 1,200-cycle program and erase times, 3.00 passes and all checkpoints matched on the previous version (write amplification 10.7, 0.0082 host writes per cycle) and on the version with the GC slot change (529,800 host writes, 4,889 GC victims, write amplification 10.7, 0.0081 host writes per cycle, 0.077 GC units relocated per active GC cycle) | `make steady` |
+| steady state in `make test`, 3,072 LPAs written 3.26 times on a 37.5% overprovisioned configuration, with and without trims | none stated | with 256 GC slots: 0.0235 to 0.0242 host writes and 0.0560 to 0.0576 GC units relocated per cycle (0.059 to 0.061 per active GC cycle), write amplification 3.50 to 3.72, dies programming 20.0% to 20.4% of the time, checkpoints matched; with the former 32 GC slots write amplification 1.39 to 1.45, 0.029 to 0.030 host writes and 0.010 GC units per cycle | `make test T="top/top_steady_state_short top/top_steady_state_short_trim"` |
+@@END@@
 | mutants | every one killed | 26 killed, 1 proved equivalent (row 15), 1 survives (row 18), 2 waived, of 30 rows | `make mutants` |
 | formal proofs | all proved | 3 of 4: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200); the block manager's erase safety is not proved | `make formal` |
 | line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (two versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (previous version). A merge check on this version, `top_smoke` and the chain `top_cut_host_flood` on seed 1 with `prim_fifo`: 82.2% and 76.7%, 4 of 40 cover points | `make coverage` |
@@ -324,4 +329,10 @@ Every failing test, proof or mutant below is listed in
 - A command that reaches intake within about 15 cycles of a `HEADROOM` write
   is still granted under the old ceiling. No latency for this is specified.
 @@THEIRS@@
+@@END@@
+@@THEIRS@@
+- `top_admission_cost_change` fails: the cost registers are locked while
+  mounted, so the raised `COST_TLC_PROG` is refused with PSLVERR and every
+  write of the sweep is admitted under the old cost. The specification does
+  not yet say whether a cost may change while mounted.
 @@END@@
