@@ -71,6 +71,7 @@ typedef struct {
   unsigned *map;
   int *snapshot_seen;
   unsigned long long *snapshot_seq;
+  unsigned *snapshot_page_no;
   sb_info_t *sb;
   summary_t *summary;
   unsigned summary_page_no;
@@ -148,6 +149,7 @@ static void log_free(void)
   free(lg->map);
   free(lg->snapshot_seen);
   free(lg->snapshot_seq);
+  free(lg->snapshot_page_no);
   free(lg->sb);
   free(lg->summary);
   free(lg->valid);
@@ -168,6 +170,7 @@ void ppl_log_reset(int lpas, int segment_entries, int superblocks, int positions
   lg->map = (unsigned *)malloc((size_t)lpas * sizeof(unsigned));
   lg->snapshot_seen = (int *)calloc((size_t)segments, sizeof(int));
   lg->snapshot_seq = (unsigned long long *)calloc((size_t)segments, sizeof(unsigned long long));
+  lg->snapshot_page_no = (unsigned *)calloc((size_t)segments, sizeof(unsigned));
   lg->sb = (sb_info_t *)calloc((size_t)superblocks, sizeof(sb_info_t));
   lg->summary = (summary_t *)calloc((size_t)superblocks, sizeof(summary_t));
   lg->valid = (unsigned *)calloc((size_t)superblocks, sizeof(unsigned));
@@ -396,6 +399,7 @@ static void apply_page(const page_t *page, int from_format)
     }
     lg->snapshot_seen[page->segment] = 1;
     lg->snapshot_seq[page->segment] = page->snapshot_seq;
+    lg->snapshot_page_no[page->segment] = page->page_no;
     lg->segment_pages++;
     offset = (unsigned)lg->segment_entries * 4;
   }
@@ -535,6 +539,42 @@ int ppl_log_replay(unsigned start_page_no, int start_position, int window, int f
 }
 
 unsigned ppl_log_last_page_no(void) { return lg->last_page_no; }
+
+/*
+ * replay start that the log-space rule gives for the pages just replayed: the
+ * older of the oldest latest snapshot of all segments and the newest summary.
+ * A segment with no snapshot in the replay counts from the replay's own start,
+ * which is right only for a replay from the format; the caller checks that
+ * with ppl_log_segments_unsnapped. Without a summary the start is the replay's
+ */
+unsigned ppl_log_rule_start(unsigned replay_start_page_no)
+{
+  int segments = (lg->lpas + lg->segment_entries - 1) / lg->segment_entries;
+  unsigned start;
+  int i;
+  if (!lg->summary_seen) {
+    return replay_start_page_no;
+  }
+  start = lg->summary_page_no;
+  for (i = 0; i < segments; i++) {
+    unsigned page_no = lg->snapshot_seen[i] ? lg->snapshot_page_no[i] : replay_start_page_no;
+    if (page_no < start) {
+      start = page_no;
+    }
+  }
+  return start;
+}
+
+int ppl_log_segments_unsnapped(void)
+{
+  int segments = (lg->lpas + lg->segment_entries - 1) / lg->segment_entries;
+  int missing = 0;
+  int i;
+  for (i = 0; i < segments; i++) {
+    missing += !lg->snapshot_seen[i];
+  }
+  return missing;
+}
 
 int ppl_log_deltas(void) { return lg->deltas; }
 

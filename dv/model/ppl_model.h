@@ -107,6 +107,8 @@ int ppl_log_page_end(void);
 int ppl_log_page_count(void);
 int ppl_log_replay(unsigned start_page_no, int start_position, int window, int from_format);
 unsigned ppl_log_last_page_no(void);
+unsigned ppl_log_rule_start(unsigned replay_start_page_no);
+int ppl_log_segments_unsnapped(void);
 int ppl_log_deltas(void);
 int ppl_log_records(void);
 int ppl_log_segment_pages(void);

@@ -96,6 +96,8 @@ import "DPI-C" function int ppl_log_replay(
   input int from_format
 );
 import "DPI-C" function int unsigned ppl_log_last_page_no();
+import "DPI-C" function int unsigned ppl_log_rule_start(input int unsigned replay_start_page_no);
+import "DPI-C" function int ppl_log_segments_unsnapped();
 import "DPI-C" function longint ppl_log_last_seq();
 import "DPI-C" function int ppl_log_deltas();
 import "DPI-C" function int ppl_log_records();

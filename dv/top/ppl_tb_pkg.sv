@@ -47,5 +47,6 @@ package ppl_tb_pkg;
   `include "ppl_test_protocol.svh"
   `include "ppl_test_steady.svh"
   `include "ppl_test_cuts.svh"
+  `include "ppl_test_logspace.svh"
   `include "ppl_tests.svh"
 endpackage

@@ -433,12 +433,14 @@ class ppl_test_powercut extends ppl_test;
     int state;
     int reads;
     bit [31:0] value;
+    bit [31:0] status;
     case (mount_cut)
       "anchor": state = 2;
       "fill": state = 3;
       "pages", "replay": state = 4;
       "counts": state = 5;
       "reserve": state = 6;
+      "log_pages": state = 2;
       default: begin
         ppl_tb_report::error($sformatf("unknown mount cut point %s", mount_cut));
         return;
@@ -452,7 +454,17 @@ class ppl_test_powercut extends ppl_test;
       ppl_tb_report::info($sformatf("the mount passed step %0d unseen, RCV_STATUS %h", state,
                                     value));
     end
-    if (mount_cut == "pages") begin
+    if (mount_cut == "log_pages") begin
+      // a drawn number of the programs that the mount makes, its log pages and anchors
+      reads = env.nand_array.programs + ppl_tb_random::range(1, 8);
+      status = 0;
+      while (env.nand_array.programs < reads && (status & STATUS_MOUNTED_MASK) == 0 &&
+             env.sys.cycle - start < 4_000_000) begin
+        env.cycles(1);
+        env.reg_read(STATUS, status);
+      end
+      env.reg_read(RCV_STATUS, value);
+    end else if (mount_cut == "pages") begin
       // a random number of the log page reads that this replay needs, counted at the channels
       reads = env.nand_array.reads + ppl_tb_random::range(1, ppl_log_last_page_no() -
                                                          ppl_log_anchor_start_page_no() + 1);

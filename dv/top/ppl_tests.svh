@@ -66,6 +66,14 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_two_cuts_summary_skipped two_cuts_summary_skipped;
   ppl_test_remount_unclean_reset remount_unclean_reset;
   ppl_test_log_space_single_records log_space_single_records;
+  ppl_test_log_space_stop_run log_space_stop_run;
+  ppl_test_log_space_snapshot_stops log_space_snapshot_stops;
+  ppl_test_log_space_trim_span log_space_trim_span;
+  ppl_test_log_space_snapshot_in_flight log_space_snapshot_in_flight;
+  ppl_test_log_space_first_round log_space_first_round;
+  ppl_test_log_space_summary_edge log_space_summary_edge;
+  ppl_test_log_space_anchor_cut log_space_anchor_cut;
+  ppl_test_log_space_window log_space_window;
 
   case (name)
     "top_smoke": begin
@@ -335,6 +343,38 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_log_rewrite_limit_mount": begin
       log_rewrite_limit_mount = new(env);
       return log_rewrite_limit_mount;
+    end
+    "top_log_space_stop_run": begin
+      log_space_stop_run = new(env);
+      return log_space_stop_run;
+    end
+    "top_log_space_snapshot_stops": begin
+      log_space_snapshot_stops = new(env);
+      return log_space_snapshot_stops;
+    end
+    "top_log_space_trim_span": begin
+      log_space_trim_span = new(env);
+      return log_space_trim_span;
+    end
+    "top_log_space_snapshot_in_flight": begin
+      log_space_snapshot_in_flight = new(env);
+      return log_space_snapshot_in_flight;
+    end
+    "top_log_space_first_round": begin
+      log_space_first_round = new(env);
+      return log_space_first_round;
+    end
+    "top_log_space_summary_edge": begin
+      log_space_summary_edge = new(env);
+      return log_space_summary_edge;
+    end
+    "top_log_space_anchor_cut": begin
+      log_space_anchor_cut = new(env);
+      return log_space_anchor_cut;
+    end
+    "top_log_space_window": begin
+      log_space_window = new(env);
+      return log_space_window;
     end
     default: return null;
   endcase

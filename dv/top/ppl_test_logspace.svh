@@ -1,0 +1,737 @@
+// log operations of interest to the log-space chains, as they reach and leave the channels
+class ppl_log_space_tally extends ppl_flash_tally;
+  int anchor_requests;
+  int log_erase_requests;
+  int log_erases_done;
+  int log_programs_done;
+  int edge_summary_page_no = -1;
+  int fail_next_log_erase;
+
+  function new(ppl_tb_config cfg, ppl_nand_array nand_array, virtual ppl_sys_if sys);
+    super.new(cfg, nand_array, sys);
+  endfunction
+
+  virtual function void noted(ppl_flash_record record);
+    if (record.kind == ANCHOR_PAGE) begin
+      anchor_requests++;
+    end
+    if (record.kind == ERASE && is_log_block(int'(record.hdr.block))) begin
+      log_erase_requests++;
+
+      // the die goes bad in the log superblock being reclaimed
+      if (fail_next_log_erase > 0) begin
+        int die = int'(record.hdr.die);
+        nand_array.erase_fail_next[die] = nand_array.erase_fail_next.exists(die) ?
+            nand_array.erase_fail_next[die] + 1 : 1;
+        fail_next_log_erase--;
+        ppl_tb_report::info($sformatf("the erase of log superblock %0d on die %0d will fail",
+                                      record.hdr.block, die));
+      end
+    end
+  endfunction
+
+  virtual function void finished(ppl_flash_record record);
+    if (record.kind == ERASE && is_log_block(int'(record.hdr.block))) begin
+      log_erases_done++;
+    end
+    if (record.kind == LOG_PAGE && record.result != FRES_FAIL) begin
+      ppl_nand_page held = nand_array.readable_page(int'(record.hdr.die), int'(record.hdr.block),
+                                                    int'(record.hdr.page));
+      log_programs_done++;
+      if (held != null && int'(record.hdr.page) == int'(cfg.geometry.slc_pages) - 1) begin
+        bit [AXI_DATA_W-1:0] beat = nand_array.unit_beat(held.unit_list[UNITS_PER_PAGE-1], 126);
+        if (beat[39:32] == PG_SUMMARY) begin
+          edge_summary_page_no = int'(beat[127:96]);
+        end
+      end
+    end
+  endfunction
+endclass
+
+// power-cut chains of the log-space rule: each run formats or mounts, checks the replay window
+// that the saved flash gives against the rule, and ends in a cut
+virtual class ppl_test_log_space extends ppl_test_cut;
+  localparam longint HOLD_LIMIT = 1_500_000;
+  localparam longint FILL_LIMIT = 3_000_000;
+  localparam int SNAP_RESET = 1024;
+
+  // pages that may hold numbers beyond the durable page, one per page buffer
+  localparam int NUMBERED_AHEAD = 16;
+
+  ppl_log_space_tally tally;
+  int log_reserve;
+  int dump_pages = 6;
+  int segments;
+  int round_pages;
+  int sb_positions;
+  int window_limit;
+  int widest_window;
+  int lowest_free = 1 << 30;
+  bit [31:0] snapshots_at_mount;
+
+  function new(ppl_env env);
+    super.new(env);
+    log_reserve = cfg.log_reserve;
+    void'($value$plusargs("log_reserve=%d", log_reserve));
+    void'($value$plusargs("dump_pages=%d", dump_pages));
+    segments = int'((cfg.geometry.lpas + cfg.geometry.segment_entries - 1) /
+                    cfg.geometry.segment_entries);
+    round_pages = segments + 1;
+    sb_positions = int'(cfg.geometry.slc_pages) * cfg.dies;
+    window_limit = round_pages + sb_positions;
+    if (!$test$plusargs("watchdog=")) begin
+      cfg.watchdog_cycles = 8_000_000;
+    end
+    tally = new(env.cfg, env.nand_array, env.sys);
+    tally.attach();
+  endfunction
+
+  // the window that the saved flash replays, from the newest anchor to the log end
+  function void check_window(string when);
+    int unsigned start = ppl_log_anchor_start_page_no();
+    int unsigned last = ppl_log_last_page_no();
+    int window = int'(last - start) + 1;
+    int unsnapped = ppl_log_segments_unsnapped();
+    ppl_tb_report::info($sformatf(
+                        "%s: replay window pages %0d to %0d (%0d pages), rule start %0d, newest summary %0d, %0d segments without a snapshot",
+                        when,
+                        start,
+                        last,
+                        window,
+                        ppl_log_rule_start(start),
+                        ppl_log_summary_page_no(),
+                        unsnapped
+                        ));
+    ppl_tb_report::check(ppl_log_summary_seen() != 0, $sformatf(
+                         "%s: no block summary in the replay window from page %0d", when, start));
+    ppl_tb_report::check(start == 0 || unsnapped == 0, $sformatf(
+                         "%s: %0d segments have no snapshot in the window from page %0d, which is not the format point",
+                         when,
+                         unsnapped,
+                         start
+                         ));
+    if (window > widest_window) begin
+      widest_window = window;
+    end
+  endfunction
+
+  // snapshots taken since the mount began, from the counter
+  task snapshots_since(output int taken);
+    bit [31:0] value;
+    env.reg_read(CNT_SNAPSHOTS, value);
+    taken = int'(value - snapshots_at_mount);
+  endtask
+
+  // format, or mount with the checks of every chain run and of the window
+  task start_log_run();
+    bit [31:0] status;
+    bit [31:0] free;
+    runs = int'(ppl_model_note("runs"));
+    ppl_model_note_set("runs", runs + 1);
+    mounted_run = cfg.nand_load != "";
+    host.run_tag = 16'(runs + 1);
+    choose_energy();
+    cfg.gc_watermark = 0;
+    env.cycles(4);
+    env.check_identity();
+    env.configure();
+    env.reg_write(LOG_RESERVE, log_reserve);
+    if (snap_interval > 0) begin
+      env.reg_write(SNAP_INTERVAL, snap_interval);
+    end
+    env.reg_read(CNT_SNAPSHOTS, snapshots_at_mount);
+    if (!mounted_run) begin
+      env.format();
+      ppl_model_note_set("runs", runs + 1);
+      check_free_pool(0);
+      return;
+    end
+    mount_and_check();
+    check_window($sformatf("run %0d", runs));
+    if (env.cap.supply_lost) begin
+      env.cycles(int'(cfg.watchdog_cycles));
+    end
+
+    // a mount that found the log at the reserve has moved the start before MOUNTED
+    env.reg_read(STATUS, status);
+    env.reg_read(LOG_FREE, free);
+    ppl_tb_report::info($sformatf("after the mount LOG_FREE %0d, LOG_RESERVE %0d, STATUS %h", free,
+                                  log_reserve, status));
+    ppl_tb_report::check((status & STATUS_HOLD_LOG_MASK) == 0 && int'(free) > log_reserve,
+                         $sformatf("MOUNTED with LOG_FREE %0d at LOG_RESERVE %0d, STATUS %h", free,
+                                   log_reserve, status));
+  endtask
+
+  task sample_free(output bit [31:0] free, output bit [31:0] status);
+    env.reg_read(LOG_FREE, free);
+    env.reg_read(STATUS, status);
+    if (int'(free) < lowest_free) begin
+      lowest_free = int'(free);
+    end
+    ppl_tb_report::check(free > 0, "the log filled up");
+    ppl_tb_report::check(int'(free) >= log_reserve - dump_pages, $sformatf(
+                         "LOG_FREE %0d, below LOG_RESERVE %0d less one dump of %0d pages",
+                         free,
+                         log_reserve,
+                         dump_pages
+                         ));
+  endtask
+
+  // a snapshot of every segment, from a short interval, so that no segment counts from the format
+  task complete_round();
+    bit [31:0] first;
+    bit [31:0] taken;
+    longint start = env.sys.cycle;
+    env.reg_read(CNT_SNAPSHOTS, first);
+    env.reg_write(SNAP_INTERVAL, 2);
+    do begin
+      writes(16, 0, 2);
+      host.wait_idle(200_000);
+      env.reg_read(CNT_SNAPSHOTS, taken);
+    end while (int'(taken - first) < 2 * round_pages && env.sys.cycle - start < 1_000_000);
+    env.reg_write(SNAP_INTERVAL, SNAP_RESET);
+    ppl_tb_report::check(int'(taken - first) >= 2 * round_pages, $sformatf(
+                         "%0d snapshots in %0d cycles of writes at SNAP_INTERVAL 2", taken - first,
+                         env.sys.cycle - start));
+  endtask
+
+  // writes one at a time, each waiting until the page timer has closed the page of its commit,
+  // until intake holds; at the reset interval no snapshot falls due, so the start stays put
+  task fill_log(int stop_above, output bit [31:0] free);
+    bit [31:0] status;
+    bit [31:0] next_page;
+    bit [31:0] closed;
+    longint start = env.sys.cycle;
+    longint waited;
+    int pages = 0;
+    env.reg_write(IDLE_TIMEOUT, 64);
+    forever begin
+      env.reg_read(LOG_FREE, free);
+      env.reg_read(STATUS, status);
+      if ((status & STATUS_HOLD_LOG_MASK) != 0 || int'(free) <= stop_above) begin
+        break;
+      end
+      if (env.sys.cycle - start > FILL_LIMIT) begin
+        ppl_tb_report::error($sformatf("LOG_FREE %0d after %0d cycles of single-record pages",
+                                       free, env.sys.cycle - start));
+        return;
+      end
+      env.reg_read(NEXT_PAGE_NO, next_page);
+      write(int'(ppl_tb_random::below(span)), 0);
+      waited = env.sys.cycle;
+      do begin
+        env.cycles(200);
+        env.reg_read(NEXT_PAGE_NO, closed);
+        env.reg_read(STATUS, status);
+      end while (closed == next_page && (status & STATUS_HOLD_LOG_MASK) == 0 &&
+                 env.sys.cycle - waited < 40_000);
+      pages++;
+    end
+    env.reg_write(IDLE_TIMEOUT, cfg.idle_timeout);
+    ppl_tb_report::info($sformatf("log filled to LOG_FREE %0d, STATUS %h, after %0d pages in %0d cycles",
+                                  free, status, pages, env.sys.cycle - start));
+  endtask
+
+  // HOLD_LOG must stay high with no write acknowledged while snapshots run, then a cut
+  task cut_in_hold(int delay_max);
+    bit [31:0] status;
+    bit [31:0] free;
+    bit [31:0] writes_before;
+    bit [31:0] writes_now;
+    env.reg_read(CNT_WRITES, writes_before);
+    for (int k = 0; k < 8; k++) begin
+      write(int'(ppl_tb_random::below(span)), k % 4);
+    end
+    env.cycles(ppl_tb_random::range(0, delay_max));
+    sample_free(free, status);
+    env.reg_read(CNT_WRITES, writes_now);
+    ppl_tb_report::info($sformatf("cut in the hold: LOG_FREE %0d, STATUS %h, %0d writes acknowledged since it began",
+                                  free, status, writes_now - writes_before));
+    if ((status & STATUS_HOLD_LOG_MASK) != 0) begin
+      ppl_tb_report::check(writes_now == writes_before, $sformatf(
+                           "CNT_WRITES rose from %0d to %0d while HOLD_LOG stayed high",
+                           writes_before, writes_now));
+    end
+    cut();
+  endtask
+
+  // the flash as it stands, replayed by the model from its newest anchor
+  function void replay_flash_now(string when);
+    ppl_cfg_t g = cfg.geometry;
+    int window = int'(g.channels * (g.rewrite_limit + 2));
+    int start;
+    void'(env.load_log());
+    if (env.newest_anchor() < 0) begin
+      ppl_tb_report::error($sformatf("%s: no valid anchor in flash", when));
+      return;
+    end
+    start = ppl_log_anchor_start_position(int'(g.log_sb_first), int'(g.slc_pages), cfg.dies);
+    void'(ppl_log_replay(ppl_log_anchor_start_page_no(), start, window,
+                         ppl_log_anchor_start_page_no() == 0));
+    check_window(when);
+  endfunction
+
+  // the last run of a chain mounts, reads back every LPA and ends
+  task final_run();
+    env.read_back(0, span);
+    for (int i = 0; i < OUTSIDE_READS; i++) begin
+      host.read(span + int'(ppl_tb_random::below(int'(cfg.geometry.lpas) - span)));
+    end
+    host.wait_idle(400_000);
+    env.scan_map();
+    ppl_tb_report::info($sformatf("widest replay window seen: %0d pages, the limit is %0d",
+                                  widest_window, window_limit));
+    env.finish();
+  endtask
+endclass
+
+// stops in a row: a format whose log is brought to the reserve and cut in the hold, then
+// stops_before mounts each cut at the next mount step, stops_after mounts each cut after MOUNTED
+// with no host command, and a last mount that reads back every LPA
+class ppl_test_log_space_stop_run extends ppl_test_log_space;
+  int stops_before = 7;
+  int stops_after = 3;
+  string steps[7] = '{"anchor", "fill", "pages", "replay", "counts", "reserve", "log_pages"};
+
+  function new(ppl_env env);
+    super.new(env);
+    void'($value$plusargs("stops_before=%d", stops_before));
+    void'($value$plusargs("stops_after=%d", stops_after));
+  endfunction
+
+  task body();
+    bit [31:0] free;
+    runs = int'(ppl_model_note("runs"));
+    if (runs >= 1 && runs <= stops_before) begin
+      mount_cut = steps[(runs-1)%7];
+      mount_cut_delay = ppl_tb_random::range(0, 400);
+    end
+    start_log_run();
+    if (!mounted_run) begin
+      writes(200, 0, 4);
+      host.wait_idle(400_000);
+      complete_round();
+      fill_log(0, free);
+      cut_in_hold(4000);
+    end
+    if (runs <= stops_before + stops_after) begin
+      env.cycles(ppl_tb_random::range(0, 2000));
+      cut();
+    end
+    final_run();
+  endtask
+endclass
+
+// stops during the snapshots that a mount takes at the reserve, one of them with a failed log page
+// and one with a die that goes bad at the erase of a log superblock; the last mount completes
+class ppl_test_log_space_snapshot_stops extends ppl_test_log_space;
+  int stops = 4;
+  int page_fail_run = 1;
+  int erase_fail_run = 2;
+
+  function new(ppl_env env);
+    super.new(env);
+    void'($value$plusargs("stops=%d", stops));
+  endfunction
+
+  // a cut after a drawn number of log programs of the mount, with snapshots begun
+  task cut_in_mount_snapshots(longint start);
+    bit [31:0] value;
+    int pages = ppl_tb_random::range(1, 6);
+    int first = tally.requests[ppl_flash_tally::LOG_PAGE];
+    int taken;
+    do begin
+      env.cycles(4);
+      snapshots_since(taken);
+      env.reg_read(STATUS, value);
+    end while ((taken == 0 || tally.requests[ppl_flash_tally::LOG_PAGE] - first < pages) &&
+               (value & STATUS_MOUNTED_MASK) == 0 && env.sys.cycle - start < 4_000_000);
+    ppl_tb_report::info($sformatf(
+                        "cut %0d cycles into the mount after %0d log page requests and %0d snapshots, STATUS %h",
+                        env.sys.cycle - start,
+                        tally.requests[ppl_flash_tally::LOG_PAGE] - first,
+                        taken,
+                        value
+                        ));
+    if ((value & STATUS_MOUNTED_MASK) == 0 && taken > 0) begin
+      ppl_model_note_set("snapshot_cuts", ppl_model_note("snapshot_cuts") + 1);
+    end
+    ppl_model_note_set("last_end", END_MOUNT_CUT);
+    env.cut_power();
+  endtask
+
+  task body();
+    bit [31:0] free;
+    runs = int'(ppl_model_note("runs"));
+    if (runs == 0) begin
+      start_log_run();
+      writes(200, 0, 4);
+      host.wait_idle(400_000);
+      complete_round();
+      fill_log(0, free);
+      cut_in_hold(4000);
+    end
+    if (runs == page_fail_run) begin
+      int die = int'(ppl_tb_random::below(cfg.dies));
+      env.nand_array.log_fail_next[die] = 1;
+      ppl_tb_report::info($sformatf("the next log page on die %0d fails", die));
+    end
+    if (runs == erase_fail_run) begin
+      tally.fail_next_log_erase = 1;
+    end
+    if (runs <= stops) begin
+      fork
+        cut_in_mount_snapshots(env.sys.cycle);
+      join_none
+    end
+    start_log_run();
+    ppl_tb_report::check(ppl_model_note("snapshot_cuts") > 0, $sformatf(
+                         "none of the %0d stops fell in the snapshots of a mount", stops));
+    final_run();
+  endtask
+endclass
+
+// a trim of every LPA, sent with the log a few pages above the reserve: the snapshots must go on
+// through its range, so it completes and the hold ends; the next run cuts while a second one runs
+class ppl_test_log_space_trim_span extends ppl_test_log_space;
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  task trim_everything(bit cut_inside);
+    bit [31:0] status;
+    bit [31:0] free;
+    bit [31:0] first_snapshots;
+    bit [31:0] snapshots;
+    bit [31:0] trims;
+    bit saw_hold = 0;
+    longint start;
+    for (int lpa = 0; lpa < span; lpa++) begin
+      write(lpa, lpa % 4);
+    end
+    host.wait_idle(1_000_000);
+    fill_log(log_reserve + 4, free);
+    env.reg_read(CNT_SNAPSHOTS, first_snapshots);
+    env.reg_write(TRIM_CHUNK, 256);
+    host.trim(0, cfg.geometry.lpas);
+    start = env.sys.cycle;
+    do begin
+      env.cycles(200);
+      sample_free(free, status);
+      saw_hold |= (status & STATUS_HOLD_LOG_MASK) != 0;
+      if (cut_inside && saw_hold && ppl_tb_random::chance(5)) begin
+        ppl_tb_report::info($sformatf("cut inside the trim, LOG_FREE %0d", free));
+        cut();
+      end
+    end while (host.in_flight > 0 && env.sys.cycle - start < HOLD_LIMIT);
+    env.reg_read(CNT_SNAPSHOTS, snapshots);
+    ppl_tb_report::info($sformatf(
+                        "trim of %0d LPAs took %0d cycles, %0d snapshots, HOLD_LOG seen %0d, lowest LOG_FREE %0d",
+                        cfg.geometry.lpas,
+                        env.sys.cycle - start,
+                        snapshots - first_snapshots,
+                        saw_hold,
+                        lowest_free
+                        ));
+    ppl_tb_report::check(host.in_flight == 0, $sformatf(
+                         "the trim of every LPA has not completed after %0d cycles, LOG_FREE %0d, STATUS %h",
+                         HOLD_LIMIT,
+                         free,
+                         status
+                         ));
+    ppl_tb_report::check(saw_hold, "the log never reached the reserve during the trim");
+    ppl_tb_report::check(snapshots != first_snapshots, "no snapshot during the trim");
+    env.reg_write(TRIM_CHUNK, cfg.trim_chunk);
+  endtask
+
+  task body();
+    start_log_run();
+    if (!mounted_run) begin
+      complete_round();
+      trim_everything(0);
+      writes(64, 0, 4);
+      host.wait_idle(400_000);
+      cut();
+    end
+    if (runs == 1) begin
+      env.read_back(0, span);
+      trim_everything(1);
+      cut();
+    end
+    final_run();
+  endtask
+endclass
+
+// a snapshot page held at its channel while later snapshot pages complete: no anchor may start
+// past the older snapshot of its segment, which the flash is replayed for before the cut
+class ppl_test_log_space_snapshot_in_flight extends ppl_test_log_space;
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  function int held_programs();
+    int held = 0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      held += env.channels[c].held.size();
+    end
+    return held;
+  endfunction
+
+  task body();
+    bit [31:0] next_page;
+    bit [31:0] free;
+    bit [31:0] status;
+    longint start;
+    int target;
+    start_log_run();
+    if (mounted_run) begin
+      final_run();
+      return;
+    end
+    complete_round();
+    env.reg_write(SNAP_INTERVAL, 16);
+    stream_count = 2;
+    write_percent = 100;
+    read_percent = 0;
+    fork
+      traffic();
+    join_none
+    env.cycles(20_000);
+    env.reg_read(NEXT_PAGE_NO, next_page);
+    target = int'(next_page) + 2;
+    env.nand_array.hold_log_page = target;
+    start = env.sys.cycle;
+    while (held_programs() == 0 && env.sys.cycle - start < 200_000) begin
+      env.cycles(16);
+    end
+    ppl_tb_report::check(held_programs() > 0, $sformatf("log page %0d never reached a channel",
+                                                        target));
+
+    // later pages complete while the held one waits, until the writer runs out of page numbers
+    env.cycles(ppl_tb_random::range(5_000, 40_000));
+    sample_free(free, status);
+    ppl_tb_report::info($sformatf(
+                        "page %0d held for %0d cycles, %0d log pages done, %0d anchors requested, LOG_FREE %0d",
+                        target,
+                        env.sys.cycle - start,
+                        tally.log_programs_done,
+                        tally.anchor_requests,
+                        free
+                        ));
+    replay_flash_now("with the snapshot page held");
+    ppl_tb_report::check(ppl_log_last_page_no() < target, $sformatf(
+                         "the log replays to page %0d past the held page %0d", ppl_log_last_page_no(),
+                         target));
+
+    // the dump must finish the held program, so it is let go at the cut
+    env.nand_array.hold_log_page = -1;
+    ppl_model_note_set("last_end", END_CUT);
+    env.cut_power();
+    for (int c = 0; c < CHANNELS; c++) begin
+      env.channels[c].release_held();
+    end
+    env.cycles(int'(cfg.watchdog_cycles));
+  endtask
+endclass
+
+// the first round after format: the reset interval keeps every segment without a snapshot, so
+// intake must hold at the reserve plus one page per such segment; cuts follow in the hold and in
+// the mount's snapshots, and the last mount reads back
+class ppl_test_log_space_first_round extends ppl_test_log_space;
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    bit [31:0] free;
+    bit [31:0] status;
+    runs = int'(ppl_model_note("runs"));
+    if (runs == 1) begin
+      mount_cut = "log_pages";
+    end
+    start_log_run();
+    if (!mounted_run) begin
+      writes(100, 0, 4);
+      host.wait_idle(400_000);
+      fill_log(0, free);
+      env.reg_read(STATUS, status);
+      ppl_tb_report::check((status & STATUS_HOLD_LOG_MASK) != 0 &&
+                           int'(free) <= log_reserve + segments + 1 &&
+                           int'(free) >= log_reserve + segments - 1, $sformatf(
+                           "first round: intake held at LOG_FREE %0d, STATUS %h; the reserve %0d plus %0d segments without a snapshot gives %0d",
+                           free,
+                           status,
+                           log_reserve,
+                           segments,
+                           log_reserve + segments
+                           ));
+      cut_in_hold(20_000);
+    end
+    if (runs <= 2) begin
+      env.cycles(ppl_tb_random::range(0, 2000));
+      cut();
+    end
+    final_run();
+  endtask
+endclass
+
+// a summary page in the last row of a log superblock, then a cut once a round of snapshots has
+// followed it and before the next summary: the window must still hold a summary
+class ppl_test_log_space_summary_edge extends ppl_test_log_space;
+  localparam longint EDGE_LIMIT = 3_000_000;
+
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    bit [31:0] next_page;
+    longint start;
+    int summary;
+    start_log_run();
+    if (mounted_run) begin
+      final_run();
+      return;
+    end
+    env.reg_write(SNAP_INTERVAL, 8);
+    stream_count = 2;
+    write_percent = 100;
+    read_percent = 0;
+    fork
+      traffic();
+    join_none
+    start = env.sys.cycle;
+    while (tally.edge_summary_page_no < 0 && env.sys.cycle - start < EDGE_LIMIT) begin
+      env.cycles(64);
+    end
+    summary = tally.edge_summary_page_no;
+    ppl_tb_report::check(summary >= 0, $sformatf(
+                         "no summary page landed in the last row of a log superblock in %0d cycles",
+                         EDGE_LIMIT));
+    do begin
+      env.cycles(8);
+      env.reg_read(NEXT_PAGE_NO, next_page);
+    end while (int'(next_page) < summary + round_pages && env.sys.cycle - start < EDGE_LIMIT);
+    env.cycles(ppl_tb_random::range(0, 400));
+    ppl_tb_report::info($sformatf("summary page %0d in the last row, cut at NEXT_PAGE_NO %0d",
+                                  summary, next_page));
+    cut();
+  endtask
+endclass
+
+// a cut while an anchor program is at a channel, then one while a log superblock that left the
+// window is being erased; the last mount reads back
+class ppl_test_log_space_anchor_cut extends ppl_test_log_space;
+  localparam longint EVENT_LIMIT = 3_000_000;
+
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    longint start;
+    int anchors;
+    int erases;
+    start_log_run();
+    if (runs >= 2) begin
+      final_run();
+      return;
+    end
+    env.reg_write(SNAP_INTERVAL, 8);
+    stream_count = 2;
+    write_percent = 100;
+    read_percent = 0;
+    env.cycles(1000);
+    anchors = tally.anchor_requests;
+    erases = tally.log_erase_requests;
+    fork
+      traffic();
+    join_none
+    start = env.sys.cycle;
+    if (runs == 0) begin
+      while (tally.anchor_requests == anchors && env.sys.cycle - start < EVENT_LIMIT) begin
+        env.cycles(1);
+      end
+      ppl_tb_report::check(tally.anchor_requests > anchors, "no anchor was written");
+      env.cycles(ppl_tb_random::range(0, cfg.t_prog_slc));
+      ppl_tb_report::info($sformatf("cut with an anchor program %0d at the channels",
+                                    tally.outstanding[ppl_flash_tally::ANCHOR_PAGE]));
+    end else begin
+      while (tally.log_erase_requests == erases && env.sys.cycle - start < EVENT_LIMIT) begin
+        env.cycles(1);
+      end
+      ppl_tb_report::check(tally.log_erase_requests > erases, "no log superblock was erased");
+      env.cycles(ppl_tb_random::range(0, cfg.t_erase));
+      ppl_tb_report::info($sformatf("cut with %0d erases at the channels",
+                                    tally.outstanding[ppl_flash_tally::ERASE]));
+    end
+    cut();
+  endtask
+endclass
+
+// traffic with a snapshot in every page: the free pages never fall below the reserve less one
+// dump, and the window from the newest anchor never exceeds one round and one log superblock,
+// with the pages numbered ahead of the durable page while it runs
+class ppl_test_log_space_window extends ppl_test_log_space;
+  int window_cycles = 300_000;
+  int sample_cycles = 5_000;
+
+  function new(ppl_env env);
+    super.new(env);
+    void'($value$plusargs("window_cycles=%d", window_cycles));
+  endfunction
+
+  task body();
+    bit [31:0] next_page;
+    bit [31:0] free;
+    bit [31:0] status;
+    longint start;
+    int running;
+    int widest_running = 0;
+    start_log_run();
+    if (mounted_run) begin
+      ppl_tb_report::check(widest_window <= window_limit, $sformatf(
+                           "replay window of %0d pages, above one round and one log superblock (%0d)",
+                           widest_window, window_limit));
+      final_run();
+      return;
+    end
+    env.reg_write(SNAP_INTERVAL, 16);
+    stream_count = 4;
+    write_percent = 100;
+    read_percent = 0;
+    fork
+      traffic();
+    join_none
+    start = env.sys.cycle;
+    while (env.sys.cycle - start < window_cycles) begin
+      env.cycles(sample_cycles);
+      sample_free(free, status);
+      env.reg_read(NEXT_PAGE_NO, next_page);
+      if (env.newest_anchor() >= 0) begin
+        running = int'(next_page) - int'(ppl_log_anchor_start_page_no());
+        if (running > widest_running) begin
+          widest_running = running;
+        end
+        ppl_tb_report::check(running <= window_limit + NUMBERED_AHEAD, $sformatf(
+                             "NEXT_PAGE_NO %0d, the newest anchor starts at page %0d: %0d pages, above one round, one log superblock and %0d numbered ahead",
+                             next_page,
+                             ppl_log_anchor_start_page_no(),
+                             running,
+                             NUMBERED_AHEAD
+                             ));
+      end
+    end
+    ppl_tb_report::info($sformatf(
+                        "log window while running: widest %0d pages from the newest anchor to NEXT_PAGE_NO, limit %0d plus %0d; lowest LOG_FREE %0d, LOG_RESERVE %0d; %0d log pages, %0d anchors",
+                        widest_running,
+                        window_limit,
+                        NUMBERED_AHEAD,
+                        lowest_free,
+                        log_reserve,
+                        tally.log_programs_done,
+                        tally.anchor_requests
+                        ));
+    cut();
+  endtask
+endclass
