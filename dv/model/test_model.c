@@ -753,6 +753,11 @@ static void test_log(void)
   EXPECT(page_feed(14) == PPL_PAGE_LOG, "empty page of a later mount");
   EXPECT(ppl_log_replay(10, 0, 4, 1) == 10 && !ppl_log_counts_from_summary(),
          "no counts from a summary when the commit page is not last");
+
+  /* the start that the log-space rule gives: segment 0 snapshotted at page 11, the summary at 17 */
+  EXPECT(ppl_log_segments_unsnapped() == LPAS / SEGMENT_ENTRIES - 1, "segments without a snapshot");
+  EXPECT(ppl_log_rule_start(10) == 10 && ppl_log_rule_start(12) == 11,
+         "rule start at the oldest snapshot, unsnapped segments at the replay start");
   test_log_file();
 }
 
