@@ -145,6 +145,16 @@ replay_rate:
 	  for t in $(REPLAY_RATE_CHAINS); do for d in $(OUT)/$$t@*; do grep -h 'replay rate:' $$d/cut*/log 2>/dev/null | \
 	  tail -1 | sed "s|^\[[0-9]*\] |$${d#$(OUT)/}: |"; done; done; exit $$rc
 
+# the long log-space chains, outside CI: 30 stops before MOUNTED and 30 after it, and the replay window over
+# 6,000,000 cycles of writes with a snapshot in every page
+LOG_SPACE_LONG := chain/top_log_space_stop_run_long chain/top_log_space_window_long
+
+.PHONY: log_space_long
+log_space_long:
+	@$(MAKE) --no-print-directory test T="$(LOG_SPACE_LONG)" TEST_TIMEOUT=3600; rc=$$?; \
+	  for d in $(OUT)/chain/top_log_space_*_long@*; do grep -h 'widest' $$d/cut*/log 2>/dev/null | \
+	  sed "s|^\[[0-9]*\] |$${d#$(OUT)/}: |"; done; exit $$rc
+
 # the long power-cut run, outside CI: POWERCUT_CUTS cuts of top_powercut on each seed of its list
 POWERCUT_SEEDS := $(shell sed -e 's/#.*//' dv/top/powercut_seeds 2>/dev/null)
 POWERCUT_CUTS ?= 20

@@ -5,8 +5,11 @@ The plan was reviewed before design work by reviewers who had no part in it
 and who worked concrete cases through it: operations meeting on the same
 state, full queues, errors and resets in mid-operation, and the budgets. Each
 row gives the failing case, its severity, the fix now in the design, and the
-test that covers it. The last six rows come from a second reading of the
-fixed plan.
+test that covers it. Rows 15 to 20 come from a second reading of the fixed
+plan. Rows 21 to 26 come from the review of the log-space rule, which replaced
+a first rule after a top-level run showed that its replay start moved only at
+the end of a checkpoint round, so that the log reserve had to hold a whole
+round.
 
 .. list-table::
    :header-rows: 1
@@ -245,3 +248,78 @@ fixed plan.
        mounts), ``top_discarded_pages_remount`` (a discarded page numbered
        past the new log end, which its runs do not reach, see the known
        failures)
+   * - 21
+     - A cut is taken while intake is held at the log reserve. The mount
+       finds a few free pages with the replay start unmoved, cannot complete
+       a checkpoint round and never sets ``MOUNTED``. In production no
+       reserve setting holds a round
+     - critical
+     - The replay start follows the snapshots instead of the end of a round.
+       The reserve holds one log superblock of snapshot pages and k stops,
+       and snapshots run back to back at the reserve, before ``MOUNTED``
+       too
+     - ``top_log_space_single_records`` (single-record pages to the
+       reserve, a cut in the second hold), ``top_log_space_stop_run``
+       (a cut in the hold, 7 stops before ``MOUNTED`` at each mount step in
+       turn and 3 after it with no command between, then full readback; 30
+       and 30 in ``make log_space_long``), ``top_log_space_anchor_cut`` (a
+       cut during an anchor program and one during the erase of a log
+       superblock), ``top_log_space_window`` (window and free pages with a
+       snapshot in every page)
+   * - 22
+     - The host trims the whole drive. The next snapshot's segment lies in
+       the trim's remaining range and waits for the range entry, so the start
+       stops moving while chunk records fill the log, and intake is held for
+       good
+     - critical
+     - A snapshot waits only for the operations of its segment already
+       issued. Chunks not yet issued wait for the segment lock and are
+       numbered after the snapshot
+     - ``top_log_space_trim_span`` (a trim of every LPA sent a few pages
+       above the reserve must complete, with snapshots during it, and a cut
+       inside a second one)
+   * - 23
+     - A segment's new snapshot sits in a page held behind a slow program or
+       torn by a cut, but the start has moved past its old snapshot and the
+       anchor is durable. Recovery starts past the old snapshot and the
+       segment's LPAs read unmapped
+     - critical
+     - A snapshot moves the start only once the durable page number has
+       reached its page
+     - ``top_log_space_snapshot_in_flight`` (a snapshot page held at its
+       channel while later pages complete, the flash replayed from the
+       newest anchor before the cut), the ``log_pages`` mount cuts of
+       ``top_log_space_stop_run`` and ``top_log_space_snapshot_stops``
+       (snapshot pages torn by a cut before ``MOUNTED``)
+   * - 24
+     - In the first round after format, cuts and part-full pages bring the
+       log to the reserve while many segments have no snapshot. The start
+       cannot leave the format point until the round ends, and the reserve
+       cannot hold the rest of the round
+     - major
+     - While some segment has no snapshot, intake is held at the reserve
+       plus one page for every segment without one
+     - ``top_log_space_first_round`` (the hold must come at that level,
+       then cuts in the hold and in the next mount's snapshots)
+   * - 25
+     - Free pages are at the reserve and a cut follows. The mount takes part
+       of the snapshots that free the oldest log superblock and a second cut
+       follows, so the next mount lacks the pages for the rest. Log page
+       failures and a die going bad in the log take positions the same way
+     - critical
+     - The reserve is sized for one log superblock of snapshots plus k
+       stops, the rewrite limit and the positions a bad die takes, and the
+       specification states k
+     - ``top_log_space_snapshot_stops`` (stops in a row during the mount's
+       snapshots, one with a failed log page and one with a die failing the
+       erase of a log superblock)
+   * - 26
+     - A round's summary is the last page of a log superblock. Once its last
+       segment is snapshotted again the superblock leaves the window, and a
+       cut before the next summary is durable leaves no summary in the
+       window, so modes and erase counts are lost
+     - critical
+     - The replay start is the older of the oldest latest durable snapshot
+       and the newest durable summary
+     - ``top_log_space_summary_edge`` (a summary in the last row of a log
+       superblock, a cut once a round has followed it)

@@ -531,6 +531,77 @@ initial state and with assertions on. Random tests run on fixed seeds.
        where ``LOG_FREE`` is at or below ``LOG_RESERVE`` or below 8, or at
        25 or more, because the dump's part of the hold is not visible
 
+Log-space chains
+~~~~~~~~~~~~~~~~
+
+These chains check the log-space rule at the top level (design document,
+section Log space). Each run of them sets ``LOG_RESERVE`` to the bound that
+the specification gives for the test configuration (92 pages), runs with GC
+off and ends in a cut. Every mounted run replays the saved flash in the
+model from the anchor with the highest number and checks the window before
+any traffic: it must hold a block summary, and unless it starts at the format
+point, a snapshot of every segment. After ``MOUNTED`` the hold must end with
+no command sent, within 1,500,000 cycles. In a hold, ``LOG_FREE`` must stay at
+or above the reserve less a round of snapshot pages, one dump (5 pages) and
+one page of lag. The last run of every chain mounts, reads back every LPA of
+its span and 64 outside it, and scans the map.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Chain
+     - Runs and checks
+   * - ``top_log_space_stop_run``
+     - A format, a snapshot of every segment, single-record pages until
+       intake holds, and a cut in the hold, with no write completing while
+       it lasts. Then 7 mounts, each cut at the next mount step in turn
+       (anchor search, map fill, page reads, replay, count rebuild, dump
+       reservation, and after 1 to 8 flash programs of the mount), 3 mounts
+       each cut within 2,000 cycles of ``MOUNTED`` with no command sent, and
+       a last mount. ``make log_space_long`` runs 30 and 30
+   * - ``top_log_space_snapshot_stops``
+     - The same start, then k = 4 mounts each cut after 1 to 6 log page
+       requests once the mount has taken a snapshot. The next log page of the
+       first fails on a drawn die, and the first erase of a log superblock
+       requested in the second fails. At least one cut must fall in a
+       mount's snapshots, and the last mount completes
+   * - ``top_log_space_trim_span``
+     - 6,144 LPAs written, single-record pages to 4 above the reserve, then
+       a TRIM of every LPA in chunks of 256. The trim must complete within
+       1,500,000 cycles, the hold must come during it and snapshots must be
+       taken during it. The second run repeats this and cuts at a random
+       point of the hold inside the trim
+   * - ``top_log_space_snapshot_in_flight``
+     - Writes with a snapshot every 16 records, and the program of the log
+       page two numbers ahead held at its channel for 5,000 to 40,000 cycles
+       while later pages complete. The flash is then replayed from the
+       newest anchor with the window checks, and must end before the held
+       page. The page is let go at the cut, so the dump can finish
+   * - ``top_log_space_first_round``
+     - With the reset ``SNAP_INTERVAL`` after format, so that no segment
+       has a snapshot, intake must hold within one page of the reserve plus
+       one page per segment (104). Cuts follow in the hold, in the next
+       mount after 1 to 8 of its programs, and after the mount after that
+   * - ``top_log_space_summary_edge``
+     - Writes with a snapshot every 8 records until a summary page lands in
+       the last row of a log superblock, then a cut once ``NEXT_PAGE_NO``
+       is a round past it
+   * - ``top_log_space_anchor_cut``
+     - Writes with a snapshot every 8 records, a cut up to one SLC program
+       time after an anchor program is requested, then in the next run a
+       cut up to one erase time after the erase of a log superblock is
+       requested
+   * - ``top_log_space_window``
+     - 300,000 cycles of writes on 4 streams with a snapshot every 16
+       records. Every 5,000 cycles ``LOG_FREE`` must be at or above the
+       reserve less one dump, and ``NEXT_PAGE_NO`` less the start of the
+       newest anchor at most a round (13 pages) plus a log superblock (64
+       positions) plus the 16 pages that may be numbered ahead of the
+       durable page. The replay window of the next mount must be at most a
+       round plus a log superblock. ``make log_space_long`` runs 6,000,000
+       cycles and prints the widest window
+
 Cover points
 ------------
 

@@ -60,7 +60,7 @@ virtual class ppl_test_log_space extends ppl_test_cut;
 
   ppl_log_space_tally tally;
   int log_reserve;
-  int dump_pages = 6;
+  int dump_pages = 5;
   int segments;
   int round_pages;
   int sb_positions;
@@ -126,6 +126,8 @@ virtual class ppl_test_log_space extends ppl_test_cut;
   task start_log_run();
     bit [31:0] status;
     bit [31:0] free;
+    longint start;
+    int taken;
     runs = int'(ppl_model_note("runs"));
     ppl_model_note_set("runs", runs + 1);
     mounted_run = cfg.nand_load != "";
@@ -152,28 +154,44 @@ virtual class ppl_test_log_space extends ppl_test_cut;
       env.cycles(int'(cfg.watchdog_cycles));
     end
 
-    // a mount that found the log at the reserve has moved the start before MOUNTED
+    // a mount that found the log at the reserve has taken the snapshots that move the start, so
+    // the erase of the oldest log superblock ends the hold with no command sent
     env.reg_read(STATUS, status);
     env.reg_read(LOG_FREE, free);
-    ppl_tb_report::info($sformatf("after the mount LOG_FREE %0d, LOG_RESERVE %0d, STATUS %h", free,
-                                  log_reserve, status));
+    snapshots_since(taken);
+    ppl_tb_report::info($sformatf("at MOUNTED LOG_FREE %0d, LOG_RESERVE %0d, STATUS %h, %0d snapshots",
+                                  free, log_reserve, status, taken));
+    start = env.sys.cycle;
+    while (((status & STATUS_HOLD_LOG_MASK) != 0 || int'(free) <= log_reserve) &&
+           env.sys.cycle - start < HOLD_LIMIT) begin
+      env.cycles(500);
+      sample_free(free, status, 1);
+    end
     ppl_tb_report::check((status & STATUS_HOLD_LOG_MASK) == 0 && int'(free) > log_reserve,
-                         $sformatf("MOUNTED with LOG_FREE %0d at LOG_RESERVE %0d, STATUS %h", free,
-                                   log_reserve, status));
+                         $sformatf("%0d cycles after MOUNTED, LOG_FREE %0d at LOG_RESERVE %0d, STATUS %h",
+                                   env.sys.cycle - start, free, log_reserve, status));
+    if (env.sys.cycle > start) begin
+      ppl_tb_report::info($sformatf("the hold ended %0d cycles after MOUNTED, LOG_FREE %0d",
+                                    env.sys.cycle - start, free));
+    end
   endtask
 
-  task sample_free(output bit [31:0] free, output bit [31:0] status);
+  // in a hold the snapshots that bring the oldest log superblock out of the window may take the
+  // free pages below the reserve, by at most a round and one dump, with one page of lag
+  task sample_free(output bit [31:0] free, output bit [31:0] status, input bit in_hold = 0);
+    int floor = in_hold ? log_reserve - round_pages - dump_pages - 1 : log_reserve - dump_pages;
     env.reg_read(LOG_FREE, free);
     env.reg_read(STATUS, status);
     if (int'(free) < lowest_free) begin
       lowest_free = int'(free);
     end
     ppl_tb_report::check(free > 0, "the log filled up");
-    ppl_tb_report::check(int'(free) >= log_reserve - dump_pages, $sformatf(
-                         "LOG_FREE %0d, below LOG_RESERVE %0d less one dump of %0d pages",
+    ppl_tb_report::check(int'(free) >= floor, $sformatf(
+                         "LOG_FREE %0d, below %0d (LOG_RESERVE %0d less %s)",
                          free,
+                         floor,
                          log_reserve,
-                         dump_pages
+                         in_hold ? "a round of snapshots and one dump" : "one dump"
                          ));
   endtask
 
@@ -243,7 +261,7 @@ virtual class ppl_test_log_space extends ppl_test_cut;
       write(int'(ppl_tb_random::below(span)), k % 4);
     end
     env.cycles(ppl_tb_random::range(0, delay_max));
-    sample_free(free, status);
+    sample_free(free, status, 1);
     env.reg_read(CNT_WRITES, writes_now);
     ppl_tb_report::info($sformatf("cut in the hold: LOG_FREE %0d, STATUS %h, %0d writes acknowledged since it began",
                                   free, status, writes_now - writes_before));
@@ -255,13 +273,39 @@ virtual class ppl_test_log_space extends ppl_test_cut;
     cut();
   endtask
 
+  // the anchor of highest number in superblock 0, parsed last so that the model holds its fields
+  function bit newest_anchor();
+    longint best = -1;
+    bit [511:0] best_words;
+    for (int die = 0; die < cfg.dies; die++) begin
+      for (int page = 0; page < int'(cfg.geometry.slc_pages); page++) begin
+        ppl_nand_page held = env.nand_array.readable_page(die, 0, page);
+        bit [511:0] words;
+        if (held == null || held.unit_list[0] == null) begin
+          continue;
+        end
+        words = {env.nand_array.unit_beat(held.unit_list[0], 1),
+                 env.nand_array.unit_beat(held.unit_list[0], 0)};
+        if (ppl_log_anchor(words) != 0 && ppl_log_anchor_number() > best) begin
+          best = ppl_log_anchor_number();
+          best_words = words;
+        end
+      end
+    end
+    if (best < 0) begin
+      return 0;
+    end
+    void'(ppl_log_anchor(best_words));
+    return 1;
+  endfunction
+
   // the flash as it stands, replayed by the model from its newest anchor
   function void replay_flash_now(string when);
     ppl_cfg_t g = cfg.geometry;
     int window = int'(g.channels * (g.rewrite_limit + 2));
     int start;
     void'(env.load_log());
-    if (env.newest_anchor() < 0) begin
+    if (!newest_anchor()) begin
       ppl_tb_report::error($sformatf("%s: no valid anchor in flash", when));
       return;
     end
@@ -417,7 +461,7 @@ class ppl_test_log_space_trim_span extends ppl_test_log_space;
     start = env.sys.cycle;
     do begin
       env.cycles(200);
-      sample_free(free, status);
+      sample_free(free, status, 1);
       saw_hold |= (status & STATUS_HOLD_LOG_MASK) != 0;
       if (cut_inside && saw_hold && ppl_tb_random::chance(5)) begin
         ppl_tb_report::info($sformatf("cut inside the trim, LOG_FREE %0d", free));
@@ -708,7 +752,9 @@ class ppl_test_log_space_window extends ppl_test_log_space;
       env.cycles(sample_cycles);
       sample_free(free, status);
       env.reg_read(NEXT_PAGE_NO, next_page);
-      if (env.newest_anchor() >= 0) begin
+      ppl_log_reset(int'(cfg.geometry.lpas), int'(cfg.geometry.segment_entries),
+                    int'(cfg.geometry.superblocks), int'(cfg.geometry.log_sb_count) * sb_positions);
+      if (newest_anchor()) begin
         running = int'(next_page) - int'(ppl_log_anchor_start_page_no());
         if (running > widest_running) begin
           widest_running = running;
