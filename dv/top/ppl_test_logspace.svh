@@ -5,13 +5,38 @@ class ppl_log_space_tally extends ppl_flash_tally;
   int log_erases_done;
   int log_programs_done;
   int edge_summary_page_no = -1;
+  int newest_summary_requested = -1;
+  int round_end_page_no = -1;
+  int done_page_numbers[int];
   int fail_next_log_erase;
+
+  int last_segment;
 
   function new(ppl_tb_config cfg, ppl_nand_array nand_array, virtual ppl_sys_if sys);
     super.new(cfg, nand_array, sys);
+    last_segment = int'((cfg.geometry.lpas + cfg.geometry.segment_entries - 1) /
+                        cfg.geometry.segment_entries) - 1;
+  endfunction
+
+  // every page numbered from first to last has been programmed
+  function bit pages_done(int first, int last);
+    for (int page_no = first; page_no <= last; page_no++) begin
+      if (!done_page_numbers.exists(page_no)) begin
+        return 0;
+      end
+    end
+    return 1;
   endfunction
 
   virtual function void noted(ppl_flash_record record);
+    if (record.kind == LOG_PAGE && record.unit_list.size() == UNITS_PER_PAGE) begin
+      bit [AXI_DATA_W-1:0] trailer = nand_array.dram.read_beat(
+          (longint'(record.unit_list[UNITS_PER_PAGE-1].addr) << 12) + 126 * 32);
+      if (trailer[31:0] == 32'h474c_5050 && trailer[39:32] == PG_SUMMARY &&
+          int'(trailer[127:96]) > newest_summary_requested) begin
+        newest_summary_requested = int'(trailer[127:96]);
+      end
+    end
     if (record.kind == ANCHOR_PAGE) begin
       anchor_requests++;
     end
@@ -38,10 +63,17 @@ class ppl_log_space_tally extends ppl_flash_tally;
       ppl_nand_page held = nand_array.readable_page(int'(record.hdr.die), int'(record.hdr.block),
                                                     int'(record.hdr.page));
       log_programs_done++;
-      if (held != null && int'(record.hdr.page) == int'(cfg.geometry.slc_pages) - 1) begin
+      if (held != null) begin
         bit [AXI_DATA_W-1:0] beat = nand_array.unit_beat(held.unit_list[UNITS_PER_PAGE-1], 126);
-        if (beat[39:32] == PG_SUMMARY) begin
-          edge_summary_page_no = int'(beat[127:96]);
+        int page_no = int'(beat[127:96]);
+        int segment = int'(beat[255:224]);
+        done_page_numbers[page_no] = 1;
+        if (beat[39:32] == PG_SUMMARY && int'(record.hdr.page) == int'(cfg.geometry.slc_pages) - 1) begin
+          edge_summary_page_no = page_no;
+        end
+        if (beat[40] && segment == last_segment && page_no > edge_summary_page_no &&
+            edge_summary_page_no >= 0) begin
+          round_end_page_no = page_no;
         end
       end
     end
@@ -174,6 +206,9 @@ virtual class ppl_test_log_space extends ppl_test_cut;
       ppl_tb_report::info($sformatf("the hold ended %0d cycles after MOUNTED, LOG_FREE %0d",
                                     env.sys.cycle - start, free));
     end
+
+    // the anchors that the mount wrote must keep a summary and every snapshot in the window
+    replay_flash_now("flash after the mount");
   endtask
 
   // in a hold the snapshots that bring the oldest log superblock out of the window may take the
@@ -619,19 +654,39 @@ class ppl_test_log_space_first_round extends ppl_test_log_space;
   endtask
 endclass
 
-// a summary page in the last row of a log superblock, then a cut once a round of snapshots has
-// followed it and before the next summary: the window must still hold a summary
+// a summary page in the last row of a log superblock and the round of snapshots after it
+// durable, with the next summary not yet requested: a cut whose dump skips its own summary must
+// leave a summary in the window, and so must the anchors the next mount writes
 class ppl_test_log_space_summary_edge extends ppl_test_log_space;
   localparam longint EDGE_LIMIT = 3_000_000;
+  localparam real ENERGY_UNIT = 1099511627776.0;
 
   function new(ppl_env env);
     super.new(env);
   endfunction
 
+  // once phase 3 runs, the capacitor keeps less than the debt above Vmin, so phase 4 skips the
+  // summary while phase 5 still has the energy for its page
+  task drain_before_summary();
+    bit [31:0] value;
+    longint unsigned debt;
+    real vmin = real'(cfg.vmin_code) * cfg.lsb_volts;
+    real keep;
+    do begin
+      env.cycles(2);
+      env.reg_read(DUMP_STATUS, value);
+    end while (value[2:0] < 3'd3 && env.flash_powered);
+    env.reg_read64(DEBT_LO, debt);
+    keep = 0.7 * real'(debt) / ENERGY_UNIT;
+    if (env.cap.energy > 0.5 * env.cap.capacitance * vmin * vmin + keep) begin
+      env.cap.consume(env.cap.energy - 0.5 * env.cap.capacitance * vmin * vmin - keep);
+    end
+  endtask
+
   task body();
-    bit [31:0] next_page;
     longint start;
-    int summary;
+    int summary = -1;
+    bit found = 0;
     start_log_run();
     if (mounted_run) begin
       final_run();
@@ -645,21 +700,31 @@ class ppl_test_log_space_summary_edge extends ppl_test_log_space;
       traffic();
     join_none
     start = env.sys.cycle;
-    while (tally.edge_summary_page_no < 0 && env.sys.cycle - start < EDGE_LIMIT) begin
-      env.cycles(64);
+    while (!found && env.sys.cycle - start < EDGE_LIMIT) begin
+      env.cycles(1);
+      if (tally.edge_summary_page_no != summary) begin
+        summary = tally.edge_summary_page_no;
+        tally.round_end_page_no = -1;
+      end
+      found = summary >= 0 && tally.round_end_page_no > summary &&
+          tally.pages_done(summary, tally.round_end_page_no) &&
+          tally.newest_summary_requested <= summary;
     end
-    summary = tally.edge_summary_page_no;
-    ppl_tb_report::check(summary >= 0, $sformatf(
-                         "no summary page landed in the last row of a log superblock in %0d cycles",
+    ppl_tb_report::check(found, $sformatf(
+                         "no round of snapshots completed after a summary in the last row of a log superblock in %0d cycles",
                          EDGE_LIMIT));
-    do begin
-      env.cycles(8);
-      env.reg_read(NEXT_PAGE_NO, next_page);
-    end while (int'(next_page) < summary + round_pages && env.sys.cycle - start < EDGE_LIMIT);
-    env.cycles(ppl_tb_random::range(0, 400));
-    ppl_tb_report::info($sformatf("summary page %0d in the last row, cut at NEXT_PAGE_NO %0d",
-                                  summary, next_page));
+    ppl_tb_report::info($sformatf(
+                        "summary page %0d in the last row, the round after it ends at page %0d, cut with no later summary requested",
+                        summary, tally.round_end_page_no));
+    fork
+      drain_before_summary();
+    join_none
     cut();
+  endtask
+
+  task dump_ended();
+    ppl_tb_report::check(env.dump_status[5], $sformatf(
+                         "DUMP_STATUS %h: the dump was to skip its summary", env.dump_status));
   endtask
 endclass
 
