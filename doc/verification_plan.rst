@@ -593,9 +593,9 @@ its span and 64 outside it, and scans the map.
        cut up to one erase time after the erase of a log superblock is
        requested
    * - ``top_log_space_window``
-     - 300,000 cycles of writes on 4 streams with a snapshot every 16
-       records. Every 5,000 cycles ``LOG_FREE`` must be at or above the
-       reserve less one dump, and ``NEXT_PAGE_NO`` less the start of the
+     - 600,000 cycles of writes on 4 streams, with TLC programs of 300
+       cycles and a snapshot every 16 records. Every 5,000 cycles
+       ``LOG_FREE`` must be at or above the reserve less one dump, and ``NEXT_PAGE_NO`` less the start of the
        newest anchor at most a round (13 pages) plus a log superblock (64
        positions) plus the 16 pages that may be numbered ahead of the
        durable page. The replay window of the next mount must be at most a
