@@ -9,6 +9,8 @@ class ppl_log_space_tally extends ppl_flash_tally;
   int round_end_page_no = -1;
   int done_page_numbers[int];
   int fail_next_log_erase;
+  int hold_summary_after = -1;
+  int held_summary = -1;
 
   int last_segment;
 
@@ -35,6 +37,13 @@ class ppl_log_space_tally extends ppl_flash_tally;
       if (trailer[31:0] == 32'h474c_5050 && trailer[39:32] == PG_SUMMARY &&
           int'(trailer[127:96]) > newest_summary_requested) begin
         newest_summary_requested = int'(trailer[127:96]);
+
+        // the next summary is held at its channel, which the channel checks when it starts the program
+        if (hold_summary_after >= 0 && held_summary < 0 &&
+            newest_summary_requested > hold_summary_after) begin
+          held_summary = newest_summary_requested;
+          nand_array.hold_log_page = held_summary;
+        end
       end
     end
     if (record.kind == ANCHOR_PAGE) begin
@@ -654,39 +663,19 @@ class ppl_test_log_space_first_round extends ppl_test_log_space;
   endtask
 endclass
 
-// a summary page in the last row of a log superblock and the round of snapshots after it
-// durable, with the next summary not yet requested: a cut whose dump skips its own summary must
-// leave a summary in the window, and so must the anchors the next mount writes
+// a summary page in the last row of a log superblock, and the next summary held at its channel
+// while the round after the first one completes: the durable log from the newest anchor must still
+// hold a summary, before the cut and after the next mount
 class ppl_test_log_space_summary_edge extends ppl_test_log_space;
   localparam longint EDGE_LIMIT = 3_000_000;
-  localparam real ENERGY_UNIT = 1099511627776.0;
 
   function new(ppl_env env);
     super.new(env);
   endfunction
 
-  // once phase 3 runs, the capacitor keeps less than the debt above Vmin, so phase 4 skips the
-  // summary while phase 5 still has the energy for its page
-  task drain_before_summary();
-    bit [31:0] value;
-    longint unsigned debt;
-    real vmin = real'(cfg.vmin_code) * cfg.lsb_volts;
-    real keep;
-    do begin
-      env.cycles(2);
-      env.reg_read(DUMP_STATUS, value);
-    end while (value[2:0] < 3'd3 && env.flash_powered);
-    env.reg_read64(DEBT_LO, debt);
-    keep = 0.7 * real'(debt) / ENERGY_UNIT;
-    if (env.cap.energy > 0.5 * env.cap.capacitance * vmin * vmin + keep) begin
-      env.cap.consume(env.cap.energy - 0.5 * env.cap.capacitance * vmin * vmin - keep);
-    end
-  endtask
-
   task body();
     longint start;
-    int summary = -1;
-    bit found = 0;
+    int summary;
     start_log_run();
     if (mounted_run) begin
       final_run();
@@ -700,31 +689,41 @@ class ppl_test_log_space_summary_edge extends ppl_test_log_space;
       traffic();
     join_none
     start = env.sys.cycle;
-    while (!found && env.sys.cycle - start < EDGE_LIMIT) begin
-      env.cycles(1);
-      if (tally.edge_summary_page_no != summary) begin
-        summary = tally.edge_summary_page_no;
-        tally.round_end_page_no = -1;
-      end
-      found = summary >= 0 && tally.round_end_page_no > summary &&
-          tally.pages_done(summary, tally.round_end_page_no) &&
-          tally.newest_summary_requested <= summary;
+    while (tally.edge_summary_page_no < 0 && env.sys.cycle - start < EDGE_LIMIT) begin
+      env.cycles(16);
     end
-    ppl_tb_report::check(found, $sformatf(
-                         "no round of snapshots completed after a summary in the last row of a log superblock in %0d cycles",
+    summary = tally.edge_summary_page_no;
+    ppl_tb_report::check(summary >= 0, $sformatf(
+                         "no summary page landed in the last row of a log superblock in %0d cycles",
                          EDGE_LIMIT));
-    ppl_tb_report::info($sformatf(
-                        "summary page %0d in the last row, the round after it ends at page %0d, cut with no later summary requested",
-                        summary, tally.round_end_page_no));
-    fork
-      drain_before_summary();
-    join_none
-    cut();
-  endtask
+    tally.hold_summary_after = summary;
+    while (tally.held_summary < 0 && env.sys.cycle - start < EDGE_LIMIT) begin
+      env.cycles(16);
+    end
+    ppl_tb_report::check(tally.held_summary >= 0, $sformatf(
+                         "no summary after page %0d was requested", summary));
 
-  task dump_ended();
-    ppl_tb_report::check(env.dump_status[5], $sformatf(
-                         "DUMP_STATUS %h: the dump was to skip its summary", env.dump_status));
+    // every page before the held summary done, and a while for anchors and erases
+    while (!tally.pages_done(summary, tally.held_summary - 1) && env.sys.cycle - start < EDGE_LIMIT) begin
+      env.cycles(16);
+    end
+    env.cycles(ppl_tb_random::range(10_000, 40_000));
+    ppl_tb_report::info($sformatf(
+                        "summary page %0d in the last row, summary page %0d held, %0d anchors and %0d log erases requested",
+                        summary, tally.held_summary, tally.anchor_requests, tally.log_erase_requests));
+    replay_flash_now("with the next summary held");
+    ppl_tb_report::check(ppl_log_summary_page_no() == summary, $sformatf(
+                         "the newest summary replayed is page %0d, not the last-row summary %0d",
+                         ppl_log_summary_page_no(), summary));
+
+    // the dump must finish the held program, so it is let go at the cut
+    env.nand_array.hold_log_page = -1;
+    ppl_model_note_set("last_end", END_CUT);
+    env.cut_power();
+    for (int c = 0; c < CHANNELS; c++) begin
+      env.channels[c].release_held();
+    end
+    env.cycles(int'(cfg.watchdog_cycles));
   endtask
 endclass
 
