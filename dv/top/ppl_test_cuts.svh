@@ -879,9 +879,10 @@ class ppl_test_log_space_single_records extends ppl_test_cut;
     super.new(env);
   endfunction
 
+  // STATUS is read first, because an erase ending between the two reads raises the free count
   task sample_free(output bit [31:0] free, output bit [31:0] status);
-    env.reg_read(LOG_FREE, free);
     env.reg_read(STATUS, status);
+    env.reg_read(LOG_FREE, free);
     if (int'(free) < lowest_free) begin
       lowest_free = int'(free);
     end
@@ -992,6 +993,27 @@ class ppl_test_log_space_single_records extends ppl_test_cut;
     ppl_tb_report::check(singles * 10 >= numbered * 9, $sformatf(
                          "%s: only %0d of %0d log pages hold a single record, so the log was not filled by them",
                          when, singles, numbered));
+  endtask
+
+  // while a segment has no snapshot since the format, intake holds one page above the reserve for
+  // it, so a short interval first gives every segment one
+  task snapshot_every_segment();
+    bit [31:0] first;
+    bit [31:0] taken;
+    int segments = int'((cfg.geometry.lpas + cfg.geometry.segment_entries - 1) /
+                        cfg.geometry.segment_entries);
+    longint start = env.sys.cycle;
+    env.reg_read(CNT_SNAPSHOTS, first);
+    env.reg_write(SNAP_INTERVAL, 2);
+    do begin
+      writes(16, 0, 2);
+      host.wait_idle(200_000);
+      env.reg_read(CNT_SNAPSHOTS, taken);
+    end while (int'(taken - first) < 2 * segments && env.sys.cycle - start < 1_000_000);
+    env.reg_write(SNAP_INTERVAL, cfg.snap_interval);
+    ppl_tb_report::check(int'(taken - first) >= 2 * segments, $sformatf(
+                         "%0d snapshots in %0d cycles of writes at SNAP_INTERVAL 2", taken - first,
+                         env.sys.cycle - start));
   endtask
 
   // writes sent into the hold; none may complete while it lasts
@@ -1127,6 +1149,7 @@ class ppl_test_log_space_single_records extends ppl_test_cut;
       cut();
     end
     env.reg_write(LOG_RESERVE, RESERVE);
+    snapshot_every_segment();
     approach_reserve("first approach", 0);
     hold_and_release();
     approach_reserve("second approach", 1);
