@@ -573,20 +573,26 @@ its span and 64 outside it, and scans the map.
        taken during it. The second run repeats this and cuts at a random
        point of the hold inside the trim
    * - ``top_log_space_snapshot_in_flight``
-     - Writes with a snapshot every 16 records, and the program of the log
-       page two numbers ahead held at its channel for 5,000 to 40,000 cycles
-       while later pages complete. The flash is then replayed from the
-       newest anchor with the window checks, and must end before the held
-       page. The page is let go at the cut, so the dump can finish
+     - Writes with a snapshot every 16 records until ``NEXT_PAGE_NO`` has
+       passed a log superblock, a round and a drawn part of a second log
+       superblock. The program of the log page two numbers ahead is then
+       held at its channel for 5,000 to 40,000 cycles while later pages
+       complete. The flash replayed from the newest anchor must pass the
+       window checks and end before the held page. The page is let go at
+       the cut, so the dump can finish
    * - ``top_log_space_first_round``
      - With the reset ``SNAP_INTERVAL`` after format, so that no segment
        has a snapshot, intake must hold within one page of the reserve plus
        one page per segment (104). Cuts follow in the hold, in the next
        mount after 1 to 8 of its programs, and after the mount after that
    * - ``top_log_space_summary_edge``
-     - Writes with a snapshot every 8 records until a summary page lands in
-       the last row of a log superblock, then a cut once ``NEXT_PAGE_NO``
-       is a round past it
+     - Writes with a snapshot every 8 records until a summary page numbered
+       past the first log superblock and a round lands in the last row of a
+       log superblock. The next summary page is held at its channel until
+       every page before it is done and for 10,000 to 40,000 cycles more.
+       The flash replayed from the newest anchor must pass the window checks
+       with the last-row summary as its newest. The held page is let go at
+       the cut
    * - ``top_log_space_anchor_cut``
      - Writes with a snapshot every 8 records, a cut up to one SLC program
        time after an anchor program is requested, then in the next run a

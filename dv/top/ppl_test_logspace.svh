@@ -584,8 +584,13 @@ class ppl_test_log_space_snapshot_in_flight extends ppl_test_log_space;
     fork
       traffic();
     join_none
-    env.cycles(20_000);
-    env.reg_read(NEXT_PAGE_NO, next_page);
+    // past the first log superblock, where a start that moves too early takes an anchor with it
+    start = env.sys.cycle;
+    target = sb_positions + round_pages + int'(ppl_tb_random::below(sb_positions));
+    do begin
+      env.cycles(64);
+      env.reg_read(NEXT_PAGE_NO, next_page);
+    end while (int'(next_page) < target && env.sys.cycle - start < 2_000_000);
     target = int'(next_page) + 2;
     env.nand_array.hold_log_page = target;
     start = env.sys.cycle;
@@ -689,12 +694,13 @@ class ppl_test_log_space_summary_edge extends ppl_test_log_space;
       traffic();
     join_none
     start = env.sys.cycle;
-    while (tally.edge_summary_page_no < 0 && env.sys.cycle - start < EDGE_LIMIT) begin
+    while (tally.edge_summary_page_no < sb_positions + round_pages &&
+           env.sys.cycle - start < EDGE_LIMIT) begin
       env.cycles(16);
     end
     summary = tally.edge_summary_page_no;
-    ppl_tb_report::check(summary >= 0, $sformatf(
-                         "no summary page landed in the last row of a log superblock in %0d cycles",
+    ppl_tb_report::check(summary >= sb_positions + round_pages, $sformatf(
+                         "no summary page past the first log superblock landed in the last row of one in %0d cycles",
                          EDGE_LIMIT));
     tally.hold_summary_after = summary;
     while (tally.held_summary < 0 && env.sys.cycle - start < EDGE_LIMIT) begin
