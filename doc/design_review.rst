@@ -322,4 +322,5 @@ round.
      - The replay start is the older of the oldest latest durable snapshot
        and the newest durable summary
      - ``top_log_space_summary_edge`` (a summary in the last row of a log
-       superblock, a cut once a round has followed it)
+       superblock, the next summary held at its channel while the round
+       after it completes, the durable log checked, then a cut)
