@@ -6,10 +6,10 @@ and who worked concrete cases through it: operations meeting on the same
 state, full queues, errors and resets in mid-operation, and the budgets. Each
 row gives the failing case, its severity, the fix now in the design, and the
 test that covers it. Rows 15 to 20 come from a second reading of the fixed
-plan. Rows 21 to 26 come from the review of the log-space rule, which replaced
-a first rule after a top-level run showed that its replay start moved only at
-the end of a checkpoint round, so that the log reserve had to hold a whole
-round.
+plan. Rows 21 to 26 come from a review of the log-space rule after a
+top-level run showed that a replay start moved only at the end of a
+checkpoint round needs a reserve of a whole round, which production cannot
+hold.
 
 .. list-table::
    :header-rows: 1
@@ -250,43 +250,45 @@ round.
        failures)
    * - 21
      - A cut is taken while intake is held at the log reserve. The mount
-       finds a few free pages with the replay start unmoved, cannot complete
-       a checkpoint round and never sets ``MOUNTED``. In production no
-       reserve setting holds a round
+       finds about 7 free pages with the replay start unmoved, cannot
+       complete a checkpoint round and never sets ``MOUNTED``. In production
+       no reserve setting can hold a round
      - critical
-     - The replay start follows the snapshots instead of the end of a round.
-       The reserve holds one log superblock of snapshot pages and k stops,
-       and snapshots run back to back at the reserve, before ``MOUNTED``
-       too
-     - ``top_log_space_single_records`` (single-record pages to the
-       reserve, a cut in the second hold), ``top_log_space_stop_run``
-       (a cut in the hold, 7 stops before ``MOUNTED`` at each mount step in
-       turn and 3 after it with no command between, then full readback; 30
-       and 30 in ``make log_space_long``), ``top_log_space_anchor_cut`` (a
-       cut during an anchor program and one during the erase of a log
-       superblock), ``top_log_space_window`` (window and free pages with a
-       snapshot in every page)
+     - The replay start follows the snapshots, not the end of a round. The
+       reserve holds one log superblock of snapshot pages and ``k`` stops,
+       and snapshots run back to back at the reserve, before ``MOUNTED`` too
+     - ``top_log_space_single_records`` (cut in the second hold at the
+       reserve), ``top_log_space_stop_run`` (a cut in the hold, 7 stops
+       before ``MOUNTED`` at each mount step in turn and 3 after it with no
+       command between, then full readback; 30 and 30 in ``make
+       log_space_long``), ``top_log_space_anchor_cut`` (a cut during an
+       anchor program and one during the erase of a log superblock),
+       ``top_log_space_window`` (window and free pages with a snapshot in
+       every page)
    * - 22
      - The host trims the whole drive. The next snapshot's segment lies in
        the trim's remaining range and waits for the range entry, so the start
        stops moving while chunk records fill the log, and intake is held for
        good
      - critical
-     - A snapshot waits only for the operations of its segment already
-       issued. Chunks not yet issued wait for the segment lock and are
-       numbered after the snapshot
+     - A snapshot waits only for its segment's operations already issued.
+       Chunks not yet issued wait for the segment lock and are numbered after
+       the snapshot
      - ``top_log_space_trim_span`` (a trim of every LPA sent a few pages
        above the reserve must complete, with snapshots during it, and a cut
        inside a second one)
    * - 23
-     - A segment's new snapshot sits in a page held behind a slow program or
+     - A segment's new snapshot sits in a page stuck behind a slow program or
        torn by a cut, but the start has moved past its old snapshot and the
        anchor is durable. Recovery starts past the old snapshot and the
        segment's LPAs read unmapped
      - critical
-     - A snapshot moves the start only once the durable page number has
-       reached its page
-     - ``top_log_space_snapshot_in_flight`` (a snapshot page held at its
+     - A snapshot moves the start only once the durable page number reaches
+       its page
+     - ``jrnl`` (every anchor's start is a durable page no later than the
+       latest durable snapshot of any segment and the newest durable
+       summary, under slow and failing programs and resets),
+       ``top_log_space_snapshot_in_flight`` (a snapshot page held at its
        channel while later pages complete, the flash replayed from the
        newest anchor before the cut), the ``log_pages`` mount cuts of
        ``top_log_space_stop_run`` and ``top_log_space_snapshot_stops``
@@ -303,16 +305,16 @@ round.
        then cuts in the hold and in the next mount's snapshots)
    * - 25
      - Free pages are at the reserve and a cut follows. The mount takes part
-       of the snapshots that free the oldest log superblock and a second cut
-       follows, so the next mount lacks the pages for the rest. Log page
+       of the snapshots that free the oldest log superblock, and a second cut
+       follows. The next mount lacks the pages for the rest. Log page
        failures and a die going bad in the log take positions the same way
      - critical
-     - The reserve is sized for one log superblock of snapshots plus k
+     - The reserve is sized for one log superblock of snapshots plus ``k``
        stops, the rewrite limit and the positions a bad die takes, and the
-       specification states k
-     - ``top_log_space_snapshot_stops`` (stops in a row during the mount's
-       snapshots, one with a failed log page and one with a die failing the
-       erase of a log superblock)
+       specification states ``k``
+     - ``top_log_space_snapshot_stops`` (k stops in a row during the
+       mount's snapshots, one with a failed log page and one with a die
+       failing the erase of a log superblock)
    * - 26
      - A round's summary is the last page of a log superblock. Once its last
        segment is snapshotted again the superblock leaves the window, and a
@@ -321,6 +323,7 @@ round.
      - critical
      - The replay start is the older of the oldest latest durable snapshot
        and the newest durable summary
-     - ``top_log_space_summary_edge`` (a summary in the last row of a log
-       superblock, the next summary held at its channel while the round
-       after it completes, the durable log checked, then a cut)
+     - ``jrnl`` (the anchor check of row 23), ``top_log_space_summary_edge``
+       (a summary in the last row of a log superblock, the next summary held
+       at its channel while the round after it completes, the durable log
+       checked, then a cut)
