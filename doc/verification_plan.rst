@@ -540,11 +540,12 @@ the specification gives for the test configuration (92 pages), runs with GC
 off and ends in a cut. Every mounted run replays the saved flash in the
 model from the anchor with the highest number and checks the window before
 any traffic: it must hold a block summary, and unless it starts at the format
-point, a snapshot of every segment. After ``MOUNTED`` the hold must end with
-no command sent, within 1,500,000 cycles. In a hold, ``LOG_FREE`` must stay at
-or above the reserve less a round of snapshot pages, one dump (5 pages) and
-one page of lag. The last run of every chain mounts, reads back every LPA of
-its span and 64 outside it, and scans the map.
+point, a snapshot of every segment. At ``MOUNTED``, ``HOLD_LOG`` must be low
+and ``LOG_FREE`` above the reserve, and the flash is replayed again from the
+newest anchor with the same checks. In a hold, ``LOG_FREE`` must stay at or
+above the lowest free count that the specification gives for a hold without
+a stop (73 pages). The last run of every chain mounts, reads back every LPA
+of its span and 64 outside it, and scans the map.
 
 .. list-table::
    :header-rows: 1

@@ -167,7 +167,6 @@ virtual class ppl_test_log_space extends ppl_test_cut;
   task start_log_run();
     bit [31:0] status;
     bit [31:0] free;
-    longint start;
     int taken;
     runs = int'(ppl_model_note("runs"));
     ppl_model_note_set("runs", runs + 1);
@@ -195,35 +194,27 @@ virtual class ppl_test_log_space extends ppl_test_cut;
       env.cycles(int'(cfg.watchdog_cycles));
     end
 
-    // a mount that found the log at the reserve has taken the snapshots that move the start, so
-    // the erase of the oldest log superblock ends the hold with no command sent
+    // a mount sets MOUNTED only once the hold is low, after the snapshots at the reserve and the
+    // erase that they allow
     env.reg_read(STATUS, status);
     env.reg_read(LOG_FREE, free);
     snapshots_since(taken);
     ppl_tb_report::info($sformatf("at MOUNTED LOG_FREE %0d, LOG_RESERVE %0d, STATUS %h, %0d snapshots",
                                   free, log_reserve, status, taken));
-    start = env.sys.cycle;
-    while (((status & STATUS_HOLD_LOG_MASK) != 0 || int'(free) <= log_reserve) &&
-           env.sys.cycle - start < HOLD_LIMIT) begin
-      env.cycles(500);
-      sample_free(free, status, 1);
-    end
     ppl_tb_report::check((status & STATUS_HOLD_LOG_MASK) == 0 && int'(free) > log_reserve,
-                         $sformatf("%0d cycles after MOUNTED, LOG_FREE %0d at LOG_RESERVE %0d, STATUS %h",
-                                   env.sys.cycle - start, free, log_reserve, status));
-    if (env.sys.cycle > start) begin
-      ppl_tb_report::info($sformatf("the hold ended %0d cycles after MOUNTED, LOG_FREE %0d",
-                                    env.sys.cycle - start, free));
-    end
+                         $sformatf("MOUNTED with LOG_FREE %0d at LOG_RESERVE %0d, STATUS %h", free,
+                                   log_reserve, status));
 
     // the anchors that the mount wrote must keep a summary and every snapshot in the window
     replay_flash_now("flash after the mount");
   endtask
 
-  // in a hold the snapshots that bring the oldest log superblock out of the window may take the
-  // free pages below the reserve, by at most a round and one dump, with one page of lag
+  // in a hold the snapshots that bring the oldest log superblock out of the window take the free
+  // pages below the reserve, by the snapshot pages and summary, the records still to come and the
+  // page of lag
   task sample_free(output bit [31:0] free, output bit [31:0] status, input bit in_hold = 0);
-    int floor = in_hold ? log_reserve - round_pages - dump_pages - 1 : log_reserve - dump_pages;
+    int floor = in_hold ? log_reserve - (sb_positions < segments ? sb_positions : segments) -
+        dump_pages - 2 : log_reserve - dump_pages;
     env.reg_read(LOG_FREE, free);
     env.reg_read(STATUS, status);
     if (int'(free) < lowest_free) begin
@@ -235,7 +226,7 @@ virtual class ppl_test_log_space extends ppl_test_cut;
                          free,
                          floor,
                          log_reserve,
-                         in_hold ? "a round of snapshots and one dump" : "one dump"
+                         in_hold ? "the snapshot pages of a hold, one dump and a page" : "one dump"
                          ));
   endtask
 
