@@ -337,7 +337,7 @@ virtual class ppl_test_log_space extends ppl_test_cut;
   // the flash as it stands, replayed by the model from its newest anchor
   function void replay_flash_now(string when);
     ppl_cfg_t g = cfg.geometry;
-    int window = int'(g.channels * (g.rewrite_limit + 2));
+    int window = int'(g.channels * (g.rewrite_limit + LOG_STOPS)) + 1;
     int start;
     void'(env.load_log());
     if (!newest_anchor()) begin

@@ -161,7 +161,7 @@ class ppl_test_powercut extends ppl_test;
   // the log as the flash file holds it, replayed by the model from the newest anchor
   function int replay_log(output int applied);
     ppl_cfg_t g = cfg.geometry;
-    int window = int'(g.channels * (g.rewrite_limit + 2));
+    int window = int'(g.channels * (g.rewrite_limit + LOG_STOPS)) + 1;
     int start_position;
     int unsigned start_page_no;
     int pages;
