@@ -855,13 +855,17 @@ endclass
 // writes must complete once pages free, and a cut during a second hold must find room for the
 // dump's pages, its commit page last
 class ppl_test_log_space_single_records extends ppl_test_cut;
-  // R + 2D + T + 1, the reserve that stops after MOUNTED need in the test configuration
-  localparam int RESERVE = 34;
+  // the log reserve bound of the test configuration, which covers k stops
+  localparam int RESERVE = 92;
   localparam int HELD_WRITES = 16;
   localparam longint HOLD_LIMIT = 1_500_000;
   localparam logic [7:0] PAGE_COMMIT = 8'd3;
   // D, the dump's pages with nothing pending in the test configuration
-  localparam int DUMP_PAGES = 6;
+  localparam int DUMP_PAGES = 5;
+
+  // the lowest free count of a hold without a stop: the reserve less the snapshot pages that free
+  // the oldest log superblock, the dump's pages and two
+  localparam int HOLD_FLOOR = RESERVE - 12 - DUMP_PAGES - 2;
 
   // late writes take LPAs of their own, above those written and trimmed one at a time
   localparam int LATE_WRITES = 9;
@@ -1059,8 +1063,8 @@ class ppl_test_log_space_single_records extends ppl_test_cut;
                         env.sys.cycle - start, lowest_in_holds, free));
   endtask
 
-  // a cut while the hold lasts, once the free pages are within a few of the snapshot hold (the
-  // dump's pages plus two), where the records still to come must not take a page each
+  // a cut while the hold lasts, once the free pages are within a few of the lowest a hold reaches,
+  // where the records still to come must not take a page each
   task hold_and_cut();
     bit [31:0] free;
     bit [31:0] status;
@@ -1068,7 +1072,7 @@ class ppl_test_log_space_single_records extends ppl_test_cut;
     bit [31:0] next_page;
     int outstanding;
     longint start = env.sys.cycle;
-    int threshold = ppl_tb_random::range(2 * DUMP_PAGES - 2, 2 * DUMP_PAGES);
+    int threshold = ppl_tb_random::range(HOLD_FLOOR + 2, HOLD_FLOOR + 4);
     send_held(writes_held, outstanding);
     lowest_free = 1 << 30;
     do begin
@@ -1086,10 +1090,13 @@ class ppl_test_log_space_single_records extends ppl_test_cut;
     if ((status & STATUS_HOLD_LOG_MASK) == 0) begin
       ppl_tb_report::info($sformatf("the hold ended before LOG_FREE reached %0d", threshold));
     end
-    ppl_tb_report::check(lowest_in_holds <= 2 * DUMP_PAGES || lowest_free <= 2 * DUMP_PAGES,
+    ppl_tb_report::check(lowest_in_holds <= HOLD_FLOOR + 4 || lowest_free <= HOLD_FLOOR + 4,
                          $sformatf(
-                         "LOG_FREE fell only to %0d and %0d in the two holds, never within %0d pages of the log's end",
-                         lowest_in_holds, lowest_free, 2 * DUMP_PAGES));
+                         "LOG_FREE fell only to %0d and %0d in the two holds, never within 4 pages of the lowest a hold reaches (%0d)",
+                         lowest_in_holds, lowest_free, HOLD_FLOOR));
+    ppl_tb_report::check(lowest_in_holds >= HOLD_FLOOR && lowest_free >= HOLD_FLOOR, $sformatf(
+                         "LOG_FREE fell to %0d and %0d in the two holds, below the lowest a hold reaches (%0d)",
+                         lowest_in_holds, lowest_free, HOLD_FLOOR));
     cut();
   endtask
 
