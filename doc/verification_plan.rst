@@ -308,18 +308,23 @@ initial state and with assertions on. Random tests run on fixed seeds.
        after the last
    * - ``top_log_space_single_records``
      - A chain of three runs. After a cut and a mount, with ``LOG_RESERVE``
-       at 34, single writes each wait until their commit's page has closed
-       on the page timer, until intake holds, and nine in ten of the log
-       pages numbered on the way must hold a single record. The hold must
-       come at the reserve, no write may complete while it lasts, and every
-       held write must complete once pages free. In a second approach, up to
-       nine writes taken near the reserve stay buffered (``IDLE_TIMEOUT`` 0)
-       while single trims take a page each, and the cut comes once the free
-       pages fall to a seeded value from 10 to 12 in the hold, or when the
-       hold ends if they do not. One of the two holds must reach 12, the dump
-       must commit exactly the buffered writes (``DUMP_UNITS``), and the
-       newest log page of that mount must be the dump's commit page. The
-       last run mounts and reads every LPA back
+       at the specification's bound of 92, a snapshot of every segment is
+       taken (``SNAP_INTERVAL`` 2) so that the first-round term of the hold
+       is zero. Single writes then each wait until their commit's page has
+       closed on the page timer, until intake holds, and nine in ten of the
+       log pages numbered on the way must hold a single record. The hold
+       must come at the reserve, no write may complete while it lasts, and
+       every held write must complete once pages free. In a second approach,
+       up to nine writes taken near the reserve stay buffered
+       (``IDLE_TIMEOUT`` 0) while single trims take a page each, and the cut
+       comes once the free pages fall to a seeded value 2 to 4 above the
+       lowest free count of a hold without a stop (73), or when the hold ends
+       if they do not. One of the two holds must reach 4 above that count and
+       neither may fall below it. The dump must commit exactly the buffered
+       writes (``DUMP_UNITS``), and the newest log page of that mount must
+       be the dump's commit page. ``STATUS`` is read before ``LOG_FREE``,
+       so that an erase ending between the two reads is not taken for a
+       missing hold. The last run mounts and reads every LPA back
    * - ``top_trim_range_dropped_early``
      - TRIM ranges each followed at once by a WRITE and a READ of an LPA
        inside them (protocol model rule 10)
