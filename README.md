@@ -165,15 +165,6 @@ Every failing test, proof or mutant below is listed in
   end. Synthesis warns of such reads in `ppl_csr`, the recovery reader and
   the 1R1W RAM wrapper. Each is guarded by a range check, so none happens in
   operation.
-- `chain/top_log_space_single_records`, the top-level test of the protocol
-  models' counterexample of records counted by full pages, fails in its
-  first run on checks of the earlier rule: right after format intake is now
-  held at `LOG_RESERVE` plus one page per segment without a snapshot (46
-  free pages, not 34), and the hold at the reserve now ends when the replay
-  start leaves the oldest log superblock, before the free pages fall to the
-  level the test aims at. The mount after a cut in that hold, which the
-  chain does not reach after a failed run, was run once by hand on the flash
-  that run saved: it set `MOUNTED` and every LPA read back.
 - A die marked bad in a log superblock between its erase and a dump's entry,
   or a dump that starts before the anchor following that erase is durable,
   leaves the newest anchor with an older walk mask. Recovery then reads
