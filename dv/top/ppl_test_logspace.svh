@@ -20,7 +20,7 @@ class ppl_log_space_tally extends ppl_flash_tally;
                         cfg.geometry.segment_entries) - 1;
   endfunction
 
-  // every page numbered from first to last has been programmed
+  // pages first to last programmed
   function bit pages_done(int first, int last);
     for (int page_no = first; page_no <= last; page_no++) begin
       if (!done_page_numbers.exists(page_no)) begin
@@ -127,7 +127,7 @@ virtual class ppl_test_log_space extends ppl_test_cut;
     tally.attach();
   endfunction
 
-  // the window that the saved flash replays, from the newest anchor to the log end
+  // window of the replayed flash
   function void check_window(string when);
     int unsigned start = ppl_log_anchor_start_page_no();
     int unsigned last = ppl_log_last_page_no();
@@ -156,14 +156,14 @@ virtual class ppl_test_log_space extends ppl_test_cut;
     end
   endfunction
 
-  // snapshots taken since the mount began, from the counter
+  // snapshots since the mount began
   task snapshots_since(output int taken);
     bit [31:0] value;
     env.reg_read(CNT_SNAPSHOTS, value);
     taken = int'(value - snapshots_at_mount);
   endtask
 
-  // format, or mount with the checks of every chain run and of the window
+  // format, or mount and check
   task start_log_run();
     bit [31:0] status;
     bit [31:0] free;
@@ -230,7 +230,7 @@ virtual class ppl_test_log_space extends ppl_test_cut;
                          ));
   endtask
 
-  // a snapshot of every segment, from a short interval, so that no segment counts from the format
+  // a snapshot of every segment
   task complete_round();
     bit [31:0] first;
     bit [31:0] taken;
@@ -285,7 +285,7 @@ virtual class ppl_test_log_space extends ppl_test_cut;
                                   free, status, pages, env.sys.cycle - start));
   endtask
 
-  // HOLD_LOG must stay high with no write acknowledged while snapshots run, then a cut
+  // cut in the hold
   task cut_in_hold(int delay_max);
     bit [31:0] status;
     bit [31:0] free;
@@ -334,7 +334,7 @@ virtual class ppl_test_log_space extends ppl_test_cut;
     return 1;
   endfunction
 
-  // the flash as it stands, replayed by the model from its newest anchor
+  // replay of the flash as it stands
   function void replay_flash_now(string when);
     ppl_cfg_t g = cfg.geometry;
     int window = int'(g.channels * (g.rewrite_limit + LOG_STOPS)) + 1;
@@ -350,7 +350,7 @@ virtual class ppl_test_log_space extends ppl_test_cut;
     check_window(when);
   endfunction
 
-  // the last run of a chain mounts, reads back every LPA and ends
+  // last run of a chain
   task final_run();
     env.read_back(0, span);
     for (int i = 0; i < OUTSIDE_READS; i++) begin
@@ -413,7 +413,7 @@ class ppl_test_log_space_snapshot_stops extends ppl_test_log_space;
     void'($value$plusargs("stops=%d", stops));
   endfunction
 
-  // a cut after a drawn number of log programs of the mount, with snapshots begun
+  // cut in the mount's snapshots
   task cut_in_mount_snapshots(longint start);
     bit [31:0] value;
     int pages = ppl_tb_random::range(1, 6);
@@ -700,7 +700,7 @@ class ppl_test_log_space_summary_edge extends ppl_test_log_space;
     ppl_tb_report::check(tally.held_summary >= 0, $sformatf(
                          "no summary after page %0d was requested", summary));
 
-    // every page before the held summary done, and a while for anchors and erases
+    // pages before the held summary done
     while (!tally.pages_done(summary, tally.held_summary - 1) && env.sys.cycle - start < EDGE_LIMIT) begin
       env.cycles(16);
     end
