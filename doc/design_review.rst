@@ -259,7 +259,7 @@ hold.
        and snapshots run back to back at the reserve, before ``MOUNTED`` too
      - ``top_log_space_single_records`` (cut in the second hold at the
        reserve), ``top_log_space_stop_run`` (a cut in the hold, 7 stops
-       before ``MOUNTED`` at each mount step in turn and 3 after it with no
+       before ``MOUNTED`` at each mount step in turn and 2 after it with no
        command between, then full readback; 30 and 30 in ``make
        log_space_long``), ``top_log_space_anchor_cut`` (a cut during an
        anchor program and one during the erase of a log superblock),

@@ -563,7 +563,7 @@ of its span and 64 outside it, and scans the map.
        intake holds, and a cut in the hold, with no write completing while
        it lasts. Then 7 mounts, each cut at the next mount step in turn
        (anchor search, map fill, page reads, replay, count rebuild, dump
-       reservation, and after 1 to 8 flash programs of the mount), 3 mounts
+       reservation, and after 1 to 8 flash programs of the mount), 2 mounts
        each cut within 2,000 cycles of ``MOUNTED`` with no command sent, and
        a last mount. ``make log_space_long`` runs 30 and 30
    * - ``top_log_space_snapshot_stops``
