@@ -830,13 +830,14 @@ class ppl_test_log_space_window extends ppl_test_log_space;
       end
     end
     ppl_tb_report::info($sformatf(
-                        "log window while running: widest %0d pages from the newest anchor to NEXT_PAGE_NO, limit %0d plus %0d; lowest LOG_FREE %0d, LOG_RESERVE %0d; %0d log pages, %0d anchors",
+                        "log window while running: widest %0d pages from the newest anchor to NEXT_PAGE_NO, limit %0d plus %0d; lowest LOG_FREE %0d, LOG_RESERVE %0d; %0d log pages, %0d with a segment, %0d anchors",
                         widest_running,
                         window_limit,
                         NUMBERED_AHEAD,
                         lowest_free,
                         log_reserve,
                         tally.log_programs_done,
+                        tally.snapshot_pages.size(),
                         tally.anchor_requests
                         ));
     cut();
