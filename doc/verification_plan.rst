@@ -614,6 +614,28 @@ of its span and 64 outside it, and scans the map.
        round plus a log superblock. ``make log_space_long`` runs 6,000,000
        cycles and prints the widest window
 
+The replay window figures below are from the window chains, seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 14 28
+
+   * - Run
+     - Log pages
+     - Widest from the newest anchor to ``NEXT_PAGE_NO``
+     - Widest replay window at a mount
+     - Lowest ``LOG_FREE`` (``LOG_RESERVE`` 92)
+   * - ``make test``, ``chain/top_log_space_window``
+     - 218
+     - 82 (limit 93)
+     - 38 (limit 77)
+     - 174
+   * - ``make log_space_long``, ``chain/top_log_space_window_long``
+     - 828
+     - 82 (limit 93)
+     - 71 (limit 77)
+     - 174
+
 Cover points
 ------------
 
