@@ -274,9 +274,10 @@ hold.
      - A snapshot waits only for its segment's operations already issued.
        Chunks not yet issued wait for the segment lock and are numbered after
        the snapshot
-     - ``top_log_space_trim_span`` (a trim of every LPA sent a few pages
-       above the reserve must complete, with snapshots during it, and a cut
-       inside a second one)
+     - ``map`` (a lock on a segment in the remaining range of an expanding
+       trim is granted), ``top_log_space_trim_span`` (a trim of every LPA
+       sent a few pages above the reserve must complete, with snapshots
+       during it, and a cut inside a second one)
    * - 23
      - A segment's new snapshot sits in a page stuck behind a slow program or
        torn by a cut, but the start has moved past its old snapshot and the
