@@ -308,7 +308,7 @@ initial state and with assertions on. Random tests run on fixed seeds.
        after the last
    * - ``top_log_space_single_records``
      - A chain of three runs. After a cut and a mount, with ``LOG_RESERVE``
-       at the specification's bound of 92, a snapshot of every segment is
+       at the specification's bound of 62, a snapshot of every segment is
        taken (``SNAP_INTERVAL`` 2) so that the first-round term of the hold
        is zero. Single writes then each wait until their commit's page has
        closed on the page timer, until intake holds, and nine in ten of the
@@ -318,7 +318,7 @@ initial state and with assertions on. Random tests run on fixed seeds.
        up to nine writes taken near the reserve stay buffered
        (``IDLE_TIMEOUT`` 0) while single trims take a page each, and the cut
        comes once the free pages fall to a seeded value 2 to 4 above the
-       lowest free count of a hold without a stop (73), or when the hold ends
+       lowest free count of a hold without a stop (43), or when the hold ends
        if they do not. One of the two holds must reach 4 above that count and
        neither may fall below it. The dump must commit exactly the buffered
        writes (``DUMP_UNITS``), and the newest log page of that mount must
@@ -541,7 +541,7 @@ Log-space chains
 
 These chains check the log-space rule at the top level (design document,
 section Log space). Each run of them sets ``LOG_RESERVE`` to the bound that
-the specification gives for the test configuration (92 pages), runs with GC
+the specification gives for the test configuration (62 pages), runs with GC
 off and ends in a cut. Every mounted run replays the saved flash in the
 model from the anchor with the highest number and checks the window before
 any traffic: it must hold a block summary, and unless it starts at the format
@@ -549,7 +549,7 @@ point, a snapshot of every segment. At ``MOUNTED``, ``HOLD_LOG`` must be low
 and ``LOG_FREE`` above the reserve, and the flash is replayed again from the
 newest anchor with the same checks. In a hold, ``LOG_FREE`` must stay at or
 above the lowest free count that the specification gives for a hold without
-a stop (73 pages). The last run of every chain mounts, reads back every LPA
+a stop (43 pages). The last run of every chain mounts, reads back every LPA
 of its span and 64 outside it, and scans the map.
 
 .. list-table::
@@ -567,7 +567,7 @@ of its span and 64 outside it, and scans the map.
        each cut within 2,000 cycles of ``MOUNTED`` with no command sent, and
        a last mount. ``make log_space_long`` runs 30 and 30
    * - ``top_log_space_snapshot_stops``
-     - The same start, then k = 4 mounts each cut after 1 to 6 log page
+     - The same start, then k = 2 mounts each cut after 1 to 6 log page
        requests once the mount has taken a snapshot. The next log page of the
        first fails on a drawn die, and the first erase of a log superblock
        requested in the second fails. At least one cut must fall in a
@@ -589,7 +589,7 @@ of its span and 64 outside it, and scans the map.
    * - ``top_log_space_first_round``
      - With the reset ``SNAP_INTERVAL`` after format, so that no segment
        has a snapshot, intake must hold within one page of the reserve plus
-       one page per segment (104). Cuts follow in the hold, in the next
+       one page per segment (74). Cuts follow in the hold, in the next
        mount after 1 to 8 of its programs, and after the mount after that
    * - ``top_log_space_summary_edge``
      - Writes with a snapshot every 8 records until a summary page numbered

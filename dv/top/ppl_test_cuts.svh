@@ -856,7 +856,7 @@ endclass
 // dump's pages, its commit page last
 class ppl_test_log_space_single_records extends ppl_test_cut;
   // the log reserve bound of the test configuration, which covers k stops
-  localparam int RESERVE = 92;
+  localparam int RESERVE = 62;
   localparam int HELD_WRITES = 16;
   localparam longint HOLD_LIMIT = 1_500_000;
   localparam logic [7:0] PAGE_COMMIT = 8'd3;

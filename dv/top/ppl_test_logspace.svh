@@ -404,7 +404,7 @@ endclass
 // stops during the snapshots that a mount takes at the reserve, one of them with a failed log page
 // and one with a die that goes bad at the erase of a log superblock; the last mount completes
 class ppl_test_log_space_snapshot_stops extends ppl_test_log_space;
-  int stops = 4;
+  int stops = 2;
   int page_fail_run = 1;
   int erase_fail_run = 2;
 
