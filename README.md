@@ -94,6 +94,7 @@ calls it. The tools behind each step, and their versions, are listed in
 | `make powercut` | the power-cut campaign, `POWERCUT_CUTS` cuts on each seed of `dv/top/powercut_seeds` (outside CI) |
 | `make steady` | the long steady-state run at 7% overprovisioning (outside CI) |
 | `make dump8m` | the 8 MiB dump with GC relocating at the cut (outside CI) |
+| `make log_space_long` | 30 stops in a row before `MOUNTED` and 30 after it, and the replay window over 6,000,000 cycles of writes (outside CI) |
 | `make model` | the Murphi protocol models (outside CI) |
 | `make synth` | synthesis at the ASAP7 slow corner (outside CI) |
 | `make pnr PNR_UNIT=u` | layout and equivalence of one unit (outside CI) |
