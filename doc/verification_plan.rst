@@ -568,9 +568,11 @@ of its span and 64 outside it, and scans the map.
        a last mount. ``make log_space_long`` runs 30 and 30
    * - ``top_log_space_snapshot_stops``
      - The same start, then k = 2 mounts each cut after 1 to 6 log page
-       requests once the mount has taken a snapshot. The next log page of the
-       first fails on a drawn die, and the first erase of a log superblock
-       requested in the second fails. At least one cut must fall in a
+       requests once the mount has taken a snapshot. The first log page that
+       the first of them requests fails, and the first erase of a log
+       superblock requested in the second fails, so that a die goes bad in
+       the log. Each of these cuts waits until its failure has returned,
+       which must happen before ``MOUNTED``. At least one cut must fall in a
        mount's snapshots, and the last mount completes
    * - ``top_log_space_trim_span``
      - 6,144 LPAs written, single-record pages to 4 above the reserve, then

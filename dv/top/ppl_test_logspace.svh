@@ -9,6 +9,8 @@ class ppl_log_space_tally extends ppl_flash_tally;
   int round_end_page_no = -1;
   int done_page_numbers[int];
   int fail_next_log_erase;
+  int fail_next_log_page;
+  int log_erase_fails;
   int hold_summary_after = -1;
   int held_summary = -1;
 
@@ -46,6 +48,14 @@ class ppl_log_space_tally extends ppl_flash_tally;
         end
       end
     end
+    if (record.kind == LOG_PAGE && fail_next_log_page > 0) begin
+      int die = int'(record.hdr.die);
+      nand_array.log_fail_next[die] = nand_array.log_fail_next.exists(die) ?
+          nand_array.log_fail_next[die] + 1 : 1;
+      fail_next_log_page--;
+      ppl_tb_report::info($sformatf("the log page program on die %0d, block %0d, page %0d will fail",
+                                    die, record.hdr.block, record.hdr.page));
+    end
     if (record.kind == ANCHOR_PAGE) begin
       anchor_requests++;
     end
@@ -67,6 +77,7 @@ class ppl_log_space_tally extends ppl_flash_tally;
   virtual function void finished(ppl_flash_record record);
     if (record.kind == ERASE && is_log_block(int'(record.hdr.block))) begin
       log_erases_done++;
+      log_erase_fails += record.result == FRES_FAIL;
     end
     if (record.kind == LOG_PAGE && record.result != FRES_FAIL) begin
       ppl_nand_page held = nand_array.readable_page(int'(record.hdr.die), int'(record.hdr.block),
@@ -423,8 +434,18 @@ class ppl_test_log_space_snapshot_stops extends ppl_test_log_space;
       env.cycles(4);
       snapshots_since(taken);
       env.reg_read(STATUS, value);
-    end while ((taken == 0 || tally.requests[ppl_flash_tally::LOG_PAGE] - first < pages) &&
+    end while ((taken == 0 || tally.requests[ppl_flash_tally::LOG_PAGE] - first < pages ||
+                (runs == page_fail_run && tally.failed[ppl_flash_tally::LOG_PAGE] == 0) ||
+                (runs == erase_fail_run && tally.log_erase_fails == 0)) &&
                (value & STATUS_MOUNTED_MASK) == 0 && env.sys.cycle - start < 4_000_000);
+    if (runs == page_fail_run) begin
+      ppl_tb_report::check(tally.failed[ppl_flash_tally::LOG_PAGE] > 0, $sformatf(
+                           "no log page failed before the cut, STATUS %h", value));
+    end
+    if (runs == erase_fail_run) begin
+      ppl_tb_report::check(tally.log_erase_fails > 0, $sformatf(
+                           "no erase of a log superblock failed before the cut, STATUS %h", value));
+    end
     ppl_tb_report::info($sformatf(
                         "cut %0d cycles into the mount after %0d log page requests and %0d snapshots, STATUS %h",
                         env.sys.cycle - start,
@@ -451,9 +472,7 @@ class ppl_test_log_space_snapshot_stops extends ppl_test_log_space;
       cut_in_hold(4000);
     end
     if (runs == page_fail_run) begin
-      int die = int'(ppl_tb_random::below(cfg.dies));
-      env.nand_array.log_fail_next[die] = 1;
-      ppl_tb_report::info($sformatf("the next log page on die %0d fails", die));
+      tally.fail_next_log_page = 1;
     end
     if (runs == erase_fail_run) begin
       tally.fail_next_log_erase = 1;
