@@ -1136,7 +1136,9 @@ class ppl_test_log_space_single_records extends ppl_test_cut;
                          "%0d commit pages of the dump in flash, the newest page of mount %0d (%0d) has type %0d",
                          commits, mount_no, newest, newest_type));
     ppl_tb_report::check(free > 0, "the dump left no free log page");
+    // writes admitted just before the cut complete during the dump and are dumped with the rest
     if (late_acknowledged >= 0) begin
+      late_acknowledged = (env.cpl.ok_of.exists(HOP_WRITE) ? env.cpl.ok_of[HOP_WRITE] : 0) - late_before;
       ppl_tb_report::check(late_acknowledged > 0 && env.dump_units == late_acknowledged, $sformatf(
                            "DUMP_UNITS %0d, %0d writes were acknowledged and left buffered for the dump",
                            env.dump_units, late_acknowledged));
