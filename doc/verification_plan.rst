@@ -616,26 +616,27 @@ of its span and 64 outside it, and scans the map.
        round plus a log superblock. ``make log_space_long`` runs 6,000,000
        cycles and prints the widest window
 
-The replay window figures below are from the window chains, seed 1.
+The figures below are from the window chains, seed 1, at ``LOG_RESERVE`` 62.
+A page with a segment is counted from its trailer as it is programmed.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 14 14 14 28
 
    * - Run
-     - Log pages
+     - Log pages, with a segment
      - Widest from the newest anchor to ``NEXT_PAGE_NO``
      - Widest replay window at a mount
-     - Lowest ``LOG_FREE`` (``LOG_RESERVE`` 92)
+     - Lowest ``LOG_FREE``
    * - ``make test``, ``chain/top_log_space_window``
-     - 218
+     - 218, 194
      - 82 (limit 93)
-     - 38 (limit 77)
+     - 41 (limit 77)
      - 174
    * - ``make log_space_long``, ``chain/top_log_space_window_long``
-     - 828
+     - 828, 757
      - 82 (limit 93)
-     - 71 (limit 77)
+     - 69 (limit 77)
      - 174
 
 Cover points
