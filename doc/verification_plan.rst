@@ -633,7 +633,8 @@ A page with a segment is counted from its trailer as it is programmed.
      - 82 (limit 93)
      - 41 (limit 77)
      - 174
-   * - ``make log_space_long``, ``chain/top_log_space_window_long``
+   * - ``make test T=chain/top_log_space_window_long``, one of the two
+       chains of ``make log_space_long``
      - 828, 757
      - 82 (limit 93)
      - 69 (limit 77)
