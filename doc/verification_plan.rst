@@ -619,8 +619,9 @@ of its span and 64 outside it, and scans the map.
 ``make test T=chain/top_log_space_stop_run_long``, the other chain of ``make
 log_space_long``, passed all its 62 runs on seed 1 at ``LOG_RESERVE`` 62. Each
 of its 30 stops before ``MOUNTED`` fell while the block was unmounted, each of
-the 30 after it ended in a complete dump, and its widest replay window at a
-mount was 76 pages.
+the 30 after it ended in a complete dump. Its replay windows reached 190
+pages after the single-record pages that bring the log to the reserve, and 76
+at its last mount.
 
 The figures below are from the window chains, seed 1, at ``LOG_RESERVE`` 62.
 A page with a segment is counted from its trailer as it is programmed.
