@@ -619,7 +619,7 @@ of its span and 64 outside it, and scans the map.
 ``make test T=chain/top_log_space_stop_run_long``, the other chain of ``make
 log_space_long``, passed all its 62 runs on seed 1 at ``LOG_RESERVE`` 62. Each
 of its 30 stops before ``MOUNTED`` fell while the block was unmounted, each of
-the 30 after it ended in a complete dump. Its replay windows reached 190
+the 30 after it ended in a complete dump. Its replay windows reached 214
 pages after the single-record pages that bring the log to the reserve, and 76
 at its last mount.
 
