@@ -257,7 +257,14 @@ hold.
      - The replay start follows the snapshots, not the end of a round. The
        reserve holds one log superblock of snapshot pages and ``k`` stops,
        and snapshots run back to back at the reserve, before ``MOUNTED`` too
-     - none yet
+     - ``top_log_space_single_records`` (cut in the second hold at the
+       reserve), ``top_log_space_stop_run`` (a cut in the hold, 7 stops
+       before ``MOUNTED`` at each mount step in turn and 2 after it with no
+       command between, then full readback; 30 and 30 in ``make
+       log_space_long``), ``top_log_space_anchor_cut`` (a cut during an
+       anchor program and one during the erase of a log superblock),
+       ``top_log_space_window`` (window and free pages with a snapshot in
+       every page)
    * - 22
      - The host trims the whole drive. The next snapshot's segment lies in
        the trim's remaining range and waits for the range entry, so the start
@@ -268,7 +275,9 @@ hold.
        Chunks not yet issued wait for the segment lock and are numbered after
        the snapshot
      - ``map`` (a lock on a segment in the remaining range of an expanding
-       trim is granted)
+       trim is granted), ``top_log_space_trim_span`` (a trim of every LPA
+       sent a few pages above the reserve must complete, with snapshots
+       during it, and a cut inside a second one)
    * - 23
      - A segment's new snapshot sits in a page stuck behind a slow program or
        torn by a cut, but the start has moved past its old snapshot and the
@@ -279,7 +288,12 @@ hold.
        its page
      - ``jrnl`` (every anchor's start is a durable page no later than the
        latest durable snapshot of any segment and the newest durable
-       summary, under slow and failing programs and resets)
+       summary, under slow and failing programs and resets),
+       ``top_log_space_snapshot_in_flight`` (a snapshot page held at its
+       channel while later pages complete, the flash replayed from the
+       newest anchor before the cut), the ``log_pages`` mount cuts of
+       ``top_log_space_stop_run`` and ``top_log_space_snapshot_stops``
+       (snapshot pages torn by a cut before ``MOUNTED``)
    * - 24
      - In the first round after format, cuts and part-full pages bring the
        log to the reserve while many segments have no snapshot. The start
@@ -288,7 +302,8 @@ hold.
      - major
      - While some segment has no snapshot, intake is held at the reserve
        plus one page for every segment without one
-     - none yet
+     - ``top_log_space_first_round`` (the hold must come at that level,
+       then cuts in the hold and in the next mount's snapshots)
    * - 25
      - Free pages are at the reserve and a cut follows. The mount takes part
        of the snapshots that free the oldest log superblock, and a second cut
@@ -298,7 +313,9 @@ hold.
      - The reserve is sized for one log superblock of snapshots plus ``k``
        stops, the rewrite limit and the positions a bad die takes, and the
        specification states ``k``
-     - none yet
+     - ``top_log_space_snapshot_stops`` (k stops in a row during the
+       mount's snapshots, one with a failed log page and one with a die
+       failing the erase of a log superblock)
    * - 26
      - A round's summary is the last page of a log superblock. Once its last
        segment is snapshotted again the superblock leaves the window, and a
@@ -307,4 +324,7 @@ hold.
      - critical
      - The replay start is the older of the oldest latest durable snapshot
        and the newest durable summary
-     - ``jrnl`` (the anchor check of row 23)
+     - ``jrnl`` (the anchor check of row 23), ``top_log_space_summary_edge``
+       (a summary in the last row of a log superblock, the next summary held
+       at its channel while the round after it completes, the durable log
+       checked, then a cut)

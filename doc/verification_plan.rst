@@ -323,18 +323,23 @@ initial state and with assertions on. Random tests run on fixed seeds.
        after the last
    * - ``top_log_space_single_records``
      - A chain of three runs. After a cut and a mount, with ``LOG_RESERVE``
-       at 34, single writes each wait until their commit's page has closed
-       on the page timer, until intake holds, and nine in ten of the log
-       pages numbered on the way must hold a single record. The hold must
-       come at the reserve, no write may complete while it lasts, and every
-       held write must complete once pages free. In a second approach, up to
-       nine writes taken near the reserve stay buffered (``IDLE_TIMEOUT`` 0)
-       while single trims take a page each, and the cut comes once the free
-       pages fall to a seeded value from 10 to 12 in the hold, or when the
-       hold ends if they do not. One of the two holds must reach 12, the dump
-       must commit exactly the buffered writes (``DUMP_UNITS``), and the
-       newest log page of that mount must be the dump's commit page. The
-       last run mounts and reads every LPA back
+       at the specification's bound of 62, a snapshot of every segment is
+       taken (``SNAP_INTERVAL`` 2) so that the first-round term of the hold
+       is zero. Single writes then each wait until their commit's page has
+       closed on the page timer, until intake holds, and nine in ten of the
+       log pages numbered on the way must hold a single record. The hold
+       must come at the reserve, no write may complete while it lasts, and
+       every held write must complete once pages free. In a second approach,
+       up to nine writes taken near the reserve stay buffered
+       (``IDLE_TIMEOUT`` 0) while single trims take a page each, and the cut
+       comes once the free pages fall to a seeded value 2 to 4 above the
+       lowest free count of a hold without a stop (43), or when the hold ends
+       if they do not. One of the two holds must reach 4 above that count and
+       neither may fall below it. The dump must commit exactly the buffered
+       writes (``DUMP_UNITS``), and the newest log page of that mount must
+       be the dump's commit page. ``STATUS`` is read before ``LOG_FREE``,
+       so that an erase ending between the two reads is not taken for a
+       missing hold. The last run mounts and reads every LPA back
    * - ``top_trim_range_dropped_early``
      - TRIM ranges each followed at once by a WRITE and a READ of an LPA
        inside them (protocol model rule 10)
@@ -579,6 +584,117 @@ initial state and with assertions on. Random tests run on fixed seeds.
        estimate forced and after the format. ``HOLD_LOG`` is checked only
        where ``LOG_FREE`` is at or below ``LOG_RESERVE`` or below 8, or at
        25 or more, because the dump's part of the hold is not visible
+
+Log-space chains
+~~~~~~~~~~~~~~~~
+
+These chains check the log-space rule at the top level (design document,
+section Log space). Each run of them sets ``LOG_RESERVE`` to the bound that
+the specification gives for the test configuration (62 pages), runs with GC
+off and ends in a cut. Every mounted run replays the saved flash in the
+model from the anchor with the highest number and checks the window before
+any traffic: it must hold a block summary, and unless it starts at the format
+point, a snapshot of every segment. At ``MOUNTED``, ``HOLD_LOG`` must be low
+and ``LOG_FREE`` above the reserve, and the flash is replayed again from the
+newest anchor with the same checks. In a hold, ``LOG_FREE`` must stay at or
+above the lowest free count that the specification gives for a hold without
+a stop (43 pages). The last run of every chain mounts, reads back every LPA
+of its span and 64 outside it, and scans the map.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Chain
+     - Runs and checks
+   * - ``top_log_space_stop_run``
+     - A format, a snapshot of every segment, single-record pages until
+       intake holds, and a cut in the hold, with no write completing while
+       it lasts. Then 7 mounts, each cut at the next mount step in turn
+       (anchor search, map fill, page reads, replay, count rebuild, dump
+       reservation, and after 1 to 8 flash programs of the mount), 2 mounts
+       each cut within 2,000 cycles of ``MOUNTED`` with no command sent, and
+       a last mount. ``make log_space_long`` runs 30 and 30
+   * - ``top_log_space_snapshot_stops``
+     - The same start, then k = 2 mounts each cut after 1 to 6 log page
+       requests once the mount has taken a snapshot. The first log page that
+       the first of them requests fails, and the first erase of a log
+       superblock requested in the second fails, so that a die goes bad in
+       the log. Each of these cuts waits until its failure has returned,
+       which must happen before ``MOUNTED``. At least one cut must fall in a
+       mount's snapshots, and the last mount completes
+   * - ``top_log_space_trim_span``
+     - 6,144 LPAs written, single-record pages to 4 above the reserve, then
+       a TRIM of every LPA in chunks of 256. The trim must complete within
+       1,500,000 cycles, the hold must come during it and snapshots must be
+       taken during it. The second run repeats this and cuts at a random
+       point of the hold inside the trim
+   * - ``top_log_space_snapshot_in_flight``
+     - Writes with a snapshot every 16 records until ``NEXT_PAGE_NO`` has
+       passed a log superblock, a round and a drawn part of a second log
+       superblock. The program of the log page two numbers ahead is then
+       held at its channel for 5,000 to 40,000 cycles while later pages
+       complete. The flash replayed from the newest anchor must pass the
+       window checks and end before the held page. The page is let go at
+       the cut, so the dump can finish
+   * - ``top_log_space_first_round``
+     - With the reset ``SNAP_INTERVAL`` after format, so that no segment
+       has a snapshot, intake must hold within one page of the reserve plus
+       one page per segment (74). Cuts follow in the hold, in the next
+       mount after 1 to 8 of its programs, and after the mount after that
+   * - ``top_log_space_summary_edge``
+     - Writes with a snapshot every 8 records until a summary page numbered
+       past the first log superblock and a round lands in the last row of a
+       log superblock. The next summary page is held at its channel until
+       every page before it is done and for 10,000 to 40,000 cycles more.
+       The flash replayed from the newest anchor must pass the window checks
+       with the last-row summary as its newest. The held page is let go at
+       the cut
+   * - ``top_log_space_anchor_cut``
+     - Writes with a snapshot every 8 records, a cut up to one SLC program
+       time after an anchor program is requested, then in the next run a
+       cut up to one erase time after the erase of a log superblock is
+       requested
+   * - ``top_log_space_window``
+     - 600,000 cycles of writes on 4 streams, with TLC programs of 300
+       cycles and a snapshot every 16 records. Every 5,000 cycles
+       ``LOG_FREE`` must be at or above the reserve less one dump, and ``NEXT_PAGE_NO`` less the start of the
+       newest anchor at most a round (13 pages) plus a log superblock (64
+       positions) plus the 16 pages that may be numbered ahead of the
+       durable page. The replay window of the next mount must be at most a
+       round plus a log superblock. ``make log_space_long`` runs 6,000,000
+       cycles and prints the widest window
+
+``make test T=chain/top_log_space_stop_run_long``, the other chain of ``make
+log_space_long``, passed all its 62 runs on seed 1 at ``LOG_RESERVE`` 62. Each
+of its 30 stops before ``MOUNTED`` fell while the block was unmounted, each of
+the 30 after it ended in a complete dump. Its replay windows reached 214
+pages after the single-record pages that bring the log to the reserve, and 76
+at its last mount.
+
+The figures below are from the window chains, seed 1, at ``LOG_RESERVE`` 62.
+A page with a segment is counted from its trailer as it is programmed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 14 28
+
+   * - Run
+     - Log pages, with a segment
+     - Widest from the newest anchor to ``NEXT_PAGE_NO``
+     - Widest replay window at a mount
+     - Lowest ``LOG_FREE``
+   * - ``make test``, ``chain/top_log_space_window``
+     - 218, 194
+     - 82 (limit 93)
+     - 41 (limit 77)
+     - 174
+   * - ``make test T=chain/top_log_space_window_long``, one of the two
+       chains of ``make log_space_long``
+     - 828, 757
+     - 82 (limit 93)
+     - 69 (limit 77)
+     - 174
 
 Cover points
 ------------

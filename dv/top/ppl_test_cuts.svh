@@ -855,13 +855,17 @@ endclass
 // writes must complete once pages free, and a cut during a second hold must find room for the
 // dump's pages, its commit page last
 class ppl_test_log_space_single_records extends ppl_test_cut;
-  // R + 2D + T + 1, the reserve that stops after MOUNTED need in the test configuration
-  localparam int RESERVE = 34;
+  // the log reserve bound of the test configuration, which covers k stops
+  localparam int RESERVE = 62;
   localparam int HELD_WRITES = 16;
   localparam longint HOLD_LIMIT = 1_500_000;
   localparam logic [7:0] PAGE_COMMIT = 8'd3;
   // D, the dump's pages with nothing pending in the test configuration
-  localparam int DUMP_PAGES = 6;
+  localparam int DUMP_PAGES = 5;
+
+  // the lowest free count of a hold without a stop: the reserve less the snapshot pages that free
+  // the oldest log superblock, the dump's pages and two
+  localparam int HOLD_FLOOR = RESERVE - 12 - DUMP_PAGES - 2;
 
   // late writes take LPAs of their own, above those written and trimmed one at a time
   localparam int LATE_WRITES = 9;
@@ -879,9 +883,10 @@ class ppl_test_log_space_single_records extends ppl_test_cut;
     super.new(env);
   endfunction
 
+  // STATUS is read first, because an erase ending between the two reads raises the free count
   task sample_free(output bit [31:0] free, output bit [31:0] status);
-    env.reg_read(LOG_FREE, free);
     env.reg_read(STATUS, status);
+    env.reg_read(LOG_FREE, free);
     if (int'(free) < lowest_free) begin
       lowest_free = int'(free);
     end
@@ -994,6 +999,27 @@ class ppl_test_log_space_single_records extends ppl_test_cut;
                          when, singles, numbered));
   endtask
 
+  // while a segment has no snapshot since the format, intake holds one page above the reserve for
+  // it, so a short interval first gives every segment one
+  task snapshot_every_segment();
+    bit [31:0] first;
+    bit [31:0] taken;
+    int segments = int'((cfg.geometry.lpas + cfg.geometry.segment_entries - 1) /
+                        cfg.geometry.segment_entries);
+    longint start = env.sys.cycle;
+    env.reg_read(CNT_SNAPSHOTS, first);
+    env.reg_write(SNAP_INTERVAL, 2);
+    do begin
+      writes(16, 0, 2);
+      host.wait_idle(200_000);
+      env.reg_read(CNT_SNAPSHOTS, taken);
+    end while (int'(taken - first) < 2 * segments && env.sys.cycle - start < 1_000_000);
+    env.reg_write(SNAP_INTERVAL, cfg.snap_interval);
+    ppl_tb_report::check(int'(taken - first) >= 2 * segments, $sformatf(
+                         "%0d snapshots in %0d cycles of writes at SNAP_INTERVAL 2", taken - first,
+                         env.sys.cycle - start));
+  endtask
+
   // writes sent into the hold; none may complete while it lasts
   task send_held(output bit [31:0] writes_held, output int outstanding);
     for (int k = 0; k < HELD_WRITES; k++) begin
@@ -1037,8 +1063,8 @@ class ppl_test_log_space_single_records extends ppl_test_cut;
                         env.sys.cycle - start, lowest_in_holds, free));
   endtask
 
-  // a cut while the hold lasts, once the free pages are within a few of the snapshot hold (the
-  // dump's pages plus two), where the records still to come must not take a page each
+  // a cut while the hold lasts, once the free pages are within a few of the lowest a hold reaches,
+  // where the records still to come must not take a page each
   task hold_and_cut();
     bit [31:0] free;
     bit [31:0] status;
@@ -1046,7 +1072,7 @@ class ppl_test_log_space_single_records extends ppl_test_cut;
     bit [31:0] next_page;
     int outstanding;
     longint start = env.sys.cycle;
-    int threshold = ppl_tb_random::range(2 * DUMP_PAGES - 2, 2 * DUMP_PAGES);
+    int threshold = ppl_tb_random::range(HOLD_FLOOR + 2, HOLD_FLOOR + 4);
     send_held(writes_held, outstanding);
     lowest_free = 1 << 30;
     do begin
@@ -1064,10 +1090,13 @@ class ppl_test_log_space_single_records extends ppl_test_cut;
     if ((status & STATUS_HOLD_LOG_MASK) == 0) begin
       ppl_tb_report::info($sformatf("the hold ended before LOG_FREE reached %0d", threshold));
     end
-    ppl_tb_report::check(lowest_in_holds <= 2 * DUMP_PAGES || lowest_free <= 2 * DUMP_PAGES,
+    ppl_tb_report::check(lowest_in_holds <= HOLD_FLOOR + 4 || lowest_free <= HOLD_FLOOR + 4,
                          $sformatf(
-                         "LOG_FREE fell only to %0d and %0d in the two holds, never within %0d pages of the log's end",
-                         lowest_in_holds, lowest_free, 2 * DUMP_PAGES));
+                         "LOG_FREE fell only to %0d and %0d in the two holds, never within 4 pages of the lowest a hold reaches (%0d)",
+                         lowest_in_holds, lowest_free, HOLD_FLOOR));
+    ppl_tb_report::check(lowest_in_holds >= HOLD_FLOOR && lowest_free >= HOLD_FLOOR, $sformatf(
+                         "LOG_FREE fell to %0d and %0d in the two holds, below the lowest a hold reaches (%0d)",
+                         lowest_in_holds, lowest_free, HOLD_FLOOR));
     cut();
   endtask
 
@@ -1107,7 +1136,9 @@ class ppl_test_log_space_single_records extends ppl_test_cut;
                          "%0d commit pages of the dump in flash, the newest page of mount %0d (%0d) has type %0d",
                          commits, mount_no, newest, newest_type));
     ppl_tb_report::check(free > 0, "the dump left no free log page");
+    // writes admitted just before the cut complete during the dump and are dumped with the rest
     if (late_acknowledged >= 0) begin
+      late_acknowledged = (env.cpl.ok_of.exists(HOP_WRITE) ? env.cpl.ok_of[HOP_WRITE] : 0) - late_before;
       ppl_tb_report::check(late_acknowledged > 0 && env.dump_units == late_acknowledged, $sformatf(
                            "DUMP_UNITS %0d, %0d writes were acknowledged and left buffered for the dump",
                            env.dump_units, late_acknowledged));
@@ -1127,6 +1158,7 @@ class ppl_test_log_space_single_records extends ppl_test_cut;
       cut();
     end
     env.reg_write(LOG_RESERVE, RESERVE);
+    snapshot_every_segment();
     approach_reserve("first approach", 0);
     hold_and_release();
     approach_reserve("second approach", 1);

@@ -104,6 +104,7 @@ leaves out with its reasons and figures, are described in `doc/build.rst`
 | `make powercut` | the power-cut campaign, `POWERCUT_CUTS` cuts on each seed of `dv/top/powercut_seeds`, on one build (outside CI) |
 | `make steady` | the long steady-state run at 7% overprovisioning (outside CI) |
 | `make dump8m` | the 8 MiB dump with GC relocating at the cut (outside CI) |
+| `make log_space_long` | 30 stops in a row before `MOUNTED` and 30 after it, and the replay window over 6,000,000 cycles of writes (outside CI) |
 | `make model` | the Murphi protocol models (outside CI) |
 | `make synth` | synthesis at the ASAP7 slow corner (outside CI) |
 | `make pnr PNR_UNIT=u` | layout and equivalence of one unit (outside CI) |
@@ -225,6 +226,11 @@ Every failing test, proof or mutant below is listed in
   level the test aims at. Its cut then falls just after the hold has ended,
   so the mount at the reserve after a cut in the hold, the case of design
   review row 21, is not reached by this test.
+@@THEIRS@@
+  end. Synthesis warns of such reads in `ppl_csr`, the recovery reader and
+  the 1R1W RAM wrapper. Each is guarded by a range check, so none happens in
+  operation.
+@@END@@
 - `top_registers` fails on the reset value of `LOG_RESERVE`: it expects the
   earlier 0x20, and the register now resets to the log-space bound of the
   configuration, 0x3E (62) in the test configuration. The top-level
