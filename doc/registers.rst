@@ -724,9 +724,9 @@ succeeded. It is zero until the first record is durable. A superblock released
 at sequence ``s`` is freed once ``DURABLE_SEQ`` is at least ``s``.
 
 The reset value of ``LOG_RESERVE`` is the log-space bound of the
-configuration: 0x0000003E (62) in the test configuration and 0x0000AD5D
-(44,381) in production. The bound is derived in the design document, section
-Log space.
+configuration. The table gives the production value, 0x0000AD5D (44,381),
+and the test configuration resets to 0x0000003E (62). The bound is derived
+in the design document, section Log space.
 
 .. list-table::
    :header-rows: 1
@@ -773,7 +773,7 @@ Log space.
    * - 0x214
      - ``LOG_RESERVE``
      - RW
-     - see text
+     - 0x0000AD5D
      -
      - Free log pages at which WRITE and TRIM are held (``PAGES``, bits 23:0)
    * - 0x218
