@@ -58,10 +58,12 @@ testbench, except where the known issues say otherwise.
   snapshots log superblock by log superblock, anchors in mirror pairs and log
   reclaim.
 - Energy estimator, dump debt and admission for every step that raises the
-  debt, including the close of every host or dump stripe, and the capacitor
-  health measurement.
+  debt, including the close of every host or dump stripe, an admission hold
+  while a new headroom or capacitance passes through the estimator, and the
+  capacitor health measurement.
 - GC with a cost-benefit sweep compared by cross-multiplication, victim
-  reads, relocation through the GC stream and conditional remap.
+  reads, relocation through the GC stream and conditional remap, with 32 GC
+  slots per die.
 - Dump sequencer with the power-fail synchronizer, filter and latch, and the
   five phases in order.
 - Format, and mount with anchor search, the mount-number page rule, checked
@@ -112,102 +114,72 @@ leaves out with its reasons and figures, are described in `doc/build.rst`
 ## Measured results
 
 Figures are printed by the named make target, on the test configuration
-unless the row says otherwise.
+unless the row says otherwise. "This version" is the RTL of this README.
 
 | figure | target | measured | make target |
 |---|---|---|---|
 | map operations in flight | 64 | 64 | `make test T=map` |
 | map lookups per cycle, 120-cycle DRAM | none stated | 0.48 | `make test T=map` |
 | map read-modify-write operations per cycle | none stated | 0.256 | `make test T=map` |
-| replay in the mount unit test, deltas per cycle | at least 0.5 | 0.96, and 0.96 with every LPA repeating | `make test T=rcv_mount` |
+| replay in the mount unit test, deltas per cycle | at least 0.5 | 0.96, and 0.96 with every LPA repeating (previous version) | `make test T=rcv_mount` |
 | replay at the top level, deltas per cycle, 120-cycle DRAM with backpressure, full pages with segments | at least 0.5 | 0.538 | `make test T=chain/top_replay_rate_segments` |
 | replay at the top level with a quarter of the writes on 8 hot LPAs | at least 0.5 | 0.505 | `make test T=chain/top_replay_rate_dense` |
 | energy estimate against the double model, every ADC code | within 0.25%, never above | 0.0087%, never above | `make test T=nrg` |
-| capacitance measurement, 20% to 100% of nominal | within 1% | 0.23% in the unit test, 0.43% at the top under saturating writes | `make test T=nrg`, `make test T=top/top_health_test_aged` |
-| dump energy used of the energy granted at the cut, 8 MiB of acknowledged data | at most 85% | 46.7% and 47.0% (two seeds); 35.9% and 35.6% with a GC victim relocating at the cut | `make test T=top/top_dump_energy_8mib`, `make dump8m` |
-| highest debt against the estimate times the headroom, saturating writes with GC and reads, sampled every 0 to 20 cycles | at most 1 | 0.880 | `make test T=top/top_admission_saturate_gc` |
-| runs of every test on every seed (19 unit tests, 52 top-level tests and 20 power-cut chains) | all pass | 197 of 201 pass, when `make test` still ran every seed; the other 4 are the listed known failures `top_discarded_pages_remount` and `chain/top_log_space_single_records` | `make regression` |
-| power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 474 cuts made, all passed: 222 on the RTL of the previous version with the present flow (each run cuts after 32 to 480 acknowledged writes; median 287 writes per cut, 205 cuts with a GC victim in their run, every dump complete; 124 s per cut on a loaded machine), and 252 on older versions with a flow whose later cuts wrote little; the campaign has not been run to its end. A sample of this version, 5 cuts on each of seeds 1 and 2, all passed, at 21.3 s of processor time and 84 s of wall time a cut on two jobs at a load average near 60 | `make powercut` |
-@@THEIRS@@
 | capacitance measurement, 20% to 100% of nominal | within 1% | 0.23% in the unit test (worst of three seeds), 0.21% at the top under writes (worst of two seeds) | `make test T=nrg`, `make test T=top/top_health_test_aged` |
-| dump energy used of the energy granted at the cut, 8 MiB of acknowledged data | at most 85% | 47.1% and 47.0% (two seeds); 35.9% and 35.6% with a GC victim relocating at the cut, on the previous version | `make test T=top/top_dump_energy_8mib`, `make dump8m` |
-| highest debt against the estimate times the headroom, saturating writes with GC and reads, sampled every 0 to 20 cycles | at most 1 | 0.844 | `make test T=top/top_admission_saturate_gc` |
-| `make test` runs (19 unit tests, 52 top-level tests and 20 power-cut chains, on their seeds) | all pass | 197 of 201 pass; the other 4 are the listed known failures `top_discarded_pages_remount` and `chain/top_log_space_single_records` | `make test` |
-| power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 474 cuts made, all passed: 222 on the RTL of the previous version with the present flow (each run cuts after 32 to 480 acknowledged writes; median 287 writes per cut, 205 cuts with a GC victim in their run, every dump complete; 124 s per cut on a loaded machine), and 252 on older versions with a flow whose later cuts wrote little; the campaign has not been run to its end | `make powercut` |
-@@END@@
-| steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint | three passes over the logical space | 529,704 host writes, 3.00 passes over the 176,568 LPAs of the mid-size configuration, 4,886 GC victims, write amplification 10.7 from the first victim (near 7 once past the fill), 0.0082 host writes per cycle, all 6 checkpoints and the shutdown matched | `make steady` |
-| steady state in `make test`, 3,072 LPAs written 3.26 times on a 37.5% overprovisioned configuration, with and without trims | none stated | write amplification 1.39 to 1.45, 0.029 to 0.030 host writes per cycle, checkpoints matched | `make test T="top/top_steady_state_short top/top_steady_state_short_trim"` |
-@@THEIRS@@
-| highest debt against the estimate times the headroom, saturating writes with GC and reads, sampled every 0 to 20 cycles | at most 1 | 0.998 and 0.996 (two seeds, 256 GC slots) | `make test T=top/top_admission_saturate_gc` |
-| `make test` runs (19 unit tests, 52 top-level tests and 20 power-cut chains, on their seeds) | all pass | 197 of 201 pass; the other 4 are the listed known failures `top_discarded_pages_remount` and `chain/top_log_space_single_records` | `make test` |
-| power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 474 cuts made, all passed: 222 on the RTL of the previous version with the present flow (each run cuts after 32 to 480 acknowledged writes; median 287 writes per cut, 205 cuts with a GC victim in their run, every dump complete; 124 s per cut on a loaded machine), and 252 on older versions with a flow whose later cuts wrote little; the campaign has not been run to its end | `make powercut` |
-| steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint | three passes over the logical space | 529,704 host writes, 3.00 passes over the 176,568 LPAs of the mid-size configuration, 4,886 GC victims, write amplification 10.7 from the first victim (near 7 once past the fill), 0.0082 host writes per cycle, all 6 checkpoints and the shutdown matched on the previous version; on this version 529,800 host writes, 4,889 GC victims, write amplification 10.7, 0.0081 host writes per cycle and 0.077 GC units relocated per active GC cycle (the configuration had 256 GC slots on both), all 6 checkpoints and the shutdown matched | `make steady` |
-| steady state in `make test`, 3,072 LPAs written 3.26 times on a 37.5% overprovisioned configuration, with and without trims | none stated | with 256 GC slots: write amplification 3.53 to 3.72, 0.024 to 0.025 host writes per cycle and 0.059 to 0.061 GC units relocated per active GC cycle, checkpoints matched; with the former 32 GC slots 1.39 to 1.45, 0.029 to 0.030 and 0.010 | `make test T="top/top_steady_state_short top/top_steady_state_short_trim"` |
-@@END@@
-@@THEIRS@@
-| admission after a change of `HEADROOM` or of `CAP` by a health test, one write reaching the command port at each offset of 0 to 44 cycles | no grant under the old value | none wrong: 90 writes after `HEADROOM` writes and 45 health tests on each of two seeds; before the admission hold, writes at offsets 0 to 2 and 0 to 9 were acknowledged under the old ceiling. The same sweep after a cost write fails, because the cost registers are locked while mounted | `make test T="top/top_admission_headroom_change top/top_admission_health_test top/top_admission_cost_change"` |
-| steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint, production die times in proportion | three passes over the logical space | 529,704 host writes, 3.00 passes over the 176,568 LPAs of the mid-size configuration, all 6 checkpoints and the shutdown matched (version before the admission hold, 256 GC slots); from the first victim on, 0.00488 host writes and 0.0491 GC units relocated per cycle, write amplification 11.5 (24.8 right after the fill, 4.0 between the last checkpoints), dies programming 30.8%, erasing 39.1% and reading 3.0% of the time. With the earlier 300 and 1,200-cycle program and erase times, 3.00 passes and all checkpoints matched on the previous version (write amplification 10.7, 0.0082 host writes per cycle) and on the version with the GC slot change (529,800 host writes, 4,889 GC victims, write amplification 10.7, 0.0081 host writes per cycle, 0.077 GC units relocated per active GC cycle) | `make steady` |
-| steady state in `make test`, 3,072 LPAs written 3.26 times on a 37.5% overprovisioned configuration, with and without trims | none stated | with 256 GC slots: 0.0235 to 0.0242 host writes and 0.0560 to 0.0576 GC units relocated per cycle (0.059 to 0.061 per active GC cycle), write amplification 3.50 to 3.72, dies programming 20.0% to 20.4% of the time, checkpoints matched; with the former 32 GC slots write amplification 1.39 to 1.45, 0.029 to 0.030 host writes and 0.010 GC units per cycle | `make test T="top/top_steady_state_short top/top_steady_state_short_trim"` |
-@@END@@
-| mutants | every one killed | 26 killed, 1 proved equivalent (row 15), 1 survives (row 18), 2 waived, of 30 rows | `make mutants` |
-| formal proofs | all proved | 3 of 4: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200); the block manager's erase safety is not proved | `make formal` |
-| line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (two versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (previous version). A merge check on this version, `top_smoke` and the chain `top_cut_host_flood` on seed 1 with `prim_fifo`: 82.2% and 76.7%, 4 of 40 cover points | `make coverage` |
-@@THEIRS@@
-| mutants | every one killed | 26 killed, 2 proved equivalent (rows 15 and 18), 2 waived, of 30 rows; row 18 from a run of the `ppl_nrg` rows alone | `make mutants` |
-| formal proofs | all proved | 4 of 6: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200), estimator code register reset by k-induction (depth 4); not proved: the map entry rule without a bound (PDR at two operations in flight, undecided) and the block manager's erase safety (PDR at four superblocks, undecided; bounded to depth 24; its cover, an erase of a superblock that held data, reached at step 86) | `make formal` |
-| line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (two versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (previous version) | `make coverage` |
-@@END@@
-| synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: worst slack `ppl_nrg` +52.7 ps, `ppl_rcv` +101.8 ps and `ppl_gc` +284.5 ps on this version; on earlier versions `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_wbuf` +85 ps, `ppl_cmd` +306 ps, `ppl_jrnl` +244 ps, `ppl_fop` +368 ps, `ppl_csr` +490 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
-@@THEIRS@@
-| line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (two versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (previous version) | `make coverage` |
-| synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: worst slack `ppl_nrg` +52.7 ps, `ppl_rcv` +93.0 ps, `ppl_gc` +284.5 ps and `ppl_jrnl` +305.3 ps on this version; on earlier versions `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_wbuf` +85 ps, `ppl_cmd` +306 ps, `ppl_fop` +368 ps, `ppl_csr` +490 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
-@@END@@
-@@THEIRS@@
-| synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: worst slack `ppl_nrg` +52.7 ps, `ppl_rcv` +101.8 ps, `ppl_gc` +16.7 ps (53,212 cells, 2,048 GC slots) and `ppl_wbuf` +258.1 ps (33,648 cells) on this version; on earlier versions `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_cmd` +306 ps, `ppl_jrnl` +244 ps, `ppl_fop` +368 ps, `ppl_csr` +490 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
-@@END@@
-| synthesis of `ppl_top`, production configuration, slow corner, bare netlist | 320 MHz | an intermediate state of this version, before the last energy, log writer and GC changes: 600,122 cells, 282 macros, 205,104 um2, layout estimate +10 ps, bare netlist missed in `ppl_nrg` (-253.5 ps) and `ppl_rcv` (-11.9 ps); with this version's energy and recovery RTL, layout estimate +119 ps and one miss, -129.4 ps at the energy unit's debt accumulator | `make synth` |
-@@THEIRS@@
-| line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (two versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (previous version) | `make coverage` |
-| synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: worst slack `ppl_nrg` +176.2 ps (66,140 cells, layout estimate +369 ps), `ppl_rcv` +101.8 ps and `ppl_gc` +284.5 ps on this version; on earlier versions `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_wbuf` +85 ps, `ppl_cmd` +306 ps, `ppl_jrnl` +244 ps, `ppl_fop` +368 ps, `ppl_csr` +490 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
-| synthesis of `ppl_top`, production configuration, slow corner, bare netlist | 320 MHz | 622,735 cells, 282 macros, 208,404 um2, layout estimate +6 ps, bare netlist missed by -6.1 ps on one path of the energy unit (applied records to the record room of the admission); every other unit at +15.6 ps or more | `make synth` |
-@@END@@
+| dump energy used of the energy granted at the cut, 8 MiB of acknowledged data | at most 85% | 47.1% and 47.0% (two seeds) with the admission hold and 256 GC slots; 35.9% and 35.6% with a GC victim relocating at the cut (previous version) | `make test T=top/top_dump_energy_8mib`, `make dump8m` |
+| highest debt against the estimate times the headroom, saturating writes with GC and reads, sampled every 0 to 20 cycles | at most 1 | 0.998 and 0.996 (two seeds) with 256 GC slots before the admission hold; 0.844 with the hold and 32 GC slots | `make test T=top/top_admission_saturate_gc` |
+| admission after a change of `HEADROOM` or of `CAP` by a health test, one write reaching the command port at each offset of 0 to 44 cycles | no grant under the old value | none wrong: 90 writes after `HEADROOM` writes and 45 health tests on each of two seeds. Before the admission hold, writes at offsets 0 to 2 and 0 to 9 were acknowledged under the old ceiling. The same sweep after a cost write fails (known issues) | `make test T="top/top_admission_headroom_change top/top_admission_health_test top/top_admission_cost_change"` |
+| `make test` in CI: every unit test on every seed, every top-level test and chain on its first seed | all pass | @TESTS@ | `make test` |
+| power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 474 cuts made on earlier versions, all passed (222 with the present cut flow, each cutting after 32 to 480 acknowledged writes, and 252 with an older flow). A timing sample of the previous version's RTL on the present build flow, 5 cuts on each of seeds 1 and 2, all passed at 21.3 s of processor time a cut. The campaign has not been run on this version | `make powercut` |
+| stops in a row, every acknowledged LPA read back after the last mount | 30 before `MOUNTED` and 30 after | 30 stops before `MOUNTED`, at each mount step in turn from the log at the reserve, and 30 after `MOUNTED` with no host traffic, all mounts complete and every LPA read back | `make log_space_long` |
+| log-space replay window, log written with a snapshot in nearly every page | one round plus one log superblock | largest distance from the newest anchor to the next page number 82 pages, against 93 (a round of 13, a log superblock of 64 and the 16 pages that can be numbered ahead); largest replay window at a mount 69 pages against 77; lowest `LOG_FREE` 174 | `make test T=chain/top_log_space_window_long` |
+| steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint, production die times in proportion | three passes over the logical space | 529,704 host writes, 3.00 passes over the 176,568 LPAs of the mid-size configuration, all 6 checkpoints and the shutdown matched (previous version's RTL with 256 GC slots). From the first victim on: 0.00488 host writes and 0.0491 GC units relocated per cycle, write amplification 11.5 (24.8 right after the fill, 4.0 between the last checkpoints), dies programming 30.8%, erasing 39.1% and reading 3.0% of the time. With the earlier 300 and 1,200-cycle program and erase times, the GC slot change also made 3.00 passes with every checkpoint matched (529,800 host writes, 4,889 GC victims, write amplification 10.7, 0.0081 host writes per cycle, 0.077 GC units relocated per active GC cycle). Not run on this version | `make steady` |
+| steady state in `make test`, 3,072 LPAs written 3.26 times on a 37.5% overprovisioned configuration, with and without trims | none stated | with 256 GC slots: 0.0235 to 0.0242 host writes and 0.0560 to 0.0576 GC units relocated per cycle, write amplification 3.50 to 3.72, dies programming 20.0% to 20.4% of the time, checkpoints matched. With the former 32 GC slots: write amplification 1.39 to 1.45, 0.029 to 0.030 host writes and 0.010 GC units per cycle | `make test T="top/top_steady_state_short top/top_steady_state_short_trim"` |
+| mutants | every one killed | @MUTANTS@ | `make mutants` |
+| formal proofs | all proved | 4 of 6: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200), estimator code register reset by k-induction (depth 4). Not proved: the map entry rule without a bound (PDR at two operations in flight, undecided) and the block manager's erase safety (PDR at four superblocks, undecided; bounded to depth 24; its cover, an erase of a superblock that held data, reached at step 86) | `make formal` |
+| line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (three versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (two versions back) | `make coverage` |
+| synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: on this version `ppl_nrg` +176.2 ps (66,140 cells), `ppl_jrnl` +305.3 ps, `ppl_rcv` +93.0 ps, `ppl_gc` +16.7 ps (53,212 cells, 2,048 GC slots), `ppl_wbuf` +258.1 ps (33,648 cells) and `ppl_csr` +205.4 ps (6,556 cells); on earlier versions `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_cmd` +306 ps, `ppl_fop` +368 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
+| synthesis of `ppl_top`, production configuration, slow corner, bare netlist | 320 MHz | with this version's energy unit but before the GC slot, log-space and register changes were merged: 622,735 cells, 282 macros, 208,404 um2, layout estimate +6 ps, bare netlist missed by -6.1 ps on one path of the energy unit (applied records to the record room of the admission); every other unit at +15.6 ps or more. Not run on this version | `make synth` |
 
-Layout of each unit alone (`make pnr PNR_UNIT=ppl_<unit>`). Every unit
-routed with no router violation and its routed netlist was proved equal to
-its RTL. Slacks are in ps at the slow (WC) and fast (BC) corners. Units over
-40,000 cells are laid out at the reduced size described in `doc/build.rst`.
+Layout of each unit alone (`make pnr PNR_UNIT=ppl_<unit>`), each on an
+earlier version of its RTL as the size column says. Every unit routed with
+no router violation and its routed netlist was proved equal to its RTL. Slacks
+are in ps at the slow (WC) and fast (BC) corners. Units over 40,000 cells are
+laid out at the reduced size described in `doc/build.rst`.
 
 | unit | size | cells | macros | setup WC / BC | hold WC / BC |
 |---|---|---|---|---|---|
 | `ppl_blk` | reduced | 33,927 | 20 | +115 / +383 | +73 / +16 |
 | `ppl_cmd` | reduced | 37,510 | 8 | +378 / +503 | +56 / +16 |
-| `ppl_csr` | production | 5,960 | 0 | +592 / +1,124 | +88 / +37 |
+| `ppl_csr` | production, before the register split | 5,960 | 0 | +592 / +1,124 | +88 / +37 |
 | `ppl_dump` | production | 461 | 0 | +620 / +1,102 | +68 / +32 |
 | `ppl_fop` | reduced | 46,988 | 24 | +872 / +1,253 | +72 / +12 |
-| `ppl_gc` | production with 256 GC slots, previous version | 46,602 | 5 | +755 / +1,178 | +51 / +4 |
-| `ppl_jrnl` | reduced | 81,032 | 33 | +399 / +511 | +16 / +24 |
+| `ppl_gc` | production with 256 GC slots | 46,602 | 5 | +755 / +1,178 | +51 / +4 |
+| `ppl_jrnl` | reduced, before the log-space change | 81,032 | 33 | +399 / +511 | +16 / +24 |
 | `ppl_map` | production | 29,320 | 9 | +276 / +538 | +39 / +11 |
-| `ppl_nrg` | production | 26,935 | 0 | +112 / +373 | +58 / +26 |
-| `ppl_rcv` | reduced | 95,786 | 8 | +150 / +394 | +66 / +14 |
-| `ppl_wbuf` | production with 256 GC slots, previous version | 35,264 | 73 | +516 / +571 | +56 / +13 |
+| `ppl_nrg` | production, before the registered border | 26,935 | 0 | +112 / +373 | +58 / +26 |
+| `ppl_rcv` | reduced, before the log-space change | 95,786 | 8 | +150 / +394 | +66 / +14 |
+| `ppl_wbuf` | production with 256 GC slots | 35,264 | 73 | +516 / +571 | +56 / +13 |
 
 ## Known issues
 
 Every failing test, proof or mutant below is listed in
 `dv/known_failures.txt`, which keeps it in the run without failing CI.
 
-- Timing of the whole top at full size misses 320 MHz in the bare netlist
-  by -6.1 ps (`make synth`), on one path of the energy unit from the applied
-  records of its event pipeline through the record room to the admission
-  decision. The energy unit's debt accumulator, comparisons, estimate and
-  divider no longer limit it. Synthesis sizes every operator that it builds
-  to its own layout estimate, so unrelated changes move the worst path by up
-  to about 300 ps from one run to the next, and a single run does not settle
-  it. The layouts of `ppl_cmd` and `ppl_rcv` ran on the previous version's
-  RTL and that of `ppl_nrg` on a version before its registered border and
-  carry trees, which took it from 26,935 to 66,140 cells. A reduced-size layout does
-  not show that the unit meets timing at full size, and `ppl_blk` at
-  production size still has 47 router violations.
+- Timing of the whole top at full size misses 320 MHz in the bare netlist by
+  -6.1 ps (`make synth`, with this version's energy unit, before the GC
+  slot, log-space and register changes were merged), on one path of the
+  energy unit from the applied records of its event pipeline through the
+  record room to the admission decision. Synthesis sizes every operator that
+  it builds to its own layout estimate, so unrelated changes move the worst
+  path by up to about 300 ps from one run to the next. Not every signal
+  between units leaves a flop yet, so the top's timing is not yet the units'
+  timing. `ppl_gc` alone meets the clock by only +16.7 ps with 2,048 GC
+  slots.
+- The layouts in the table above ran on earlier versions of each unit's RTL,
+  a reduced-size layout does not show that the unit meets timing at full
+  size, and `ppl_blk` at production size still has 47 router violations.
+  The top has not been laid out and no gate-level test has run.
 - The equivalence checks of ten units treat x values of the RTL reference as
   free, so they do not prove behaviour where the RTL reads past an array's
   end. Synthesis lint still warns of such reads in the recovery reader
@@ -215,44 +187,52 @@ Every failing test, proof or mutant below is listed in
   the log writer's superblock state (`ppl_jrnl_space`), the write-buffer
   assembler and banked RAM (5 streams and 5 banks) and the flop storage of
   `ppl_fifo`. Each is guarded by a range check, so none happens in
-  operation. The registers and the RAM wrappers no longer have any, and
-  the equivalence checks have not been run again since.
-- `chain/top_log_space_single_records`, the top-level test of the protocol
-  models' counterexample of records counted by full pages, fails in its
-  first run on checks of the earlier rule: right after format intake is now
-  held at `LOG_RESERVE` plus one page per segment without a snapshot (46
-  free pages, not 34), and the hold at the reserve now ends when the replay
-  start leaves the oldest log superblock, before the free pages fall to the
-  level the test aims at. Its cut then falls just after the hold has ended,
-  so the mount at the reserve after a cut in the hold, the case of design
-  review row 21, is not reached by this test.
-@@THEIRS@@
-  end. Synthesis warns of such reads in `ppl_csr`, the recovery reader and
-  the 1R1W RAM wrapper. Each is guarded by a range check, so none happens in
-  operation.
-@@END@@
-- `top_registers` fails on the reset value of `LOG_RESERVE`: it expects the
-  earlier 0x20, and the register now resets to the log-space bound of the
-  configuration, 0x3E (62) in the test configuration. The top-level
-  testbench also writes `LOG_RESERVE` 32 at every start, below that bound.
-@@THEIRS@@
-  models' counterexample of records counted by full pages, fails: after a
-  cut taken while intake is held at `LOG_RESERVE` (34), the mount finds about
-  7 free log pages with the replay start not moved, cannot complete a
-  checkpoint round, and never sets `MOUNTED`. The log-space bound of the
-  design document assumes a stop taken with free pages at or above the
-  reserve. The first hold and release of the same test pass.
-- A run of unclean stops, each before a checkpoint round completes, costs log
-  space that only a completed round gives back. `LOG_RESERVE` at its reset
-  value of 32 is 2 pages short of the bound that makes any number of such
-  stops safe in the test configuration, and in production the bound (about
-  one round, 228,910 pages) cannot be met by a log of 12 superblocks, which
-  holds two rounds. The rule and its numbers are in the design document,
-  section Log space. A larger log or a replay start that follows segments
-  rather than rounds would close it. The replay start moves only when the
-  anchor enters another log superblock, so a mount replays about 110 pages
-  in the power-cut chains whatever the snapshot interval.
-@@END@@
+  operation. The registers and the RAM wrappers no longer have any. The
+  equivalence checks have not been run since.
+- `top_admission_cost_change` fails. The cost registers are locked while
+  mounted, because the debt holds each step at the cost of its grant and
+  takes it back at that same cost, so a new cost would need the debt of
+  every step in flight re-priced, which is not designed. The raised
+  `COST_TLC_PROG` is refused with PSLVERR and every write of the sweep is
+  admitted under the old cost. A new `HEADROOM` or capacitance takes effect
+  before any later grant.
+- Admission grants leave a register, so one requester gets at most one grant
+  every three cycles (interface document, section Debt and admission), and
+  host writes are admitted at most at a third of the intake rate.
+- GC has 32 GC slots per die (2,048 in production, 8 MiB of DRAM at
+  `GC_BASE`), so the slots no longer bound its rate, but the dies are busy
+  only 34% (`top_steady_state_short`) and 41% (`make steady`) of the time
+  while GC runs, against the 80% it should reach. The bound is now the map
+  path and the pass drain: of about 199 GC slots in use in the short run,
+  about 118 wait for their GC check and about 30 for their remap to issue,
+  the hazard tracker is full in about a third of the cycles in both runs,
+  and about a third of each pass follows its last read, because a pass ends
+  only when its last remap returns. GC reads take about 420 cycles against
+  120 at the die, behind host work in the scheduler (measured with a probe
+  on a copy).
+- `top_steady_state_short` sets `GC_WATERMARK` above the pool, so GC never
+  pauses. With the faster GC it takes nearly full victims, and write
+  amplification rises from about 1.4 to about 3.5 while host writes per
+  cycle fall by about 18%. No check fails, and no write amplification is
+  specified. On the mid-size configuration of `make steady` the small blocks
+  (6 TLC pages) make the dies spend about 40% of their time erasing, so its
+  figures say little of production.
+- The block manager's erase safety is not proved. At a configuration of
+  four superblocks PDR does not finish, k-induction fails without lemmas
+  that tie the checker's counts to the block manager's state, and the
+  bounded pass (depth 24) is far shorter than the 86 steps of the witness
+  of an erase of a superblock that has held data. The map's entry rule is
+  proved only to depth 19, because PDR at two operations in flight does not
+  finish either. The dump-progress proof is bounded by design (depth 200).
+- The longest `SNAP_INTERVAL` assumes full log pages. Pages closed part full
+  by the idle timer can bring the log to the reserve sooner, where the
+  back-to-back snapshots recover it.
+- The top-level testbench writes `LOG_RESERVE` 32 at every start, below the
+  bound of 62 in the test configuration, except in the log-space chains,
+  which run at the bound. The log-space chains run one seed each.
+- Cover points 22a to 22h of the top-level cover module pair an admission
+  grant with the eligibility of the same cycle, which the registered grant
+  now decides a cycle earlier, so they say less than before.
 - A die marked bad in a log superblock between its erase and a dump's entry,
   or a dump that starts before the anchor following that erase is durable,
   leaves the newest anchor with an older walk mask. Recovery then reads
@@ -262,83 +242,26 @@ Every failing test, proof or mutant below is listed in
   pages, and the mount then writes seven, so no discarded page is numbered
   past the new log end. The rule it would check is covered in the mount unit
   test only.
-- The block manager's erase safety is not proved. At a configuration of
-  four superblocks PDR does not finish, k-induction fails without lemmas
-  that tie the checker's counts to the block manager's state, and the
-  bounded pass (depth 24) is far shorter than the 86 steps of the witness
-  of an erase of a superblock that has held data. The map's entry rule is
-  proved only to depth 19, because PDR at two operations in flight does not
-  finish either. The dump-progress proof is bounded by design (depth 200).
-- GC reads or programs at most `gc_slots`/16 pages at once, because a live
-  unit keeps its GC slot until its remap issues. With 32 slots
-  `top_steady_state_short` relocates 0.012 to 0.015 units per active GC
-  cycle, far below what the dies could program (measured with a probe on a
-  copy). No GC rate is specified. The mid-size steady configuration has 32
-  GC slots per die against 4 in production so that `make steady` ends in
-  about half an hour.
-@@THEIRS@@
-- The block manager's erase-safety proof is not proved: induction does not
-  end in the time limit and the bounded pass reaches no erase. The map proof
-  and the dump-progress proof are bounded, not complete.
-- Mutant row 18 (reset value of the estimator's code register) survives after
-  two rounds of attempts. No port shows it, so no test can kill it. The
-  equivalence checker gave no answer, and a miter of the unit and its
-  mutant stalls the SMT solvers where equal values meet the two copies'
-  multipliers. The record of the attempts is in the verification plan.
-- GC has 32 GC slots per die (2,048 in production, 8 MiB of DRAM at
-  `GC_BASE`), so the slots no longer bound its rate. In
-  `top_steady_state_short` it relocates 0.059 to 0.061 units per active GC
-  cycle against 0.010 with the former 32 slots, and 0.077 in `make steady`,
-  while the dies are busy 34% and 41% of the time. The bound is now the map
-  path and the pass drain: of about 199 GC slots in use in the short run,
-  about 118 wait for their GC check and about 30 for their remap to issue,
-  the hazard tracker is full in about a third of the cycles in both runs,
-  and about a third of each pass follows its last read, because a pass ends
-  only when its last remap returns. GC reads take about 420 cycles against
-  120 at the die, behind host work in the scheduler. The stripe assembly of
-  the GC stream holds almost nothing (measured with a probe on a copy). No
-  GC rate is specified.
-- `top_steady_state_short` sets `GC_WATERMARK` above the pool, so GC never
-  pauses. With the faster GC it takes nearly full victims, and write
-  amplification rises from about 1.4 to about 3.5 while host writes per
-  cycle fall by about 15%. No check fails, and no write amplification is
-  specified.
-@@END@@
 - The steady-state runs of `make test` are on a 37.5% overprovisioned
   configuration, because a configuration at 7% small enough for CI would
   have fewer spare superblocks than the host reserve. `make steady` runs the
   7% mid-size configuration, and `make steady STEADY_FULL=1` (722,063 LPAs)
   has not been run to its end.
 - Coverage (`make coverage`) is outside CI and has not been run to its end.
-  It runs every test a second time in Verilator, about 25,000 to 30,000
-  CPU-seconds in all, which does not fit CI. The unit tests
-  `rcv`, `jrnl` and `blk` that failed only in the Verilator build now pass in
-  it; `rcv_mount` has not been run in it to its end. CI runs one unit test
+  It runs every test a second time in Verilator. CI runs one unit test
   through the coverage flow (`make coverage_sample`), which shows that the
   build, the merge and the report work but measures nothing of the target.
-  In the coverage build of this version, the top-level build took about
-  950 s of processor time, and `top_smoke` and a cut of `top_cut_host_flood`
-  1.6 times their processor time in the simulator. At that ratio the
-  top-level tests and chains on every seed would take about 6,300 s of
-  processor time, and about 9,000 s with the three top-level builds. The
-  unit tests have not been timed in this build, so the whole suite's figure
-  is not known better than the estimate above.
-- The 2,000-cut campaign (`make powercut`) has not been run to its end: 474
-  cuts in two rounds, all passed (table above). At the present 21 s of
-  processor time per cut, the whole campaign takes about 12 hours of one
+  In the coverage build the top-level build took about 950 s of processor
+  time, and `top_smoke` and a cut of `top_cut_host_flood` 1.6 times their
+  processor time in the simulator, so the top-level tests and chains on
+  every seed would take about 9,000 s of processor time with their builds
+  (an estimate).
+- The 2,000-cut campaign (`make powercut`) has not been run on this version.
+  At about 21 s of processor time per cut it takes about 12 hours of one
   core. The target reports a partial run, or a sample of fewer cuts, as
   failed.
-- CI runs the top-level tests and chains on their first seed only, and
-  leaves the erase-safety proof and the equivalence proof of mutant row 15
-  to `make formal` and `make mutants`, so that it fits two cores. It has no
-  layout sample, and no mutant is tested at the top level.
-- A command that reaches intake within about 15 cycles of a `HEADROOM` write
-  is still granted under the old ceiling. No latency for this is specified.
-@@THEIRS@@
-@@END@@
-@@THEIRS@@
-- `top_admission_cost_change` fails: the cost registers are locked while
-  mounted, so the raised `COST_TLC_PROG` is refused with PSLVERR and every
-  write of the sweep is admitted under the old cost. The specification does
-  not yet say whether a cost may change while mounted.
-@@END@@
+- CI runs the top-level tests and chains on their first seed only
+  (`make regression` runs every seed), and leaves the erase-safety proof and
+  the equivalence proof of mutant row 15 to `make formal` and
+  `make mutants`, so that it fits two cores. It has no layout sample, and no
+  mutant is tested at the top level alone.
