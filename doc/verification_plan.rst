@@ -91,16 +91,14 @@ superblocks at 7% leave 71 spare superblocks. A block holds 2 SLC pages, a
 third of its TLC pages as in production, so the dump superblock holds 256
 units and the configuration has 64 slots, which keeps it above the slots
 plus one stripe per die. With 89 segments a checkpoint round takes about 90
-log pages, and 16 log superblocks (256 positions) hold two rounds, the dump's
-pages and ``LOG_RESERVE``. ``STEADY_FULL=1 make steady`` runs on it.
+log pages, and its 16 log superblocks (256 positions) meet the log-space
+bound of the design document, section Log space. ``STEADY_FULL=1 make steady`` runs on it.
 
 ``make steady`` runs on ``PPL_CFG_STEADY_MID``, which is smaller, so that
 three writes of the logical space take hours rather than days: 256 superblocks of
 768 units, of which 246 hold data, and 176,568 LPAs, which is again 7.0%
-overprovisioning, with 16 spare superblocks and 8 log superblocks. It has
-256 GC slots, 32 per die where production has 4, because relocation through
-32 slots on its eight dies is several times slower and would hold the host
-writes back for most of the run. ``HOST_RESERVE`` and the open superblocks of
+overprovisioning, with 16 spare superblocks and 12 log superblocks. It has
+256 GC slots, 32 per die as every configuration has. ``HOST_RESERVE`` and the open superblocks of
 four host streams and GC take more than half of its spare space, against
 about 18% in ``PPL_CFG_STEADY``, so the room left to GC is smaller than the
 overprovisioning suggests.
@@ -280,9 +278,8 @@ initial state and with assertions on. Random tests run on fixed seeds.
        2\ :sup:`32` less 1 into ``CNT_WRITES`` and ``CNT_RELEASES``. A beat
        at the edge before the completing edge is overwritten, so the counter
        reads the loaded value, and a beat at the completing edge is added,
-       so it reads 0. A command that reaches intake within about 15
-       cycles of the ``HEADROOM`` write is still granted under the old
-       ceiling, and no latency is specified for it
+       so it reads 0. The admission hold after the ``HEADROOM`` write is
+       checked by ``top_admission_headroom_change``
    * - ``top_idle_partial_stripe_gc``
      - One partial stripe left idle while GC needs its victim, with the idle
        timeout on and off
