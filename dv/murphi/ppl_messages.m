@@ -5,12 +5,13 @@ const
   DATA_UNITS: 1;
   DUMP_UNITS: 2;
   UNITS: 2;
-  POSITIONS: 7;
+  POSITIONS: 10;
   PAGE_RECORDS: 1;
   LOG_INFLIGHT: 2;
   MAX_AGE: 1;
   MAX_STOPS: 2;
-  MAX_PAGE_NO: 15;
+  MAX_PAGE_NO: 19;
+  LOG_RESERVE: 1 + MAX_STOPS * LOG_INFLIGHT;
 
 type
   lpa_t: scalarset(LPAS);
@@ -595,10 +596,11 @@ begin
   return POSITIONS - write_position - dump_pages(extra);
 end;
 
--- admission keeps one page beyond the dump for a snapshot and one that a stop can tear
+-- the reserve holds the snapshot page that moves the replay start and the pages that each
+-- stop can tear, beyond the dump's own pages
 function log_room(): boolean;
 begin
-  return log_slack(1) >= 2;
+  return log_slack(1) > LOG_RESERVE;
 end;
 
 -- superblock placement
@@ -707,11 +709,13 @@ begin
   end;
 end;
 
--- the open page is programmed as soon as a position and a program place are free
+-- the open page is programmed as soon as a position and a program place are free; a page
+-- stuck on its channel stops the writer at that channel's next position, so at most one page
+-- per channel is numbered beyond the durable page
 procedure flush();
 begin
   if running() & (stage_count > 0 | stage_snapshot) & write_position < POSITIONS
-     & log_inflight < LOG_INFLIGHT then
+     & log_inflight < LOG_INFLIGHT & next_page_no <= durable_page_no + LOG_INFLIGHT then
     assert next_page_no < MAX_PAGE_NO "page number range of the model exceeded";
     log[write_position].state := PROGRAMMING;
     log[write_position].page_no := next_page_no;
@@ -902,6 +906,9 @@ begin
   assert mount < MAX_STOPS "mount range of the model exceeded";
   mount := mount + 1;
   undefine stop_durable_page_no;
+
+  -- the replayed headers give the start, so snapshots after the anchor count
+  move_anchor();
   mode := MOUNT;
   for b: sb_t do
     erase_test(b);
@@ -1233,10 +1240,12 @@ end;
 -- a snapshot writes a tag as its slot's durable old value
 
 rule "segment snapshot"
-  mode = RUN & !stage_snapshot & log_slack(1) >= 1
+  (mode = RUN | (mode = MOUNT & log_slack(0) <= LOG_RESERVE)) & !stage_snapshot
+  & log_slack(1) >= 1
 ==>
 begin
   stage_snapshot := true;
+  cover "a mount takes a snapshot before MOUNTED" mode = MOUNT;
   cover "a snapshot of a tagged lpa" exists l: lpa_t do map[l].kind = TAG end;
   for l: lpa_t do
     if !stage.touched[l] then
@@ -1275,10 +1284,9 @@ end;
 
 -- power cut and dump
 
--- a cut with a dump is only the first stop, and a stop needs slack in the log for the
--- mount's first snapshot
+-- a cut with a dump is only the first stop
 rule "power cut"
-  mode = RUN & stops = 0 & stops < MAX_STOPS & log_slack(0) >= 3
+  mode = RUN & stops = 0 & stops < MAX_STOPS
 ==>
 begin
   if host_read.state = READ_HIT then
@@ -1390,7 +1398,7 @@ end;
 -- reset without a dump, after which programs in flight complete or tear
 
 rule "reset without dump"
-  (mode = RUN | mode = MOUNT) & stops < MAX_STOPS & log_slack(0) >= 2
+  (mode = RUN | mode = MOUNT) & stops < MAX_STOPS
 ==>
 begin
   stop_durable_page_no := durable_page_no;
@@ -1440,10 +1448,11 @@ begin
   settle();
 end;
 
--- the new dump superblock is not logged in the model
+-- the new dump superblock is not logged in the model, and a mount at the log reserve
+-- takes snapshots first
 ruleset b: sb_t do
   rule "dump superblock reserved"
-    mode = MOUNT & sbs[b].state = FREE & !dump_sb_exists()
+    mode = MOUNT & sbs[b].state = FREE & !dump_sb_exists() & log_slack(0) > LOG_RESERVE
   ==>
   begin
     sbs[b].state := DUMP;
