@@ -58,5 +58,9 @@ ROUTER_EXE := $(shell command -v laypnr)
 EQUIV_RUN = tools/equiv.sh $(1) $(2) "$(3)" "$(4)" "$(5)" $(6) $(7) "$(8)"
 
 # protocol models: the checker source $(2) of model $(1), then its binary $(2) from that source $(1)
-MODEL_GEN = rumur $(1) --output $(2)
+MODEL_GEN = rumur $(1) --output $(2) $(MODEL_GEN_FLAGS_$(basename $(notdir $(1))))
+
+# the log space model ends in a quiet state once its stops are spent; its liveness property
+# stands in for the deadlock check there
+MODEL_GEN_FLAGS_ppl_log_space := --deadlock-detection off
 MODEL_CC = cc -O2 -mcx16 -o $(2) $(1) -lpthread
