@@ -484,10 +484,13 @@ begin
   snapshot := SNAPSHOT_LOCKED;
 end;
 
+-- the range of the trim being expanded does not hold the snapshot, and a chunk not yet issued
+-- waits for the lock
 rule "snapshot read and unlock"
   snapshot = SNAPSHOT_LOCKED & flight_count = 0
 ==>
 begin
+  cover "a snapshot completes inside the range of a trim being expanded" trim_active();
   for l: lpa_t do
     assert same_entry(dram[l], reference[l]) "snapshot read a value other than the last write";
   end;
