@@ -1,16 +1,18 @@
 Pipal-PLP protocol models
 =========================
 
-The ordering and replay rules of the map are checked by two Murphi models in
-``dv/murphi``, written before the RTL of ``ppl_map``, ``ppl_wbuf`` and
-``ppl_jrnl``. The message model follows the units' messages at the level of
-whole operations, from a host write to a dump and a second recovery. The
-pipeline model follows ``ppl_cmd``'s hazard tracker and ``ppl_map`` cycle by
-cycle against a DRAM with latency. Both are explicit-state models checked by
-rumur, at the smallest sizes at which requests collide. A message that arrives
-in a state that does not expect it fails an assertion in the receiving rule.
-The rules that the models had to fix are collected under `Rules for the RTL`_,
-and each counterexample below is a directed test.
+The ordering and replay rules of the map and the log are checked by three
+Murphi models in ``dv/murphi``. The message model follows the units' messages
+at the level of whole operations, from a host write to a dump and a second
+recovery. The log space model follows the metadata log page by page over its
+log superblocks, with the replay start, the anchors, the erases, the log
+reserve and every kind of stop. The pipeline model follows ``ppl_cmd``'s
+hazard tracker and ``ppl_map`` cycle by cycle against a DRAM with latency. All
+three are explicit-state models checked by rumur, at the smallest sizes at
+which requests collide. A message that arrives in a state that does not
+expect it fails an assertion in the receiving rule. The rules that the models
+had to fix are collected under `Rules for the RTL`_, and each counterexample
+below is a directed test.
 
 Message model
 -------------
@@ -34,12 +36,16 @@ rule is one message or one unit step.
    * - Streams
      - One. Host and GC stripes take the same open superblock
    * - Log
-     - 7 page positions, one record per page, at most 2 pages programming
+     - 10 page positions, one record per page, at most 2 pages programming
+       and at most 2 pages numbered beyond the durable page
    * - Map segments
      - One, covering both LPAs
    * - Stops
      - 2 (a cut with a dump as the first stop only, and resets without a
-       dump)
+       dump, also before ``MOUNTED``)
+   * - ``LOG_RESERVE``
+     - 5 pages beyond the dump's own pages: the snapshot page that moves the
+       replay start and 2 positions for each stop
    * - Versions
      - Age 0 (last acknowledged) or 1 (older) for every copy of an LPA
 
@@ -62,6 +68,10 @@ The messages and steps are these:
   attaches to the open page.
 * Log page programming and completion, the durable page number, the anchor
   move to the newest durable snapshot and the reclaim of the pages before it.
+  The mount moves the anchor in the same way from the headers it replays.
+* The intake hold at ``LOG_RESERVE``, snapshots at any rate down to the
+  dump's own pages, and a mount at the reserve that takes snapshots before
+  it sets ``MOUNTED``.
 * Valid and pending counts per superblock, the release page (the page that
   holds the record that emptied the superblock), the release and the erase
   after the read drain.
@@ -96,22 +106,150 @@ following:
   a stop the model writes, commits, snapshots and stops again.
 * A host read is never in flight together with a GC relocation or a trim.
 * The second stop is always a reset without a dump.
-* A stop is taken only while the log has at least 2 free pages (3 for a cut)
-  beyond the dump's own pages. `Log space`_ explains why.
 * Program, erase and log page failures, rewrites, bad dies and the anchor
   mirror pairs are not modeled. The anchor is written at once.
 * Block events are not logged. Recovery derives superblock states from the
   valid counts, and the new dump superblock is not logged.
-* The summary shares the commit record's page, and there is no periodic
-  summary in the checkpoint round.
-* The replay window is the whole log, which contains every window the design
-  can use.
+* The summary shares the commit record's page. The one segment's snapshot
+  page stands for a whole round with its summary, so the replay start is the
+  newest durable snapshot and each log superblock is one page. The log space
+  model checks the rule with several segments and real log superblocks.
+* Replay searches the whole log for the next page number, which contains
+  every window the design can use.
 * The open page is programmed as soon as it holds a record and a position is
   free, which stands for the shortest page timer.
 * Energy admission, the hazard tracker and the map pipeline are not modeled.
   Every map operation is atomic here and is checked by the pipeline model.
 * Versions are compared as current or older, so two older versions are not
   told apart after a reset.
+
+Log space model
+---------------
+
+``ppl_log_space.m`` holds the log positions of every log superblock, each
+with its page state, page number, mount number and kind (records, snapshot of
+a segment, summary, dump commit or mount events), the bad dies of each log
+superblock, the writer with its checkpoint order and replay start, the durable
+anchor, and the mount. Data is left to the message model. A page of records
+stands for any records, and the checks look at which pages a mount replays.
+The anchor's log superblock is always numbered 0 and its start page is page
+0, so positions and page numbers stay bounded while the log wraps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Size in the model
+   * - Segments
+     - 2, snapshotted round robin, each round led by a summary page
+   * - Log
+     - 10 log superblocks of 2 positions (one page on each of 2 dies), so
+       20 positions. This is one round at the slowest rate, one log
+       superblock and ``LOG_RESERVE``, rounded up to whole log superblocks
+   * - Channels
+     - 2, one page in flight on each die. The writer waits at a position
+       whose die still programs a page
+   * - Snapshot rate
+     - At most one page of records between two checkpoint pages, so a round
+       at the slowest rate is 6 pages
+   * - Stops
+     - ``k`` = 2, each a cut with a dump or a stop without one (a reset, or
+       a cut before ``MOUNTED``). The first comes while intake is held, the
+       second in any state in which the block runs
+   * - Failures
+     - 1 failed log page before the first stop, which also marks its die bad
+       in that log superblock. The rewrite limit is 1
+   * - ``LOG_RESERVE``
+     - 12 pages: one log superblock (2), ``k`` stops of 4 pages (the dump's
+       commit page, the mount's page and one position per channel), the
+       rewrite limit (1) and one die's positions in a log superblock (1)
+   * - Snapshot hold
+     - 4 pages: the dump's page, the mount's page, the rewrite limit and one
+       die's positions
+   * - Mount lookahead
+     - 7 good positions past the last page read, which is ``k`` plus the
+       rewrite limit, times the channels, plus one
+
+The rule is modelled as follows:
+
+* The durable page number is the end of the longest run of consecutive page
+  numbers whose programs have succeeded. A snapshot or summary counts only
+  once the durable page number has reached its page.
+* The replay start is the older of the oldest latest durable snapshot of all
+  segments and the newest durable summary. A segment with no snapshot since
+  format counts from the format point, page 0, which holds the format's
+  summary.
+* The window begins at the lowest position that holds a page numbered at or
+  after the start. A new anchor is written as soon as that position leaves the
+  anchor's log superblock, and a log superblock behind the anchor is erased
+  only after the anchor is durable. An anchor that a stop loses is the same as
+  one not yet written, so the model writes an anchor in one step and erases
+  the log superblocks behind it in the same step. A stop between the anchor
+  and the erase leaves the same free pages as a stop just before the anchor,
+  whose mount writes the anchor again.
+* Free pages are the good positions from the write position up to the first
+  log superblock not yet erased. A page of records (WRITE or TRIM) waits while
+  the free pages are at or below ``LOG_RESERVE``, plus one page for every
+  segment without a snapshot in the first round after format. While intake
+  is held, checkpoint pages are written back to back in round robin order
+  down to the snapshot hold.
+* A cut runs the dump. The pages in flight complete, a failed page is
+  rewritten, and the commit page goes last, all durable before power goes.
+  A stop without a dump completes or tears each page in flight.
+* A mount replays from the durable anchor. It takes the next page number from
+  the positions read so far and the lookahead, prefers the page of the higher
+  mount number and ends the log at a page of an older mount. The writer's
+  tracker is fed from the replayed headers, the round robin goes on after the
+  last replayed checkpoint page, and the writer goes on after every page in
+  the log. The mount writes its page of block events and waits until it is
+  durable, takes checkpoint pages back to back while the free pages are at the
+  reserve, and then sets ``MOUNTED``.
+
+The checks run in every state in which the block is powered. A mount from the
+durable anchor must find the start page, a summary, a snapshot of every
+segment unless the anchor is the format's, and every durable page. The start
+that this mount finds from the headers must equal the writer's start. The
+writer's start must never pass a latest durable snapshot or the newest durable
+summary. The durable checkpoint and record pages from the start on must never
+exceed one round (6 pages) plus one log superblock (2). An erase asserts that
+no page of that replay lies in its log superblock. Every mount asserts the
+same as it replays, and also that its log ends at or after the durable page
+of the stop before it. A page that must still be written (a rewrite, the
+dump's pages or the mount's page) with the log full is an error, and a state
+with no move would be a deadlock. Because the model ends in a quiet state
+once its stops are spent, rumur's deadlock check is off for it, and the
+liveness property stands in for it: from every state the block must be able
+to reach ``MOUNTED`` with the free pages above the reserve.
+Since the model takes at most ``k`` stops, this shows that a mount completes
+after ``k`` stops in a row, the first at the log reserve or at the first
+round's hold and the second anywhere, before or after ``MOUNTED``.
+
+What the log space model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Map content, slots and valid counts, which the message model checks.
+  Intake writes whole pages of records, so the counting of records by pages
+  stays in the message model.
+* Records after the first stop. A checkpoint page is written when a page of
+  records has followed the last one, when a mount has just ended, or back to
+  back at the hold, so the second stop finds the log where the mount before
+  it left it, at the reserve or just above it.
+* Summaries written by a dump or a mount. Such a summary only makes the newest
+  summary newer, and its page is part of a stop's cost.
+* Failures after the first stop, a second failure, a failure of a rewrite,
+  and a failure that loses no further position. The single failure always
+  marks its die bad, and the model forgets the bad die when that log
+  superblock is erased, so the lasting loss of log capacity is left out.
+* Anchor program failures and the anchor mirror pairs. An anchor is written
+  at once and is durable.
+* A mount that finds a log superblock behind its anchor still to be erased,
+  and erase failures in the log.
+* Stops beyond ``k``, even when the start has moved between them, and a
+  first stop before intake is held, which leaves the mount after it more free
+  pages than the reserve keeps for a stop. A copy of the model whose first
+  stop may come in any state explored 2,080,000 states without error in 708
+  seconds, at a load average of about 55, before it was stopped.
 
 Map pipeline model
 ------------------
@@ -140,10 +278,16 @@ DRAM latency is any number of cycles.
    * - Sources
      - Host (install and trim), trim expansion, commit and GC remap, each with
        one head
+   * - Trims
+     - One LPA, whose range stands for the chunks of a longer trim still to
+       issue
 
 A head waits while its LPA is in flight, while the segment is locked, or while
 its LPA is in the remaining trim range, unless it is that LPA's own trim
-operation. There is no bypass. The checks are that every operation reads the
+chunk. There is no bypass. A snapshot locks the segment at any time and waits
+only for the operations already issued. The remaining range of a trim does not
+hold it, and the chunks not yet issued wait for the lock like any other
+operation, so their records follow the snapshot. The checks are that every operation reads the
 value of the last older write to its LPA, that a commit or remap that writes
 finds its own tag or expected PPA, that DRAM holds the last write of every LPA
 with no write outstanding, that a host operation never evaluates ahead of an
@@ -158,7 +302,9 @@ What the pipeline model leaves out
 * Host lookups, GC checks, dump commits and replay operations. A lookup and a
   GC check read as an install does and write nothing.
 * Trims of more than one LPA. The range holds one LPA until its operation
-  issues.
+  issues, as the remaining range of a longer trim holds its next chunk.
+* More than one segment. Every operation is in the snapshot's segment, so a
+  snapshot waits for every operation issued before its lock.
 * Intake queues deeper than one head, round-robin fairness (the arbiter picks
   any eligible head), and backpressure from the result consumers, which reserve
   room before issue.
@@ -170,7 +316,8 @@ Rules for the RTL
 -----------------
 
 The models fix the following rules. Rules 1 to 9 come from the message
-model and rules 10 to 15 from the pipeline model.
+model, rules 10 to 15 and 23 from the pipeline model, and rules 16 to 22 from
+the log space model, rule 22 also from the message model.
 
 1. A GC relocation is counted in its victim superblock's pending count from
    its GC check until its remap retires, hit or miss. The victim takes its
@@ -186,14 +333,17 @@ model and rules 10 to 15 from the pipeline model.
    held for log space, so the records still to come fill their pages and are
    counted at a page's capacity (:doc:`design`, section Log space).
 5. WRITE, TRIM and the start of a GC relocation are held while the free log
-   pages are fewer than the dump's pages plus two (one for a checkpoint
-   snapshot and one that a stop can tear). A snapshot is held while they are
-   fewer than the dump's pages plus one. The RTL adds one page to each limit
-   for the lag of its free count.
-6. ``LOG_RESERVE`` also covers the pages that a stop leaves torn or beyond
-   the log end (one per channel in flight), since they stay until a later
-   checkpoint moves the replay start past them. A stop must leave room for
-   the next mount's first checkpoint.
+   pages beyond the dump's pages are at or below ``LOG_RESERVE``. The reserve
+   holds one log superblock of snapshot pages and ``k`` stops, each with a
+   dump, the mount's pages and one position per channel, plus the rewrite
+   limit and the positions of one die in a log superblock. In the first round
+   after format the hold is one page higher for every segment without a
+   snapshot.
+6. While intake is held, snapshots are taken back to back whether records
+   arrive or not, and a mount that finds the free pages at the reserve takes
+   them before it sets ``MOUNTED``. Snapshots written before a stop stay
+   durable, so ``k`` stops in a row, before or after ``MOUNTED``, never leave
+   a mount without room to move the replay start.
 7. Dump phase 2 finds every live slot in its queue. A map entry that holds the
    tag of a slot still programming or committing at that point is an error,
    because phase 1 finishes every program and its commit first.
@@ -211,6 +361,33 @@ model and rules 10 to 15 from the pipeline model.
 14. The arbiter looks only at the head of each source and skips a head that
     must wait. Order within a source is kept.
 15. Deltas and slot events leave at retirement.
+16. A snapshot or summary moves the replay start only once the durable page
+    number has reached its page.
+17. The replay start is the older of the oldest latest durable snapshot of all
+    segments and the newest durable summary. A segment without a snapshot
+    since format counts from the format point.
+18. The window begins at the lowest position that holds a page numbered at or
+    after the start. A log superblock leaves the window only when every page
+    in it is numbered before the start, because a rewritten page lands after
+    pages numbered later than itself.
+19. A mount feeds the replay start tracker from the headers it replays and
+    goes on with the round robin after the last replayed checkpoint page. A
+    log superblock behind that start is erased only after a new anchor that
+    records the start is durable.
+20. A mount looks for the next page number in the positions it has read and in
+    (``k`` + rewrite limit) x channels + 1 good positions past the last one.
+    Each stop without a durable page in between leaves up to one more
+    position per channel that replay must skip.
+21. At the log reserve, snapshots continue down to what one more stop needs
+    (the dump's pages, the mount's pages, the rewrite limit and the positions
+    of one die). Holding them at ``LOG_RESERVE`` less one log superblock
+    deadlocks a mount after a failed snapshot and a stop.
+22. The writer waits at a position whose channel still programs a page, so at
+    most one page per channel is numbered beyond the durable page, and a stop
+    leaves at most one discarded position per channel.
+23. A snapshot waits only for the operations of its segment already issued.
+    The remaining range of a trim does not hold it, and the chunks not yet
+    issued wait for the segment lock.
 
 The models also confirm the rules of :doc:`design` for the conditional commit
 and remap, the release gate, the superseding of slots, the durable old value
@@ -330,9 +507,14 @@ a single block-event record.
 Log space
 ~~~~~~~~~
 
-Three deadlocks showed how much of the log a stop and a checkpoint need. In
-each one no page was left for the snapshot that would move the replay start,
-so no further page could be written.
+Under the first log-space rule, in which the replay start moved only at the
+end of a checkpoint round, three deadlocks showed how much of the log a stop
+and a checkpoint need. In each one no page was left for the snapshot that
+would move the replay start, so no further page could be written. The message
+model took stops then only while the log had room beyond the dump's pages.
+Under the current rule it takes them in any state, and the records counted by
+full pages are still counted one page per record, so the dump's log-full
+error and the liveness property check the second case, which now holds.
 
 * GC relocations not held at the log reserve (rule 5). Relocations between two
   superblocks add a remap record each until the free pages reach the dump's
@@ -371,10 +553,85 @@ to its reserve. The cut comes in that hold, once the free pages are within a
 few of the snapshot hold, so the dump must program and commit those writes
 (``DUMP_UNITS`` counts them exactly) and still end with its commit page as
 the newest page of that mount. The next mount must read every acknowledged
-LPA back. With the current log writer that mount does not complete. The
-newest anchor still starts replay before the second hold, so the mount finds
-about 7 free pages, fewer than its round needs, and stays in ``MOUNTING``
-with ``HOLD_LOG`` set. The chain is listed as a known failure.
+LPA back. Under the first rule that mount did not complete. The newest
+anchor still started replay before the second hold, so the mount found about
+7 free pages, fewer than its round needed, and stayed in ``MOUNTING`` with
+``HOLD_LOG`` set. The chain is listed as a known failure. In the models this
+mount takes snapshots back to back before ``MOUNTED`` (rule 6), each durable
+one moves the start, and the mount completes.
+
+Log-space rule counterexamples
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The following were found while the current rule was modelled. P0, P1 and so
+on are log positions, two to a log superblock (LSB), with P0 on die 0.
+
+*Rewritten page behind the start* (rule 18), found when the anchor was placed
+at the start page's own position.
+
+1. Snapshot page 3 of segment 0, whose older snapshot holds the start, is
+   programmed at P4 of LSB 2. Record page 4 goes to P5.
+2. P4 fails and page 3 is rewritten at P6 of LSB 3. Pages 4 and 3 become
+   durable, then the snapshot of segment 1 and a summary.
+3. The start becomes page 3. The anchor is written at P6, and LSB 2 is erased.
+4. A mount replays from P6, finds no page 4 and ends the log at page 3, so
+   every later durable page is lost.
+
+``top_log_space_rewrite_behind_start`` fails a snapshot page at the last
+position of a log superblock and lets the next page land first. LSB 2 must
+stay until the start passes page 4, and a reset after the next anchor must
+replay every durable page.
+
+*Mount lookahead over discarded pages* (rule 20), found with a lookahead of
+the channels plus the rewrite limit.
+
+1. Page 1 at P1 fails while page 2 at P2 completes. The rewrite of page 1 goes
+   to P3 and page 3 to P4.
+2. A reset tears P3 and completes P4. The mount ends the log at page 0 and
+   writes its page 1 at P5, which becomes durable.
+3. A second reset and a mount. Page 1 of the first mount lies five positions
+   past page 0, beyond a lookahead of four, so the log ends at page 0 and the
+   first mount's durable page is lost. Two stops in a row with a failure
+   spread such pages over eight positions.
+
+``top_remount_lookahead_discarded_pages`` drives this sequence with a held
+page per channel at each reset and checks the second mount against the
+testbench's replay.
+
+*Snapshot hold at the reserve less one log superblock* (rule 21).
+
+1. Intake holds at the reserve. The back-to-back pages are the round's summary
+   and then the snapshot of the segment that holds the start, which fails.
+2. A reset comes before the rewrite. The mount writes its page and finds the
+   free pages at the snapshot hold, so it takes no snapshot and never sets
+   ``MOUNTED``.
+
+``top_log_space_stop_after_failed_snapshot`` brings the log to the reserve,
+fails the first snapshot page after the summary and resets. The mount must
+set ``MOUNTED`` with ``LOG_FREE`` above ``LOG_RESERVE``.
+
+*Mount that keeps the anchor's start* (rule 19), found in the message model
+when its mount did not move the anchor and rule 22 was not yet in it.
+
+1. Two snapshot pages are programming at a reset. Both tear, and the mount
+   ends the log before them.
+2. Snapshots are written back to back. The first is held on its channel while
+   four later ones complete, and a reset follows. The held page completes.
+3. The mount replays all of them, but the start stays at the old anchor, so
+   the log has no room for the pages a mount needs and no snapshot can free
+   any (deadlock).
+
+With rule 22 in the model, a copy whose mount keeps the anchor's start found
+no error in its search, because the first page that becomes durable after the
+mount moves the anchor. The log space model checks rule 19 on its own.
+
+*Pages beyond the durable page* (rule 22), found in the message model once its
+stops were no longer limited. A page held on its channel let four later
+snapshot pages complete, a reset tore the held page, and the mount had to
+skip five positions, more than the reserve holds for a stop.
+``top_log_space_held_page_channel_order`` holds a log page on one channel and
+checks that no page goes to that channel's next position and that at most
+one page per channel is numbered beyond the durable page.
 
 Pipeline counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -404,7 +661,9 @@ Checks of the models
 --------------------
 
 Each important rule was broken once in a copy of a model, and the model caught
-every fault.
+every fault except where the table says otherwise. The rows of the log-space
+rule that end in a counterexample above were found on the way, with the
+model as it then was.
 
 .. list-table::
    :header-rows: 1
@@ -460,14 +719,40 @@ every fault.
      - A blocked head of one source held back another source
    * - Snapshot that does not wait for operations in flight
      - Snapshot read a value other than the last write
+   * - Snapshot that also waits for the range of the trim being expanded
+     - Deadlock (the chunk waits for the lock)
+   * - Mount that keeps the anchor's start, before rule 22
+     - Deadlock
+   * - Mount that keeps the anchor's start, with rule 22
+     - None in the search of 108 s; its liveness pass was stopped before the
+       end
+   * - No limit on pages numbered beyond the durable page
+     - Deadlock
+   * - Anchor at the start page's own position
+     - A mount from the durable anchor loses a durable page
+   * - Mount lookahead of the channels plus the rewrite limit
+     - A mount from the durable anchor loses a durable page
+   * - Snapshot hold at ``LOG_RESERVE`` less one log superblock
+     - Deadlock
+   * - Snapshot or summary counted when its page completes
+     - The mount finds another replay start from the headers
+   * - Replay start without the newest summary
+     - The mount finds another replay start from the headers
+   * - Erase of a log superblock behind the writer's start, before its anchor
+     - Erase of a log superblock that replay from the durable anchor needs
+   * - Mount tracker that keeps the anchor's start instead of the headers'
+     - The mount finds another replay start from the headers
+   * - ``LOG_RESERVE`` without the stops
+     - The block mounts with free pages above the reserve (liveness)
 
 Results
 -------
 
-``make model`` runs both models, each with a limit of 300 seconds. The
-figures below are from one run on 8 cores with a load average of about 3.
-Under a load average of about 40 from other jobs, the message model took
-106 seconds.
+``make model`` runs the three models, each with a limit of 300 seconds. The
+figures below are from runs on 8 cores shared with other jobs at a load
+average of about 50 to 65, which slows every model several times. At a load
+average of about 3 the message and pipeline models took 50 and 67 seconds in
+their earlier form.
 
 .. list-table::
    :header-rows: 1
@@ -479,16 +764,20 @@ Under a load average of about 40 from other jobs, the message model took
      - Time (s)
      - Result
    * - ``ppl_messages``
-     - 1,303,481
-     - 2,640,035
-     - 50
+     - 637,458
+     - 1,306,472
+     - 295
      - No error
    * - ``ppl_map_pipeline``
      - 1,019,668
      - 4,296,473
-     - 67
+     - 485
      - No error
+   * - ``ppl_log_space``
+     - not finished
+     -
+     -
+     -
 
-Most of the pipeline model's time goes to the liveness proof, after 5 seconds
-of search. With ``MAX_STOPS`` set to 0, the message model also shows that
-every state drains without a stop (213,020 states).
+These are runs of each model on its own, with the limit raised. Most of the
+pipeline model's time goes to the liveness proof, after a short search.
