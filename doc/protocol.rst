@@ -144,9 +144,9 @@ The anchor's log superblock is always numbered 0 and its start page is page
    * - Segments
      - 2, snapshotted round robin, each round led by a summary page
    * - Log
-     - 10 log superblocks of 2 positions (one page on each of 2 dies), so
-       20 positions. This is one round at the slowest rate, one log
-       superblock and ``LOG_RESERVE``, rounded up to whole log superblocks
+     - 9 log superblocks of 2 positions (one page on each of 2 dies), so 18
+       positions. This is one round at the slowest rate, one log superblock
+       and ``LOG_RESERVE``, rounded up to whole log superblocks
    * - Channels
      - 2, one page in flight on each die. The writer waits at a position
        whose die still programs a page
@@ -161,9 +161,12 @@ The anchor's log superblock is always numbered 0 and its start page is page
      - 1 failed log page before the first stop, which also marks its die bad
        in that log superblock. The rewrite limit is 1
    * - ``LOG_RESERVE``
-     - 12 pages: one log superblock (2), ``k`` stops of 4 pages (the dump's
-       commit page, the mount's page and one position per channel), the
-       rewrite limit (1) and one die's positions in a log superblock (1)
+     - 10 pages: one log superblock (2), ``k`` stops of 3 pages, the rewrite
+       limit (1) and one die's positions in a log superblock (1). A stop
+       costs the mount's page and either the dump's commit page or one
+       position per channel, since a dump tears no page. This is one page
+       per stop less than the specification's sum of all three, so the model
+       checks a tighter reserve
    * - Snapshot hold
      - 4 pages: the dump's page, the mount's page, the rewrite limit and one
        die's positions
@@ -247,9 +250,10 @@ What the log space model leaves out
   and erase failures in the log.
 * Stops beyond ``k``, even when the start has moved between them, and a
   first stop before intake is held, which leaves the mount after it more free
-  pages than the reserve keeps for a stop. A copy of the model whose first
-  stop may come in any state explored 2,080,000 states without error in 708
-  seconds, at a load average of about 55, before it was stopped.
+  pages than the reserve keeps for a stop. A copy of the model with a reserve of
+  12 pages (the specification's sum) and the first stop in any state
+  explored 2,080,000 states without error in 708 seconds, at a load average
+  of about 55, before it was stopped.
 
 Map pipeline model
 ------------------
