@@ -753,10 +753,9 @@ Results
 -------
 
 ``make model`` runs the three models, each with a limit of 300 seconds. The
-figures below are from runs on 8 cores shared with other jobs at a load
-average of about 50 to 65, which slows every model several times. At a load
-average of about 3 the message and pipeline models took 50 and 67 seconds in
-their earlier form.
+run below was made on 8 cores shared with other jobs, at a load average that
+fell from about 50 to about 15 during it. At a load average of about 3 the
+message and pipeline models took 50 and 67 seconds in their earlier form.
 
 .. list-table::
    :header-rows: 1
@@ -770,18 +769,27 @@ their earlier form.
    * - ``ppl_messages``
      - 637,458
      - 1,306,472
-     - 295
+     - 56
      - No error
    * - ``ppl_map_pipeline``
      - 1,019,668
      - 4,296,473
-     - 485
+     - 249
      - No error
    * - ``ppl_log_space``
      - not finished
      -
-     -
-     -
+     - 300
+     - Timed out
 
-These are runs of each model on its own, with the limit raised. Most of the
-pipeline model's time goes to the liveness proof, after a short search.
+The log space model is not yet cut down enough. In that run it still had the
+12-page reserve of the specification's sum. Its current form, with the
+10-page reserve, was then run on its own without a limit, at a load average
+of about 15. Its search ended after about 520 seconds with no error, after
+about 6.8 million states (the last progress count), so every invariant and
+assertion above holds at this size. Its liveness proof proved about 2,000
+states a second of the 6.7 million and was stopped before its end, so the
+property that a mount completes after the stops, and with it the absence
+of deadlock, is not shown. No earlier form reached it either, because their
+runs ended at the counterexamples above or were stopped. The counterexamples above came from earlier forms of the model, each
+within seconds of search.
