@@ -224,9 +224,10 @@ with no move would be a deadlock. Because the model ends in a quiet state
 once its stops are spent, rumur's deadlock check is off for it, and the
 liveness property stands in for it: from every state the block must be able
 to reach ``MOUNTED`` with the free pages above the reserve.
-Since the model takes at most ``k`` stops, this shows that a mount completes
-after ``k`` stops in a row, the first at the log reserve or at the first
-round's hold and the second anywhere, before or after ``MOUNTED``.
+Since the model takes at most ``k`` stops, the property states that a mount
+completes after ``k`` stops in a row, the first at the log reserve or at the
+first round's hold and the second anywhere, before or after ``MOUNTED``.
+`Results`_ says how far it has been checked.
 
 What the log space model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
