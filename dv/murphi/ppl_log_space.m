@@ -875,7 +875,7 @@ begin
   for p: position_t do
     if log[p].state = GOOD | log[p].state = PROGRAMMING then
       if log[p].content.page_no >= first & log[p].content.page_no <= durable_page_no
-         & log[p].mount <= mount & (log[p].content.kind = RECORDS
+         & (log[p].content.kind = RECORDS
          | log[p].content.kind = SNAPSHOT | log[p].content.kind = SUMMARY) then
         n := n + 1;
       end;
