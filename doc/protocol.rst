@@ -786,11 +786,12 @@ message and pipeline models took 50 and 67 seconds in their earlier form.
 The log space model is not yet cut down enough. In that run it still had the
 12-page reserve of the specification's sum. Its current form, with the
 10-page reserve, was then run on its own without a limit, at a load average
-of about 15. Its search ended after about 520 seconds with no error, after
-about 6.8 million states (the last progress count), so every invariant and
-assertion above holds at this size. Its liveness proof proved about 2,000
-states a second of the 6.7 million and was stopped before its end, so the
-property that a mount completes after the stops, and with it the absence
-of deadlock, is not shown. No earlier form reached it either, because their
-runs ended at the counterexamples above or were stopped. The counterexamples above came from earlier forms of the model, each
-within seconds of search.
+of about 15. Its search of 6,808,995 states found no invariant or assertion
+error, but its liveness proof failed after 1,166 seconds. After a page that
+fails near the hold and marks its die bad, a reset that tears two pages, a
+mount whose checkpoint pages are torn again by a second reset, the last mount
+can no longer reach ``MOUNTED`` with the free pages above the reserve. This
+form counts each stop at 3 pages, one less than the specification's sum, so
+the failure may come from that count. Whether the specification's reserve
+holds at this size has not been shown, because the run with it did not end.
+The log space model therefore fails, and this is an open finding.
