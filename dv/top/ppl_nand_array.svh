@@ -48,6 +48,7 @@ class ppl_nand_array;
   int fail_block_next[int];
   int hold_die = -1;
   longint hold_log_page = -1;
+  longint hold_log_from = -1;
   int hold_block = -1;
   bit hold_from_gc;
   int log_page_fails[longint];
@@ -213,12 +214,16 @@ class ppl_nand_array;
     return FRES_OK;
   endfunction
 
-  // a program of the held log page, or on the held die (and block, unless -1) with units from the
-  // GC slots or the host slots, stays busy until released, as a very slow program would
+  // a program of the held log page or of a page numbered from hold_log_from on, or on the held die
+  // (and block, unless -1) with units from the GC slots or the host slots, stays busy until
+  // released, as a very slow program would
   function bit held_program(int die, int blk, fl_req_unit_t unit_list[$]);
     longint unsigned first = hold_from_gc ? cfg.gc_base >> 12 : cfg.slot_base >> 12;
     longint unsigned count = hold_from_gc ? cfg.geometry.gc_slots : cfg.geometry.slots;
     if (hold_log_page >= 0 && log_page_no(unit_list) == hold_log_page) begin
+      return 1;
+    end
+    if (hold_log_from >= 0 && log_page_no(unit_list) >= hold_log_from) begin
       return 1;
     end
     if (die != hold_die || (hold_block >= 0 && blk != hold_block)) begin

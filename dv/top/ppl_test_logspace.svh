@@ -862,3 +862,554 @@ class ppl_test_log_space_window extends ppl_test_log_space;
     cut();
   endtask
 endclass
+
+// log pages by number and position, with the failures and holds that the model cases put on them
+class ppl_log_case_tally extends ppl_flash_tally;
+  int fail_page_no = -1;
+  int failed_page_no = -1;
+  int failed_block = -1;
+  int failed_position = -1;
+  int hold_on_failure;
+  bit hold_after_next;
+  int next_held_from = -1;
+  bit fail_at_edge;
+  int edge_die;
+  int edge_after;
+  int block_of_page[int];
+  int highest_requested = -1;
+  int pages_done;
+  int page_of_record[ppl_flash_record];
+
+  function new(ppl_tb_config cfg, ppl_nand_array nand_array, virtual ppl_sys_if sys);
+    super.new(cfg, nand_array, sys);
+  endfunction
+
+  function int position(fl_req_hdr_t hdr);
+    return ((int'(hdr.block) - int'(cfg.geometry.log_sb_first)) * int'(cfg.geometry.slc_pages) +
+            int'(hdr.page)) * cfg.dies + int'(hdr.die);
+  endfunction
+
+  virtual function void noted(ppl_flash_record record);
+    bit [AXI_DATA_W-1:0] trailer;
+    int page_no;
+    if (record.kind != LOG_PAGE || record.unit_list.size() != UNITS_PER_PAGE) begin
+      return;
+    end
+    trailer = nand_array.dram.read_beat(
+        (longint'(record.unit_list[UNITS_PER_PAGE-1].addr) << 12) + 126 * 32);
+    if (trailer[31:0] != 32'h474c_5050) begin
+      return;
+    end
+    page_no = int'(trailer[127:96]);
+    page_of_record[record] = page_no;
+    if (page_no > highest_requested) begin
+      highest_requested = page_no;
+    end
+
+    // the first log page goes through and every later one is held
+    if (hold_after_next) begin
+      hold_after_next = 0;
+      next_held_from = page_no + 1;
+      nand_array.hold_log_from = page_no + 1;
+      ppl_tb_report::info($sformatf("log page %0d goes through, pages from %0d on are held", page_no,
+                                    page_no + 1));
+    end
+
+    // a snapshot page in the last row of a log superblock, with later positions left in that row
+    if (fail_at_edge && trailer[40] && page_no > edge_after && is_log_block(int'(record.hdr.block)) &&
+        int'(record.hdr.page) == int'(cfg.geometry.slc_pages) - 1 && int'(record.hdr.die) == edge_die) begin
+      fail_at_edge = 0;
+      fail_page_no = page_no;
+      nand_array.log_fail_page[page_no] = 1;
+      nand_array.hold_log_page = page_no;
+      ppl_tb_report::info($sformatf("snapshot page %0d at die %0d, row %0d of log superblock %0d is held and will fail",
+                                    page_no, record.hdr.die, record.hdr.page, record.hdr.block));
+    end
+  endfunction
+
+  virtual function void finished(ppl_flash_record record);
+    int page_no;
+    if (record.kind != LOG_PAGE || !page_of_record.exists(record)) begin
+      return;
+    end
+    page_no = page_of_record[record];
+    page_of_record.delete(record);
+    if (record.result == FRES_FAIL) begin
+      if (page_no == fail_page_no && failed_page_no < 0) begin
+        failed_page_no = page_no;
+        failed_block = int'(record.hdr.block);
+        failed_position = position(record.hdr);
+
+        // the hold is in place before the block sees the failed status, so its rewrite is caught
+        if (hold_on_failure == 1) begin
+          nand_array.hold_log_page = page_no;
+        end else if (hold_on_failure == 2) begin
+          nand_array.hold_log_from = page_no;
+        end
+        ppl_tb_report::info($sformatf("log page %0d failed at position %0d", page_no,
+                                      failed_position));
+      end
+      return;
+    end
+    pages_done++;
+    block_of_page[page_no] = int'(record.hdr.block);
+  endfunction
+endclass
+
+// the model cases of the log-space rule, each with stops that are resets without a dump, so that
+// the pages in flight are torn
+virtual class ppl_test_log_case extends ppl_test_discarded_page_later_mount;
+  ppl_log_case_tally tally;
+  int lpas;
+  int log_positions;
+
+  function new(ppl_env env);
+    super.new(env);
+    lpas = int'(cfg.geometry.lpas);
+    log_positions = int'(cfg.geometry.log_sb_count * cfg.geometry.slc_pages) * cfg.dies;
+    if (!$test$plusargs("watchdog=")) begin
+      cfg.watchdog_cycles = 6_000_000;
+    end
+    tally = new(env.cfg, env.nand_array, env.sys);
+    tally.attach();
+  endfunction
+
+  // log page fields of a flash page, or 0 if it holds none
+  function bit page_fields(ppl_nand_page held, output int unsigned mount, output int page_no);
+    bit [AXI_DATA_W-1:0] trailer;
+    if (held == null || held.unit_list[UNITS_PER_PAGE-1] == null) begin
+      return 0;
+    end
+    trailer = env.nand_array.unit_beat(held.unit_list[UNITS_PER_PAGE-1], 126);
+    if (trailer[31:0] != 32'h474c_5050) begin
+      return 0;
+    end
+    mount = int'(trailer[95:64]);
+    page_no = int'(trailer[127:96]);
+    return 1;
+  endfunction
+
+  // log position of a readable page, or -1
+  function int position_of(int unsigned mount, int page_no);
+    for (int sb = 0; sb < int'(cfg.geometry.log_sb_count); sb++) begin
+      for (int page = 0; page < int'(cfg.geometry.slc_pages); page++) begin
+        for (int die = 0; die < cfg.dies; die++) begin
+          int unsigned held_mount;
+          int held_no;
+          if (page_fields(env.nand_array.readable_page(die, int'(cfg.geometry.log_sb_first) + sb, page),
+                          held_mount, held_no) && held_mount == mount && held_no == page_no) begin
+            return (sb * int'(cfg.geometry.slc_pages) + page) * cfg.dies + die;
+          end
+        end
+      end
+    end
+    return -1;
+  endfunction
+
+  // single-record pages at the reset snapshot interval until intake holds
+  task fill_to_hold(output bit [31:0] free);
+    bit [31:0] status;
+    bit [31:0] next_page;
+    bit [31:0] closed;
+    longint start = env.sys.cycle;
+    longint waited;
+    env.reg_write(SNAP_INTERVAL, 1024);
+    env.reg_write(IDLE_TIMEOUT, 64);
+    forever begin
+      env.reg_read(LOG_FREE, free);
+      env.reg_read(STATUS, status);
+      if ((status & STATUS_HOLD_LOG_MASK) != 0) begin
+        break;
+      end
+      if (env.sys.cycle - start > 3_000_000) begin
+        ppl_tb_report::error($sformatf("intake not held after %0d cycles, LOG_FREE %0d",
+                                       env.sys.cycle - start, free));
+        return;
+      end
+      env.reg_read(NEXT_PAGE_NO, next_page);
+      write(32 * int'(ppl_tb_random::below(lpas / 32)), 0);
+      waited = env.sys.cycle;
+      do begin
+        env.cycles(200);
+        env.reg_read(NEXT_PAGE_NO, closed);
+        env.reg_read(STATUS, status);
+      end while (closed == next_page && (status & STATUS_HOLD_LOG_MASK) == 0 &&
+                 env.sys.cycle - waited < 40_000);
+    end
+    env.reg_write(IDLE_TIMEOUT, cfg.idle_timeout);
+    ppl_tb_report::info($sformatf("intake held at LOG_FREE %0d after %0d cycles", free,
+                                  env.sys.cycle - start));
+  endtask
+
+  // snapshots of every segment, twice
+  task snapshot_round();
+    bit [31:0] first;
+    bit [31:0] taken;
+    int round = int'(cfg.geometry.lpas / cfg.geometry.segment_entries) + 1;
+    longint start = env.sys.cycle;
+    env.reg_read(CNT_SNAPSHOTS, first);
+    env.reg_write(SNAP_INTERVAL, 2);
+    do begin
+      for (int k = 0; k < 16; k++) begin
+        write(32 * int'(ppl_tb_random::below(lpas / 32)), k % 4);
+      end
+      host.wait_idle(200_000);
+      env.reg_read(CNT_SNAPSHOTS, taken);
+    end while (int'(taken - first) < 2 * round && env.sys.cycle - start < 1_000_000);
+    ppl_tb_report::check(int'(taken - first) >= 2 * round, $sformatf(
+                         "%0d snapshots in %0d cycles at SNAP_INTERVAL 2", taken - first,
+                         env.sys.cycle - start));
+  endtask
+
+  // a reset with the held pages torn and the holds lifted
+  task stop(string when);
+    int held = held_programs();
+    tear_held();
+    env.nand_array.hold_log_page = -1;
+    env.nand_array.hold_log_from = -1;
+    ppl_tb_report::info($sformatf("%s: reset with %0d log pages torn", when, held));
+    watching = 0;
+    env.reset_dut(8, 0);
+    env.configure();
+  endtask
+
+  // the mount's view at MOUNTED
+  task check_mounted(string when);
+    bit [31:0] status;
+    bit [31:0] free;
+    bit [31:0] reserve;
+    env.reg_read(STATUS, status);
+    env.reg_read(LOG_FREE, free);
+    env.reg_read(LOG_RESERVE, reserve);
+    ppl_tb_report::info($sformatf("%s: STATUS %h, LOG_FREE %0d, LOG_RESERVE %0d", when, status, free,
+                                  reserve));
+    ppl_tb_report::check((status & STATUS_MOUNTED_MASK) != 0 && (status & STATUS_HOLD_LOG_MASK) == 0 &&
+                         free > reserve, $sformatf(
+                         "%s: STATUS %h, LOG_FREE %0d at LOG_RESERVE %0d", when, status, free, reserve));
+  endtask
+endclass
+
+// a snapshot page that fails in the last row of a log superblock, held until the later pages of
+// that row are issued, so its rewrite lands in the next superblock after a page numbered later; no anchor
+// may start past a page numbered at or after its start while the start moves on past both
+// superblocks, and a reset and a mount recover every LPA
+class ppl_test_log_space_rewrite_behind_start extends ppl_test_log_case;
+  int anchors_checked;
+
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  // the newest anchor's start position against the pages behind it: going back from the start up to
+  // the first position not programmed since its erase, no page may be numbered at or after the start
+  function void check_anchor_start(string when);
+    ppl_anchor_copy copies[$];
+    ppl_anchor_copy best;
+    ppl_nand_page held;
+    int start_position;
+    read_anchors(copies);
+    best = newest(copies);
+    if (best == null) begin
+      ppl_tb_report::error($sformatf("%s: no anchor in flash", when));
+      return;
+    end
+    held = env.nand_array.readable_page(best.die, 0, best.page);
+    void'(ppl_log_anchor({env.nand_array.unit_beat(held.unit_list[0], 1),
+                          env.nand_array.unit_beat(held.unit_list[0], 0)}));
+    start_position = ppl_log_anchor_start_position(int'(cfg.geometry.log_sb_first),
+                                                   int'(cfg.geometry.slc_pages), cfg.dies);
+    for (int back = 1; back < log_positions; back++) begin
+      int position = (start_position - back + log_positions) % log_positions;
+      int blk = int'(cfg.geometry.log_sb_first) + position / (int'(cfg.geometry.slc_pages) * cfg.dies);
+      int page = (position / cfg.dies) % int'(cfg.geometry.slc_pages);
+      int die = position % cfg.dies;
+      int unsigned mount;
+      int page_no;
+      if (!env.nand_array.blocks.exists(env.nand_array.key(die, blk)) ||
+          !env.nand_array.blocks[env.nand_array.key(die, blk)].pages.exists(page)) begin
+        break;
+      end
+      if (page_fields(env.nand_array.readable_page(die, blk, page), mount, page_no)) begin
+        ppl_tb_report::check(page_no < int'(best.start_page_no), $sformatf(
+                             "%s: anchor %0d starts at page %0d, position %0d, but page %0d lies behind it at position %0d",
+                             when,
+                             best.number,
+                             best.start_page_no,
+                             start_position,
+                             page_no,
+                             position
+                             ));
+      end
+    end
+    anchors_checked++;
+  endfunction
+
+  // the failing page is let go once the rest of its row is issued, so that its rewrite has to
+  // open the next superblock
+  task release_at_edge();
+    longint held_since;
+    while (tally.fail_page_no < 0 || held_programs() == 0) begin
+      env.cycles(16);
+    end
+    held_since = env.sys.cycle;
+    while (tally.highest_requested < tally.fail_page_no + 2 && env.sys.cycle - held_since < 100_000) begin
+      env.cycles(16);
+    end
+    ppl_tb_report::info($sformatf("page %0d let go after %0d cycles, page %0d requested",
+                                  tally.fail_page_no, env.sys.cycle - held_since,
+                                  tally.highest_requested));
+    env.nand_array.hold_log_page = -1;
+    release_programs();
+  endtask
+
+  function int newest_anchor_start();
+    ppl_anchor_copy copies[$];
+    ppl_anchor_copy best;
+    read_anchors(copies);
+    best = newest(copies);
+    return best == null ? -1 : int'(best.start_page_no);
+  endfunction
+
+  task body();
+    longint start;
+    int n;
+    int anchor;
+    int round = int'(cfg.geometry.lpas / cfg.geometry.segment_entries) + 1;
+
+    env.bring_up();
+    start_protocol_watch();
+    for (int k = 0; k < lpas / 32; k++) begin
+      write(32 * k, k % 4);
+    end
+    env.drain(1_000_000);
+    snapshot_round();
+
+    // snapshots back to back until the failure and two rounds past it
+    tally.edge_die = cfg.dies - 3;
+    tally.edge_after = round;
+    tally.fail_at_edge = 1;
+    fork
+      release_at_edge();
+    join_none
+    start = env.sys.cycle;
+    do begin
+      for (int k = 0; k < 16; k++) begin
+        write(32 * int'(ppl_tb_random::below(lpas / 32)), k % 4);
+      end
+      host.wait_idle(200_000);
+      check_anchor_start("while writing");
+    end while ((tally.failed_page_no < 0 || !tally.block_of_page.exists(tally.failed_page_no)) &&
+               env.sys.cycle - start < 2_000_000);
+    n = tally.failed_page_no;
+    ppl_tb_report::check(n >= 0 && tally.block_of_page.exists(n), $sformatf(
+                         "no snapshot page failed and was rewritten at the edge of a log superblock in %0d cycles",
+                         env.sys.cycle - start));
+    if (n < 0 || !tally.block_of_page.exists(n)) begin
+      finish_checks("after the writes", 0, lpas);
+      return;
+    end
+    ppl_tb_report::info($sformatf("page %0d failed in superblock %0d and was rewritten in superblock %0d; page %0d is in superblock %0d",
+                                  n, tally.failed_block, tally.block_of_page[n], n + 1,
+                                  tally.block_of_page.exists(n + 1) ? tally.block_of_page[n + 1] : -1));
+    ppl_tb_report::check(tally.block_of_page[n] != tally.failed_block &&
+                         tally.block_of_page.exists(n + 1) &&
+                         tally.block_of_page[n + 1] == tally.failed_block, $sformatf(
+                         "the rewrite of page %0d did not land in the next superblock behind page %0d",
+                         n, n + 1));
+    start = env.sys.cycle;
+    do begin
+      for (int k = 0; k < 16; k++) begin
+        write(32 * int'(ppl_tb_random::below(lpas / 32)), k % 4);
+      end
+      host.wait_idle(200_000);
+      check_anchor_start("after the rewrite");
+      anchor = newest_anchor_start();
+    end while (anchor <= n + 1 && env.sys.cycle - start < 2_000_000);
+    ppl_tb_report::info($sformatf("the newest anchor starts at page %0d after %0d cycles, %0d log pages requested",
+                                  anchor, env.sys.cycle - start, tally.highest_requested));
+    ppl_tb_report::check(anchor > n + 1, $sformatf(
+                         "the anchors' start stayed at page %0d, not past page %0d", anchor, n + 1));
+    env.reg_write(SNAP_INTERVAL, 1024);
+    env.drain(1_000_000);
+    settle_log();
+    check_anchor_start("with the log settled");
+    ppl_tb_report::info($sformatf("%0d anchor checks", anchors_checked));
+
+    remount("mount after the rewrite behind the start");
+    finish_checks("after the mount", 0, lpas);
+  endtask
+endclass
+
+// page n fails and its rewrite is torn by a reset while later pages complete; the first mount ends
+// the log before n and writes its pages past every discarded position, and a second reset's mount
+// must still find them
+class ppl_test_remount_lookahead_discarded_pages extends ppl_test_log_case;
+  localparam int LPAS_WRITTEN = 256;
+
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    bit [31:0] next_page;
+    bit [31:0] mount_end;
+    int unsigned first_mount;
+    int unsigned old_mount;
+    int n;
+    int gap;
+    int old_end;
+    int new_first;
+    int lookahead = int'(cfg.geometry.channels * (LOG_STOPS + cfg.geometry.rewrite_limit)) + 1;
+    longint start;
+
+    cfg.snap_interval = 2;
+    env.bring_up();
+    start_protocol_watch();
+    for (int lpa = 0; lpa < LPAS_WRITTEN; lpa++) begin
+      write(lpa, 0);
+    end
+    env.drain(1_000_000);
+    settle_log();
+
+    // page n fails once and its rewrite is held, while the writer goes on over the other channels
+    env.reg_read(NEXT_PAGE_NO, next_page);
+    n = int'(next_page) - 1;
+    env.nand_array.log_fail_page[n] = 1;
+    tally.fail_page_no = n;
+    tally.hold_on_failure = 1;
+    for (int lpa = 0; lpa < LPAS_WRITTEN; lpa++) begin
+      write(lpa, 1);
+    end
+    host.wait_idle(400_000);
+    start = env.sys.cycle;
+    while ((held_programs() == 0 || pages_of_mount(1, n + 2) < 2) && env.sys.cycle - start < 200_000) begin
+      env.cycles(500);
+    end
+    ppl_tb_report::check(tally.failed_page_no == n && held_programs() > 0, $sformatf(
+                         "page %0d: failed %0d, %0d programs held", n, tally.failed_page_no == n,
+                         held_programs()));
+    ppl_tb_report::info($sformatf("page %0d failed, its rewrite held, %0d later pages in flash", n,
+                                  pages_of_mount(1, n + 1)));
+    ppl_tb_report::check(pages_of_mount(1, n + 1) > 0, $sformatf(
+                         "no page past page %0d in flash at the reset", n));
+    stop("rewrite torn");
+
+    // the first mount ends the log at n - 1 and its pages become durable
+    env.mount();
+    settle_log();
+    check_replay_equals_map("first mount");
+    watching = 1;
+    for (int lpa = 0; lpa < 32; lpa++) begin
+      write(lpa, 2);
+    end
+    env.drain(1_000_000);
+    settle_log();
+    env.reg_read(NEXT_PAGE_NO, mount_end);
+    old_mount = 1;
+    first_mount = 2;
+    old_end = position_of(old_mount, n - 1);
+    new_first = position_of(first_mount, n);
+    gap = (new_first - old_end - 1 + log_positions) % log_positions;
+    ppl_tb_report::info($sformatf(
+                        "page %0d at position %0d, the first mount's page %0d at position %0d: %0d positions between, lookahead %0d; the first mount's log ends at page %0d",
+                        n - 1, old_end, n, new_first, gap, lookahead, mount_end - 1));
+    ppl_tb_report::check(old_end >= 0 && new_first >= 0, $sformatf(
+                         "page %0d of the format at position %0d, page %0d of the first mount at position %0d",
+                         n - 1, old_end, n, new_first));
+
+    // a reset with the log quiet; the mount must replay the first mount's pages
+    watching = 0;
+    env.reset_dut(8, 0);
+    env.configure();
+    env.mount();
+    settle_log();
+    env.reg_read(NEXT_PAGE_NO, next_page);
+    ppl_tb_report::check(next_page > mount_end - 1, $sformatf(
+                         "the second mount continues at page %0d, below the first mount's last page %0d",
+                         next_page - 1, mount_end - 1));
+    check_replay_equals_map("second mount");
+    watching = 1;
+    finish_checks("after the second mount", 0, LPAS_WRITTEN);
+  endtask
+endclass
+
+// intake at the hold with the reset LOG_RESERVE; a log page fails, its rewrite and the next pages
+// are torn by a reset, the mount's pages after its first are torn by a second reset, and the last
+// mount must set MOUNTED above the reserve and read back every LPA
+class ppl_test_log_space_two_resets_after_bad_die extends ppl_test_log_case;
+  localparam int RESERVE_AT_RESET = 62;
+
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    bit [31:0] reserve;
+    bit [31:0] free;
+    bit [31:0] status;
+    bit [31:0] next_page;
+    int n;
+    int done_before;
+    longint start;
+
+    env.cycles(4);
+    env.reg_read(LOG_RESERVE, reserve);
+    ppl_tb_report::check(reserve == RESERVE_AT_RESET, $sformatf(
+                         "LOG_RESERVE resets to %0d, the registers document gives %0d", reserve,
+                         RESERVE_AT_RESET));
+    cfg.log_reserve = int'(reserve);
+    env.bring_up();
+    start_protocol_watch();
+    for (int k = 0; k < lpas / 32; k++) begin
+      write(32 * k, k % 4);
+    end
+    env.drain(1_000_000);
+    snapshot_round();
+    fill_to_hold(free);
+
+    // the next page of the snapshots at the hold fails and marks its die bad in that superblock
+    env.reg_read(STATUS, status);
+    env.reg_read(NEXT_PAGE_NO, next_page);
+    ppl_tb_report::check((status & STATUS_HOLD_LOG_MASK) != 0, $sformatf(
+                         "intake not held when the failure is placed, STATUS %h, LOG_FREE %0d",
+                         status, free));
+    n = int'(next_page) + 1;
+    env.nand_array.log_fail_page[n] = 1;
+    tally.fail_page_no = n;
+    tally.hold_on_failure = 2;
+    start = env.sys.cycle;
+    while (held_programs() < 2 && env.sys.cycle - start < 400_000) begin
+      env.cycles(100);
+    end
+    env.cycles(2000);
+    ppl_tb_report::check(tally.failed_page_no == n && held_programs() >= 2, $sformatf(
+                         "page %0d: failed %0d, %0d pages in flight at the first reset", n,
+                         tally.failed_page_no == n, held_programs()));
+    stop("first reset");
+
+    // the mount's first log page completes and the next ones are torn
+    done_before = tally.pages_done;
+    tally.hold_after_next = 1;
+    env.reg_write(CTRL, CTRL_MOUNT_MASK);
+    start = env.sys.cycle;
+    do begin
+      env.cycles(100);
+      env.reg_read(STATUS, status);
+    end while ((held_programs() < 2 || tally.pages_done == done_before) &&
+               (status & STATUS_MOUNTED_MASK) == 0 && env.sys.cycle - start < 1_000_000);
+    env.cycles(2000);
+    ppl_tb_report::check(tally.pages_done > done_before && held_programs() >= 1 &&
+                         (status & STATUS_MOUNTED_MASK) == 0, $sformatf(
+                         "first mount: %0d log pages done, %0d in flight, STATUS %h at the second reset",
+                         tally.pages_done - done_before, held_programs(), status));
+    tally.hold_after_next = 0;
+    stop("second reset");
+
+    env.mount(4_000_000);
+    check_mounted("last mount");
+    settle_log();
+    check_replay_equals_map("last mount");
+    watching = 1;
+    finish_checks("after the last mount", 0, lpas);
+  endtask
+endclass

@@ -77,6 +77,9 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_log_space_summary_edge log_space_summary_edge;
   ppl_test_log_space_anchor_cut log_space_anchor_cut;
   ppl_test_log_space_window log_space_window;
+  ppl_test_log_space_rewrite_behind_start log_space_rewrite_behind_start;
+  ppl_test_remount_lookahead_discarded_pages remount_lookahead_discarded_pages;
+  ppl_test_log_space_two_resets_after_bad_die log_space_two_resets_after_bad_die;
 
   case (name)
     "top_smoke": begin
@@ -342,6 +345,18 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_discarded_pages_remount": begin
       discarded_pages_remount = new(env);
       return discarded_pages_remount;
+    end
+    "top_log_space_rewrite_behind_start": begin
+      log_space_rewrite_behind_start = new(env);
+      return log_space_rewrite_behind_start;
+    end
+    "top_remount_lookahead_discarded_pages": begin
+      remount_lookahead_discarded_pages = new(env);
+      return remount_lookahead_discarded_pages;
+    end
+    "top_log_space_two_resets_after_bad_die": begin
+      log_space_two_resets_after_bad_die = new(env);
+      return log_space_two_resets_after_bad_die;
     end
     "top_log_rewrite_limit_mount": begin
       log_rewrite_limit_mount = new(env);
