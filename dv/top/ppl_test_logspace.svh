@@ -876,6 +876,9 @@ class ppl_log_case_tally extends ppl_flash_tally;
   int edge_die;
   int edge_after;
   int block_of_page[int];
+  int rewrite_position = -1;
+  bit fail_after_summary;
+  bit summary_seen;
   int highest_requested = -1;
   int pages_done;
   int page_of_record[ppl_flash_record];
@@ -905,6 +908,19 @@ class ppl_log_case_tally extends ppl_flash_tally;
     if (page_no > highest_requested) begin
       highest_requested = page_no;
     end
+
+    if (page_no == failed_page_no && rewrite_position < 0) begin
+      rewrite_position = position(record.hdr);
+    end
+
+    // the snapshot right after a summary
+    if (fail_after_summary && summary_seen && trailer[40]) begin
+      fail_after_summary = 0;
+      fail_page_no = page_no;
+      nand_array.log_fail_page[page_no] = 1;
+      ppl_tb_report::info($sformatf("snapshot page %0d, after the summary, will fail", page_no));
+    end
+    summary_seen = trailer[39:32] == PG_SUMMARY;
 
     // the first log page goes through and every later one is held
     if (hold_after_next) begin
@@ -1292,6 +1308,21 @@ class ppl_test_remount_lookahead_discarded_pages extends ppl_test_log_case;
                                   pages_of_mount(1, n + 1)));
     ppl_tb_report::check(pages_of_mount(1, n + 1) > 0, $sformatf(
                          "no page past page %0d in flash at the reset", n));
+
+    // the writer waits at the held channel, so one page at most on each other channel
+    if (tally.rewrite_position >= 0) begin
+      int next_position = tally.rewrite_position + cfg.dies;
+      int blk = int'(cfg.geometry.log_sb_first) + next_position / (int'(cfg.geometry.slc_pages) * cfg.dies);
+      int page = (next_position / cfg.dies) % int'(cfg.geometry.slc_pages);
+      int die = next_position % cfg.dies;
+      ppl_tb_report::check(!env.nand_array.blocks.exists(env.nand_array.key(die, blk)) ||
+                           !env.nand_array.blocks[env.nand_array.key(die, blk)].pages.exists(page),
+                           $sformatf("position %0d, next on the channel of the held rewrite at %0d, was programmed",
+                                     next_position, tally.rewrite_position));
+    end
+    ppl_tb_report::check(tally.rewrite_position >= 0 && pages_of_mount(1, n + 1) <= int'(cfg.geometry.channels) - 1,
+                         $sformatf("rewrite of page %0d at position %0d, %0d pages numbered past it",
+                                   n, tally.rewrite_position, pages_of_mount(1, n + 1)));
     stop("rewrite torn");
 
     // the first mount ends the log at n - 1 and its pages become durable
@@ -1338,6 +1369,7 @@ endclass
 // mount must set MOUNTED above the reserve and read back every LPA
 class ppl_test_log_space_two_resets_after_bad_die extends ppl_test_log_case;
   localparam int RESERVE_AT_RESET = 62;
+  int resets = 2;
 
   function new(ppl_env env);
     super.new(env);
@@ -1348,7 +1380,7 @@ class ppl_test_log_space_two_resets_after_bad_die extends ppl_test_log_case;
     bit [31:0] free;
     bit [31:0] status;
     bit [31:0] next_page;
-    int n;
+    int n = -1;
     int done_before;
     longint start;
 
@@ -1373,19 +1405,28 @@ class ppl_test_log_space_two_resets_after_bad_die extends ppl_test_log_case;
     ppl_tb_report::check((status & STATUS_HOLD_LOG_MASK) != 0, $sformatf(
                          "intake not held when the failure is placed, STATUS %h, LOG_FREE %0d",
                          status, free));
-    n = int'(next_page) + 1;
-    env.nand_array.log_fail_page[n] = 1;
-    tally.fail_page_no = n;
     tally.hold_on_failure = 2;
+    if (resets == 2) begin
+      n = int'(next_page) + 1;
+      env.nand_array.log_fail_page[n] = 1;
+      tally.fail_page_no = n;
+    end else begin
+      tally.fail_after_summary = 1;
+    end
     start = env.sys.cycle;
-    while (held_programs() < 2 && env.sys.cycle - start < 400_000) begin
+    while ((tally.failed_page_no < 0 || held_programs() < resets) && env.sys.cycle - start < 400_000) begin
       env.cycles(100);
     end
     env.cycles(2000);
-    ppl_tb_report::check(tally.failed_page_no == n && held_programs() >= 2, $sformatf(
+    n = tally.fail_page_no;
+    ppl_tb_report::check(n >= 0 && tally.failed_page_no == n && held_programs() >= resets, $sformatf(
                          "page %0d: failed %0d, %0d pages in flight at the first reset", n,
                          tally.failed_page_no == n, held_programs()));
     stop("first reset");
+    if (resets == 1) begin
+      last_mount();
+      return;
+    end
 
     // the mount's first log page completes and the next ones are torn
     done_before = tally.pages_done;
@@ -1404,12 +1445,29 @@ class ppl_test_log_space_two_resets_after_bad_die extends ppl_test_log_case;
                          tally.pages_done - done_before, held_programs(), status));
     tally.hold_after_next = 0;
     stop("second reset");
+    last_mount();
+  endtask
 
+  task last_mount();
+    bit [31:0] first;
+    bit [31:0] last;
+    env.reg_read(CNT_SNAPSHOTS, first);
     env.mount(4_000_000);
+    env.reg_read(CNT_SNAPSHOTS, last);
+    ppl_tb_report::info($sformatf("%0d snapshots in the last mount", last - first));
     check_mounted("last mount");
     settle_log();
     check_replay_equals_map("last mount");
     watching = 1;
     finish_checks("after the last mount", 0, lpas);
   endtask
+endclass
+
+// intake at the hold; the snapshot after the round's summary fails and its rewrite is torn by a
+// reset; the mount must take its snapshots and set MOUNTED above the reserve
+class ppl_test_log_space_stop_after_failed_snapshot extends ppl_test_log_space_two_resets_after_bad_die;
+  function new(ppl_env env);
+    super.new(env);
+    resets = 1;
+  endfunction
 endclass
