@@ -877,6 +877,7 @@ class ppl_log_case_tally extends ppl_flash_tally;
   int edge_after;
   int block_of_page[int];
   int rewrite_position = -1;
+  int held_position = -1;
   bit fail_after_summary;
   bit summary_seen;
   int highest_requested = -1;
@@ -909,6 +910,9 @@ class ppl_log_case_tally extends ppl_flash_tally;
       highest_requested = page_no;
     end
 
+    if (page_no == nand_array.hold_log_page && held_position < 0) begin
+      held_position = position(record.hdr);
+    end
     if (page_no == failed_page_no && rewrite_position < 0) begin
       rewrite_position = position(record.hdr);
     end
@@ -1470,4 +1474,90 @@ class ppl_test_log_space_stop_after_failed_snapshot extends ppl_test_log_space_t
     super.new(env);
     resets = 1;
   endfunction
+endclass
+
+// a log page held on its channel while the writer has more pages: the next position on that
+// channel stays unprogrammed, at most one page per other channel is numbered past the held one,
+// and after a reset that tears it the mount skips at most one position per channel
+class ppl_test_log_space_held_page_channel_order extends ppl_test_log_case;
+  localparam int LPAS_WRITTEN = 256;
+
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  function bit programmed(int position);
+    int blk = int'(cfg.geometry.log_sb_first) + position / (int'(cfg.geometry.slc_pages) * cfg.dies);
+    int page = (position / cfg.dies) % int'(cfg.geometry.slc_pages);
+    int die = position % cfg.dies;
+    return env.nand_array.blocks.exists(env.nand_array.key(die, blk)) &&
+        env.nand_array.blocks[env.nand_array.key(die, blk)].pages.exists(page);
+  endfunction
+
+  task body();
+    bit [31:0] next_page;
+    int n;
+    int later;
+    int old_end;
+    int new_first;
+    int skipped;
+    longint start;
+
+    cfg.snap_interval = 2;
+    env.bring_up();
+    start_protocol_watch();
+    for (int lpa = 0; lpa < LPAS_WRITTEN; lpa++) begin
+      write(lpa, 0);
+    end
+    env.drain(1_000_000);
+    settle_log();
+
+    // page n held while snapshots and records keep coming
+    env.reg_read(NEXT_PAGE_NO, next_page);
+    n = int'(next_page) - 1;
+    env.nand_array.hold_log_page = n;
+    fork
+      for (int lpa = 0; lpa < LPAS_WRITTEN; lpa++) begin
+        write(lpa, 1);
+      end
+    join_none
+    start = env.sys.cycle;
+    do begin
+      env.cycles(500);
+      env.reg_read(NEXT_PAGE_NO, next_page);
+    end while ((held_programs() == 0 || int'(next_page) < n + 2 * int'(cfg.geometry.channels)) &&
+               env.sys.cycle - start < 100_000);
+    env.cycles(20_000);
+    env.reg_read(NEXT_PAGE_NO, next_page);
+    later = pages_of_mount(1, n + 1);
+    ppl_tb_report::info($sformatf(
+                        "page %0d held at position %0d, NEXT_PAGE_NO %0d, %0d later pages in flash",
+                        n, tally.held_position, next_page, later));
+    ppl_tb_report::check(held_programs() > 0 && tally.held_position >= 0, $sformatf(
+                         "log page %0d was never held", n));
+    ppl_tb_report::check(int'(next_page) > n + 1, $sformatf(
+                         "the writer numbered no page past the held page %0d", n));
+    ppl_tb_report::check(!programmed((tally.held_position + cfg.dies) % log_positions), $sformatf(
+                         "position %0d, next on the held page's channel, was programmed",
+                         (tally.held_position + cfg.dies) % log_positions));
+    ppl_tb_report::check(later <= int'(cfg.geometry.channels) - 1, $sformatf(
+                         "%0d pages numbered past the held page %0d, more than one per other channel",
+                         later, n));
+
+    // the reset tears the held page, and the mount's first page follows the discarded ones
+    stop("held page torn");
+    env.mount();
+    settle_log();
+    check_replay_equals_map("mount after the torn page");
+    watching = 1;
+    old_end = position_of(1, n - 1);
+    new_first = position_of(2, n);
+    skipped = (new_first - old_end - 1 + log_positions) % log_positions;
+    ppl_tb_report::info($sformatf("page %0d at position %0d, the mount's page %0d at position %0d",
+                                  n - 1, old_end, n, new_first));
+    ppl_tb_report::check(old_end >= 0 && new_first >= 0 && skipped <= int'(cfg.geometry.channels),
+                         $sformatf("the mount skipped %0d positions, more than one per channel",
+                                   skipped));
+    finish_checks("after the mount", 0, LPAS_WRITTEN);
+  endtask
 endclass

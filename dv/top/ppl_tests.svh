@@ -81,6 +81,7 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_remount_lookahead_discarded_pages remount_lookahead_discarded_pages;
   ppl_test_log_space_two_resets_after_bad_die log_space_two_resets_after_bad_die;
   ppl_test_log_space_stop_after_failed_snapshot log_space_stop_after_failed_snapshot;
+  ppl_test_log_space_held_page_channel_order log_space_held_page_channel_order;
 
   case (name)
     "top_smoke": begin
@@ -362,6 +363,10 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_log_space_stop_after_failed_snapshot": begin
       log_space_stop_after_failed_snapshot = new(env);
       return log_space_stop_after_failed_snapshot;
+    end
+    "top_log_space_held_page_channel_order": begin
+      log_space_held_page_channel_order = new(env);
+      return log_space_held_page_channel_order;
     end
     "top_log_rewrite_limit_mount": begin
       log_rewrite_limit_mount = new(env);
