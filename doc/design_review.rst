@@ -293,7 +293,10 @@ hold.
        channel while later pages complete, the flash replayed from the
        newest anchor before the cut), the ``log_pages`` mount cuts of
        ``top_log_space_stop_run`` and ``top_log_space_snapshot_stops``
-       (snapshot pages torn by a cut before ``MOUNTED``)
+       (snapshot pages torn by a cut before ``MOUNTED``),
+       ``top_log_space_rewrite_behind_start`` (a snapshot page rewritten in
+       the next log superblock behind a later page, and every anchor's start
+       at or before each page numbered from it)
    * - 24
      - In the first round after format, cuts and part-full pages bring the
        log to the reserve while many segments have no snapshot. The start
@@ -315,7 +318,13 @@ hold.
        specification states ``k``
      - ``top_log_space_snapshot_stops`` (k stops in a row during the
        mount's snapshots, one with a failed log page and one with a die
-       failing the erase of a log superblock)
+       failing the erase of a log superblock),
+       ``top_log_space_stop_after_failed_snapshot`` (a snapshot failing in
+       the hold, its rewrite torn by a reset),
+       ``top_log_space_two_resets_after_bad_die`` (a page failing in the
+       hold, then two resets that tear the pages in flight, the second in
+       the mount), ``top_log_space_held_page_channel_order`` (at most one
+       position per channel skipped after a reset)
    * - 26
      - A round's summary is the last page of a log superblock. Once its last
        segment is snapshotted again the superblock leaves the window, and a

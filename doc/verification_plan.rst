@@ -693,6 +693,102 @@ A page with a segment is counted from its trailer as it is programmed.
      - 69 (limit 77)
      - 174
 
+Model cases of the log-space rule
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The counterexamples of the log space and message models (protocol models
+document, section Log-space rule counterexamples) are driven by top-level
+tests rather than chains, because their stops are resets without a dump. The
+testbench tears the log pages still programming at each reset, as a reset
+tears a program in progress, and the test mounts again in the same run. Each
+test ends with a mount, the testbench's replay of the log compared with the
+map, a read back of every LPA written and a map scan, under a watchdog of
+6,000,000 cycles. The tests marked 62 run at the reset value of
+``LOG_RESERVE``, the others at 32.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 24 58
+
+   * - Case
+     - Test
+     - Stimulus and checks
+   * - Rewritten page behind the start (rule 18)
+     - ``top_log_space_rewrite_behind_start``
+     - After two rounds of snapshots, the first snapshot page placed at the
+       sixth die of the last row of a log superblock is held until the two
+       pages after it are requested, and then fails, so its rewrite opens the
+       next log superblock behind them. After every 16 writes, no page found
+       going back from the newest anchor's start position to the first
+       erased position may be numbered at or after the anchor's start. The
+       writes go on until an anchor starts past the page after the failed
+       one, then a reset and a mount
+   * - Mount lookahead over discarded pages (rule 20)
+     - ``top_remount_lookahead_discarded_pages``
+     - A log page fails once and its rewrite is held while later pages
+       complete. At the reset the next position on the rewrite's channel
+       must be unprogrammed and at most one page per other channel numbered
+       past it. The first mount ends the log before the failed page and 32
+       writes make its pages durable. After a second reset the mount must
+       continue past the first mount's last page
+   * - Snapshot hold at the reserve (rule 21)
+     - ``top_log_space_stop_after_failed_snapshot`` (62)
+     - A snapshot of every segment twice, then single-record pages until
+       intake holds. The first snapshot page after a summary fails and its
+       rewrite is torn by a reset. The mount must set ``MOUNTED`` with
+       ``HOLD_LOG`` low and ``LOG_FREE`` above ``LOG_RESERVE``
+   * - Mount that keeps the anchor's start (rule 19)
+     - none of its own
+     - The held-page sequence of the case is not driven. With rule 22 the
+       model finds no error in it. ``top_log_space_stop_run`` and
+       ``top_log_space_snapshot_stops`` check ``MOUNTED`` above the reserve
+       after mounts that find the log at the reserve
+   * - Pages beyond the durable page (rule 22)
+     - ``top_log_space_held_page_channel_order``
+     - A log page is held on its channel while writes go on. The next
+       position on that channel must stay unprogrammed and at most one page
+       per other channel may be numbered past the held page. A reset tears
+       it, and the mount's first page may lie at most one position per
+       channel past the old log end. ``top_log_space_snapshot_in_flight``
+       holds a snapshot page the same way before a cut
+   * - Two resets after a bad die (liveness of the log space model)
+     - ``top_log_space_two_resets_after_bad_die`` (62)
+     - The start of the rule 21 test, then the log page numbered one above
+       ``NEXT_PAGE_NO`` at the hold fails. Its rewrite and every later-numbered
+       page started after the failure are held and torn by a reset. In the mount the first log page completes
+       and the later ones are held, and a second reset tears them before
+       ``MOUNTED``. The last mount must set ``MOUNTED`` with ``HOLD_LOG``
+       low and ``LOG_FREE`` above ``LOG_RESERVE``
+
+All six pass on seed 1, with the following figures from their logs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Seed 1
+   * - ``top_log_space_rewrite_behind_start``
+     - Page 61 failed at position 61 and was rewritten in the next log
+       superblock, behind page 62. The anchors' start went from page 0 to
+       page 127 in one move, and 291 anchor checks passed
+   * - ``top_remount_lookahead_discarded_pages``
+     - Three pages past the failed one, and five positions between the old
+       log end and the first mount's page. That is within the channels plus
+       the rewrite limit (11), so the run does not tell the model's old
+       lookahead from the specified one (41)
+   * - ``top_log_space_stop_after_failed_snapshot``
+     - Page 195 failed, one page torn, 16 snapshots in the mount, and
+       ``LOG_FREE`` 100 at ``MOUNTED``
+   * - ``top_log_space_held_page_channel_order``
+     - Three pages past the held page, and the mount's page four positions
+       past the old log end
+   * - ``top_log_space_two_resets_after_bad_die``
+     - Page 197 failed, two pages torn at the first reset and four at the
+       second, and ``LOG_FREE`` 93 at ``MOUNTED``. The liveness failure that
+       the model found with three pages per stop does not occur with the
+       RTL's reserve
+
 Cover points
 ------------
 
