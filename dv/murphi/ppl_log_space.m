@@ -514,6 +514,14 @@ begin
   end;
   anchor_position := anchor_next.position - offset;
   anchor_format := false;
+
+  -- nothing before the anchor is read again, so those positions are all made stale
+  for p: position_t do
+    if p < anchor_position then
+      undefine log[p];
+      log[p].state := STALE;
+    end;
+  end;
 end;
 
 -- checkpoint order
@@ -553,6 +561,15 @@ begin
   assert anchor_format | forall s: segment_t do v.snapped[s] end
     "segment without a snapshot in the replay window";
   assert v.end_page_no >= stop_durable_page_no "recovery lost durable pages";
+
+  -- a page that replay passed over is never accepted later, since a page of this mount
+  -- outranks it, so only its number and mount are kept
+  for p: position_t do
+    if p >= anchor_position & log[p].state = GOOD & !v.used[p] then
+      log[p].content.kind := EVENTS;
+      undefine log[p].content.segment;
+    end;
+  end;
   cover "a mount replays past a snapshot that the anchor does not know"
     !anchor_format & view_start(v) > 0;
 
@@ -775,6 +792,9 @@ end;
 procedure power_off();
 begin
   stops := stops + 1;
+
+  -- no failure follows the first stop, so the count is made equal in every state after it
+  failures := REWRITES;
   rewrite_pending := false;
   undefine rewrite;
   undefine latest;
@@ -866,9 +886,9 @@ end;
 
 -- checks
 
--- durable checkpoint and record pages from the replay start on; pages numbered beyond the
--- durable page are covered by the reserve
-function window_pages(): position_count_t;
+-- durable checkpoint and record pages that replay reads from the start on; pages numbered
+-- beyond the durable page are covered by the reserve
+function window_pages(v: view_t): position_count_t;
 var
   n: position_count_t;
   first: page_no_t;
@@ -876,7 +896,7 @@ begin
   n := 0;
   first := start_page();
   for p: position_t do
-    if log[p].state = GOOD | log[p].state = PROGRAMMING then
+    if v.used[p] then
       if log[p].content.page_no >= first & log[p].content.page_no <= durable_page_no
          & (log[p].content.kind = RECORDS
          | log[p].content.kind = SNAPSHOT | log[p].content.kind = SUMMARY) then
@@ -900,7 +920,7 @@ begin
   assert first <= summary.page_no
     & forall s: segment_t do snapped[s] -> first <= latest[s].page_no end
     "the replay start passes a snapshot or summary that replay needs";
-  assert window_pages() <= ROUND_PAGES + LSB_POSITIONS
+  assert window_pages(v) <= ROUND_PAGES + LSB_POSITIONS
     "the window holds more than one round and one log superblock of checkpoints and records";
   return true;
 end;
