@@ -57,8 +57,10 @@ ROUTER_EXE := $(shell command -v laypnr)
 # Liberty files $(5), guided by the stages $(6) of its synthesis, checked in folder $(7)
 EQUIV_RUN = tools/equiv.sh $(1) $(2) "$(3)" "$(4)" "$(5)" $(6) $(7) "$(8)"
 
-# protocol models: the checker source $(2) of model $(1), then its binary $(2) from that source $(1)
-MODEL_GEN = rumur $(1) --output $(2) $(MODEL_GEN_FLAGS_$(basename $(notdir $(1))))
+# protocol models: the checker source $(2) of model $(1), then its binary $(2) from that source $(1);
+# the checker otherwise takes every core of the machine
+MODEL_THREADS ?= 2
+MODEL_GEN = rumur $(1) --output $(2) --threads $(MODEL_THREADS) $(MODEL_GEN_FLAGS_$(basename $(notdir $(1))))
 
 # the log space model ends in a quiet state once its stops are spent; its liveness property
 # stands in for the deadlock check there
