@@ -144,7 +144,7 @@ The anchor's log superblock is always numbered 0 and its start page is page
    * - Segments
      - 2, snapshotted round robin, each round led by a summary page
    * - Log
-     - 9 log superblocks of 2 positions (one page on each of 2 dies), so 18
+     - 13 log superblocks of 2 positions (one page on each of 2 dies), so 26
        positions. This is one round at the slowest rate, one log superblock
        and ``LOG_RESERVE``, rounded up to whole log superblocks
    * - Channels
@@ -161,12 +161,13 @@ The anchor's log superblock is always numbered 0 and its start page is page
      - 1 failed log page before the first stop, which also marks its die bad
        in that log superblock. The rewrite limit is 1
    * - ``LOG_RESERVE``
-     - 10 pages: one log superblock (2), ``k`` stops of 3 pages, the rewrite
-       limit (1) and one die's positions in a log superblock (1). A stop
-       costs the mount's page and either the dump's commit page or one
-       position per channel, since a dump tears no page. This is one page
-       per stop less than the specification's sum of all three, so the model
-       checks a tighter reserve
+     - 18 pages, counted as :doc:`design` (section Log space) counts it: the
+       snapshot pages and summary that free the oldest log superblock,
+       ``min(P, S) + 1`` (3), the lowest free count at which a snapshot
+       still starts (5, with no page of lag because the model counts free
+       pages exactly), ``k`` stops of 4 pages (the dump's commit page, one
+       position per channel and the mount's page), the rewrite limit (1)
+       and one die's positions in a log superblock (1)
    * - Snapshot hold
      - 4 pages: the dump's page, the mount's page, the rewrite limit and one
        die's positions
@@ -251,10 +252,14 @@ What the log space model leaves out
   and erase failures in the log.
 * Stops beyond ``k``, even when the start has moved between them, and a
   first stop before intake is held, which leaves the mount after it more free
-  pages than the reserve keeps for a stop. A copy of the model with a reserve of
-  12 pages (the specification's sum) and the first stop in any state
-  explored 2,080,000 states without error in 708 seconds, at a load average
-  of about 55, before it was stopped.
+  pages than the reserve keeps for a stop.
+
+Some state is made equal where nothing reads it, which removes no behaviour.
+Positions before the anchor are all stale. A page that a mount's replay
+passed over keeps only its page number and mount number, because a page of
+a later mount always outranks it. The failure count is the same in every
+state after the first stop. The size above is nevertheless too large for the
+time limit of ``make model`` (see `Results`_).
 
 Map pipeline model
 ------------------
@@ -638,6 +643,28 @@ skip five positions, more than the reserve holds for a stop.
 checks that no page goes to that channel's next position and that at most
 one page per channel is numbered beyond the durable page.
 
+*Two resets after a bad die* is not a counterexample to the rule. It was
+found while the model counted each stop at 3 pages and kept no snapshot hold
+term in ``LOG_RESERVE`` (10 pages over 9 log superblocks).
+
+1. The start is page 0 at P0, and the summary is page 3 at P3. Snapshot page
+   5 at P5 fails and marks die 1 bad in LSB 2. Page 6 at P6 completes, the
+   rewrite of page 5 goes to P7 and snapshot page 7 to P8.
+2. A reset tears P7 and P8. Mount 1 ends the log at page 4, writes its
+   events page 5 at P9, which becomes durable, and snapshots 6 and 7 at P10
+   and P11.
+3. A second reset tears P10 and P11. Mount 2 ends the log at page 5 and
+   rejects page 6 of mount 0 by its mount number. It finds 6 free positions,
+   writes its events page and can start one snapshot above the snapshot
+   hold, but the start leaves LSB 0 only after two.
+
+A copy of the model that starts from the log after step 2 fails the liveness
+property with the old count (4,325 states), and finds no error with the
+specification's stop of 4 pages alone (reserve 12, 6,431 states) or with the
+specification's whole reserve (18, 12,329 states). The model now counts the
+reserve as the specification does. ``top_log_space_snapshot_stops`` drives
+the nearest sequence in the top-level tests.
+
 Pipeline counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -749,6 +776,9 @@ model as it then was.
      - The mount finds another replay start from the headers
    * - ``LOG_RESERVE`` without the stops
      - The block mounts with free pages above the reserve (liveness)
+   * - ``LOG_RESERVE`` with each stop at 3 pages and no snapshot hold term
+     - The block mounts with free pages above the reserve (liveness), from
+       the log after the first reset of *Two resets after a bad die*
 
 Results
 -------
