@@ -344,11 +344,11 @@ the log space model, rule 22 also from the message model.
    counted at a page's capacity (:doc:`design`, section Log space).
 5. WRITE, TRIM and the start of a GC relocation are held while the free log
    pages beyond the dump's pages are at or below ``LOG_RESERVE``. The reserve
-   holds one log superblock of snapshot pages and ``k`` stops, each with a
-   dump, the mount's pages and one position per channel, plus the rewrite
-   limit and the positions of one die in a log superblock. In the first round
-   after format the hold is one page higher for every segment without a
-   snapshot.
+   holds the snapshot pages and summary that free the oldest log superblock,
+   the snapshot hold, and ``k`` stops, each with a dump, the mount's pages
+   and one position per channel, plus the rewrite limit and the positions of
+   one die in a log superblock. In the first round after format the hold is
+   one page higher for every segment without a snapshot.
 6. While intake is held, snapshots are taken back to back whether records
    arrive or not, and a mount that finds the free pages at the reserve takes
    them before it sets ``MOUNTED``. Snapshots written before a stop stay
@@ -783,10 +783,10 @@ model as it then was.
 Results
 -------
 
-``make model`` runs the three models, each with a limit of 300 seconds. The
-run below was made on 8 cores shared with other jobs, at a load average that
-fell from about 50 to about 15 during it. At a load average of about 3 the
-message and pipeline models took 50 and 67 seconds in their earlier form.
+``make model`` runs the three models one after the other, each with a limit
+of 300 seconds, and each checker runs two threads (see ``tools/``). The run
+below was made on 8 cores shared with other jobs, at a load average of about
+17.
 
 .. list-table::
    :header-rows: 1
@@ -797,31 +797,36 @@ message and pipeline models took 50 and 67 seconds in their earlier form.
      - Rules fired
      - Time (s)
      - Result
-   * - ``ppl_messages``
-     - 637,458
-     - 1,306,472
-     - 56
-     - No error
-   * - ``ppl_map_pipeline``
-     - 1,019,668
-     - 4,296,473
-     - 249
-     - No error
    * - ``ppl_log_space``
-     - not finished
+     - 1,630,000 after 247 s, not finished
      -
      - 300
      - Timed out
+   * - ``ppl_map_pipeline``
+     - 1,019,668
+     - 4,296,473
+     - 77
+     - No error
+   * - ``ppl_messages``
+     - 637,458
+     - 1,306,472
+     - 44
+     - No error
 
-The log space model is not yet cut down enough. In that run it still had the
-12-page reserve of the specification's sum. Its current form, with the
-10-page reserve, was then run on its own without a limit, at a load average
-of about 15. Its search of 6,808,995 states found no invariant or assertion
-error, but its liveness proof failed after 1,166 seconds. After a page that
-fails near the hold and marks its die bad, a reset that tears two pages, a
-mount whose checkpoint pages are torn again by a second reset, the last mount
-can no longer reach ``MOUNTED`` with the free pages above the reserve. This
-form counts each stop at 3 pages, one less than the specification's sum, so
-the failure may come from that count. Whether the specification's reserve
-holds at this size has not been shown, because the run with it did not end.
-The log space model therefore fails, and this is an open finding.
+The log space model fails. With the reserve as the specification counts it,
+its search found no invariant or assertion error up to the limit, and its
+queue was still growing. Copies cut down further did not come within the
+limit either. With the failure and the first stop only while intake is held,
+the first stop only after the failure and the second stop only before
+``MOUNTED``, a search on one thread passed 1,030,000 states in 266 seconds
+with 246,000 states still queued, and these copies were stopped. Without any
+stop the model has 160,946 states, so nearly all of its size comes from the
+two stops and the mounts after them. No copy was found that passes within
+the limit and still takes two stops, so the model is kept at the size above
+and ``make model`` fails on it. Its liveness property has not been proved at
+this size. The checker proves it after the search on one thread, which took
+647 seconds for the 6.8 million states of the earlier form.
+
+The case of *Two resets after a bad die* was checked in full from the log
+after its first reset, liveness included, as given there. A search of the
+whole model with the specification's reserve to its end was not run.
