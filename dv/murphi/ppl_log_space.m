@@ -11,8 +11,8 @@ const
   STOP_PAGES: DUMP_PAGES + DIES + MOUNT_PAGES;
   SNAPSHOT_HOLD: DUMP_PAGES + MOUNT_PAGES + REWRITES + BLOCK_PAGES;
   FREEING_PAGES: (LSB_POSITIONS < SEGMENTS ? LSB_POSITIONS : SEGMENTS) + 1;
-  -- the snapshot hold term is the lowest free count at which a snapshot still starts; the
-  -- model counts free pages exactly, so it has no page of lag
+  -- the snapshot hold term is the lowest free count at which a snapshot still starts, with no
+  -- page of lag because free pages are counted exactly
   LOG_RESERVE: FREEING_PAGES + SNAPSHOT_HOLD + 1 + MAX_STOPS * STOP_PAGES + REWRITES + BLOCK_PAGES;
   ROUND_PAGES: (SEGMENTS + 1) * (1 + RATE);
   LSBS: (ROUND_PAGES + LSB_POSITIONS + LOG_RESERVE + LSB_POSITIONS - 1) / LSB_POSITIONS;
