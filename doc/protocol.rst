@@ -144,7 +144,7 @@ The anchor's log superblock is always numbered 0 and its start page is page
    * - Segments
      - 2, snapshotted round robin, each round led by a summary page
    * - Log
-     - 9 log superblocks of 2 positions (one page on each of 2 dies), so 18
+     - 13 log superblocks of 2 positions (one page on each of 2 dies), so 26
        positions. This is one round at the slowest rate, one log superblock
        and ``LOG_RESERVE``, rounded up to whole log superblocks
    * - Channels
@@ -161,12 +161,13 @@ The anchor's log superblock is always numbered 0 and its start page is page
      - 1 failed log page before the first stop, which also marks its die bad
        in that log superblock. The rewrite limit is 1
    * - ``LOG_RESERVE``
-     - 10 pages: one log superblock (2), ``k`` stops of 3 pages, the rewrite
-       limit (1) and one die's positions in a log superblock (1). A stop
-       costs the mount's page and either the dump's commit page or one
-       position per channel, since a dump tears no page. This is one page
-       per stop less than the specification's sum of all three, so the model
-       checks a tighter reserve
+     - 18 pages, counted as :doc:`design` (section Log space) counts it: the
+       snapshot pages and summary that free the oldest log superblock,
+       ``min(P, S) + 1`` (3), the lowest free count at which a snapshot
+       still starts (5, with no page of lag because the model counts free
+       pages exactly), ``k`` stops of 4 pages (the dump's commit page, one
+       position per channel and the mount's page), the rewrite limit (1)
+       and one die's positions in a log superblock (1)
    * - Snapshot hold
      - 4 pages: the dump's page, the mount's page, the rewrite limit and one
        die's positions
@@ -251,10 +252,14 @@ What the log space model leaves out
   and erase failures in the log.
 * Stops beyond ``k``, even when the start has moved between them, and a
   first stop before intake is held, which leaves the mount after it more free
-  pages than the reserve keeps for a stop. A copy of the model with a reserve of
-  12 pages (the specification's sum) and the first stop in any state
-  explored 2,080,000 states without error in 708 seconds, at a load average
-  of about 55, before it was stopped.
+  pages than the reserve keeps for a stop.
+
+Some state is made equal where nothing reads it, which removes no behaviour.
+Positions before the anchor are all stale. A page that a mount's replay
+passed over keeps only its page number and mount number, because a page of
+a later mount always outranks it. The failure count is the same in every
+state after the first stop. The size above is nevertheless too large for the
+time limit of ``make model`` (see `Results`_).
 
 Map pipeline model
 ------------------
@@ -339,11 +344,11 @@ the log space model, rule 22 also from the message model.
    counted at a page's capacity (:doc:`design`, section Log space).
 5. WRITE, TRIM and the start of a GC relocation are held while the free log
    pages beyond the dump's pages are at or below ``LOG_RESERVE``. The reserve
-   holds one log superblock of snapshot pages and ``k`` stops, each with a
-   dump, the mount's pages and one position per channel, plus the rewrite
-   limit and the positions of one die in a log superblock. In the first round
-   after format the hold is one page higher for every segment without a
-   snapshot.
+   holds the snapshot pages and summary that free the oldest log superblock,
+   the snapshot hold, and ``k`` stops, each with a dump, the mount's pages
+   and one position per channel, plus the rewrite limit and the positions of
+   one die in a log superblock. In the first round after format the hold is
+   one page higher for every segment without a snapshot.
 6. While intake is held, snapshots are taken back to back whether records
    arrive or not, and a mount that finds the free pages at the reserve takes
    them before it sets ``MOUNTED``. Snapshots written before a stop stay
@@ -638,6 +643,28 @@ skip five positions, more than the reserve holds for a stop.
 checks that no page goes to that channel's next position and that at most
 one page per channel is numbered beyond the durable page.
 
+*Two resets after a bad die* is not a counterexample to the rule. It was
+found while the model counted each stop at 3 pages and kept no snapshot hold
+term in ``LOG_RESERVE`` (10 pages over 9 log superblocks).
+
+1. The start is page 0 at P0, and the summary is page 3 at P3. Snapshot page
+   5 at P5 fails and marks die 1 bad in LSB 2. Page 6 at P6 completes, the
+   rewrite of page 5 goes to P7 and snapshot page 7 to P8.
+2. A reset tears P7 and P8. Mount 1 ends the log at page 4, writes its
+   events page 5 at P9, which becomes durable, and snapshots 6 and 7 at P10
+   and P11.
+3. A second reset tears P10 and P11. Mount 2 ends the log at page 5 and
+   rejects page 6 of mount 0 by its mount number. It finds 6 free positions,
+   writes its events page and can start one snapshot above the snapshot
+   hold, but the start leaves LSB 0 only after two.
+
+A copy of the model that starts from the log after step 2 fails the liveness
+property with the old count (4,325 states), and finds no error with the
+specification's stop of 4 pages alone (reserve 12, 6,431 states) or with the
+specification's whole reserve (18, 12,329 states). The model now counts the
+reserve as the specification does. ``top_log_space_snapshot_stops`` drives
+the nearest sequence in the top-level tests.
+
 Pipeline counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -749,14 +776,17 @@ model as it then was.
      - The mount finds another replay start from the headers
    * - ``LOG_RESERVE`` without the stops
      - The block mounts with free pages above the reserve (liveness)
+   * - ``LOG_RESERVE`` with each stop at 3 pages and no snapshot hold term
+     - The block mounts with free pages above the reserve (liveness), from
+       the log after the first reset of *Two resets after a bad die*
 
 Results
 -------
 
-``make model`` runs the three models, each with a limit of 300 seconds. The
-run below was made on 8 cores shared with other jobs, at a load average that
-fell from about 50 to about 15 during it. At a load average of about 3 the
-message and pipeline models took 50 and 67 seconds in their earlier form.
+``make model`` runs the three models one after the other, each with a limit
+of 300 seconds, and each checker runs two threads (see ``tools/``). The run
+below was made on 8 cores shared with other jobs, at a load average of about
+17.
 
 .. list-table::
    :header-rows: 1
@@ -767,31 +797,36 @@ message and pipeline models took 50 and 67 seconds in their earlier form.
      - Rules fired
      - Time (s)
      - Result
-   * - ``ppl_messages``
-     - 637,458
-     - 1,306,472
-     - 56
-     - No error
-   * - ``ppl_map_pipeline``
-     - 1,019,668
-     - 4,296,473
-     - 249
-     - No error
    * - ``ppl_log_space``
-     - not finished
+     - 1,630,000 after 247 s, not finished
      -
      - 300
      - Timed out
+   * - ``ppl_map_pipeline``
+     - 1,019,668
+     - 4,296,473
+     - 77
+     - No error
+   * - ``ppl_messages``
+     - 637,458
+     - 1,306,472
+     - 44
+     - No error
 
-The log space model is not yet cut down enough. In that run it still had the
-12-page reserve of the specification's sum. Its current form, with the
-10-page reserve, was then run on its own without a limit, at a load average
-of about 15. Its search of 6,808,995 states found no invariant or assertion
-error, but its liveness proof failed after 1,166 seconds. After a page that
-fails near the hold and marks its die bad, a reset that tears two pages, a
-mount whose checkpoint pages are torn again by a second reset, the last mount
-can no longer reach ``MOUNTED`` with the free pages above the reserve. This
-form counts each stop at 3 pages, one less than the specification's sum, so
-the failure may come from that count. Whether the specification's reserve
-holds at this size has not been shown, because the run with it did not end.
-The log space model therefore fails, and this is an open finding.
+The log space model fails. With the reserve as the specification counts it,
+its search found no invariant or assertion error up to the limit, and its
+queue was still growing. Copies cut down further did not come within the
+limit either. With the failure and the first stop only while intake is held,
+the first stop only after the failure and the second stop only before
+``MOUNTED``, a search on one thread passed 1,030,000 states in 266 seconds
+with 246,000 states still queued, and these copies were stopped. Without any
+stop the model has 160,946 states, so nearly all of its size comes from the
+two stops and the mounts after them. No copy was found that passes within
+the limit and still takes two stops, so the model is kept at the size above
+and ``make model`` fails on it. Its liveness property has not been proved at
+this size. The checker proves it after the search on one thread, which took
+647 seconds for the 6.8 million states of the earlier form.
+
+The case of *Two resets after a bad die* was checked in full from the log
+after its first reset, liveness included, as given there. A search of the
+whole model with the specification's reserve to its end was not run.
