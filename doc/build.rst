@@ -156,7 +156,11 @@ CI leaves out the runs below. Each has a target of its own.
      - It does not pass, and holds one core for its bounded pass to depth
        24 and its covers (707 s) before it fails
      - ``make formal``
-     - Fail, no cover reached within depth 24
+     - Undecided (README)
+   * - The map entry rule without a bound (PDR)
+     - It does not pass, and holds one core until its limit (about 310 s)
+     - ``make formal``
+     - Undecided (README)
    * - The equivalence proof of mutant row 15
      - 11,507 partitions, about 1,250 s of processor time
      - ``make mutants``

@@ -99,7 +99,7 @@ leaves out with its reasons and figures, are described in `doc/build.rst`
 | `make elab` | synthesis lint: no latch, loop, undriven or multiply driven net |
 | `make test` | unit tests on every seed, top-level tests and short power-cut chains on their first seed, assertions on |
 | `make regression` | the same on every seed (outside CI) |
-| `make formal` | the SymbiYosys proofs, each with its covers (CI leaves out erase safety) |
+| `make formal` | the SymbiYosys proofs, each with its covers (CI leaves out erase safety and the unbounded map proof) |
 | `make mutants` | the one-line faults of the mutant table, each on a copy (CI leaves out the eqy proof of row 15) |
 | `make coverage_sample` | the `dump` unit test through the coverage build, merge and report |
 | `make coverage` | every test in Verilator with line, branch and cover-point coverage (outside CI) |
@@ -261,7 +261,7 @@ Every failing test, proof or mutant below is listed in
   core. The target reports a partial run, or a sample of fewer cuts, as
   failed.
 - CI runs the top-level tests and chains on their first seed only
-  (`make regression` runs every seed), and leaves the erase-safety proof and
-  the equivalence proof of mutant row 15 to `make formal` and
-  `make mutants`, so that it fits two cores. It has no layout sample, and no
-  mutant is tested at the top level alone.
+  (`make regression` runs every seed), and leaves the erase-safety proof,
+  the unbounded map proof and the equivalence proof of mutant row 15 to
+  `make formal` and `make mutants`, so that it fits two cores. It has no
+  layout sample, and no mutant is tested at the top level alone.
