@@ -86,7 +86,9 @@ TOP_TESTS := $(addprefix top/,$(shell sed -e 's/#.*//' dv/top/tests.list 2>/dev/
 CHAIN_LIST := dv/top/chains.list
 CHAIN_EXTRA := dv/top/chains_extra.list
 CHAIN_TESTS := $(addprefix chain/,$(shell sed -e 's/#.*//' $(CHAIN_LIST) 2>/dev/null | awk 'NF { print $$1 }'))
-T ?= $(UNIT_TESTS) $(TOP_TESTS) $(CHAIN_TESTS)
+# CI leaves the runs of dv/top/regression_only to make regression
+REGRESSION_ONLY := $(shell sed -e 's/#.*//' dv/top/regression_only 2>/dev/null)
+T ?= $(filter-out $(if $(IN_CI),$(REGRESSION_ONLY)),$(UNIT_TESTS) $(TOP_TESTS) $(CHAIN_TESTS))
 
 test_dir = $(if $(filter top/%,$(1)),dv/top,dv/unit/$(1))
 folder_top = $(if $(filter dv/top,$(1)),tb,tb_$(notdir $(1)))

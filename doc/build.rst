@@ -128,7 +128,9 @@ to one core. Within ``make test`` the builds of the test folders come first,
 then the chains, those of most cuts ahead, so that the longest chain does not
 start last.
 
-CI leaves out the runs below. Each has a target of its own.
+CI leaves out the runs below. Each has a target of its own. The top-level
+tests and chains named in ``dv/top/regression_only`` run only in
+``make regression``.
 
 .. list-table::
    :header-rows: 1
@@ -179,64 +181,66 @@ the steady state and ``top_dump_energy_8mib`` for the dump. Every unit test
 runs on all its seeds. CI has no layout sample, and the mutant table has no
 row whose test is a top-level test.
 
-The figures below were taken on a fresh clone of this version with ``.ci/run``
-pinned to two cores (``taskset -c 6,7``, so ``nproc`` and ``JOBS`` were 2)
-and an empty ``HOME``, on the shared eight-core machine at a load average of
-43 to 71. The first five targets ran in one call of ``.ci/run``. ``make test``
-was then run alone in the same way, after its run order was mended, and
-``make coverage_sample`` alone without pinning. The processor time counts
-every process of the target. At that load each job had about a third of its
-core, so the wall times are about three times those of two free cores.
+The figures below were taken on a fresh clone of a release candidate of
+this version with ``.ci/run`` pinned to two cores (``taskset -c 6,7``, so
+``nproc`` and ``JOBS`` were 2) and an empty ``HOME``, on the shared
+eight-core machine. For its first 55 minutes the other six cores were busy
+and the load average was 15 to 60, so processes of other work also ran on
+the two cores. A second clone ran at the same time on the other six cores.
 
 .. list-table::
    :header-rows: 1
    :widths: 22 26 26 26
 
    * - Target
-     - Wall time, two loaded cores
-     - Processor time
+     - Wall time, two cores
+     - Wall time, six cores
      - Runs
    * - ``lint``
-     - 144 s
-     - 389 s for ``lint``, ``elab``, ``cmodel`` and ``formal`` together
+     - 86 s
+     - 82 s
      - 2 builds
    * - ``elab``
-     - 7 s
-     - counted with ``lint``
+     - 3 s
+     - 3 s
      - 2 builds
    * - ``cmodel``
-     - 6 s
-     - counted with ``lint``
-     - 221,534 checks
+     - 2 s
+     - 2 s
+     - 221,544 checks
    * - ``formal``
-     - 723 s
-     - counted with ``lint``
-     - 3 proofs, all passed
+     - 350 s
+     - 311 s
+     - 5 proofs, 4 passed and the unbounded map proof undecided
    * - ``mutants``
-     - 494 s to the last simulated row
-     - 368 s, of which about 150 s went to the eqy proof of row 15 before
-       it was stopped
-     - 29 rows and 10 runs of the unchanged tree
+     - 240 s
+     - 140 s
+     - 29 rows, 5 of which had not followed their moved lines
    * - ``coverage_sample``
-     - 343 s, with the build
-     - 94 s, 88 s of it the build
+     - 52 s
+     - 25 s
      - 8 runs of ``dump``
    * - ``test``
-     - 3,126 s
-     - 2,275 s: chains 979 s, top-level tests 1,135 s, unit tests 149 s
-     - 135 runs, 133 passed, 2 known failures
+     - 3,223 s
+     - 1,520 s
+     - 146 runs, 144 passed, 2 known failures
    * - Total
-     - 4,843 s (81 minutes)
-     - about 2,980 s
-     - 182 runs and 3 proofs
+     - 3,956 s (66 minutes), 112 minutes of processor time
+     - 2,083 s (35 minutes)
+     -
 
-Under the load above CI took 81 minutes, over its limit. On two free cores
-it should take about 25 minutes, half its processor time, since every
-target keeps both jobs busy for all but its last run. That figure is derived
-and was not measured, as no two free cores were to be had. The longest
-single runs are the chains ``top_log_space_single_records`` (180 s of
-processor time, a known failure whose last cut runs to the mount limit) and
-``top_mount_cuts`` (91 s).
+The two-core run took 66 minutes, over the limit. The test runs of the six-core
+clone took 5,809 s of processor time in all, 3,167 s of it in the chains, and
+the longest were the chains ``top_log_space_stop_run`` (392 s),
+``top_log_space_trim_span`` (284 s), ``top_log_space_snapshot_stops`` (235 s),
+``top_log_space_first_round`` (231 s) and ``top_log_space_single_records``
+(204 s). After these runs the mutant table was brought to the moved lines
+(the five rows were then killed), the undecided unbounded map proof (about
+310 s) and the 13 runs of ``dv/top/regression_only`` (about 960 s of processor
+time) were left to ``make formal`` and ``make regression``, and five tests of
+the protocol models' cases (about 350 s) were added. From the processor time,
+CI on two free cores should then take about 49 minutes. That figure is
+derived and was not measured.
 
 
 File lists

@@ -83,12 +83,14 @@ The test command is `make ci`, which runs lint, synthesis lint, the C model's
 self-test, the formal proofs, the mutants of every unit, a coverage sample and
 the tests, and ends with a line `N passed, N failed`. `.ci/run` installs what
 is missing and calls it. CI must end within 60 minutes on two cores, so it
-leaves out the runs listed below as outside CI, the erase-safety proof and the
-equivalence proof of mutant row 15, and runs the top-level tests and chains on
-their first seed only. Pinned to two cores of the shared machine at a load
-average of 43 to 71, its targets took 81 minutes of wall time in all and
-about 2,980 s of processor time. That gives about 25 minutes on two free
-cores, a figure derived and not measured. The tools behind each step, and
+leaves out the runs listed below as outside CI, the erase-safety and
+unbounded map proofs, the equivalence proof of mutant row 15 and the runs
+named in `dv/top/regression_only`, and runs the top-level tests and chains on
+their first seed only. On a fresh clone pinned to two cores of the shared
+machine, with the other cores busy for most of the run, CI took 66 minutes
+before those last runs were moved out, and 35 minutes on six cores. About
+49 minutes on two free cores is derived from its processor time, not
+measured (`doc/build.rst`, section CI time). The tools behind each step, and
 their versions, are listed in `tools/README.rst`. The targets, and what CI
 leaves out with its reasons and figures, are described in `doc/build.rst`
 (Build and test flow, section CI time).
@@ -97,7 +99,7 @@ leaves out with its reasons and figures, are described in `doc/build.rst`
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
 | `make elab` | synthesis lint: no latch, loop, undriven or multiply driven net |
-| `make test` | unit tests on every seed, top-level tests and short power-cut chains on their first seed, assertions on |
+| `make test` | unit tests on every seed, top-level tests and short power-cut chains on their first seed, assertions on (in CI, without the runs of `dv/top/regression_only`) |
 | `make regression` | the same on every seed (outside CI) |
 | `make formal` | the SymbiYosys proofs, each with its covers (CI leaves out erase safety and the unbounded map proof) |
 | `make mutants` | the one-line faults of the mutant table, each on a copy (CI leaves out the eqy proof of row 15) |
@@ -129,13 +131,13 @@ unless the row says otherwise. "This version" is the RTL of this README.
 | dump energy used of the energy granted at the cut, 8 MiB of acknowledged data | at most 85% | 47.1% and 47.0% (two seeds) with the admission hold and 256 GC slots; 35.9% and 35.6% with a GC victim relocating at the cut (previous version) | `make test T=top/top_dump_energy_8mib`, `make dump8m` |
 | highest debt against the estimate times the headroom, saturating writes with GC and reads, sampled every 0 to 20 cycles | at most 1 | 0.998 and 0.996 (two seeds) with 256 GC slots before the admission hold; 0.844 with the hold and 32 GC slots | `make test T=top/top_admission_saturate_gc` |
 | admission after a change of `HEADROOM` or of `CAP` by a health test, one write reaching the command port at each offset of 0 to 44 cycles | no grant under the old value | none wrong: 90 writes after `HEADROOM` writes and 45 health tests on each of two seeds. Before the admission hold, writes at offsets 0 to 2 and 0 to 9 were acknowledged under the old ceiling. The same sweep after a cost write fails (known issues) | `make test T="top/top_admission_headroom_change top/top_admission_health_test top/top_admission_cost_change"` |
-| `make test` in CI: every unit test on every seed, every top-level test and chain on its first seed | all pass | @TESTS@ | `make test` |
+| `make test` in CI: every unit test on every seed, every top-level test and chain on its first seed | all pass | 144 of 146 runs passed on a release candidate of this version; the other 2 are the listed known failures `top_discarded_pages_remount` and `top_admission_cost_change`. The five tests of the protocol models' log-space cases were added after that run and passed on their own on seed 1 | `make test` |
 | power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 474 cuts made on earlier versions, all passed (222 with the present cut flow, each cutting after 32 to 480 acknowledged writes, and 252 with an older flow). A timing sample of the previous version's RTL on the present build flow, 5 cuts on each of seeds 1 and 2, all passed at 21.3 s of processor time a cut. The campaign has not been run on this version | `make powercut` |
 | stops in a row, every acknowledged LPA read back after the last mount | 30 before `MOUNTED` and 30 after | 30 stops before `MOUNTED`, at each mount step in turn from the log at the reserve, and 30 after `MOUNTED` with no host traffic, all mounts complete and every LPA read back | `make log_space_long` |
 | log-space replay window, log written with a snapshot in nearly every page | one round plus one log superblock | largest distance from the newest anchor to the next page number 82 pages, against 93 (a round of 13, a log superblock of 64 and the 16 pages that can be numbered ahead); largest replay window at a mount 69 pages against 77; lowest `LOG_FREE` 174 | `make test T=chain/top_log_space_window_long` |
 | steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint, production die times in proportion | three passes over the logical space | 529,704 host writes, 3.00 passes over the 176,568 LPAs of the mid-size configuration, all 6 checkpoints and the shutdown matched (previous version's RTL with 256 GC slots). From the first victim on: 0.00488 host writes and 0.0491 GC units relocated per cycle, write amplification 11.5 (24.8 right after the fill, 4.0 between the last checkpoints), dies programming 30.8%, erasing 39.1% and reading 3.0% of the time. With the earlier 300 and 1,200-cycle program and erase times, the GC slot change also made 3.00 passes with every checkpoint matched (529,800 host writes, 4,889 GC victims, write amplification 10.7, 0.0081 host writes per cycle, 0.077 GC units relocated per active GC cycle). Not run on this version | `make steady` |
 | steady state in `make test`, 3,072 LPAs written 3.26 times on a 37.5% overprovisioned configuration, with and without trims | none stated | with 256 GC slots: 0.0235 to 0.0242 host writes and 0.0560 to 0.0576 GC units relocated per cycle, write amplification 3.50 to 3.72, dies programming 20.0% to 20.4% of the time, checkpoints matched. With the former 32 GC slots: write amplification 1.39 to 1.45, 0.029 to 0.030 host writes and 0.010 GC units per cycle | `make test T="top/top_steady_state_short top/top_steady_state_short_trim"` |
-| mutants | every one killed | @MUTANTS@ | `make mutants` |
+| mutants | every one killed | 26 killed, 1 proved equivalent by a proof (row 18, `formal/nrg_code_reset`), 2 waived, and row 15 proved equivalent by eqy on an earlier version and not run on this one, of 30 rows. Five of the killed rows (12 to 14, 21 and 27) were run again after their lines had moved | `make mutants` |
 | formal proofs | all proved | 4 of 6: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200), estimator code register reset by k-induction (depth 4). Not proved: the map entry rule without a bound (PDR at two operations in flight, undecided) and the block manager's erase safety (PDR at four superblocks, undecided; bounded to depth 24; its cover, an erase of a superblock that held data, reached at step 86) | `make formal` |
 | line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (three versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (two versions back) | `make coverage` |
 | synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: on this version `ppl_nrg` +176.2 ps (66,140 cells), `ppl_jrnl` +305.3 ps, `ppl_rcv` +93.0 ps, `ppl_gc` +16.7 ps (53,212 cells, 2,048 GC slots), `ppl_wbuf` +258.1 ps (33,648 cells) and `ppl_csr` +205.4 ps (6,556 cells); on earlier versions `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_cmd` +306 ps, `ppl_fop` +368 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
@@ -260,6 +262,9 @@ Every failing test, proof or mutant below is listed in
   At about 21 s of processor time per cut it takes about 12 hours of one
   core. The target reports a partial run, or a sample of fewer cuts, as
   failed.
+- CI has not been shown to end within 60 minutes on two cores. Pinned to two
+  cores of the shared machine it took 66 minutes, and the 49 minutes
+  expected after the last runs moved out is derived, not measured.
 - CI runs the top-level tests and chains on their first seed only
   (`make regression` runs every seed), and leaves the erase-safety proof,
   the unbounded map proof and the equivalence proof of mutant row 15 to
