@@ -219,6 +219,11 @@ Every failing test, proof or mutant below is listed in
   specified. On the mid-size configuration of `make steady` the small blocks
   (6 TLC pages) make the dies spend about 40% of their time erasing, so its
   figures say little of production.
+- `make model` fails. The log-space protocol model times out at its
+  300-second limit with no error found in the 1,630,000 states searched, so
+  its liveness property (a mount completes after k stops) is not proved at
+  its size. No cut-down that keeps two stops, or one, came within the limit.
+  The other two models pass (protocol models document, section Results).
 - The block manager's erase safety is not proved. At a configuration of
   four superblocks PDR does not finish, k-induction fails without lemmas
   that tie the checker's counts to the block manager's state, and the
