@@ -238,9 +238,10 @@ the longest were the chains ``top_log_space_stop_run`` (392 s),
 (the five rows were then killed), the undecided unbounded map proof (about
 310 s) and the 13 runs of ``dv/top/regression_only`` (about 960 s of processor
 time) were left to ``make formal`` and ``make regression``, and five tests of
-the protocol models' cases (about 350 s) were added. From the processor time,
-CI on two free cores should then take about 49 minutes. That figure is
-derived and was not measured.
+the protocol models' cases (about 350 s) were added. A clean clone of the
+result then took 19 minutes on eight cores, with 112 minutes of processor
+time. On two cores that needs at least 56 minutes if each run keeps its
+processor time, so the limit is not shown with any margin.
 
 
 File lists

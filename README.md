@@ -88,9 +88,11 @@ unbounded map proofs, the equivalence proof of mutant row 15 and the runs
 named in `dv/top/regression_only`, and runs the top-level tests and chains on
 their first seed only. On a fresh clone pinned to two cores of the shared
 machine, with the other cores busy for most of the run, CI took 66 minutes
-before those last runs were moved out, and 35 minutes on six cores. About
-49 minutes on two free cores is derived from its processor time, not
-measured (`doc/build.rst`, section CI time). The tools behind each step, and
+before those last runs were moved out, and 35 minutes on six cores. After
+the move, a clean clone took 19 minutes on eight cores and 112 minutes of
+processor time, so on two cores it would need at least 56 minutes if each
+run kept its processor time. The limit is therefore not shown
+(`doc/build.rst`, section CI time). The tools behind each step, and
 their versions, are listed in `tools/README.rst`. The targets, and what CI
 leaves out with its reasons and figures, are described in `doc/build.rst`
 (Build and test flow, section CI time).
@@ -131,7 +133,7 @@ unless the row says otherwise. "This version" is the RTL of this README.
 | dump energy used of the energy granted at the cut, 8 MiB of acknowledged data | at most 85% | 47.1% and 47.0% (two seeds) with the admission hold and 256 GC slots; 35.9% and 35.6% with a GC victim relocating at the cut (previous version) | `make test T=top/top_dump_energy_8mib`, `make dump8m` |
 | highest debt against the estimate times the headroom, saturating writes with GC and reads, sampled every 0 to 20 cycles | at most 1 | 0.998 and 0.996 (two seeds) with 256 GC slots before the admission hold; 0.844 with the hold and 32 GC slots | `make test T=top/top_admission_saturate_gc` |
 | admission after a change of `HEADROOM` or of `CAP` by a health test, one write reaching the command port at each offset of 0 to 44 cycles | no grant under the old value | none wrong: 90 writes after `HEADROOM` writes and 45 health tests on each of two seeds. Before the admission hold, writes at offsets 0 to 2 and 0 to 9 were acknowledged under the old ceiling. The same sweep after a cost write fails (known issues) | `make test T="top/top_admission_headroom_change top/top_admission_health_test top/top_admission_cost_change"` |
-| `make test` in CI: every unit test on every seed, every top-level test and chain on its first seed | all pass | 144 of 146 runs passed on a release candidate of this version; the other 2 are the listed known failures `top_discarded_pages_remount` and `top_admission_cost_change`. The five tests of the protocol models' log-space cases were added after that run and passed on their own on seed 1 | `make test` |
+| `make test` in CI: every unit test on every seed, every top-level test and chain on its first seed, without the runs of `dv/top/regression_only` | all pass | 136 passed, 0 failed, and the 2 listed known failures `top_discarded_pages_remount` and `top_admission_cost_change`, on a clean clone of this version (19 minutes for all of CI on eight cores). A release candidate with the 13 runs of `dv/top/regression_only` and without the five tests of the protocol models' cases had 144 of 146 pass, the other 2 being the same known failures | `make test` |
 | power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 474 cuts made on earlier versions, all passed (222 with the present cut flow, each cutting after 32 to 480 acknowledged writes, and 252 with an older flow). A timing sample of the previous version's RTL on the present build flow, 5 cuts on each of seeds 1 and 2, all passed at 21.3 s of processor time a cut. The campaign has not been run on this version | `make powercut` |
 | stops in a row, every acknowledged LPA read back after the last mount | 30 before `MOUNTED` and 30 after | 30 stops before `MOUNTED`, at each mount step in turn from the log at the reserve, and 30 after `MOUNTED` with no host traffic, all mounts complete and every LPA read back | `make log_space_long` |
 | log-space replay window, log written with a snapshot in nearly every page | one round plus one log superblock | largest distance from the newest anchor to the next page number 82 pages, against 93 (a round of 13, a log superblock of 64 and the 16 pages that can be numbered ahead); largest replay window at a mount 69 pages against 77; lowest `LOG_FREE` 174 | `make test T=chain/top_log_space_window_long` |
@@ -268,8 +270,9 @@ Every failing test, proof or mutant below is listed in
   core. The target reports a partial run, or a sample of fewer cuts, as
   failed.
 - CI has not been shown to end within 60 minutes on two cores. Pinned to two
-  cores of the shared machine it took 66 minutes, and the 49 minutes
-  expected after the last runs moved out is derived, not measured.
+  cores of the shared machine it took 66 minutes. After the last runs moved
+  out it took 19 minutes on eight cores with 112 minutes of processor time,
+  which leaves no margin on two cores.
 - CI runs the top-level tests and chains on their first seed only
   (`make regression` runs every seed), and leaves the erase-safety proof,
   the unbounded map proof and the equivalence proof of mutant row 15 to
