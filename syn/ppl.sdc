@@ -5,17 +5,30 @@ set input_min [expr {0.05 * $clock_period}]
 set output_max [expr {0.4 * $clock_period}]
 set output_min [expr {0.05 * $clock_period}]
 
-# the registers beyond the ports sit behind the clock tree of the top, so port delays count from a virtual clock whose
-# source latency stands for its insertion delay; against an ideal source, hold repair buffers every input by the
-# unit's own tree latency
-set port_clock_latency [expr {0.1 * $clock_period}]
+# The registers beyond the ports sit behind the clock tree of the top, so port delays count from a virtual clock whose
+# source latency stands for their insertion delay. One set of constraints serves both corners, so the late value is
+# that of a slow tree and the early value that of a fast one, and every check takes the worse of the two. Against an
+# ideal source, hold repair would buffer every input by the unit's own tree latency.
+set port_clock_late [expr {0.1 * $clock_period}]
+set port_clock_early [expr {0.05 * $clock_period}]
+
+# clock uncertainty
+set source_jitter 50
+set skew_margin_setup 50
+set skew_margin_hold 40
 
 create_clock -name clk -period $clock_period [get_ports clk]
 create_clock -name clk_port -period $clock_period
-set_clock_latency -source $port_clock_latency [get_clocks clk_port]
+set_clock_latency -source -late $port_clock_late [get_clocks clk_port]
+set_clock_latency -source -early $port_clock_early [get_clocks clk_port]
+
+# Setup takes the cycle jitter of the clock source and a margin for skew and on-chip variation that the tree and the
+# corner libraries do not show. Hold compares one edge with itself, so it takes no jitter, only the margin.
+set_clock_uncertainty -setup [expr {$source_jitter + $skew_margin_setup}] [get_clocks {clk clk_port}]
+set_clock_uncertainty -hold $skew_margin_hold [get_clocks {clk clk_port}]
 
 # before the clock tree exists the registers get the same latency as the ports
-set_clock_latency $port_clock_latency [get_clocks clk]
+set_clock_latency $port_clock_late [get_clocks clk]
 
 # port delays
 set data_inputs [all_inputs -no_clocks]
