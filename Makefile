@@ -403,8 +403,9 @@ pnr: synth.$(PNR_UNIT)
 	@grep '^pnr ' $(PNR_DIR)/report.log
 	@$(call EQUIV_RUN,$(PNR_RESULTS)/6_final.v,$(PNR_UNIT),$(call syn_lists,$(PNR_UNIT)),$(SYN_DEFINES),$(call \
 	  layout_var,WC_LIB_FILES),$(SYN_DIR)/$(PNR_UNIT)/stages,$(PNR_DIR)/equiv,$(SYN_PARAMETERS))
-	@awk '/^pnr .* unrouted/ { bad += $$6 + $$8; seen++ } /^pnr .* corner/ { bad += ($$6 == "" || $$6 < 0) + ($$8 == "" || \
-	  $$8 < 0); seen++ } /^pnr .* without both delays/ { bad += $$NF; seen++ } END { exit bad > 0 || seen != 4 }' \
+	@awk '/^pnr .* unrouted/ { bad += $$6 !~ /^[0-9]+$$/ || $$8 !~ /^[0-9]+$$/ || $$6 + $$8 > 0; seen++ } \
+	  /^pnr .* corner/ { bad += ($$6 == "" || $$6 < 0) + ($$8 == "" || $$8 < 0); seen++ } \
+	  /^pnr .* without both delays/ { bad += $$NF; seen++ } END { exit bad > 0 || seen != 4 }' \
 	  $(PNR_DIR)/report.log || { echo "pnr $(PNR_UNIT): unrouted nets, router violations, negative slack or ports without delays"; \
 	  exit 1; }
 

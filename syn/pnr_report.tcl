@@ -32,10 +32,11 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 
-# the router writes one violation per line that names its type
-set violations 0
+# the router writes one violation per line that names its type; without its report the count is unknown, and the
+# line says so in place of a number so that the check fails
 set report $::env(REPORTS_DIR)/5_route_drc.rpt
 if {[file exists $report]} {
+  set violations 0
   set handle [open $report]
   foreach line [split [read $handle] "\n"] {
     if {[string match "violation type:*" [string trim $line]]} {
@@ -43,6 +44,9 @@ if {[file exists $report]} {
     }
   }
   close $handle
+} else {
+  set violations unknown
+  puts "router report [file tail $report] is missing"
 }
 
 puts "pnr $::env(DESIGN_NAME) instances [llength [[ord::get_db_block] getInsts]] unrouted $unrouted drc $violations"
