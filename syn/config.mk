@@ -30,11 +30,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# the log writer's register-file macros clock some 270 ps ahead of the flops they feed, and hold repair left one read
-# path 1 ps short at the slow corner, so repair there aims 20 ps above zero
-ifeq ($(PNR_UNIT),ppl_jrnl)
+# Hold repair aims 20 ps above zero, because it runs on wires estimated before detailed routing and the routed wires
+# took up to 10 ps of hold slack back at the fast corner. In the log writer, whose register-file macros clock some
+# 270 ps ahead of the flops they feed, a repair to zero also left one read path 1 ps short at the slow corner.
 export HOLD_SLACK_MARGIN = 20
-endif
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
