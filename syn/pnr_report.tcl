@@ -1,9 +1,9 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 
-# worst slack of any path group at one corner
+# worst slack of any path group at one corner, to four places so that a slack just under zero does not print as 0.00
 proc corner_slack {corner delay} {
   set file [file join $::env(REPORTS_DIR) slack_${corner}_$delay.rpt]
-  report_checks -path_delay $delay -scenes $corner -format slack_only > $file
+  report_checks -path_delay $delay -scenes $corner -format slack_only -digits 4 > $file
   set handle [open $file]
   set worst ""
   foreach line [split [read $handle] "\n"] {
