@@ -1572,8 +1572,11 @@ Format
 Format fills the map with unmapped entries, erases superblock 0, the log
 superblocks and the first dump superblock, picks the first good anchor pair,
 and writes page 0 (the summary) and page 1 (``REC_DUMP_RESERVED``) followed by
-the first anchor, whose replay start is page 0. Every other superblock is
-left free. The mount number is 1.
+the first anchor, whose replay start is page 0. The block manager answers the
+summary's table reads only once the dump superblock is erased and reserved,
+and from then on it also erases ahead, so the summary shows the dump
+superblock reserved with erase count 1 and the next free superblock erasing.
+Every other superblock is free. The mount number is 1.
 
 Mount
 ~~~~~

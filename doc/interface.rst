@@ -1128,7 +1128,8 @@ sequence below its ``first_seq``.
      -
    * - 50:31
      - ``erase_count``
-     - Erases since format
+     - Erases through the block manager since format. The format's own erases
+       of superblock 0 and the log superblocks are not counted
    * - 53:51
      - ``stream``
      - Stream of an open or closed data superblock
@@ -1316,12 +1317,15 @@ Format
 ``CTRL.FORMAT`` creates an empty volume. It fills the map region with
 unmapped entries, erases superblock 0, the log superblocks and one dump
 superblock on every die (a failed erase marks that die bad in that
-superblock), writes the first anchor, a summary page with every other
-superblock free and every erase count zero, and a ``REC_DUMP_RESERVED``
-record, and waits until they are durable. The mount number after format
-is 1, the first page number 0 and the first sequence 1. Free
-superblocks are erased when they are first needed. On success
-``STATUS.MOUNTED`` sets.
+superblock), writes the first anchor, a summary page and a
+``REC_DUMP_RESERVED`` record, and waits until they are durable. The summary is
+the block table as it is exported. Superblock 0 and the log superblocks are
+reserved with erase count 0, the dump superblock is reserved with erase count
+1, the next free superblock, which the block manager has started to erase
+ahead, is erasing (state 1), and every other superblock is free with erase
+count 0. The mount number after format is 1, the first page number 0 and the
+first sequence 1. Free superblocks are erased when they are first needed. On
+success ``STATUS.MOUNTED`` sets.
 
 Mount
 ~~~~~
