@@ -1110,8 +1110,12 @@ Summary and commit pages are log pages. They take the next page number, carry
 no records (``record_count`` zero) and no segment.
 
 A summary page holds one 16-byte entry per superblock, entry ``i`` at offset
-``16·i``, and zeros after the last one. It reflects every record with a
-sequence below its ``first_seq``.
+``16·i``, and zeros after the last one. Its states, modes, bad dies and erase
+counts reflect every record with a sequence below its ``first_seq``, and so do
+the valid counts of a summary that a dump writes. Outside a dump the valid
+counts may include or miss deltas numbered while the summary is exported, and
+recovery takes valid counts only from a dump's summary (:doc:`design`,
+section Recovery).
 
 .. list-table:: Summary entry (``summary_entry_t``)
    :header-rows: 1
@@ -1122,7 +1126,8 @@ sequence below its ``first_seq``.
      - Meaning
    * - 21:0
      - ``valid_count``
-     - Units of the durable map in the superblock
+     - Units of the durable map in the superblock, counted when the entry is
+       exported
    * - 30:22
      - reserved
      -
