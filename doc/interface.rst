@@ -1380,6 +1380,10 @@ The dump then runs five phases, each after the previous one has finished.
    the phase starts. Otherwise it is skipped.
 5. The commit page is written last.
 
+Phase 1 does not wait for GC page reads. A GC read admitted before the dump
+can still reach its die in a later phase, and its data is dropped. Its cost is
+in the debt at the cut.
+
 ``DUMP_STATUS`` follows the phases, and at the end ``STATUS.DUMP_DONE`` and
 ``IRQ_STATUS.DUMP_DONE`` set. The block then waits for reset and keeps
 completing descriptors with ``ST_POWER_FAIL``.
