@@ -1421,10 +1421,12 @@ durable. A dump then ends at once without a commit page
 durable before the error. A log page that fails more than the rewrite limit
 (3 in production) times in a row is also fatal, and no later log page is
 written. Anchors that are due are still written, so the dies that failed
-reach the known-bad masks (section Anchors). ``CTRL.SHUTDOWN`` and a power-fail are still accepted after either
-fault. The dump then runs no phase, ``DUMP_STATUS.PHASE`` goes to 7 in its
-first cycle and no commit page is written, so acknowledged writes that were
-not durable at the fault are lost.
+reach the known-bad masks (section Anchors). The block also becomes fatal when
+superblock 0 has no pair of good dies left for an anchor. ``CTRL.SHUTDOWN``
+and a power-fail are still accepted after any of these faults. The dump then
+runs no phase, ``DUMP_STATUS.PHASE`` goes to 7 in its first cycle and no
+commit page is written, so acknowledged writes that were not durable at the
+fault are lost.
 
 Reset
 -----

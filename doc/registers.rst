@@ -302,7 +302,8 @@ the same cycle as the clearing write leaves the bit set.
      - Dump ended
    * - 6
      - ``FATAL``
-     - DRAM error or log rewrite limit exceeded
+     - DRAM error, log rewrite limit exceeded, or no pair of good dies left
+       in superblock 0 for an anchor
    * - 7
      - ``PF_LATCHED``
      - Power-fail latched
