@@ -1432,7 +1432,8 @@ Reset
 -----
 
 ``rst_n`` resets the one clock domain of the block, and every control register
-of every unit. While ``rst_n`` is low every ready and valid output is low,
+of every unit. ``rst_n`` must be low at one rising edge of ``clk`` at least.
+While ``rst_n`` is low every ready and valid output is low,
 ``irq`` and ``holdup_load_en`` are low, and no port takes a transfer. Let E0 be
 the first rising edge of ``clk`` at which ``rst_n`` is high. No transfer
 completes at E0. ``s_cmd_tready``, ``s_fl_sts_tready``, ``m_axi_bready`` and
