@@ -484,7 +484,10 @@ Energy
 Energy registers written by firmware are in units of 2\ :sup:`-32` J. The
 estimate, the debt and the ceiling are in units of 2\ :sup:`-40` J. Their use
 is defined in :doc:`interface`, section Energy. The cost registers reset to all
-ones, so nothing is admitted until firmware has set them. A write that changes
+ones, so nothing is admitted until firmware has set them. With En the n-th
+rising edge of ``clk`` after E0 (:doc:`interface`, section Reset), ``DEBT`` is
+zero until E3, holds 256 × 2 × 0xFFFFFFFF from E3 for one cycle, and shows the debt of the
+reset costs, 256 × 4 × 0xFFFFFFFF (0x3FFFFFFFC00), from E4. A write that changes
 ``CAP``, ``ADC_LSB``, ``VMIN``, ``HEADROOM``, ``ERASE_MARGIN``, a cost register,
 ``HT_THRESH_LOW`` or ``HT_MARGIN`` holds admission for the time that
 :doc:`interface`, section Debt and admission, gives.
