@@ -1688,6 +1688,14 @@ running. A mount requested while the block is fatal fails at once with
 ``RERR_FATAL`` and touches nothing, because the map drops the replay writes
 of a fatal block.
 
+Replay streams every page whole, 2,048 beats of the DRAM read channel, however
+few records it holds. Its rate therefore falls with the page fill, and it can
+reach the 0.5 deltas per cycle of the specification only on pages that hold
+1,024 deltas or more on average. ``make replay_rate`` measures it in the test
+configuration at ``SNAP_INTERVAL`` 3,836, on logs whose pages mostly carry a
+segment and hold up to 3,836 records, the capacity of such a page. A log made
+mostly of part-full pages is not measured.
+
 Recovery writes nothing to flash before step 6, so a cut during replay leaves
 the state that the next mount finds. Each mount raises the mount number, and
 every page trailer carries it. A page that an earlier recovery discarded, and
