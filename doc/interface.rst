@@ -420,7 +420,12 @@ Status codes
    * - 8
      - ``ST_FATAL``
      - The block was fatal at check 4, or the descriptor's own map operation
-       saw a DRAM error or was dropped after one. See `Errors`_
+       saw a DRAM error or was dropped after one (see `Errors`_). The slot of
+       such a WRITE is never programmed, and its LPA keeps its earlier
+       content. The one exception is an error response to the WRITE's own map
+       write. If DRAM took that write, the tag stays in the map, and an earlier
+       acknowledged write of the LPA that was not yet durable misses its
+       commit in the dump and is lost
 
 Codes 9 to 15 are never returned.
 
