@@ -1379,7 +1379,8 @@ The dump then runs five phases, each after the previous one has finished.
 1. Flash operations already handed to the flash scheduler finish, and their
    commits are logged.
 2. Every acknowledged slot not yet durable is programmed in SLC stripes into
-   the dump superblock and committed.
+   the dump superblock and committed. Programs that fail, including those
+   already queued to a die that failed, are placed again (section `Errors`_).
 3. All staged records are written as log pages.
 4. The block summary is written if ``ESTIMATE`` is still at least ``DEBT`` when
    the phase starts. Otherwise it is skipped.
@@ -1399,8 +1400,11 @@ Errors
 A descriptor that fails a check completes with its status and changes
 nothing. A failed host read completes with ``ST_MEDIA_ERROR``. Flash program
 and erase failures are handled inside the block, which marks the die bad in
-that superblock and writes the data again elsewhere. They are visible only in
-the counters.
+that superblock and writes the data again elsewhere. Programs already queued
+to that die in that superblock are still issued. Each of them that fails is
+placed again in the same way, and one that succeeds is committed there. In a
+dump every retry beyond the first of its phase uses energy that the debt does
+not reserve. Failures are visible only in the counters.
 
 A DRAM response other than OKAY is fatal. ``STATUS.FATAL`` and
 ``IRQ_STATUS.FATAL`` set, and the fatal state is cleared only by reset. The
