@@ -296,7 +296,10 @@ segments without a snapshot. The second limit depends on the pages in flight
 in the log writer. It lies between 8 and 24 free pages in the test
 configuration and between 10 and 26 in production, so intake is always held
 below 8 (or 10) free pages and never held by it at 24 (or 26) or more. READ is not held, but a
-WRITE or TRIM waiting there holds every later descriptor behind it.
+WRITE or TRIM waiting there holds every later descriptor behind it. While the
+first limit holds intake, snapshots are taken back to back, so the wait lasts
+at most one round of snapshots (one per segment), a summary and the erases of
+the log superblocks that they free.
 
 READ
 ~~~~

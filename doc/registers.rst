@@ -730,7 +730,10 @@ at sequence ``s`` is freed once ``DURABLE_SEQ`` is at least ``s``.
 The reset value of ``LOG_RESERVE`` is the log-space bound of the
 configuration. The table gives the production value, 0x0000AD5D (44,381),
 and the test configuration resets to 0x0000003E (62). The bound is derived
-in the design document, section Log space.
+in the design document, section Log space. It is also the largest value that
+firmware may set, because the longest snapshot interval and the length of an
+intake hold are derived from it. The block accepts any value, and one near the
+size of the log holds WRITE and TRIM for good.
 
 .. list-table::
    :header-rows: 1
