@@ -1572,8 +1572,11 @@ Format
 Format fills the map with unmapped entries, erases superblock 0, the log
 superblocks and the first dump superblock, picks the first good anchor pair,
 and writes page 0 (the summary) and page 1 (``REC_DUMP_RESERVED``) followed by
-the first anchor, whose replay start is page 0. Every other superblock is
-left free. The mount number is 1.
+the first anchor, whose replay start is page 0. The block manager answers the
+summary's table reads only once the dump superblock is erased and reserved,
+and from then on it also erases ahead, so the summary shows the dump
+superblock reserved with erase count 1 and the next free superblock erasing.
+Every other superblock is free. The mount number is 1.
 
 Mount
 ~~~~~
@@ -1684,6 +1687,14 @@ fault in step 6 ends the mount at once, since the log writer is already
 running. A mount requested while the block is fatal fails at once with
 ``RERR_FATAL`` and touches nothing, because the map drops the replay writes
 of a fatal block.
+
+Replay streams every page whole, 2,048 beats of the DRAM read channel, however
+few records it holds. Its rate therefore falls with the page fill, and it can
+reach the 0.5 deltas per cycle of the specification only on pages that hold
+1,024 deltas or more on average. ``make replay_rate`` measures it in the test
+configuration at ``SNAP_INTERVAL`` 3,836, on logs whose pages mostly carry a
+segment and hold up to 3,836 records, the capacity of such a page. A log made
+mostly of part-full pages is not measured.
 
 Recovery writes nothing to flash before step 6, so a cut during replay leaves
 the state that the next mount finds. Each mount raises the mount number, and

@@ -296,7 +296,10 @@ segments without a snapshot. The second limit depends on the pages in flight
 in the log writer. It lies between 8 and 24 free pages in the test
 configuration and between 10 and 26 in production, so intake is always held
 below 8 (or 10) free pages and never held by it at 24 (or 26) or more. READ is not held, but a
-WRITE or TRIM waiting there holds every later descriptor behind it.
+WRITE or TRIM waiting there holds every later descriptor behind it. While the
+first limit holds intake, snapshots are taken back to back, so the wait lasts
+at most one round of snapshots (one per segment), a summary and the erases of
+the log superblocks that they free.
 
 READ
 ~~~~
@@ -420,7 +423,12 @@ Status codes
    * - 8
      - ``ST_FATAL``
      - The block was fatal at check 4, or the descriptor's own map operation
-       saw a DRAM error or was dropped after one. See `Errors`_
+       saw a DRAM error or was dropped after one (see `Errors`_). The slot of
+       such a WRITE is never programmed, and its LPA keeps its earlier
+       content. The one exception is an error response to the WRITE's own map
+       write. If DRAM took that write, the tag stays in the map, and an earlier
+       acknowledged write of the LPA that was not yet durable misses its
+       commit in the dump and is lost
 
 Codes 9 to 15 are never returned.
 
@@ -1110,8 +1118,12 @@ Summary and commit pages are log pages. They take the next page number, carry
 no records (``record_count`` zero) and no segment.
 
 A summary page holds one 16-byte entry per superblock, entry ``i`` at offset
-``16·i``, and zeros after the last one. It reflects every record with a
-sequence below its ``first_seq``.
+``16·i``, and zeros after the last one. Its states, modes, bad dies and erase
+counts reflect every record with a sequence below its ``first_seq``, and so do
+the valid counts of a summary that a dump writes. Outside a dump the valid
+counts may include or miss deltas numbered while the summary is exported, and
+recovery takes valid counts only from a dump's summary (:doc:`design`,
+section Recovery).
 
 .. list-table:: Summary entry (``summary_entry_t``)
    :header-rows: 1
@@ -1122,13 +1134,15 @@ sequence below its ``first_seq``.
      - Meaning
    * - 21:0
      - ``valid_count``
-     - Units of the durable map in the superblock
+     - Units of the durable map in the superblock, counted when the entry is
+       exported
    * - 30:22
      - reserved
      -
    * - 50:31
      - ``erase_count``
-     - Erases since format
+     - Erases through the block manager since format. The format's own erases
+       of superblock 0 and the log superblocks are not counted
    * - 53:51
      - ``stream``
      - Stream of an open or closed data superblock
@@ -1316,12 +1330,15 @@ Format
 ``CTRL.FORMAT`` creates an empty volume. It fills the map region with
 unmapped entries, erases superblock 0, the log superblocks and one dump
 superblock on every die (a failed erase marks that die bad in that
-superblock), writes the first anchor, a summary page with every other
-superblock free and every erase count zero, and a ``REC_DUMP_RESERVED``
-record, and waits until they are durable. The mount number after format
-is 1, the first page number 0 and the first sequence 1. Free
-superblocks are erased when they are first needed. On success
-``STATUS.MOUNTED`` sets.
+superblock), writes the first anchor, a summary page and a
+``REC_DUMP_RESERVED`` record, and waits until they are durable. The summary is
+the block table as it is exported. Superblock 0 and the log superblocks are
+reserved with erase count 0, the dump superblock is reserved with erase count
+1, the next free superblock, which the block manager has started to erase
+ahead, is erasing (state 1), and every other superblock is free with erase
+count 0. The mount number after format is 1, the first page number 0 and the
+first sequence 1. Free superblocks are erased when they are first needed. On
+success ``STATUS.MOUNTED`` sets.
 
 Mount
 ~~~~~
@@ -1365,11 +1382,16 @@ The dump then runs five phases, each after the previous one has finished.
 1. Flash operations already handed to the flash scheduler finish, and their
    commits are logged.
 2. Every acknowledged slot not yet durable is programmed in SLC stripes into
-   the dump superblock and committed.
+   the dump superblock and committed. Programs that fail, including those
+   already queued to a die that failed, are placed again (section `Errors`_).
 3. All staged records are written as log pages.
 4. The block summary is written if ``ESTIMATE`` is still at least ``DEBT`` when
    the phase starts. Otherwise it is skipped.
 5. The commit page is written last.
+
+Phase 1 does not wait for GC page reads. A GC read admitted before the dump
+can still reach its die in a later phase, and its data is dropped. Its cost is
+in the debt at the cut.
 
 ``DUMP_STATUS`` follows the phases, and at the end ``STATUS.DUMP_DONE`` and
 ``IRQ_STATUS.DUMP_DONE`` set. The block then waits for reset and keeps
@@ -1381,8 +1403,11 @@ Errors
 A descriptor that fails a check completes with its status and changes
 nothing. A failed host read completes with ``ST_MEDIA_ERROR``. Flash program
 and erase failures are handled inside the block, which marks the die bad in
-that superblock and writes the data again elsewhere. They are visible only in
-the counters.
+that superblock and writes the data again elsewhere. Programs already queued
+to that die in that superblock are still issued. Each of them that fails is
+placed again in the same way, and one that succeeds is committed there. In a
+dump every retry beyond the first of its phase uses energy that the debt does
+not reserve. Failures are visible only in the counters.
 
 A DRAM response other than OKAY is fatal. ``STATUS.FATAL`` and
 ``IRQ_STATUS.FATAL`` set, and the fatal state is cleared only by reset. The
@@ -1408,16 +1433,19 @@ durable. A dump then ends at once without a commit page
 durable before the error. A log page that fails more than the rewrite limit
 (3 in production) times in a row is also fatal, and no later log page is
 written. Anchors that are due are still written, so the dies that failed
-reach the known-bad masks (section Anchors). ``CTRL.SHUTDOWN`` and a power-fail are still accepted after either
-fault. The dump then runs no phase, ``DUMP_STATUS.PHASE`` goes to 7 in its
-first cycle and no commit page is written, so acknowledged writes that were
-not durable at the fault are lost.
+reach the known-bad masks (section Anchors). The block also becomes fatal when
+superblock 0 has no pair of good dies left for an anchor. ``CTRL.SHUTDOWN``
+and a power-fail are still accepted after any of these faults. The dump then
+runs no phase, ``DUMP_STATUS.PHASE`` goes to 7 in its first cycle and no
+commit page is written, so acknowledged writes that were not durable at the
+fault are lost.
 
 Reset
 -----
 
 ``rst_n`` resets the one clock domain of the block, and every control register
-of every unit. While ``rst_n`` is low every ready and valid output is low,
+of every unit. ``rst_n`` must be low at one rising edge of ``clk`` at least.
+While ``rst_n`` is low every ready and valid output is low,
 ``irq`` and ``holdup_load_en`` are low, and no port takes a transfer. Let E0 be
 the first rising edge of ``clk`` at which ``rst_n`` is high. No transfer
 completes at E0. ``s_cmd_tready``, ``s_fl_sts_tready``, ``m_axi_bready`` and

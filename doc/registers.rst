@@ -302,7 +302,8 @@ the same cycle as the clearing write leaves the bit set.
      - Dump ended
    * - 6
      - ``FATAL``
-     - DRAM error or log rewrite limit exceeded
+     - DRAM error, log rewrite limit exceeded, or no pair of good dies left
+       in superblock 0 for an anchor
    * - 7
      - ``PF_LATCHED``
      - Power-fail latched
@@ -483,7 +484,10 @@ Energy
 Energy registers written by firmware are in units of 2\ :sup:`-32` J. The
 estimate, the debt and the ceiling are in units of 2\ :sup:`-40` J. Their use
 is defined in :doc:`interface`, section Energy. The cost registers reset to all
-ones, so nothing is admitted until firmware has set them. A write that changes
+ones, so nothing is admitted until firmware has set them. With En the n-th
+rising edge of ``clk`` after E0 (:doc:`interface`, section Reset), ``DEBT`` is
+zero until E3, holds 256 × 2 × 0xFFFFFFFF from E3 for one cycle, and shows the debt of the
+reset costs, 256 × 4 × 0xFFFFFFFF (0x3FFFFFFFC00), from E4. A write that changes
 ``CAP``, ``ADC_LSB``, ``VMIN``, ``HEADROOM``, ``ERASE_MARGIN``, a cost register,
 ``HT_THRESH_LOW`` or ``HT_MARGIN`` holds admission for the time that
 :doc:`interface`, section Debt and admission, gives.
@@ -726,7 +730,10 @@ at sequence ``s`` is freed once ``DURABLE_SEQ`` is at least ``s``.
 The reset value of ``LOG_RESERVE`` is the log-space bound of the
 configuration. The table gives the production value, 0x0000AD5D (44,381),
 and the test configuration resets to 0x0000003E (62). The bound is derived
-in the design document, section Log space.
+in the design document, section Log space. It is also the largest value that
+firmware may set, because the longest snapshot interval and the length of an
+intake hold are derived from it. The block accepts any value, and one near the
+size of the log holds WRITE and TRIM for good.
 
 .. list-table::
    :header-rows: 1
