@@ -207,9 +207,13 @@ of zero does nothing.
      - ``MOUNTED`` is 1, ``DUMP_ACTIVE``, ``DUMP_DONE``, ``HT_BUSY`` and
        ``FATAL`` are 0, and ``HT_THRESH_HIGH`` is above ``HT_THRESH_LOW``
 
-``STATUS`` bits 9 to 11 follow their comparisons from reset, which the reset
-values of the registers compared make true. Their rise in the first cycle
-after reset sets ``ENERGY_LOW`` and ``INTAKE_HELD`` in ``IRQ_STATUS``.
+``STATUS`` bits 10 and 11 follow their comparisons from reset, which the reset
+values of the registers compared make true. ``ENERGY_LOW`` is 0 in reset and
+sets at E4 (:doc:`interface`, section Reset), once the debt of the reset costs
+reaches the comparison, so the earliest read, which completes at E3, returns
+0x00000C00, and later reads return 0x00000E00 until firmware programs the
+energy registers. The rise of these bits after reset sets ``ENERGY_LOW`` and
+``INTAKE_HELD`` in ``IRQ_STATUS``.
 
 ``IRQ_STATUS`` bits are set by events and cleared by writing 1. An event in
 the same cycle as the clearing write leaves the bit set.
@@ -233,7 +237,7 @@ the same cycle as the clearing write leaves the bit set.
    * - 0x044
      - ``STATUS``
      - RO
-     - 0x00000E00
+     - 0x00000C00
      -
      - Block state
    * - 0x048
