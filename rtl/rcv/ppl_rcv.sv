@@ -147,6 +147,7 @@ module ppl_rcv
   logic fill_busy;
   logic fill_done;
   logic fill_ok;
+  logic fill_error;
   logic format_fill_start;
   logic format_fill_stop;
   logic mount_fill_start;
@@ -176,6 +177,7 @@ module ppl_rcv
       .busy(fill_busy),
       .done(fill_done),
       .ok(fill_ok),
+      .error(fill_error),
       .dram_req(fill_req),
       .dram_rsp(fill_rsp)
   );
@@ -231,6 +233,7 @@ module ppl_rcv
       .rst_n(rst_n),
       .start(format_start),
       .pf_latched(pf_latched),
+      .fatal(fatal),
       .done(format_done),
       .failed(format_failed),
       .error(format_error),
@@ -239,6 +242,7 @@ module ppl_rcv
       .fill_busy(fill_busy),
       .fill_done(fill_done),
       .fill_ok(fill_ok),
+      .fill_error(fill_error),
       .blk_init_start(format_init_start),
       .blk_init_done(blk_init_done),
       .blk_dump_log(format_dump_log),
@@ -350,6 +354,7 @@ module ppl_rcv
       .fill_busy(fill_busy),
       .fill_done(fill_done),
       .fill_ok(fill_ok),
+      .fill_error(fill_error),
       .anchor_start(anchor_start),
       .anchor_stop(anchor_stop),
       .anchor_done(anchor_done),
@@ -808,6 +813,14 @@ module ppl_rcv
   assign blk_init_start = mount_mode_q ? mount_init_start : format_init_start;
   assign blk_dump_log   = mount_mode_q ? mount_dump_log : format_dump_log;
 
+  // Every error response to an access of recovery is fatal at once, whatever step runs and
+  // whatever later ends the format or mount.
+  logic response_error;
+
+  assign response_error = (dram_rsp.r_valid && dram_req.r_ready &&
+                           (dram_rsp.r.resp != ppl_pkg::AXI_RESP_OKAY)) ||
+      (dram_rsp.b_valid && dram_req.b_ready && b_error);
+
   // state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -853,8 +866,7 @@ module ppl_rcv
         error_q  <= mount_error;
         failed_q <= 1'b1;
       end
-      if ((format_failed && format_error == RERR_DRAM) ||
-          (mount_failed_pulse && mount_error == RERR_DRAM)) begin
+      if (response_error) begin
         dram_error_q <= 1'b1;
       end
     end

@@ -460,7 +460,7 @@ module ppl_rcv_anchor
       if (sts_valid) begin
         returned_q <= returned_q + 1'b1;
       end
-      if (result_valid && beat_error_q) begin
+      if (r_fire && r_error) begin
         dram_error_q <= 1'b1;
       end
 

@@ -19,6 +19,7 @@ module ppl_rcv_fill
     output logic busy,
     output logic done,
     output logic ok,
+    output logic error,
 
     output axi_req_t dram_req,
     // only the write channels are used
@@ -130,7 +131,8 @@ module ppl_rcv_fill
     end
   end
 
-  assign busy = run_q;
+  assign busy  = run_q;
+  assign error = error_q;
 
   always_comb begin
     dram_req = '0;

@@ -10,6 +10,7 @@ module ppl_rcv_format
     // sequence
     input logic start,
     input logic pf_latched,
+    input logic fatal,
     output logic done,
     output logic failed,
     output rcv_error_e error,
@@ -20,6 +21,7 @@ module ppl_rcv_format
     input  logic fill_busy,
     input  logic fill_done,
     input  logic fill_ok,
+    input  logic fill_error,
 
     // block manager
     output logic blk_init_start,
@@ -163,8 +165,8 @@ module ppl_rcv_format
 
   assign all_returned = !erase_valid_q && (returned_q == issued_q);
   assign durable = durable_valid && (durable_seq == cur_seq) && anchor_durable;
-  assign abort_now = pf_latched || (fill_done && !fill_ok);
-  assign abort_error = pf_latched ? RERR_POWER_FAIL : RERR_DRAM;
+  assign abort_now = pf_latched || fill_error || fatal;
+  assign abort_error = pf_latched ? RERR_POWER_FAIL : fill_error ? RERR_DRAM : RERR_FATAL;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,9 +228,9 @@ module ppl_rcv_format
             returned_q <= '0;
             bad0_q <= '0;
             log_bad_q <= '0;
-            if (pf_latched) begin
+            if (pf_latched || fatal) begin
               failed  <= 1'b1;
-              error_q <= RERR_POWER_FAIL;
+              error_q <= pf_latched ? RERR_POWER_FAIL : RERR_FATAL;
             end else begin
               state_q <= FMT_INIT;
               error_q <= RERR_NONE;
@@ -269,11 +271,12 @@ module ppl_rcv_format
           end
         end
 
+        // the log writer runs from here, so a power-fail or a fatal fault ends the format at once
         FMT_RESUME, FMT_RESERVE, FMT_DURABLE: begin
-          if (pf_latched) begin
+          if (pf_latched || fatal) begin
             state_q <= FMT_IDLE;
             failed  <= 1'b1;
-            error_q <= RERR_POWER_FAIL;
+            error_q <= pf_latched ? RERR_POWER_FAIL : RERR_FATAL;
           end else if (state_q == FMT_RESUME && jrnl_running) begin
             state_q <= FMT_RESERVE;
           end else if (state_q == FMT_RESERVE && blk_dump_sb_valid) begin
@@ -298,7 +301,7 @@ module ppl_rcv_format
   end
 
   assign error = error_q;
-  assign fill_start = (state_q == FMT_IDLE) && start && !pf_latched;
+  assign fill_start = (state_q == FMT_IDLE) && start && !pf_latched && !fatal;
   assign fill_stop = state_q == FMT_ABORT;
   assign blk_init_start = state_q == FMT_INIT;
   assign blk_dump_log = state_q == FMT_RESERVE;
@@ -335,7 +338,7 @@ module ppl_rcv_format
   a_reserve_after_resume :
   assert property (@(posedge clk) disable iff (!rst_n) blk_dump_log |-> jrnl_running);
   a_done_when_durable :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> $past(durable && !pf_latched));
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> $past(durable && !pf_latched && !fatal));
   a_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) !(done && failed));
   // verilog_format: on

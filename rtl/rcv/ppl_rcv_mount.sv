@@ -25,6 +25,7 @@ module ppl_rcv_mount
     input  logic fill_busy,
     input  logic fill_done,
     input  logic fill_ok,
+    input  logic fill_error,
 
     // anchor search
     output logic anchor_start,
@@ -108,7 +109,7 @@ module ppl_rcv_mount
   // each step's error flags are kept until that step starts again, so only the running ones count
   always_comb begin
     case (state_q)
-      MT_ANCHOR, MT_FILL: dram_fault = (fill_done && !fill_ok && !pf_latched) || anchor_dram_error;
+      MT_ANCHOR, MT_FILL: dram_fault = fill_error || anchor_dram_error;
       MT_REPLAY: dram_fault = reader_dram_error || check_dram_error || apply_dram_error;
       MT_SCAN: dram_fault = scan_dram_error;
       default: dram_fault = 1'b0;

@@ -53,6 +53,7 @@ module tb_rcv;
   logic mount_req;
   logic pf_latched;
   logic fatal;
+  logic outside_fatal;
   unit_addr_t map_base;
   logic mounted;
   logic formatting;
@@ -115,6 +116,9 @@ module tb_rcv;
   logic sum_wr_count_only;
   logic bevt_apply_valid;
   blk_evt_t bevt_apply;
+
+  // as in the block, recovery's own DRAM error is fatal until reset, as is a fault elsewhere
+  assign fatal = dram_error || outside_fatal;
 
   // a format uses none of the mount ports, which are tied off here and checked below
   ppl_rcv #(
@@ -310,6 +314,20 @@ module tb_rcv;
       aw_ready_q <= $urandom_range(0, 99) < ready_percent;
       // like the arbiter, data is taken only for an address already taken
       w_ready_q  <= ($urandom_range(0, 99) < ready_percent) && (aw_queue.size() != 0);
+    end
+  end
+
+  // recovery reports its own DRAM error in the cycle after it takes the error response
+  logic response_error_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_error_q <= 1'b0;
+    end else begin
+      if (response_error_q) begin
+        expect_true(dram_error, "DRAM error not reported in the cycle after its response");
+      end
+      response_error_q <= b_valid_q && dram_req.b_ready && b_resp_q != 2'b00;
     end
   end
 
@@ -511,7 +529,7 @@ module tb_rcv;
     format_req = 1'b0;
     mount_req = 1'b0;
     pf_latched = 1'b0;
-    fatal = 1'b0;
+    outside_fatal = 1'b0;
     repeat (low_cycles) begin
       @(negedge clk);
       expect_true(
@@ -696,6 +714,72 @@ module tb_rcv;
     expect_true(resumes == 0 && dram_error, "DRAM error reported and no resume");
   endtask
 
+  // A format asked for after a DRAM error fails at once, because the block stays fatal until reset.
+  // It must touch nothing.
+  task automatic test_format_while_fatal();
+    int bursts_before;
+    int erases_before;
+    reset_all(2);
+    setup(0, 1'b1);
+    error_burst = $urandom_range(0, 3);
+    pulse_format();
+    expect_failure("DRAM error early in the fill", ERROR_DRAM);
+    expect_true(dram_error && fatal, "block fatal after the DRAM error");
+    bursts_before = bursts_seen;
+    erases_before = erase_count;
+    pulse_format();
+    @(negedge clk);
+    expect_true(mount_failed && !mounted && rcv_state == STATE_FAILED && rcv_error == ERROR_FATAL,
+                $sformatf("format while fatal: state %0d error %0d", rcv_state, rcv_error));
+    repeat (200) begin
+      @(negedge clk);
+      expect_true(
+          !dram_req.aw_valid && !dram_req.w_valid && !rcv_req_valid && !resume_valid &&
+                  !blk_init_start && !blk_dump_log && !formatting,
+          "activity after a format refused in the fatal state");
+    end
+    expect_true(bursts_seen == bursts_before && erase_count == erases_before && resumes == 0 &&
+                    !mounted && mount_failed && rcv_error == ERROR_FATAL,
+                "a format refused in the fatal state touched nothing");
+    $display("tb_rcv: format while fatal passed");
+  endtask
+
+  // a fatal fault of another unit while the fill and the erases run
+  task automatic test_fatal_during_erases();
+    int erases_before_fault;
+    reset_all(2);
+    setup(10, 1'b1);
+    init_delay = 5;
+    ready_percent = 60;
+    erase_latency_min = 500;
+    erase_latency_max = 2000;
+    erases_before_fault = $urandom_range(2, 20);
+    pulse_format();
+    while (erase_count < erases_before_fault || beats_seen < 16) @(negedge clk);
+    outside_fatal = 1'b1;
+    expect_failure("fatal fault during the fill and the erases", ERROR_FATAL);
+    expect_true(resumes == 0 && !dram_error, "no resume, and no DRAM error of recovery's own");
+  endtask
+
+  // Once the log runs, a fatal fault such as a DRAM error of the log writer ends the format at
+  // once. The writer stops, so the first records never become durable.
+  task automatic test_fatal_log_running();
+    int fault_cycle;
+    reset_all(2);
+    setup(5, 1'b1);
+    durable_delay = 1_000_000;
+    pulse_format();
+    while (!jrnl_running) @(negedge clk);
+    repeat ($urandom_range(0, 60)) @(negedge clk);
+    outside_fatal = 1'b1;
+    fault_cycle = cycle;
+    while (!mounted && !mount_failed && int'(cycle) < fault_cycle + 1000) @(negedge clk);
+    expect_true(mount_failed, $sformatf("format still running %0d cycles after a fatal fault",
+                                        cycle - fault_cycle));
+    expect_failure("fatal fault once the log runs", ERROR_FATAL);
+    expect_true(resumes == 1 && !mounted && !dram_error, "state after a fatal fault in the log");
+  endtask
+
   task automatic test_power_fail_fill();
     reset_all(2);
     setup(10, 1'b1);
@@ -762,7 +846,7 @@ module tb_rcv;
         "a refused mount touched nothing");
     // the same with the block fatal
     pf_latched = 1'b0;
-    fatal = 1'b1;
+    outside_fatal = 1'b1;
     @(negedge clk);
     mount_req = 1'b1;
     @(negedge clk);
@@ -774,7 +858,7 @@ module tb_rcv;
     expect_true(
         bursts_seen == 0 && erase_count == 0 && resumes == 0 && init_start_cycle < 0 && !mounted,
         "a mount refused for a fatal fault touched nothing");
-    fatal = 1'b0;
+    outside_fatal = 1'b0;
     $display("tb_rcv: mount refusal passed");
     pulse_format();
     begin
@@ -821,7 +905,7 @@ module tb_rcv;
     format_req = 1'b0;
     mount_req = 1'b0;
     pf_latched = 1'b0;
-    fatal = 1'b0;
+    outside_fatal = 1'b0;
     map_base = '0;
     map_addr = '0;
     error_burst = -1;
@@ -839,6 +923,9 @@ module tb_rcv;
     test_format("format, erases slower than the fill", 20, 1'b1, 1'b1);
     test_no_pair();
     test_dram_error();
+    test_format_while_fatal();
+    test_fatal_during_erases();
+    test_fatal_log_running();
     test_power_fail_fill();
     test_power_fail_erases();
     test_power_fail_durable();

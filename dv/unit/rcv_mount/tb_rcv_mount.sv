@@ -989,6 +989,10 @@ module tb_rcv_mount;
   int read_error_burst;
   bit read_error_trailer;
   int read_bursts;
+  int write_error_burst;
+  int write_error_delay;
+  int write_bursts;
+  int error_response_cycle;
   beat_t mem[longint];
   longint map_addr;
 
@@ -1020,6 +1024,7 @@ module tb_rcv_mount;
     int beats;
     beat_t data[$];
     int due;
+    bit error;
   } wr_burst_t;
 
   wr_burst_t aw_q[$];
@@ -1027,6 +1032,7 @@ module tb_rcv_mount;
   logic aw_ready_q;
   logic w_ready_q;
   logic b_valid_q;
+  logic [1:0] b_resp_q;
   int w_turn;
 
   // map writes of the replay model, sharing the write data channel with the copies
@@ -1067,6 +1073,7 @@ module tb_rcv_mount;
     dram_rsp.aw_ready = aw_ready_q;
     dram_rsp.w_ready = w_ready_q;
     dram_rsp.b_valid = b_valid_q;
+    dram_rsp.b.resp = b_resp_q;
   end
 
   function automatic bit lpa_in_copies(int lpa);
@@ -1108,6 +1115,7 @@ module tb_rcv_mount;
       aw_ready_q <= 1'b0;
       w_ready_q <= 1'b0;
       b_valid_q <= 1'b0;
+      b_resp_q <= '0;
       rq_ready_q <= 1'b0;
       rsp_valid_q <= 1'b0;
       rsp_q <= '0;
@@ -1163,6 +1171,8 @@ module tb_rcv_mount;
         wb.addr  = longint'(dram_req.aw.addr);
         wb.beats = int'(dram_req.aw.len) + 1;
         wb.due   = 0;
+        wb.error = write_bursts == write_error_burst;
+        write_bursts++;
         expect_true(wb.addr >= map_addr && wb.addr + 32 * wb.beats <= map_addr + 32 * MAP_BEATS,
                     "write outside the map region");
         first_lpa = (wb.addr - map_addr) / 4;
@@ -1188,14 +1198,16 @@ module tb_rcv_mount;
         if (dram_req.w.last) begin
           wr_burst_t done_burst;
           done_burst = aw_q.pop_front();
-          done_burst.due = cycle + latency();
+          done_burst.due = cycle + (done_burst.error ? write_error_delay : latency());
           b_wait.push_back(done_burst);
         end
       end
       if (b_valid_q && dram_req.b_ready) b_valid_q <= 1'b0;
       if ((!b_valid_q || dram_req.b_ready) && b_wait.size() != 0 && int'(cycle) >= b_wait[0].due) begin
-        // the data is visible from the response on
-        for (int i = 0; i < b_wait[0].beats; i++) mem[(b_wait[0].addr>>5)+i] = b_wait[0].data[i];
+        // the data is visible from the response on, and a failed write leaves memory as it was
+        if (!b_wait[0].error)
+          for (int i = 0; i < b_wait[0].beats; i++) mem[(b_wait[0].addr>>5)+i] = b_wait[0].data[i];
+        b_resp_q <= b_wait[0].error ? 2'b10 : 2'b00;
         void'(b_wait.pop_front());
         b_valid_q <= 1'b1;
       end
@@ -1282,6 +1294,25 @@ module tb_rcv_mount;
   assign map_rsp_valid = rsp_valid_q;
   assign map_rsp = rsp_q;
   assign replay_written = written_q;
+
+  // recovery reports its own DRAM error in the cycle after it takes the error response
+  logic response_error_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_error_q <= 1'b0;
+    end else begin
+      if (response_error_q) begin
+        expect_true(dram_error, "DRAM error not reported in the cycle after its response");
+      end
+      response_error_q <= (r_valid_q && dram_req.r_ready && r_resp_q != 2'b00) ||
+          (b_valid_q && dram_req.b_ready && b_resp_q != 2'b00);
+      if ((r_valid_q && dram_req.r_ready && r_resp_q != 2'b00) ||
+          (b_valid_q && dram_req.b_ready && b_resp_q != 2'b00)) begin
+        if (error_response_cycle < 0) error_response_cycle = cycle;
+      end
+    end
+  end
 
   // flash scheduler model
   int flash_latency_min;
@@ -1917,6 +1948,10 @@ module tb_rcv_mount;
     read_bursts = 0;
     read_error_burst = -1;
     read_error_trailer = 1'b0;
+    write_bursts = 0;
+    write_error_burst = -1;
+    write_error_delay = 0;
+    error_response_cycle = -1;
     map_issued = 0;
     map_retired = 0;
     rq_count = 0;
@@ -2274,6 +2309,39 @@ module tb_rcv_mount;
     pulse_mount();
     expect_failure("DRAM read error on a trailer", ERROR_DRAM);
     expect_true(dram_error && !read_error_trailer, "DRAM error on a trailer reported");
+    // a DRAM read error on the first anchor unit that the search reads back from staging
+    reset_all(2);
+    setup_models(0);
+    default_knobs(k);
+    make_history(k);
+    read_error_burst = 0;
+    pulse_mount();
+    expect_failure("DRAM read error in the anchor search", ERROR_DRAM);
+    expect_true(dram_error && error_response_cycle >= 0, "anchor read error made the block fatal");
+    // An error response to the first map fill burst on a blank volume, answered after the anchor
+    // search has ended without an anchor. The mount fails for want of an anchor, and the DRAM
+    // error must still make the block fatal.
+    reset_all(2);
+    setup_models(0);
+    default_knobs(k);
+    make_history(k);
+    for (int d = 0; d < DIES; d++) for (int p = 0; p < SLC; p++) nand_state.delete(fkey(0, p, d));
+    write_error_burst = 0;
+    write_error_delay = 6000;
+    pulse_mount();
+    expect_failure("fill error answered after the anchor search", ERROR_NO_ANCHOR);
+    expect_true(dram_error && error_response_cycle >= 0,
+                "fill error answered after the anchor search made the block fatal");
+    // the same error answered while the anchor search still runs
+    reset_all(2);
+    setup_models(0);
+    default_knobs(k);
+    make_history(k);
+    write_error_burst = $urandom_range(0, 3);
+    write_error_delay = latency();
+    pulse_mount();
+    expect_failure("fill error during the anchor search", ERROR_DRAM);
+    expect_true(dram_error && error_response_cycle >= 0, "fill error made the block fatal");
     // a fatal fault of another unit in the middle of replay
     reset_all(2);
     setup_models(0);
