@@ -1575,6 +1575,13 @@ and writes page 0 (the summary) and page 1 (``REC_DUMP_RESERVED``) followed by
 the first anchor, whose replay start is page 0. Every other superblock is
 left free. The mount number is 1.
 
+A power-fail, a DRAM error of the fill or a fatal fault of another unit
+before the log resumes stops the format. It waits until the fill and every
+erase have their responses, and then sets ``STATUS.MOUNT_FAILED`` with the
+reason. Once the log resumes, a power-fail or a fatal fault ends the format at
+once, as in step 6 of a mount. A format requested while the block is fatal
+fails at once with ``RERR_FATAL`` and touches nothing.
+
 Mount
 ~~~~~
 
@@ -1684,6 +1691,15 @@ fault in step 6 ends the mount at once, since the log writer is already
 running. A mount requested while the block is fatal fails at once with
 ``RERR_FATAL`` and touches nothing, because the map drops the replay writes
 of a fatal block.
+
+Recovery sets ``fatal`` itself in the cycle after it takes an error response
+on its DRAM port, whatever step runs. An error that arrives after a format or
+mount has stopped for another reason therefore still makes the block fatal,
+for example a response to the map fill that comes after an anchor search that
+found no anchor. The step that saw the error flags it in the same cycle, so
+a running format or mount fails with ``RERR_DRAM`` rather than
+``RERR_FATAL``. To keep that order, the anchor search flags an error beat as
+it takes it.
 
 Recovery writes nothing to flash before step 6, so a cut during replay leaves
 the state that the next mount finds. Each mount raises the mount number, and

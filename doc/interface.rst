@@ -1321,7 +1321,10 @@ superblock free and every erase count zero, and a ``REC_DUMP_RESERVED``
 record, and waits until they are durable. The mount number after format
 is 1, the first page number 0 and the first sequence 1. Free
 superblocks are erased when they are first needed. On success
-``STATUS.MOUNTED`` sets.
+``STATUS.MOUNTED`` sets. A format that fails sets ``STATUS.MOUNT_FAILED``
+with the reason in ``RCV_STATUS``. A fatal fault during a format ends it with
+``MOUNT_FAILED``, and a format requested while the block is fatal fails at
+once with error 7 and touches nothing.
 
 Mount
 ~~~~~
@@ -1385,7 +1388,16 @@ that superblock and writes the data again elsewhere. They are visible only in
 the counters.
 
 A DRAM response other than OKAY is fatal. ``STATUS.FATAL`` and
-``IRQ_STATUS.FATAL`` set, and the fatal state is cleared only by reset. The
+``IRQ_STATUS.FATAL`` set, and the fatal state is cleared only by reset. For
+a response to recovery (ID 3), ``STATUS.FATAL`` is set two cycles after the
+cycle in which the beat is taken at the port, and ``IRQ_STATUS.FATAL`` one
+cycle later. When earlier responses wait ahead of the beat in the block, or
+recovery's page check or valid-count scan holds back its read data,
+``STATUS.FATAL`` is set instead in the cycle after the one in which recovery
+takes the beat. This holds in every step of a format or mount, also once the
+format or mount has stopped for another reason. A format or mount that is
+still running then ends with ``MOUNT_FAILED`` when nothing is owed by DRAM or
+flash, with ``RCV_STATUS`` error 2 unless another reason stopped it first. The
 map operation that saw the error writes nothing, commits nothing and releases
 no slot, and every later map operation is dropped except those of a dump. An
 operation whose map write was already issued when the error arrived is not

@@ -191,7 +191,8 @@ Control and status
 
 ``CTRL`` starts commands. A command that is not allowed in the current state,
 or a write that sets more than one bit, gets PSLVERR and does nothing. A write
-of zero does nothing.
+of zero does nothing. ``FORMAT`` and ``MOUNT`` are accepted while ``FATAL``
+is set, and then fail at once with ``RCV_STATUS.ERROR`` 7 and touch nothing.
 
 .. list-table::
    :header-rows: 1
@@ -901,7 +902,7 @@ in the design document, section Log space.
      - 0 idle, 1 format, 2 anchor search, 3 map fill, 4 replay, 5 valid count rebuild, 6 dump reservation, 7 done, 8 failed
    * - 11:8
      - ``ERROR``
-     - 0 none, 1 no valid anchor, 2 DRAM error, 3 replay start page not found, 4 power-fail, 5 no superblock for the dump, 6 no good anchor pair, 7 block fatal (a fault outside recovery, or a mount requested while fatal)
+     - 0 none, 1 no valid anchor, 2 DRAM error, 3 replay start page not found, 4 power-fail, 5 no superblock for the dump, 6 no good anchor pair, 7 block fatal (a fault outside recovery, or a format or mount requested while fatal)
    * - 12
      - ``SUMMARY_COUNTS``
      - Valid counts came from a dump summary
