@@ -905,6 +905,7 @@ module ppl_top
       .init_start(blk_init_start),
       .init_done(blk_init_done),
       .dump_log(blk_dump_log),
+      .dump_active(dump_active),
       .dump_sb_valid(blk_dump_sb_valid),
       .dump_sb(dump_sb),
       .delta_valid(delta_valid),

@@ -8,6 +8,7 @@ module ppl_blk_erase
     input logic clk,
     input logic rst_n,
     input logic ahead_enable,
+    input logic dump_active,
     input logic dump_request,
     input logic dump_quiet,
     input logic [POOL_COUNT_W-1:0] erased_count,
@@ -98,6 +99,7 @@ module ppl_blk_erase
   logic slot_free;
   logic want_dump;
   logic room_ahead;
+  logic take_allowed;
   logic take_reserved;
   logic take_dump;
   logic take_data;
@@ -127,10 +129,10 @@ module ppl_blk_erase
   assign slot_free = !(&busy_q);
   assign want_dump = dump_request && !dump_claimed_q;
   assign room_ahead = (32'(erased_count) + 32'(ahead_busy)) < AHEAD;
-  assign take_reserved = front_q == FRONT_IDLE && slot_free && reserved_valid;
-  assign take_dump = front_q == FRONT_IDLE && slot_free && !reserved_valid && free_valid && want_dump;
-  assign take_data = front_q == FRONT_IDLE && slot_free && !reserved_valid && free_valid && !want_dump &&
-      ahead_enable && room_ahead;
+  assign take_allowed = front_q == FRONT_IDLE && slot_free && !dump_active;
+  assign take_reserved = take_allowed && reserved_valid;
+  assign take_dump = take_allowed && !reserved_valid && free_valid && want_dump;
+  assign take_data = take_allowed && !reserved_valid && free_valid && !want_dump && ahead_enable && room_ahead;
   assign take = take_reserved || take_dump || take_data;
   assign take_kind = take_reserved ? KIND_RESERVED : (take_dump ? KIND_DUMP : KIND_DATA);
   assign take_sb = take_reserved ? reserved_sb : free_sb;
@@ -166,7 +168,7 @@ module ppl_blk_erase
           end
         end
         FRONT_ADMIT: begin
-          if (adm_gnt) begin
+          if (adm_gnt && adm_req_valid) begin
             front_q <= FRONT_ISSUE;
           end
         end
@@ -192,7 +194,9 @@ module ppl_blk_erase
 
   assign start_op_valid = front_q == FRONT_START;
 
-  assign adm_req_valid  = front_q == FRONT_ADMIT;
+  // A dump withdraws the request, so a superblock whose erase was only partly issued stays erasing.
+  // A grant that meets the withdrawn request is dropped, and the energy unit takes its cost back.
+  assign adm_req_valid  = front_q == FRONT_ADMIT && !dump_active;
   assign adm_req_kind   = ADM_KIND_W'(ppl_pkg::ADM_ERASE);
   assign adm_req_amount = ADM_AMOUNT_W'(1);
 
@@ -464,17 +468,17 @@ module ppl_blk_erase
   assert property (@(posedge clk) disable iff (!rst_n)
       ers_req_valid |-> remaining_q[front_slot_q][issue_die] && PRESENT[issue_die]);
   a_issue_after_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) adm_gnt |=> ers_req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) adm_gnt && adm_req_valid |=> ers_req_valid);
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n) request_waiting |=> ers_req_valid && $stable(
       ers_req_data
   ));
   a_adm_held :
-  assert property (@(posedge clk) disable iff (!rst_n) admission_waiting |=> adm_req_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) admission_waiting |=> dump_active || (adm_req_valid && $stable(
       adm_req_amount
-  ));
+  )));
   a_gnt_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) adm_gnt |-> adm_req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) adm_gnt |-> adm_req_valid || dump_active);
   a_evt_held :
   assert property (@(posedge clk) disable iff (!rst_n) evt_valid && !evt_ready |=> evt_valid && $stable(
       evt

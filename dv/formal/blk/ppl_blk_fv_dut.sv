@@ -61,6 +61,8 @@ module ppl_blk_fv_dut
       .init_start(init_start),
       .init_done(init_done),
       .dump_log(dump_log),
+      // a dump only withholds erases, and the environment grants no withdrawn request
+      .dump_active(1'b0),
       .dump_sb_valid(dump_sb_valid),
       .dump_sb(),
       .close_start(1'b0),

@@ -27,6 +27,7 @@ module tb_blk;
   logic init_start = 1'b0;
   logic init_done;
   logic dump_log = 1'b0;
+  logic dump_active = 1'b0;
   logic delta_valid = 1'b0;
   delta_t delta = '0;
   logic pend_add_valid = 1'b0;
@@ -108,6 +109,7 @@ module tb_blk;
     .init_start(init_start),
     .init_done(init_done),
     .dump_log(dump_log),
+    .dump_active(dump_active),
     .delta_valid(delta_valid),
     .delta(delta),
     .pend_add_valid(pend_add_valid),
@@ -247,6 +249,8 @@ module tb_blk;
   int sweep_wait_max = 0;
   int passes_done = 0;
   int retires_done = 0;
+  int dump_erases_allowed = 0;
+  int dump_erases = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -943,6 +947,7 @@ module tb_blk;
   task automatic reset_dut(int hold);
     @(negedge clk);
     rst_n = 1'b0;
+    dump_active = 1'b0;
     traffic = 1'b0;
     model_reset();
     delta_valid = 1'b0;
@@ -1205,6 +1210,16 @@ module tb_blk;
         pending_rsp_stream = stream_index(int'(place_req.stream));
       end
       for (int sb = 0; sb < SBS; sb++) update_full(sb);
+
+      // a dump starts no erase, and only an erase granted before it may still be handed over
+      if (dump_active) begin
+        if (adm_req_valid) fail("erase admission asked in a dump");
+        if (log_erase_valid && log_erase_ready) fail("log erase taken in a dump");
+        if (ers_req_valid && ers_req_ready) begin
+          dump_erases++;
+          if (dump_erases > dump_erases_allowed) fail("erase handed over in a dump without an earlier grant");
+        end
+      end
 
       // erases
       if (ers_req_valid && ers_req_ready) begin
@@ -2172,6 +2187,64 @@ module tb_blk;
     defaults();
   endtask
 
+  // The dump starts while a superblock is erased die by die: in the cycle of a grant for a data
+  // superblock, which must then be dropped, and while a log superblock's admission waits. The
+  // erases already handed over return, and the superblock stays erasing or reserved for good.
+  task automatic directed_dump(bit reserved);
+    int target = -1;
+    int waited = 0;
+    summary_entry_t entry;
+    sb_state_e state;
+    defaults();
+    gnt_max = 200;
+    log_erase_percent = reserved ? 10000 : 5;
+    traffic = 1'b1;
+    while (target < 0 && waited < 400000) begin
+      @(negedge clk);
+      waited++;
+      if (adm_req_valid && (reserved ? !adm_gnt : adm_gnt)) begin
+        for (int sb = 0; sb < SBS; sb++) begin
+          bit partial = merase_issued[sb] != '0 && merase_issued[sb] != merase_good[sb];
+          if (partial && (mstate[sb] == M_RESERVED) == reserved) target = sb;
+        end
+      end
+    end
+    if (target < 0) begin
+      fail($sformatf("dump: no %s superblock caught between two die erases", reserved ? "log" : "data"));
+      return;
+    end
+    dump_active = 1'b1;
+    dump_erases = 0;
+    dump_erases_allowed = grants_open;
+    $display("tb_blk: dump: started at cycle %0d with superblock %0d erased on dies %h of %h", cycle, target,
+             merase_issued[target], merase_good[target]);
+
+    // traffic goes on, so released superblocks reach the free pool and log erases are asked for
+    wait_cycles(2 * erase_max + 4000);
+    traffic = 1'b0;
+    waited = 0;
+    while (status_queue.size() != 0 && waited < 10000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (status_queue.size() != 0) fail("dump: erase statuses still owed");
+    if (merase_issued[target] == merase_good[target]) begin
+      fail($sformatf("dump: superblock %0d erased on every die %h", target, merase_good[target]));
+    end
+    read_summary(target, entry);
+    state = sb_state_e'(entry.state);
+    if (state != (reserved ? SBS_RESERVED : SBS_ERASING)) begin
+      fail($sformatf("dump: superblock %0d left %s", target, state.name()));
+    end
+    $display("tb_blk: dump: %0d erases handed over in the dump, superblock %0d left %s, erased on dies %h", dump_erases,
+             target, state.name(), merase_done[target]);
+
+    // a dump ends in reset
+    reset_dut($urandom_range(4, 1));
+    wait_format();
+    defaults();
+  endtask
+
   initial begin
     model_reset();
     seq_next = 1;
@@ -2219,6 +2292,10 @@ module tb_blk;
     defaults();
     run_random(30000);
     quiesce_and_check("after mount");
+
+    // dumps in mid-erase
+    directed_dump(1'b0);
+    directed_dump(1'b1);
 
     // reset in mid-traffic, then format again
     defaults();
