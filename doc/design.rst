@@ -381,6 +381,10 @@ top-level ports are in :doc:`interface`.
      - out
      - ``ppl_cmd``, ``ppl_gc``, ``ppl_csr``
      - Free superblocks at or below ``HOST_RESERVE``, free count
+   * - ``dump_active``
+     - in
+     - ``ppl_dump``
+     - A dump has started. No erase is taken or admitted from this cycle on
    * - ``init_start``, ``init_done``
      - in, out
      - ``ppl_rcv``
@@ -945,6 +949,21 @@ die. Each die erase is admitted on its own. When every good die's erase has
 succeeded, the block manager logs ``REC_SB_ERASED``, and only then may the
 superblock open. An erase failure marks the die bad and logs
 ``REC_DIE_BAD``. A superblock with no good die left is retired.
+
+From the first cycle of ``dump_active`` the erase engine takes no new
+superblock, neither a free one nor a reserved one from the log writer, and
+withdraws its admission request. A grant that arrives while the request is
+withdrawn is dropped, and ``ppl_nrg`` takes the erase out of the debt again. A
+die erase granted before the dump is still handed to the flash scheduler,
+because its cost is already in the debt at the cut. Erases already at the
+scheduler run to their statuses. A data superblock whose erase was only partly
+issued stays erasing. It is never logged as erased and never opens,
+and the close walk of the next mount makes it free, so every good die is
+erased again before it is used. A log superblock or anchor pair left partly
+erased stays reserved and is never reported done to the log writer, which
+neither counts its pages as free nor enters it. The log superblock lies behind
+the start of the durable anchor, and the anchor pair holds no anchor newer
+than the durable one. The next mount erases each again before it is written.
 
 ``hold_blk`` is high while the free and erased data superblocks are at or
 below ``HOST_RESERVE``. GC and the dump may allocate below it.
