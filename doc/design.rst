@@ -809,7 +809,15 @@ scheduler marked with ``prg_req_retry``.
 
 In dump mode every queued slot, including the units of a failed program, is
 moved to the dump stream, whose stripes are SLC programs in the dump
-superblock, committed with the dump source.
+superblock, committed with the dump source. A partial stripe closes in dump
+mode as soon as its queue is empty, whether the dump, a flush or the idle
+timeout asks for it, but only when no admitted write of its stream is still to
+be installed and no failed program is still returning units to its queue.
+Every unit that arrived after the close would open a stripe of its own, padded
+at once, and the dump would program more stripes than the ``ceil(B_s / 16)``
+charged for the stream. An install that the map pipeline answers with an error
+after a DRAM error (``map_rsp.error`` on ``MOP_INSTALL``) leaves the count of
+writes on their way, so a write that will never arrive does not hold phase 2.
 
 No GC stripe is handed to the scheduler in dump mode. A GC group still closes
 when its last unit arrives, and every GC stripe that has not reached the

@@ -828,7 +828,11 @@ negative), where ``E_low`` is the estimate formula at code
 ``DEBT + 256 × (cost + ERASE_MARGIN) ≤ ceiling``. This holds for every step
 but a stripe close, including a host write whose cost is zero. A close that
 costs nothing is granted whatever the debt, and during a dump every close is
-granted at once, because the dump's fixed part pays for its padding. At most
+granted at once. The write buffer closes a partial stripe in a dump only when
+every admitted write and every returned unit of its stream has reached the
+stripe, so ``ceil(B_s / 16)`` falls with the close. The exception is a write
+whose map operation was dropped after a fatal error, which stays in ``B_s``
+although it never reaches a stripe. At most
 one step is granted per cycle, and its cost enters the debt in the cycle of
 the decision, so every comparison sees every earlier grant. A close that can
 be granted goes first, and requests from intake, GC and the block manager are

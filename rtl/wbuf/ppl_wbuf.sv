@@ -176,9 +176,15 @@ module ppl_wbuf
   slot_t error_slot;
   logic commit_sent;
   logic dropped;
+  logic install_error;
+  logic lost_valid;
+  queue_t lost_queue;
+  logic returning;
+  queue_t returning_queue;
 
   assign commit_sent = cq_valid && cq_ready;
   assign dropped = pop_done_valid && !pop_done_live;
+  assign install_error = map_rsp_valid && (map_rsp.op == MOP_INSTALL) && map_rsp.error;
 
   ppl_wbuf_ledger #(
       .Cfg(Cfg),
@@ -189,6 +195,7 @@ module ppl_wbuf
       .ready(ledger_ready),
       .sevt_valid(sevt_valid),
       .sevt(sevt),
+      .install_error(install_error),
       .unpin_valid(unpin_valid),
       .unpin_slot(unpin_slot),
       .wq_valid(wq_valid),
@@ -203,6 +210,8 @@ module ppl_wbuf
       .push_valid(push_valid),
       .push_queue(push_queue),
       .push_slot(push_slot),
+      .lost_valid(lost_valid),
+      .lost_queue(lost_queue),
       .pop_ready(pop_ready),
       .pop_valid(pop_valid),
       .pop_queue(pop_queue),
@@ -257,6 +266,10 @@ module ppl_wbuf
       .head_pending(head_pending),
       .requeue_valid(requeue_valid),
       .requeue_queue(requeue_queue),
+      .lost_valid(lost_valid),
+      .lost_queue(lost_queue),
+      .returning(returning),
+      .returning_queue(returning_queue),
       .pop_ready(pop_ready),
       .pop_valid(pop_valid),
       .pop_queue(pop_queue),
@@ -402,6 +415,8 @@ module ppl_wbuf
       .requeue_ready(requeue_ready),
       .requeue_queue(requeue_queue),
       .requeue_slot(requeue_slot),
+      .returning(returning),
+      .returning_queue(returning_queue),
       .replace_valid(replace_valid),
       .replace_ready(replace_ready),
       .replace_job(replace_job),
@@ -488,6 +503,9 @@ module ppl_wbuf
       place_req_valid && !place_req_ready |=> place_req_valid && $stable(
       place_req
   ));
+  a_install_error_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_error |-> sevt_valid && (sevt.slot == map_rsp.slot));
   a_gcu_not_in_reset :
   assert property (@(posedge clk) disable iff (!rst_n) !ledger_ready |-> !gcu_ready);
   a_outputs_known :

@@ -28,6 +28,12 @@ module ppl_wbuf_assembler
     input logic requeue_valid,
     input queue_t requeue_queue,
 
+    // installs the map pipeline dropped, and units on their way back to a queue
+    input logic   lost_valid,
+    input queue_t lost_queue,
+    input logic   returning,
+    input queue_t returning_queue,
+
     input  logic   pop_ready,
     output logic   pop_valid,
     output queue_t pop_queue,
@@ -191,8 +197,10 @@ module ppl_wbuf_assembler
     // energy unit's admission, and the registered one already holds the pad.
     logic announced_q;
     logic arrived;
+    logic lost;
 
     assign arrived = push_valid && (push_queue == queue_t'(q));
+    assign lost = lost_valid && (lost_queue == queue_t'(q));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -201,7 +209,7 @@ module ppl_wbuf_assembler
       end else begin
         announced_q <= wq_valid && (queue_of_stream(wq_stream, DUMP_QUEUE) == queue_t'(q));
         arriving_q[q] <= arriving_q[q] + LENGTH_W'(announced_q)
-            - LENGTH_W'(arrived && (arriving_q[q] != '0));
+            - LENGTH_W'((arrived || lost) && (arriving_q[q] != '0));
       end
     end
 
@@ -210,6 +218,9 @@ module ppl_wbuf_assembler
     a_arrival_announced :
     assert property (@(posedge clk) disable iff (!rst_n)
         arrived && (queue_t'(q) != DUMP_QUEUE) |-> (arriving_q[q] != '0) || announced_q);
+    a_loss_announced :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lost && (queue_t'(q) != DUMP_QUEUE) |-> (arriving_q[q] != '0) || announced_q);
 
     // A flush is kept until the queue holds no slot, because it can come as a one-cycle pulse and
     // a close serves one queue per cycle.
@@ -225,13 +236,22 @@ module ppl_wbuf_assembler
       end
     end
 
-    // Every stripe of a host or the dump stream closes only after ppl_nrg has taken it out of
-    // the buffered count, and takes no slot from its request until it closes.
+    // A dump grants every close at once, so a partial stripe in a dump closes only when no
+    // admitted write and no unit of a failed program is still on its way to the queue. Closed
+    // earlier, each late unit would open a padded stripe of its own that the buffered count
+    // never charged.
+    logic expecting;
     logic close_held;
 
+    assign expecting = (arriving_q[q] != '0) || announced_q
+        || (returning && (returning_queue == queue_t'(q)));
+
+    // Every stripe of a host or the dump stream closes only after ppl_nrg has taken it out of
+    // the buffered count, and takes no slot from its request until it closes.
     assign close_held = (close_req_q && (close_queue_q == queue_t'(q))) || close_granted_q[q];
     assign close_wanted[q] = open_q[q] && !inflight_q[q] && !close_held && ((open_count_q[q] == FULL)
-        || ((open_count_q[q] != '0) && (length[q] == '0) && (flushed || dump_mode || timed_out)));
+        || ((open_count_q[q] != '0) && (length[q] == '0) && (flushed || dump_mode || timed_out)
+        && !(dump_mode && expecting)));
 
     assign eligible[q] = ready && serve && (length[q] != '0) && !head_pending[q] && !inflight_q[q]
         && !(requeue_valid && (requeue_queue == queue_t'(q))) && !close_held

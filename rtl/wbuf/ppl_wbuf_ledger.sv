@@ -12,6 +12,8 @@ module ppl_wbuf_ledger
 
     input logic sevt_valid,
     input slot_evt_t sevt,
+    // the event is an install that the map pipeline dropped after a DRAM error
+    input logic install_error,
     input logic unpin_valid,
     input slot_t unpin_slot,
     input logic wq_valid,
@@ -28,6 +30,8 @@ module ppl_wbuf_ledger
     output logic   push_valid,
     output queue_t push_queue,
     output slot_t  push_slot,
+    output logic   lost_valid,
+    output queue_t lost_queue,
 
     output logic   pop_ready,
     input  logic   pop_valid,
@@ -110,6 +114,7 @@ module ppl_wbuf_ledger
   logic e_commit;
   logic e_trim;
   logic e_ctrl;
+  logic e_lost;
   slot_t e_ctrl_slot;
 
   assign e_install = sevt_valid && (sevt.kind == SEV_INSTALL);
@@ -118,6 +123,7 @@ module ppl_wbuf_ledger
   assign e_commit = sevt_valid && ((sevt.kind == SEV_COMMIT_HIT) || (sevt.kind == SEV_COMMIT_MISS));
   assign e_trim = sevt_valid && (sevt.kind == SEV_TRIM_TAG);
   assign e_ctrl = e_inherit || e_pin || e_commit || e_trim;
+  assign e_lost = install_error;
   assign e_ctrl_slot = e_install ? sevt.superseded : sevt.slot;
 
   // bypass hits for the read in flight, compared a cycle early
@@ -134,6 +140,7 @@ module ppl_wbuf_ledger
   // event lane, stage 1
   logic   e1_ctrl_q;
   logic   e1_install_q;
+  logic   e1_lost_q;
   logic   e1_inherit_q;
   logic   e1_pin_q;
   logic   e1_commit_q;
@@ -151,6 +158,7 @@ module ppl_wbuf_ledger
     if (!rst_n) begin
       e1_ctrl_q <= 1'b0;
       e1_install_q <= 1'b0;
+      e1_lost_q <= 1'b0;
       e1_inherit_q <= 1'b0;
       e1_pin_q <= 1'b0;
       e1_commit_q <= 1'b0;
@@ -162,6 +170,7 @@ module ppl_wbuf_ledger
     end else begin
       e1_ctrl_q <= e_ctrl;
       e1_install_q <= e_install;
+      e1_lost_q <= e_lost;
       e1_inherit_q <= e_inherit;
       e1_pin_q <= e_pin;
       e1_commit_q <= e_commit;
@@ -505,7 +514,7 @@ module ppl_wbuf_ledger
   ) u_stream (
       .clk(clk),
       .rst_n(rst_n),
-      .rd_en(e_install),
+      .rd_en(e_install || e_lost),
       .rd_addr(slot_addr(sevt.slot)),
       .rd_data(stream_rd),
       .wr_en(stream_wr_q),
@@ -517,6 +526,10 @@ module ppl_wbuf_ledger
   assign install_stream = e1_stream_hit_q ? e1_stream_q : stream_rd;
   assign push_queue = queue_of_stream(install_stream, DUMP_QUEUE);
   assign push_slot = e1_new_slot_q;
+
+  // an install dropped after a DRAM error never reaches its queue
+  assign lost_valid = e1_lost_q;
+  assign lost_queue = push_queue;
 
   // spare lpa per slot
   ppl_wbuf_ram #(
@@ -588,6 +601,9 @@ module ppl_wbuf_ledger
   a_lpa_before_fetch :
   assert property (@(posedge clk) disable iff (!rst_n)
       lpa_rd_valid |-> !(e1_install_q && (e1_new_slot_q == lpa_rd_slot)));
+  a_lost_install :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_error |-> sevt_valid && (sevt.kind == SEV_ERROR));
   a_inherit_other_slot :
   assert property (@(posedge clk) disable iff (!rst_n) e_inherit |-> sevt.superseded != sevt.slot);
   a_host_stream :

@@ -53,6 +53,9 @@ module ppl_wbuf_retire
     input logic requeue_ready,
     output queue_t requeue_queue,
     output slot_t requeue_slot,
+    // a failed program whose units are not all back in their queue
+    output logic returning,
+    output queue_t returning_queue,
     output logic replace_valid,
     input logic replace_ready,
     output stripe_job_t replace_job,
@@ -250,6 +253,9 @@ module ppl_wbuf_retire
       end
     end
   end
+
+  assign returning = return_active_q && !return_drop_q && !return_free_q;
+  assign returning_queue = return_queue_q;
 
   // slots of commits that met a DRAM error
   logic  error_queued;

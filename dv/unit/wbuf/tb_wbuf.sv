@@ -49,6 +49,7 @@ module tb_wbuf;
     int slot;
     int lpa;
     longint due;
+    bit lost;
   } install_t;
 
   typedef struct {
@@ -281,6 +282,9 @@ module tb_wbuf;
   entry_t lpa_map[LPAS];
   int pool[$];
   int buffered[8];
+  int closed_live[8];
+  int lost_units[8];
+  int buffered_seen[8];
 
   // reference model of the gc units
   gc_phase_e gc_phase[GC_SLOTS];
@@ -314,6 +318,7 @@ module tb_wbuf;
   int fail_pct;
   int force_fail;
   int hold_slot;
+  bit lose_next_write;
   op_t directed[$];
   int last_write_slot;
 
@@ -337,6 +342,8 @@ module tb_wbuf;
   bit stripe_busy[256];
   longint dump_since;
   bit first_access;
+  bit close_req_before;
+  bit dump_mode_before;
 
   // flash request being received
   bit receiving;
@@ -369,6 +376,8 @@ module tb_wbuf;
   int n_remaps;
   int n_pads;
   int n_dur_checks;
+  int n_lost;
+  int n_dump_closes;
   int last_installed;
   int trim_read;
   longint last_stripe_at;
@@ -419,6 +428,8 @@ module tb_wbuf;
     end
     for (int s = 0; s < 8; s++) begin
       buffered[s] = 0;
+      closed_live[s] = 0;
+      lost_units[s] = 0;
     end
     installs.delete();
     unpins.delete();
@@ -488,6 +499,27 @@ module tb_wbuf;
     // the write completion holds a pin until it transfers
     pins[n] = 1;
     unpins.push_back('{slot: n, due: cycle + longint'(rand_range(1, 40))});
+  endfunction
+
+  // An install dropped after a fatal DRAM error writes nothing and completes without a pin. Its
+  // slot stays out of the pool, because the block then waits for reset.
+  function automatic void map_install_lost(output slot_evt_t event_out, output map_rsp_t rsp,
+                                           input install_t item);
+    int n;
+    n = item.slot;
+    event_out = '0;
+    event_out.kind = SEV_ERROR;
+    event_out.slot = slot_t'(n);
+    event_out.lpa = lpa_t'(item.lpa);
+    rsp = '0;
+    rsp.op = MOP_INSTALL;
+    rsp.src = MSRC_HOST;
+    rsp.lpa = lpa_t'(item.lpa);
+    rsp.slot = slot_t'(n);
+    rsp.error = 1'b1;
+    phase[n] = P_FREE;
+    lost_units[queue_stream[n]]++;
+    n_lost++;
   endfunction
 
   function automatic bit map_read(output slot_evt_t event_out, input int lpa);
@@ -847,6 +879,11 @@ module tb_wbuf;
       have_event = 1'b0;
       have_rsp   = 1'b0;
 
+      // units still to reach a stripe, before this edge's reports
+      for (int s = 0; s < 8; s++) begin
+        buffered_seen[s] = buffered[s] - closed_live[s] - lost_units[s];
+      end
+
       // durable reads due now
       for (int i = dur_checks.size() - 1; i >= 0; i--) begin
         if (dur_checks[i].due == cycle) begin
@@ -1022,12 +1059,36 @@ module tb_wbuf;
       end
       place_req_ready <= chance(place_ready_pct);
 
+      // A partial stripe closed in a dump must take the stream's buffered count down by a whole
+      // stripe, counted as the unit saw it when it raised the request.
+      if (close_req_valid && !close_req_before && dump_mode_before && int'(close_req_live) < UNITS)
+      begin
+        int stream;
+        int live;
+        int held;
+        stream = int'(close_req_stream);
+        live   = int'(close_req_live);
+        held   = buffered_seen[stream];
+        n_dump_closes++;
+        if (held < live || (held - live + UNITS - 1) / UNITS >= (held + UNITS - 1) / UNITS) begin
+          fail($sformatf(
+               "dump closed %0d units of stream %0d while %0d were buffered or on their way",
+               live,
+               stream,
+               held
+               ));
+        end
+      end
+      close_req_before = close_req_valid;
+      dump_mode_before = dump_mode;
+
       // stripe closes, granted at random as the energy unit would
       if (close_req_valid && close_gnt) begin
         if (close_req_live == '0 || int'(close_req_live) > UNITS) begin
           fail($sformatf("close asked for %0d units", close_req_live));
         end
         close_grants.push_back((int'(close_req_stream) << 8) | int'(close_req_live));
+        closed_live[int'(close_req_stream)] += int'(close_req_live);
         n_close_grants++;
       end
       close_gnt <= chance(close_gnt_pct);
@@ -1081,6 +1142,7 @@ module tb_wbuf;
               fail("stripe not reported to the energy estimator with its origin and live units");
             end else begin
               buffered_change(header_nrg_stream, -last_stripe_count, "a stripe");
+              closed_live[header_nrg_stream] -= last_stripe_count;
             end
           end
         end
@@ -1111,7 +1173,11 @@ module tb_wbuf;
 
       // slot events and retired operations
       if (ledger_ready) begin
-        if (installs.size() != 0 && installs[0].due <= cycle) begin
+        if (installs.size() != 0 && installs[0].due <= cycle && installs[0].lost) begin
+          map_install_lost(event_out, rsp_out, installs.pop_front());
+          have_event = 1'b1;
+          have_rsp   = 1'b1;
+        end else if (installs.size() != 0 && installs[0].due <= cycle) begin
           map_install(event_out, installs.pop_front());
           have_event = 1'b1;
         end else if (directed.size() != 0 && directed[0].kind == OP_READ) begin
@@ -1210,7 +1276,11 @@ module tb_wbuf;
             wq_slot   <= slot_t'(n);
             wq_stream <= STREAM_W'(stream);
             installs.push_back('{slot: n, lpa: lpa,
-                               due: cycle + longint'(rand_range(1, 6) + install_hold)});
+                               due: cycle + longint'(rand_range(1, 6) + install_hold),
+                               lost: from_directed && lose_next_write});
+            if (from_directed) begin
+              lose_next_write = 1'b0;
+            end
           end
         end
       end
@@ -1305,6 +1375,14 @@ module tb_wbuf;
     end
   endtask
 
+  // intake admits no write from the first cycle of a dump
+  task automatic start_dump();
+    random_writes = 1'b0;
+    @(negedge clk);
+    dump_mode  = 1'b1;
+    dump_since = cycle;
+  endtask
+
   task automatic traffic(bit on);
     random_writes = on;
     random_reads  = on;
@@ -1325,6 +1403,7 @@ module tb_wbuf;
     fail_pct = 0;
     force_fail = 0;
     hold_slot = -1;
+    lose_next_write = 1'b0;
     idle_timeout = 32'd0;
     flush_req = 1'b0;
     flush_stream = '0;
@@ -1731,8 +1810,7 @@ module tb_wbuf;
     gc_on = 1'b1;
     traffic(1'b1);
     wait_cycles(3000);
-    dump_mode = 1'b1;
-    dump_since = cycle;
+    start_dump();
     random_reads = 1'b0;
     random_trims = 1'b0;
     wait_cycles(500);
@@ -1753,20 +1831,142 @@ module tb_wbuf;
     if (live_slots == '0) begin
       fail("no slot was left live by the commit errors");
     end
-    dump_mode  = 1'b1;
-    dump_since = cycle;
+    start_dump();
     drain_slots("commit errors, then dump");
     dump_mode = 1'b0;
     dump_ended = cycle;
     commit_errors = 1'b0;
     drain("commit errors, then gc");
 
+    // a dump, or a flush in a dump, pads no stripe while a write of its stream is on its way
+    for (int with_flush = 0; with_flush < 2; with_flush++) begin
+      int stripes_before;
+      defaults();
+      for (int i = 0; i < 3; i++) begin
+        write_lpa(30 + i, 2);
+      end
+      wait_cycles(50);
+      install_hold = 400;
+      directed.push_back('{kind: OP_WRITE, lpa: 35, stream: 2, slot: -1});
+      while (directed.size() != 0) begin
+        @(negedge clk);
+      end
+      install_hold   = 0;
+      stripes_before = n_stripes;
+      start_dump();
+      if (with_flush != 0) begin
+        flush_req = 1'b1;
+        flush_stream = '1;
+      end
+      started = cycle;
+      while (cycle < started + 1500 && n_stripes == stripes_before) begin
+        @(negedge clk);
+      end
+      wait_cycles(300);
+      if (!(n_stripes == stripes_before + 1 && last_stripe_count == 4)) begin
+        fail($sformatf(
+             "dump%s programmed %0d stripes for four writes of one stream, the last with %0d units",
+             (with_flush != 0) ? " with a flush" : "",
+             n_stripes - stripes_before,
+             last_stripe_count
+             ));
+      end
+      drain_slots("dump with a write on its way");
+      dump_mode  = 1'b0;
+      dump_ended = cycle;
+      drain("dump with a write on its way, then idle");
+    end
+
+    // The units of a program that fails in a dump go back to their queue and form one stripe, while
+    // the programs and commits of other stripes share the unit fetch with their return.
+    for (int round = 0; round < 16; round++) begin
+      int stripes_before;
+      int fails_before;
+      defaults();
+      place_ready_pct = 0;
+      for (int i = 0; i < 3 * UNITS; i++) begin
+        write_lpa(i, (i / UNITS + round) % HOST_STREAMS);
+      end
+      wait_cycles(100);
+      stripes_before = n_stripes;
+      fails_before = n_fails;
+      force_fail = 1;
+      start_dump();
+      place_ready_pct = 70;
+      cq_ready_pct = 100;
+      commit_pct = 100;
+      drain_slots("failed program in a dump");
+      if (n_fails != fails_before + 1) begin
+        fail("the forced program failure in the dump did not happen");
+      end
+      if (n_stripes != stripes_before + 4) begin
+        fail($sformatf(
+             "a dump of three full stripes with one failed program took %0d programs, not 4",
+             n_stripes - stripes_before
+             ));
+      end
+      dump_mode  = 1'b0;
+      dump_ended = cycle;
+      drain("failed program in a dump, then idle");
+    end
+
+    // A write whose install was dropped after a fatal error never reaches its queue, and the
+    // dump closes its stream's stripe once the drop is seen. The block then waits for reset.
+    begin
+      int stripes_before;
+      longint lost_at;
+      defaults();
+      for (int i = 0; i < 3; i++) begin
+        write_lpa(30 + i, 1);
+      end
+      wait_cycles(50);
+      install_hold = 300;
+      lose_next_write = 1'b1;
+      directed.push_back('{kind: OP_WRITE, lpa: 35, stream: 1, slot: -1});
+      while (directed.size() != 0) begin
+        @(negedge clk);
+      end
+      install_hold   = 0;
+      stripes_before = n_stripes;
+      start_dump();
+      flush_req = 1'b1;
+      flush_stream = '1;
+      started = cycle;
+      while (cycle < started + 1000 && n_lost == 0) begin
+        @(negedge clk);
+      end
+      lost_at = cycle;
+      if (n_lost != 1) begin
+        fail("the dropped install was never answered");
+      end else if (n_stripes != stripes_before) begin
+        fail("a dump padded a stripe before the write on its way was dropped");
+      end
+      while (cycle < lost_at + 5000 && !(live_slots == '0 && pending_commits == '0
+             && commits.size() == 0 && at_flash.size() == 0 && placing.size() == 0)) begin
+        @(negedge clk);
+      end
+      if (live_slots != '0 || pending_commits != '0) begin
+        fail($sformatf(
+             "a dropped write held the dump (live %0d, pending %0d)", live_slots, pending_commits));
+      end else if (!(n_stripes == stripes_before + 1 && last_stripe_count == 3)) begin
+        fail($sformatf(
+             "dump after a dropped write programmed %0d stripes, the last with %0d units",
+             n_stripes - stripes_before,
+             last_stripe_count
+             ));
+      end
+      $display("dump after a dropped write: every slot back at cycle %0d", cycle);
+    end
+
     wait_cycles(20);
     $display("corner cases: joint %0d, two releases %0d, drops %0d, requeues %0d", c_joint,
              c_two_releases, c_drops, c_requeues);
     $display("corner cases: both lanes %0d, bypass reads %0d, gc units let go in a dump %0d",
              c_both_lanes, c_bypass_reads, n_gc_dropped);
+    $display("corner cases: partial closes checked in a dump %0d, installs dropped %0d",
+             n_dump_closes, n_lost);
     if (n_dur_checks == 0 || n_hits == 0 || n_fails == 0 || n_pads == 0 || n_errors == 0
+        || n_lost == 0 || n_dump_closes == 0
         || n_remaps == 0 || n_gc_stripes == 0 || n_gc_dropped == 0 || n_close_grants == 0
         || c_joint == 0
         || c_two_releases == 0
