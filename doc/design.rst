@@ -381,6 +381,10 @@ top-level ports are in :doc:`interface`.
      - out
      - ``ppl_cmd``, ``ppl_gc``, ``ppl_csr``
      - Free superblocks at or below ``HOST_RESERVE``, free count
+   * - ``dump_active``
+     - in
+     - ``ppl_dump``
+     - A dump has started. No erase is taken or admitted from this cycle on
    * - ``init_start``, ``init_done``
      - in, out
      - ``ppl_rcv``
@@ -809,7 +813,15 @@ scheduler marked with ``prg_req_retry``.
 
 In dump mode every queued slot, including the units of a failed program, is
 moved to the dump stream, whose stripes are SLC programs in the dump
-superblock, committed with the dump source.
+superblock, committed with the dump source. A partial stripe closes in dump
+mode as soon as its queue is empty, whether the dump, a flush or the idle
+timeout asks for it, but only when no admitted write of its stream is still to
+be installed and no failed program is still returning units to its queue.
+Every unit that arrived after the close would open a stripe of its own, padded
+at once, and the dump would program more stripes than the ``ceil(B_s / 16)``
+charged for the stream. An install that the map pipeline answers with an error
+after a DRAM error (``map_rsp.error`` on ``MOP_INSTALL``) leaves the count of
+writes on their way, so a write that will never arrive does not hold phase 2.
 
 No GC stripe is handed to the scheduler in dump mode. A GC group still closes
 when its last unit arrives, and every GC stripe that has not reached the
@@ -945,6 +957,21 @@ die. Each die erase is admitted on its own. When every good die's erase has
 succeeded, the block manager logs ``REC_SB_ERASED``, and only then may the
 superblock open. An erase failure marks the die bad and logs
 ``REC_DIE_BAD``. A superblock with no good die left is retired.
+
+From the first cycle of ``dump_active`` the erase engine takes no new
+superblock, neither a free one nor a reserved one from the log writer, and
+withdraws its admission request. A grant that arrives while the request is
+withdrawn is dropped, and ``ppl_nrg`` takes the erase out of the debt again. A
+die erase granted before the dump is still handed to the flash scheduler,
+because its cost is already in the debt at the cut. Erases already at the
+scheduler run to their statuses. A data superblock whose erase was only partly
+issued stays erasing. It is never logged as erased and never opens,
+and the close walk of the next mount makes it free, so every good die is
+erased again before it is used. A log superblock or anchor pair left partly
+erased stays reserved and is never reported done to the log writer, which
+neither counts its pages as free nor enters it. The log superblock lies behind
+the start of the durable anchor, and the anchor pair holds no anchor newer
+than the durable one. The next mount erases each again before it is written.
 
 ``hold_blk`` is high while the free and erased data superblocks are at or
 below ``HOST_RESERVE``. GC and the dump may allocate below it.
@@ -1572,8 +1599,18 @@ Format
 Format fills the map with unmapped entries, erases superblock 0, the log
 superblocks and the first dump superblock, picks the first good anchor pair,
 and writes page 0 (the summary) and page 1 (``REC_DUMP_RESERVED``) followed by
-the first anchor, whose replay start is page 0. Every other superblock is
-left free. The mount number is 1.
+the first anchor, whose replay start is page 0. The block manager answers the
+summary's table reads only once the dump superblock is erased and reserved,
+and from then on it also erases ahead, so the summary shows the dump
+superblock reserved with erase count 1 and the next free superblock erasing.
+Every other superblock is free. The mount number is 1.
+
+A power-fail, a DRAM error of the fill or a fatal fault of another unit
+before the log resumes stops the format. It waits until the fill and every
+erase have their responses, and then sets ``STATUS.MOUNT_FAILED`` with the
+reason. Once the log resumes, a power-fail or a fatal fault ends the format at
+once, as in step 6 of a mount. A format requested while the block is fatal
+fails at once with ``RERR_FATAL`` and touches nothing.
 
 Mount
 ~~~~~
@@ -1684,6 +1721,23 @@ fault in step 6 ends the mount at once, since the log writer is already
 running. A mount requested while the block is fatal fails at once with
 ``RERR_FATAL`` and touches nothing, because the map drops the replay writes
 of a fatal block.
+
+Replay streams every page whole, 2,048 beats of the DRAM read channel, however
+few records it holds. Its rate therefore falls with the page fill, and it can
+reach the 0.5 deltas per cycle of the specification only on pages that hold
+1,024 deltas or more on average. ``make replay_rate`` measures it in the test
+configuration at ``SNAP_INTERVAL`` 3,836, on logs whose pages mostly carry a
+segment and hold up to 3,836 records, the capacity of such a page. A log made
+mostly of part-full pages is not measured.
+
+Recovery sets ``fatal`` itself in the cycle after it takes an error response
+on its DRAM port, whatever step runs. An error that arrives after a format or
+mount has stopped for another reason therefore still makes the block fatal,
+for example a response to the map fill that comes after an anchor search that
+found no anchor. The step that saw the error flags it in the same cycle, so
+a running format or mount fails with ``RERR_DRAM`` rather than
+``RERR_FATAL``. To keep that order, the anchor search flags an error beat as
+it takes it.
 
 Recovery writes nothing to flash before step 6, so a cut during replay leaves
 the state that the next mount finds. Each mount raises the mount number, and

@@ -191,7 +191,8 @@ Control and status
 
 ``CTRL`` starts commands. A command that is not allowed in the current state,
 or a write that sets more than one bit, gets PSLVERR and does nothing. A write
-of zero does nothing.
+of zero does nothing. ``FORMAT`` and ``MOUNT`` are accepted while ``FATAL``
+is set, and then fail at once with ``RCV_STATUS.ERROR`` 7 and touch nothing.
 
 .. list-table::
    :header-rows: 1
@@ -207,9 +208,13 @@ of zero does nothing.
      - ``MOUNTED`` is 1, ``DUMP_ACTIVE``, ``DUMP_DONE``, ``HT_BUSY`` and
        ``FATAL`` are 0, and ``HT_THRESH_HIGH`` is above ``HT_THRESH_LOW``
 
-``STATUS`` bits 9 to 11 follow their comparisons from reset, which the reset
-values of the registers compared make true. Their rise in the first cycle
-after reset sets ``ENERGY_LOW`` and ``INTAKE_HELD`` in ``IRQ_STATUS``.
+``STATUS`` bits 10 and 11 follow their comparisons from reset, which the reset
+values of the registers compared make true. ``ENERGY_LOW`` is 0 in reset and
+sets at E4 (:doc:`interface`, section Reset), once the debt of the reset costs
+reaches the comparison, so the earliest read, which completes at E3, returns
+0x00000C00, and later reads return 0x00000E00 until firmware programs the
+energy registers. The rise of these bits after reset sets ``ENERGY_LOW`` and
+``INTAKE_HELD`` in ``IRQ_STATUS``.
 
 ``IRQ_STATUS`` bits are set by events and cleared by writing 1. An event in
 the same cycle as the clearing write leaves the bit set.
@@ -233,7 +238,7 @@ the same cycle as the clearing write leaves the bit set.
    * - 0x044
      - ``STATUS``
      - RO
-     - 0x00000E00
+     - 0x00000C00
      -
      - Block state
    * - 0x048
@@ -302,7 +307,8 @@ the same cycle as the clearing write leaves the bit set.
      - Dump ended
    * - 6
      - ``FATAL``
-     - DRAM error or log rewrite limit exceeded
+     - DRAM error, log rewrite limit exceeded, or no pair of good dies left
+       in superblock 0 for an anchor
    * - 7
      - ``PF_LATCHED``
      - Power-fail latched
@@ -483,7 +489,10 @@ Energy
 Energy registers written by firmware are in units of 2\ :sup:`-32` J. The
 estimate, the debt and the ceiling are in units of 2\ :sup:`-40` J. Their use
 is defined in :doc:`interface`, section Energy. The cost registers reset to all
-ones, so nothing is admitted until firmware has set them. A write that changes
+ones, so nothing is admitted until firmware has set them. With En the n-th
+rising edge of ``clk`` after E0 (:doc:`interface`, section Reset), ``DEBT`` is
+zero until E3, holds 256 × 2 × 0xFFFFFFFF from E3 for one cycle, and shows the debt of the
+reset costs, 256 × 4 × 0xFFFFFFFF (0x3FFFFFFFC00), from E4. A write that changes
 ``CAP``, ``ADC_LSB``, ``VMIN``, ``HEADROOM``, ``ERASE_MARGIN``, a cost register,
 ``HT_THRESH_LOW`` or ``HT_MARGIN`` holds admission for the time that
 :doc:`interface`, section Debt and admission, gives.
@@ -726,7 +735,10 @@ at sequence ``s`` is freed once ``DURABLE_SEQ`` is at least ``s``.
 The reset value of ``LOG_RESERVE`` is the log-space bound of the
 configuration. The table gives the production value, 0x0000AD5D (44,381),
 and the test configuration resets to 0x0000003E (62). The bound is derived
-in the design document, section Log space.
+in the design document, section Log space. It is also the largest value that
+firmware may set, because the longest snapshot interval and the length of an
+intake hold are derived from it. The block accepts any value, and one near the
+size of the log holds WRITE and TRIM for good.
 
 .. list-table::
    :header-rows: 1
@@ -901,7 +913,7 @@ in the design document, section Log space.
      - 0 idle, 1 format, 2 anchor search, 3 map fill, 4 replay, 5 valid count rebuild, 6 dump reservation, 7 done, 8 failed
    * - 11:8
      - ``ERROR``
-     - 0 none, 1 no valid anchor, 2 DRAM error, 3 replay start page not found, 4 power-fail, 5 no superblock for the dump, 6 no good anchor pair, 7 block fatal (a fault outside recovery, or a mount requested while fatal)
+     - 0 none, 1 no valid anchor, 2 DRAM error, 3 replay start page not found, 4 power-fail, 5 no superblock for the dump, 6 no good anchor pair, 7 block fatal (a fault outside recovery, or a format or mount requested while fatal)
    * - 12
      - ``SUMMARY_COUNTS``
      - Valid counts came from a dump summary
