@@ -7,7 +7,7 @@ set output_min [expr {0.05 * $clock_period}]
 
 # The registers beyond the ports sit behind the clock tree of the top, so port delays count from a virtual clock whose
 # source latency stands for their insertion delay. One set of constraints serves both corners, so the late value is
-# that of a slow tree and the early value lies below the shallowest tree of any unit at the fast corner (about 100 ps
+# that of a slow tree and the early value lies below the shallowest tree of any unit at the fast corner (81 ps or more
 # in the dump engine), and every check takes the worse of the two. Against an ideal source, hold repair would buffer
 # every input by the unit's own tree latency.
 set port_clock_late [expr {0.1 * $clock_period}]
