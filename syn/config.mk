@@ -35,5 +35,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # 270 ps ahead of the flops they feed, a repair to zero also left one read path 1 ps short at the slow corner.
 export HOLD_SLACK_MARGIN = 20
 
+# The log writer's tree reaches its inputs some 620 ps after the clock pin at the slow corner, and the early port
+# clock launches at 75 ps, so each input needs about 450 ps of hold buffers there. Repair after the tree stops at
+# buffers for 20% of the instances, so a second repair with a higher limit follows it.
+ifeq ($(PNR_UNIT),ppl_jrnl)
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))cts_hold.tcl
+endif
+
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
