@@ -90,7 +90,8 @@ Targets
      - Synthesis of one unit at its layout size, the layout flow with the
        router, a report of unrouted nets, router violations, ports without
        both a minimum and a maximum delay, and setup and hold slack at both
-       corners, and the equivalence check of the routed netlist. Outside CI
+       corners, and the equivalence check of the routed netlist. A missing
+       router violation report fails the target. Outside CI
    * - ``make gates``
      - Synthesis of ``ppl_top`` at the configuration of one top-level test
        (``GATES_TEST``, ``top_smoke`` by default, at ``PPL_CFG_TEST`` unless
@@ -363,15 +364,56 @@ Synthesis and layout
 defines the clock ``clk`` at 3.125 ns (320 MHz) and input and output delays
 on every port, 40% of the period as maximum and 5% as minimum. The port
 delays count from a virtual clock ``clk_port`` of the same period, whose
-source latency of 10% of the period stands for the insertion delay of the
-clock tree at the registers beyond the ports. Without it the hold of each
-input is checked against an ideal source, and hold repair in a unit with a
-deep clock tree (300 to 900 ps in the units with many macros) runs out of
-buffers. Before the clock tree is built, ``clk`` is given the same latency as an
-ideal latency. ``power_fail`` is a false path because it only feeds a
-synchronizer. Synthesis reads
-``ppl_synth.sdc``, which adds a false path from ``rst_n`` because the reset
-net is not buffered until placement. The layout times it.
+source latency stands for the insertion delay of the clock tree at the
+registers beyond the ports. Without it the hold of each input is checked
+against an ideal source, and hold repair in a unit with a deep clock tree
+(300 to 900 ps at the slow corner in the units with many macros) runs out of
+buffers.
+
+One set of constraints serves both corners, and the timer applies each value
+at every corner alike. The port clock therefore has a late and an early
+source latency, and each check takes the one that makes it harder: input
+setup and output hold see the late one, input hold and output setup the
+early one. The early value lies below the tree of the smallest unit at the
+fast corner, so no input hold is checked against a launch later than a fast
+tree would make it. The price is pessimism at the slow corner, where input
+hold is checked against a launch earlier than a slow tree can make it, and
+hold repair buffers the inputs of units with deep trees accordingly. A path
+from an input through logic to an output is launched late and captured
+early, which leaves it 287.5 ps of logic at most.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Constraint
+     - Value
+     - Reason
+   * - ``clk_port`` source latency, late
+     - 312.5 ps
+     - 10% of the period, the insertion delay of a slow tree
+   * - ``clk_port`` source latency, early
+     - 75 ps
+     - below the tree of the dump engine at the fast corner (81 to 117 ps
+       in its layouts, about half its slow-corner figure)
+   * - setup uncertainty on ``clk`` and ``clk_port``
+     - 100 ps
+     - 50 ps of cycle jitter at the clock source and 50 ps for skew and
+       on-chip variation that the tree and the corner libraries do not show
+   * - hold uncertainty on ``clk`` and ``clk_port``
+     - 40 ps
+     - skew and on-chip variation only, because launch and capture are the
+       same edge and see no cycle jitter
+
+No timing derate is set. The kit has no on-chip variation data to derive
+one from, and the margin for variation is already carried in the
+uncertainty, so a derate beside it would count the same variation twice.
+Before the clock tree is built, ``clk`` is given the late port latency as an
+ideal latency, because the timer takes early and late values only on a
+source latency. ``power_fail`` is a false path because it only feeds a
+synchronizer. Synthesis reads ``ppl_synth.sdc``, which adds a false path
+from ``rst_n`` because the reset net is not buffered until placement. The
+layout times it.
 
 Synthesis reads the RTL with ``PPL_SRAM_MACROS`` defined, so that the RAM
 wrappers place the fakeram macros for every memory over 4,096 bits, and
@@ -404,10 +446,20 @@ fakeram abstracts have it. ``macro_lef.awk`` makes them from the platform's
 files into ``build/pnr/lef`` at each ``make pnr``. Macros are also placed
 with a halo of 10 um, and ``pdn.tcl`` builds the power grid with its straps
 and via stacks kept 6 um from every macro, with the standard-cell rows cut
-as far. Hold repair of the log writer aims 20 ps above zero
-(``HOLD_SLACK_MARGIN``), because its register-file macros are clocked about
-270 ps ahead of the flops that take their read data, and a repair to zero
-left one such path 1 ps short at the slow corner. The tool behind each step
+as far. Hold repair aims 20 ps above zero (``HOLD_SLACK_MARGIN``), because it
+works on wires estimated before detailed routing, and after a repair to zero
+the routed map and register units were up to 10 ps short at the fast
+corner. In the log writer, whose register-file macros are clocked about
+270 ps ahead of the flops that take their read data, a repair to zero also
+left one such path 1 ps short at the slow corner.
+
+The log writer's tree reaches its registers about 620 ps after the clock
+pin at the slow corner, so each input launched by the early port clock
+needs about 450 ps of hold buffers there. The repair after the clock tree
+stops at buffers for 20% of the instances, which left inputs 424 ps short,
+so ``cts_hold.tcl`` repairs hold once more in that unit with a limit of 60%
+(``POST_CTS_TCL``). The layout then holds some 81,000 hold buffers for
+89,643 cells. The tool behind each step
 is named in the README of the tools folder.
 
 Layout sizes
@@ -424,7 +476,9 @@ At the reduced size its slot tables fall to 4,096 bits or less, so the RAM
 wrappers build them from registers and the unit grows. Most cells of the log
 writer are its CRC engines on the 256-bit beat, and of recovery its read
 queues and CRC engines, none of which depend on the geometry, so these two
-shrink little.
+shrink little. The energy unit depends only on the channel and stream
+counts, which the layout configuration keeps, so it is laid out at
+production size too.
 
 .. list-table::
    :header-rows: 1
@@ -435,48 +489,48 @@ shrink little.
      - Cells as laid out
      - Laid out at
    * - ``ppl_blk``
-     - 48,297
-     - 33,927
+     - 46,750
+     - 34,076
      - layout size
    * - ``ppl_cmd``
-     - 47,672
-     - 37,510
+     - 44,659
+     - 37,557
      - layout size
    * - ``ppl_csr``
-     - 8,020
-     - 5,960
+     - 7,815
+     - 6,764
      - production
    * - ``ppl_dump``
-     - 505
+     - 471
      - 461
      - production
    * - ``ppl_fop``
-     - 134,583
-     - 46,988
+     - 128,847
+     - 46,023
      - layout size
    * - ``ppl_gc``
-     - 49,016
-     - 46,602
+     - 53,124
+     - 53,221
      - production
    * - ``ppl_jrnl``
-     - 93,259
-     - 81,032
+     - 104,716
+     - 89,643
      - layout size
    * - ``ppl_map``
-     - 29,778
-     - 29,320
+     - 29,471
+     - 29,170
      - production
    * - ``ppl_nrg``
-     - 27,545
-     - 26,720
+     - 66,514
+     - 66,173
      - production
    * - ``ppl_rcv``
-     - 117,065
-     - 95,786
+     - 117,785
+     - 99,269
      - layout size
    * - ``ppl_wbuf``
-     - 37,115
-     - 35,264
+     - 34,211
+     - 33,768
      - production
 
 The cells in ``ppl_top`` are those of the unit table of ``make synth``. The

@@ -906,12 +906,14 @@ Targets
        slow and fast corners
      - synthesis and layout
      - ``synth``, ``pnr``
-     - ``ppl_map`` routed with no violation, setup and hold slack of 386
-       and 46 ps at the slow corner and 1,157 and 9 ps at the fast one, and
-       proved equal to its RTL. ``ppl_wbuf`` routed with no violation,
-       setup and hold slack of 516 and 56 ps at the slow corner and 571 and
-       13 ps at the fast one, and proved equal to its RTL. Other units are
-       synthesized only
+     - Every unit laid out alone routed with no violation and was proved
+       equal to its RTL. Nine of the eleven met setup and hold at both
+       corners, the least being 6.95 ps of setup in ``ppl_blk`` at the slow
+       corner and 1.87 ps of hold in ``ppl_wbuf`` at the fast one.
+       ``ppl_map`` missed hold at the fast corner by 0.0014 ps at the output
+       ``delta[16]``, and ``ppl_rcv`` missed setup at the slow corner by
+       6.09 ps from the input ``stage_base[1]`` to the output
+       ``rcv_req_data[13]``
    * - Map operations in flight
      - 64
      - ``map``
