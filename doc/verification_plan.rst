@@ -449,11 +449,37 @@ initial state and with assertions on. Random tests run on fixed seeds.
        relocating at the cut
    * - ``top_dump_program_fail``
      - Program failures on a die during dump phase 2
+   * - ``top_dump_stripe_debt``
+     - Chain of one cut and a mount. ``COST_*`` equal the energy that the
+       flash model draws per operation, ``COST_FIXED`` is four log pages
+       (no static load), ``HEADROOM`` is 0xFFFF and the capacitor holds
+       exactly the estimate at the cut, with room for 12 TLC stripes above
+       the fixed terms. After a format, WRITEs (95%) and READs over LPAs 0 to
+       3,999 on random streams, eight outstanding and completions taken in
+       nine cycles of ten, run for 6,000 to 12,000 cycles with
+       ``IDLE_TIMEOUT`` 0, and the cut falls just after a host program
+       status, when admitted writes are in flight. For each stream, ``B_s``
+       is the count of acknowledged writes whose slot no TLC program at the
+       channels carries. The SLC programs of the dump must be at most the
+       sum of ``ceil(B_s / 16)`` plus one retry, summed over the streams
+       because a dump stripe may carry units of several streams. With
+       ``IDLE_TIMEOUT`` 0 every stripe closed before the dump is full, so
+       the bound also covers stripes closed and not yet handed over. The
+       energy drawn from the cut to the end of the dump must be at most the
+       estimate at the cut, the capacitor must not reach Vmin first, and a
+       commit page must be programmed. The mount that follows reads every
+       acknowledged LPA back
    * - ``top_dump_program_fail_phase1``
      - A host program in flight at the cut fails in dump phase 1, and its
        units reach the dump superblock
    * - ``top_dump_log_fail``
      - Every log page of the dump fails once and is rewritten
+   * - ``top_dump_erase_stop``
+     - After a format, 100 WRITEs on random streams and their completions,
+       then a cut. No erase may be outstanding at a channel, or requested,
+       from the first ``DUMP_STATUS`` read that shows phase 2 or later until
+       the flash loses power. Phase 1 ends only when every erase handed to
+       the scheduler has finished, so such an erase was started by the dump
    * - ``top_dram_error_shutdown``
      - A DRAM error on a map write, then ``CTRL.SHUTDOWN``. The dump writes
        every slot not yet durable and the next mount reads every

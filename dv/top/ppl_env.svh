@@ -267,6 +267,9 @@ class ppl_env;
   // every acknowledged write must be durable, so the next run expects each LPA's last one
   function void power_down();
     lose_power();
+    if (test != null) begin
+      test.power_lost();
+    end
     ppl_model_dut_reset(sys.cycle, 1);
     finish();
   endfunction

@@ -16,6 +16,10 @@ virtual class ppl_test;
   virtual task dump_ended();
   endtask
 
+  // called as the flash and DRAM lose power, at the end of a dump or at Vmin
+  virtual function void power_lost();
+  endfunction
+
   task write(int lpa, int stream = 0);
     int slot;
     host.write(lpa, stream, slot);

@@ -1,4 +1,5 @@
 `include "ppl_test_admission.svh"
+`include "ppl_test_dump.svh"
 
 function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_smoke smoke;
@@ -82,6 +83,8 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_log_space_two_resets_after_bad_die log_space_two_resets_after_bad_die;
   ppl_test_log_space_stop_after_failed_snapshot log_space_stop_after_failed_snapshot;
   ppl_test_log_space_held_page_channel_order log_space_held_page_channel_order;
+  ppl_test_dump_stripe_debt dump_stripe_debt;
+  ppl_test_dump_erase_stop dump_erase_stop;
 
   case (name)
     "top_smoke": begin
@@ -407,6 +410,14 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_log_space_window": begin
       log_space_window = new(env);
       return log_space_window;
+    end
+    "top_dump_stripe_debt": begin
+      dump_stripe_debt = new(env);
+      return dump_stripe_debt;
+    end
+    "top_dump_erase_stop": begin
+      dump_erase_stop = new(env);
+      return dump_erase_stop;
     end
     default: return null;
   endcase
