@@ -963,12 +963,13 @@ superblock, neither a free one nor a reserved one from the log writer, and
 withdraws its admission request. A grant that arrives while the request is
 withdrawn is dropped, and ``ppl_nrg`` takes the erase out of the debt again. A
 die erase granted before the dump is still handed to the flash scheduler,
-because its cost is already in the debt at the cut. Erases already at the
-scheduler run to their statuses. A data superblock whose erase was only partly
-issued stays erasing. It is never logged as erased and never opens,
-and the close walk of the next mount makes it free, so every good die is
-erased again before it is used. A log superblock or anchor pair left partly
-erased stays reserved and is never reported done to the log writer, which
+which keeps it unissued until reset. Only die erases already at a sequencer
+return their statuses. The erase engine waits for the others until reset, and
+nothing in the dump waits on the erase engine. A data superblock with a die
+erase that never returned stays erasing. It is never logged as erased and
+never opens, and the close walk of the next mount makes it free, so every good
+die is erased again before it is used. A log superblock or anchor pair left
+partly erased stays reserved and is never reported done to the log writer, which
 neither counts its pages as free nor enters it. The log superblock lies behind
 the start of the durable anchor, and the anchor pair holds no anchor newer
 than the durable one. The next mount erases each again before it is written.
@@ -1314,6 +1315,19 @@ never picked ahead of an older erase of its (die, block), and an erase is
 never picked ahead of an older operation of its (die, block). Each channel
 then serves its dies round robin, one request at a time.
 
+From the first cycle of ``dump_active`` no erase is issued. An erase at the
+head of a die's erase list is no longer picked, and the operations behind it
+in that list wait with it until reset. The second pick stage also refuses an
+erase that the first stage picked in the cycle before the dump. The other
+lists of the die are picked as before, so the dump's pages, which never share
+a block with a queued erase, go ahead. No data program is held behind such an
+erase either, because a superblock opens only after its erase has finished, so
+``data_busy`` still falls. There are at most two such erases per die, one for
+each superblock that the block manager erases at a time, and each keeps its
+queue place and descriptor. The cost of an unissued erase stays in ``DEBT``
+until reset, which can only make phase 4 skip a summary that it would
+otherwise write.
+
 Each channel takes the beats of one requester at a time. Headers are
 arbitrated one cycle ahead, among the requesters whose die has queue room,
 and a granted header is always taken in the next cycle. The descriptor
@@ -1547,8 +1561,9 @@ finished.
      - Work
      - Finished when
    * - 1
-     - Flash operations already handed to the scheduler run. Their commits and
-       remaps produce records. ``dump_mode`` rises, so no new TLC stripe forms
+     - Flash operations already handed to the scheduler run, except erases
+       not yet at a sequencer. Their commits and remaps produce records.
+       ``dump_mode`` rises, so no new TLC stripe forms
      - ``data_busy`` and ``gc_busy`` are low, ``intake_idle`` is high, and no
        map operation or commit is outstanding
    * - 2
@@ -1579,7 +1594,10 @@ GC units that are in the GC stream but in no stripe handed to a sequencer
 when the dump starts are dropped with their GC slots. Their LPAs still map to
 the victim, which stays valid, so nothing is lost. No GC program is issued
 during a dump, and ``gc_busy`` covers only checks and the remaps of GC
-programs already at a sequencer.
+programs already at a sequencer. Phase 1 does not wait for an erase at a
+sequencer either, because it has nothing to commit. The dump's programs on
+its die run after it in the sequencer's order, and its cost is already in the
+debt.
 
 A log writer that stops (a page past the rewrite limit) or a second DRAM
 error ends the dump in phase 7 without a commit page. A dump that starts

@@ -1386,8 +1386,8 @@ From that cycle:
 
 The dump then runs five phases, each after the previous one has finished.
 
-1. Flash operations already handed to the flash scheduler finish, and their
-   commits are logged.
+1. Flash programs and reads already handed to the flash scheduler finish, and
+   their commits are logged.
 2. Every acknowledged slot not yet durable is programmed in SLC stripes into
    the dump superblock and committed. Programs that fail, including those
    already queued to a die that failed, are placed again (section `Errors`_).
@@ -1399,6 +1399,13 @@ The dump then runs five phases, each after the previous one has finished.
 Phase 1 does not wait for GC page reads. A GC read admitted before the dump
 can still reach its die in a later phase, and its data is dropped. Its cost is
 in the debt at the cut.
+
+From the first cycle of the dump no erase reaches a channel. An erase still
+queued in the flash scheduler, or handed to it later, waits there until reset,
+and so does any later operation on its die and block. Its cost stays in
+``DEBT`` until reset. An erase already at a sequencer finishes on its own, and
+phase 1 does not wait for it, because an erase has nothing to commit and the
+dump's programs on its die run after it in request order.
 
 ``DUMP_STATUS`` follows the phases, and at the end ``STATUS.DUMP_DONE`` and
 ``IRQ_STATUS.DUMP_DONE`` set. The block then waits for reset and keeps

@@ -990,6 +990,7 @@ module ppl_top
       .clk(clk),
       .rst_n(rst_n),
       .op_epoch(OpEpoch),
+      .dump_active(dump_active),
       .req_valid(fop_req_valid),
       .req_ready(fop_req_ready),
       .req_data(fop_req_data),

@@ -353,9 +353,9 @@ class ppl_test_dump_erase_stop extends ppl_test;
     tally.keep = 1;
   endfunction
 
-  // phase 1 ends only when every erase handed to the scheduler has finished, so an erase
-  // still outstanding at a channel once phase 2 shows, or requested after that, was started by
-  // the dump or broke the rule of phase 1
+  // no erase reaches a channel from the first cycle of the dump, so an erase requested after the
+  // cut and still outstanding once phase 2 shows was started by the dump, unless the scheduler
+  // issued it within the power-fail filter cycles between the cut and the start of the dump
   task watch_phase();
     bit [31:0] value;
     do begin

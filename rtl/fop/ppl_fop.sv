@@ -16,6 +16,9 @@ module ppl_fop #(
     // advanced by firmware across a warm reset, so late statuses of older operations are dropped
     input logic [EpochW-1:0] op_epoch,
 
+    // no erase is issued from the first cycle of a dump
+    input logic dump_active,
+
     // requesters, indexed as in ppl_fop_pkg
     input logic [Requesters-1:0] req_valid,
     output logic [Requesters-1:0] req_ready,
@@ -147,6 +150,7 @@ module ppl_fop #(
         .clk(clk),
         .rst_n(rst_n),
         .epoch(epoch_q),
+        .dump_active(dump_active),
         .in_valid(beat_valid[c]),
         .in_start(beat_start[c]),
         .in_header(beat_header[c]),

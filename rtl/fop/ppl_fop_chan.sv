@@ -15,6 +15,7 @@ module ppl_fop_chan #(
     input logic clk,
     input logic rst_n,
     input logic [EpochW-1:0] epoch,
+    input logic dump_active,
 
     // intake
     input logic in_valid,
@@ -115,6 +116,7 @@ module ppl_fop_chan #(
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
+      .dump_active(dump_active),
       .in_valid(in_valid),
       .in_start(in_start),
       .in_header(in_header),

@@ -17,6 +17,7 @@ module ppl_fop_queue #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic dump_active,
 
     // intake beats, already granted, with a header take known from registers
     input logic in_valid,
@@ -260,10 +261,12 @@ module ppl_fop_queue #(
   logic [DiesPerChannel-1:0] candidate_valid_q;
   logic [DiesPerChannel-1:0][ListW-1:0] candidate_list_q;
   logic [DiesPerChannel-1:0][DescW-1:0] candidate_desc_q;
+  logic [DiesPerChannel-1:0] candidate_erase_q;
 
   for (genvar d = 0; d < DiesPerChannel; d++) begin : g_die_pick
     logic [DescW-1:0] erase_head;
     logic [Places-1:0] erase_blocked;
+    logic erase_stopped;
     logic [Lists-1:0] eligible;
     logic pick_valid;
     logic [ListW-1:0] pick_list;
@@ -276,9 +279,12 @@ module ppl_fop_queue #(
           (inflight_block[d][p] == desc_block_q[erase_head]);
     end
 
+    // an erase at the head stays there for the rest of the dump, and so does its list
+    assign erase_stopped = dump_active && (desc_op_q[erase_head] == ppl_pkg::FOP_ERASE);
+
     for (genvar k = 0; k < Lists; k++) begin : g_eligible
       if (k == int'(EraseList)) begin : g_erase
-        assign eligible[k] = nonempty_q[d][k] && (erase_blocked == '0) &&
+        assign eligible[k] = nonempty_q[d][k] && (erase_blocked == '0) && !erase_stopped &&
             ((desc_cls_q[erase_head] == LogClass) ? log_room[d] : data_room[d]);
       end else if (k == int'(LogClass)) begin : g_log
         assign eligible[k] = nonempty_q[d][k] && log_room[d];
@@ -305,10 +311,13 @@ module ppl_fop_queue #(
         candidate_valid_q[d] <= 1'b0;
         candidate_list_q[d]  <= '0;
         candidate_desc_q[d]  <= '0;
+        candidate_erase_q[d] <= 1'b0;
       end else begin
         candidate_valid_q[d] <= pick_valid;
-        candidate_list_q[d]  <= pick_list;
-        candidate_desc_q[d]  <= pick_desc;
+        candidate_list_q[d] <= pick_list;
+        candidate_desc_q[d] <= pick_desc;
+        candidate_erase_q[d] <= (pick_list == EraseList) &&
+            (desc_op_q[erase_head] == ppl_pkg::FOP_ERASE);
       end
     end
   end
@@ -316,6 +325,12 @@ module ppl_fop_queue #(
   // pick, second stage: round robin among the dies of the channel
   logic [ListW-1:0] commit_list;
   logic [DescW-1:0] commit_next;
+  logic [DiesPerChannel-1:0] candidate_ready;
+
+  // An erase picked in the cycle before the dump starts is dropped here, because the first stage
+  // sees dump_active a cycle too late for it.
+  assign candidate_ready = dump_active ? (candidate_valid_q & ~candidate_erase_q) :
+      candidate_valid_q;
 
   if (DiesPerChannel > 1) begin : g_die_arb
     ppl_rr_arb #(
@@ -323,7 +338,7 @@ module ppl_fop_queue #(
     ) u_die_arb (
         .clk(clk),
         .rst_n(rst_n),
-        .request(candidate_valid_q),
+        .request(candidate_ready),
         .accept(commit_valid),
         .grant(),
         .grant_index(commit_die)
@@ -332,7 +347,7 @@ module ppl_fop_queue #(
     assign commit_die = '0;
   end
 
-  assign commit_valid = issue_idle && (candidate_valid_q != '0);
+  assign commit_valid = issue_idle && (candidate_ready != '0);
   assign commit_list = candidate_list_q[commit_die];
   assign commit_desc = candidate_desc_q[commit_die];
   assign commit_requester = desc_requester_q[commit_desc];
@@ -507,6 +522,9 @@ module ppl_fop_queue #(
       in_last);
   a_start_header :
   assert property (@(posedge clk) disable iff (!rst_n) in_start == (in_valid && in_header));
+  a_no_erase_in_dump :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && dump_active |-> commit_op != ppl_pkg::FOP_ERASE);
   a_link_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)
       link_valid |-> !(link_nonempty && (link_tail == link_desc)));

@@ -25,6 +25,10 @@ module tb_fop;
   localparam longint CycleLimit = 2000000;
   localparam longint LogLatencyLimit = 400;
 
+  // a header first seen in the step after the first step of a dump was picked before the dump
+  localparam longint DumpEraseLatency = 2;
+  localparam longint DumpSettleCycles = 10000;
+
   // a failed program or erase is reported within a few arbitration rounds of the 8 channels
   localparam longint BadLatencyLimit = 32;
 
@@ -70,6 +74,7 @@ module tb_fop;
   logic [Channels-1:0] nrg_done_valid;
   fop_cost_e [Channels-1:0] nrg_done_class;
   logic data_busy;
+  logic dump_active = 1'b0;
 
   // the driven vectors are built in these copies during a step and written once at its end
   logic [Requesters-1:0] req_valid_next;
@@ -88,6 +93,7 @@ module tb_fop;
       .clk(clk),
       .rst_n(rst_n),
       .op_epoch(op_epoch),
+      .dump_active(dump_active),
       .req_valid(req_valid),
       .req_ready(req_ready),
       .req_data(req_data),
@@ -193,6 +199,7 @@ module tb_fop;
 
   // scoreboard state
   longint cycle = 0;
+  longint dump_first = -1;
   int generation = 0;
   int next_id = 0;
 
@@ -731,6 +738,11 @@ module tb_fop;
       end
       item.issue_cycle = cycle;
       check_issue(item, fop_op_id_t'(header.op_id));
+      if (item.is_erase() && dump_first >= 0 && cycle >= dump_first + DumpEraseLatency) begin
+        fail($sformatf(
+             "erase %0d on die %0d issued %0d cycles into a dump", item.id, die, cycle - dump_first
+             ));
+      end
       check_round_robin(die);
       item.dut_id = header.op_id;
       if (held(item)) begin
@@ -1074,6 +1086,8 @@ module tb_fop;
   function automatic void begin_reset();
     generation++;
     op_epoch <= op_epoch + 1'b1;
+    dump_active <= 1'b0;
+    dump_first = -1;
     for (int d = 0; d < Dies; d++) begin
       die_wait[d].delete();
       die_live[d].delete();
@@ -1157,6 +1171,9 @@ module tb_fop;
     first_cycle = first_after_reset;
     first_after_reset = 1'b0;
     cycle++;
+    if (!in_reset && dump_active && dump_first < 0) begin
+      dump_first = cycle;
+    end
     if (cycle > CycleLimit) begin
       fail("cycle limit reached");
     end
@@ -1480,6 +1497,183 @@ module tb_fop;
         dropped_statuses, first_cycle_offers);
   endtask
 
+  // in a dump only erases, and what waits behind them in the erase list, stay queued
+  function automatic bit dump_stuck(FlOp item);
+    int die = int'(item.hdr.die);
+    if (item.is_erase()) begin
+      return 1'b1;
+    end
+    if (!held(item)) begin
+      return 1'b0;
+    end
+    for (int i = 0; i < die_wait[die].size(); i++) begin
+      if (die_wait[die][i].is_erase() && die_wait[die][i].header_cycle < item.header_cycle) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int dump_left();
+    int stuck = 0;
+    for (int d = 0; d < Dies; d++) begin
+      for (int i = 0; i < die_wait[d].size(); i++) begin
+        stuck += int'(dump_stuck(die_wait[d][i]));
+      end
+    end
+    return outstanding - stuck;
+  endfunction
+
+  task automatic dump_settle(string phase);
+    longint start = cycle;
+    set_rates(0, 0, 0, 0, 0, 0);
+    while (dump_left() != 0 || !sequencers_idle() || bad_expect.size() != 0 || sts_expect.size() != 0) begin
+      if (cycle - start > DrainLimit) begin
+        fail($sformatf(
+             "%s did not settle: %0d operations outside the erase lists", phase, dump_left()));
+      end
+      @(posedge clk);
+    end
+    // long enough for a stopped erase to be issued and finish if the scheduler let it go
+    wait_cycles(DumpSettleCycles);
+    if (dump_left() != 0 || !sequencers_idle()) begin
+      fail($sformatf("%s issued an operation after it had settled", phase));
+    end
+  endtask
+
+  task automatic dump_reset();
+    reset_request = 2;
+    while (reset_request != 0 || reset_left != 0) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic start_dump();
+    dump_active <= 1'b1;
+    while (dump_first < 0) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // erases in the queues when a dump starts, and erases that arrive after it, are never issued
+  task automatic phase_dump();
+    FlOp stopped[$];
+    FlOp behind[$];
+    FlOp running[$];
+    FlOp others[$];
+    int dies[$];
+    int stuck;
+    set_times(20, 40, 100, 200, 30, 60, 3000, 4000);
+    set_faults(0, 0, 0);
+    tready_pct  = 100;
+    sts_gap_pct = 0;
+    for (int i = 0; i < Dies; i += (Dies > 16) ? 3 : 1) begin
+      dies.push_back(i);
+    end
+
+    // two erases fill the data places of each die
+    foreach (dies[i]) begin
+      for (int k = 0; k < DataPlaces; k++) begin
+        FlOp item = make_op(FOP_REQ_ERS, dies[i], 10 + k, FCLS_ERASE, FOP_ERASE, 0);
+        running.push_back(item);
+        script_q[FOP_REQ_ERS].push_back(item);
+      end
+    end
+    while (running[$].issue_cycle < 0) begin
+      @(posedge clk);
+    end
+
+    // a third erase waits, with a read of its block behind it and work on other blocks
+    foreach (dies[i]) begin
+      FlOp item;
+      item = make_op(FOP_REQ_ERS, dies[i], 20, FCLS_ERASE, FOP_ERASE, 0);
+      stopped.push_back(item);
+      script_q[FOP_REQ_ERS].push_back(item);
+      item = make_op(FOP_REQ_PRG, dies[i], 30, FCLS_HOST_PROG, FOP_PROGRAM, UNITS_PER_PAGE);
+      others.push_back(item);
+      script_q[FOP_REQ_PRG].push_back(item);
+      item = make_op(FOP_REQ_PRG, dies[i], 31, FCLS_LOG, FOP_SLC_PROGRAM, UNITS_PER_PAGE);
+      others.push_back(item);
+      script_q[FOP_REQ_PRG].push_back(item);
+      item = make_op(FOP_REQ_GC, dies[i], 32, FCLS_GC, FOP_READ, 4);
+      others.push_back(item);
+      script_q[FOP_REQ_GC].push_back(item);
+    end
+    while (stopped[$].last_cycle < 0) begin
+      @(posedge clk);
+    end
+    foreach (dies[i]) begin
+      FlOp item = make_op(FOP_REQ_HRD, dies[i], 20, FCLS_HOST_READ, FOP_READ, 1);
+      behind.push_back(item);
+      script_q[FOP_REQ_HRD].push_back(item);
+    end
+    while (behind[$].last_cycle < 0 || others[$].last_cycle < 0) begin
+      @(posedge clk);
+    end
+    wait_cycles(int'(PickLatency));
+    foreach (stopped[i]) begin
+      if (stopped[i].issue_cycle >= 0) begin
+        fail($sformatf("erase %0d was issued beside two erases", stopped[i].id));
+      end
+    end
+    start_dump();
+
+    // erases granted before the dump can still arrive
+    foreach (dies[i]) begin
+      FlOp item = make_op(FOP_REQ_ERS, dies[i], 21, FCLS_ERASE, FOP_ERASE, 0);
+      stopped.push_back(item);
+      script_q[FOP_REQ_ERS].push_back(item);
+    end
+    while (stopped[$].last_cycle < 0) begin
+      @(posedge clk);
+    end
+    dump_settle("dump with erases queued");
+    foreach (stopped[i]) begin
+      if (stopped[i].issue_cycle >= 0) begin
+        fail($sformatf("erase %0d was issued in a dump", stopped[i].id));
+      end
+    end
+    foreach (behind[i]) begin
+      if (behind[i].issue_cycle >= 0 || !held(behind[i])) begin
+        fail($sformatf("op %0d passed the stopped erase of its block", behind[i].id));
+      end
+    end
+    foreach (others[i]) begin
+      if (!others[i].delivered) begin
+        fail($sformatf("op %0d on another block did not finish in a dump", others[i].id));
+      end
+    end
+    stuck = outstanding;
+    $display("tb_fop: dump with erases queued, %0d operations left in the erase lists", stuck);
+    dump_reset();
+
+    // random traffic and a dump at a random cycle
+    set_times(10, 60, 50, 300, 20, 80, 100, 600);
+    set_faults(50, 100, 20);
+    tready_pct  = 70;
+    sts_gap_pct = 30;
+    block_span  = 16;
+    for (int round = 0; round < 3; round++) begin
+      set_rates(3, 6, 4, 4, 6, 2);
+      wait_cycles(pick(500, 3000));
+      start_dump();
+      wait_cycles(pick(200, 2000));
+      dump_settle("random dump");
+      stuck = 0;
+      for (int d = 0; d < Dies; d++) begin
+        for (int i = 0; i < die_wait[d].size(); i++) begin
+          stuck += int'(die_wait[d][i].is_erase());
+        end
+      end
+      if (stuck == 0) begin
+        fail("no erase was left queued by a random dump");
+      end
+      $display("tb_fop: random dump at cycle %0d left %0d erases queued", dump_first, stuck);
+      dump_reset();
+    end
+    drain("after the dumps");
+  endtask
+
   initial begin
     string phase;
     for (int r = 0; r < Requesters; r++) begin
@@ -1507,6 +1701,7 @@ module tb_fop;
     if (phase == "all" || phase == "pool") phase_pool_full();
     if (phase == "all" || phase == "reset") phase_reset();
     if (phase == "all" || phase == "random") phase_random("random after reset", 5000);
+    if (phase == "all" || phase == "dump") phase_dump();
     $display("tb_fop: %0d priority comparisons, %0d round-robin checks, %0d held operations issued",
              priority_checks, fairness_checks, held_issued);
     $display(
