@@ -476,10 +476,11 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - Every log page of the dump fails once and is rewritten
    * - ``top_dump_erase_stop``
      - After a format, 100 WRITEs on random streams and their completions,
-       then a cut. No erase may be outstanding at a channel, or requested,
-       from the first ``DUMP_STATUS`` read that shows phase 2 or later until
-       the flash loses power. Phase 1 ends only when every erase handed to
-       the scheduler has finished, so such an erase was started by the dump
+       then a cut. An erase requested at a channel after the latest cycle at
+       which the power-fail can latch (``POWER_FAIL_FILTER + 3`` cycles after
+       the cut) fails the test if it is still outstanding at the first
+       ``DUMP_STATUS`` read that shows phase 2 or later, because only the
+       dump can have started it
    * - ``top_dram_error_shutdown``
      - A DRAM error on a map write, then ``CTRL.SHUTDOWN``. The dump writes
        every slot not yet durable and the next mount reads every

@@ -354,8 +354,8 @@ class ppl_test_dump_erase_stop extends ppl_test;
   endfunction
 
   // no erase reaches a channel from the first cycle of the dump, so an erase requested after the
-  // cut and still outstanding once phase 2 shows was started by the dump, unless the scheduler
-  // issued it within the power-fail filter cycles between the cut and the start of the dump
+  // latest cycle at which the power-fail can latch and still outstanding once phase 2 shows was
+  // started by the dump; the scheduler may still issue erases between the cut and the latch
   task watch_phase();
     bit [31:0] value;
     do begin
@@ -386,6 +386,7 @@ class ppl_test_dump_erase_stop extends ppl_test;
   function void power_lost();
     int early = 0;
     int late = 0;
+    longint latch_bound = cut_cycle + cfg.pf_filter + 3;
     if (judged || cut_cycle == 0) begin
       return;
     end
@@ -393,7 +394,7 @@ class ppl_test_dump_erase_stop extends ppl_test;
     ppl_tb_report::check(phase_two_seen >= 0, "DUMP_STATUS never showed phase 2 or later");
     foreach (tally.records[i]) begin
       ppl_flash_record record = tally.records[i];
-      if (record.kind != ppl_flash_tally::ERASE || record.requested < cut_cycle) begin
+      if (record.kind != ppl_flash_tally::ERASE || record.requested <= latch_bound) begin
         continue;
       end
       if (phase_two_seen >= 0 && (record.returned < 0 || record.returned >= phase_two_seen)) begin
@@ -416,8 +417,8 @@ class ppl_test_dump_erase_stop extends ppl_test;
     end
     ppl_tb_report::checks++;
     ppl_tb_report::info($sformatf(
-                        "erases requested after the cut at cycle %0d: %0d that ended in phase 1, %0d outstanding at phase 2 or later",
-                        cut_cycle,
+                        "erases requested after the latest latch at cycle %0d: %0d that ended in phase 1, %0d outstanding at phase 2 or later",
+                        latch_bound,
                         early,
                         late
                         ));
