@@ -500,8 +500,9 @@ initial state and with assertions on. Random tests run on fixed seeds.
        discarded page, and a second reset and mount with the log quiet. The
        discarded page must be rejected by its lower mount number, the map
        must equal the testbench's replay, and every LPA must read what it
-       read before the resets. The test fails when no discarded page is
-       numbered past the new log end
+       read before the resets. When no discarded page is numbered past the
+       new log end, the test fails with its own message that the case was
+       not reached, and the data checks still run
    * - ``top_anchor_rollover``
      - Anchor pairs fill and roll over with a factory-bad block in
        superblock 0, helped by log page failures that each bring an anchor.

@@ -917,11 +917,13 @@ class ppl_test_discarded_pages_remount extends ppl_test_discarded_page_later_mou
     ppl_tb_report::info($sformatf(
                         "page %0d torn with %0d later pages of mount 1; the new log ends at page %0d, and %0d page(s) of mount 1 carry number %0d",
                         torn_page, stale, last_page, following, last_page + 1));
+    // a case that does not arise fails the test with its own message, and the data checks below
+    // still run
     if (following == 0) begin
       show_log_pages();
     end
     ppl_tb_report::check(following > 0, $sformatf(
-                         "no discarded page carries the number after the new log end %0d, nothing tested",
+                         "case not reached: no discarded page carries the number after the new log end %0d",
                          last_page));
     env.read_back(0, 256);
     watching = 1;
