@@ -424,8 +424,13 @@ initial state and with assertions on. Random tests run on fixed seeds.
        model's energy and cost arithmetic
    * - ``top_admission_cost_change``
      - The same sweep with ``HEADROOM`` leaving room for one and a half
-       writes and ``COST_TLC_PROG`` raised while mounted, to the least value
-       at which the write no longer fits and one below it
+       writes and a write of ``COST_TLC_PROG`` while mounted, raised to the
+       least value at which the write would no longer fit. The cost
+       registers are locked while mounted, so that write and the write of
+       the old value after it must get PSLVERR, ``COST_TLC_PROG`` must read
+       the old value, and the write at every offset must be admitted under
+       the old cost, with ``DEBT`` back at the old fixed terms before the
+       next trial
    * - ``top_admission_health_test``
      - A health test on a capacitor aged to 75% of ``CAP``, with
        ``HT_MARGIN`` set so that the write does not fit the test's lowered
@@ -972,9 +977,9 @@ Targets
        test sweep (45 health tests each). On the version before the hold,
        the write was acknowledged under the old ceiling at offsets 0 to 2
        after a ``HEADROOM`` write and 0 to 9 (seed 1) or 0 to 8 (seed 2)
-       after a health test. The cost sweep fails on both versions, because
-       the cost registers are locked while mounted and the raised value is
-       refused with PSLVERR
+       after a health test. Seeds 1 and 2 pass the cost sweep (45 writes
+       each), in which every write of ``COST_TLC_PROG`` while mounted is
+       refused with PSLVERR and every write is admitted under the old cost
    * - Power cuts
      - 2,000 seeded cuts, every acknowledged LPA reads back its last content
      - ``top_powercut`` (100 seeds)

@@ -171,13 +171,23 @@ class ppl_test_admission_change extends ppl_holdup_test;
                          $sformatf("write %0d did not complete once admission allowed it", item.cmd_id));
   endtask
 
+  // a write of a register that is locked while mounted must be refused
+  task locked_write(string what, bit [11:0] addr, int unsigned value);
+    bit [31:0] unused;
+    bit slverr;
+    env.reg_access(1, addr, value, 4'hf, unused, slverr);
+    ppl_tb_report::check(slverr, $sformatf("%s: write of %0d while mounted got no PSLVERR", what,
+                                           value));
+  endtask
+
   // a register write and a host write planned at an offset after it, then the old value again
   task register_trial(string what, bit [11:0] addr, int unsigned value, int unsigned restore,
-                      int offset, bit expected, longint unsigned debt_after);
+                      int offset, bit expected, longint unsigned debt_after, bit locked = 0);
     longint apb_at;
     longint cmd_at;
     longint issued;
     longint change;
+    bit [31:0] held;
     ppl_cmd_item item;
     settle();
     apb_at = env.sys.cycle + 16;
@@ -185,7 +195,11 @@ class ppl_test_admission_change extends ppl_holdup_test;
     fork
       begin
         at_cycle(apb_at);
-        env.reg_write(addr, value);
+        if (locked) begin
+          locked_write(what, addr, value);
+        end else begin
+          env.reg_write(addr, value);
+        end
         change = env.sys.cycle;
       end
       write_at(cmd_at, item, issued);
@@ -195,7 +209,14 @@ class ppl_test_admission_change extends ppl_holdup_test;
     cmd_lag = int'(item.sent_cycle - issued);
     at_cycle(change + WINDOW);
     judge(what, int'(item.sent_cycle - change), expected, item, debt_after);
-    env.reg_write(addr, restore);
+    if (locked) begin
+      locked_write(what, addr, restore);
+      env.reg_read(addr, held);
+      ppl_tb_report::check(held == restore, $sformatf(
+                           "%s: register reads %0d after the refused writes, not %0d", what, held, restore));
+    end else begin
+      env.reg_write(addr, restore);
+    end
     expect_done(item);
   endtask
 
@@ -232,7 +253,9 @@ class ppl_test_admission_change extends ppl_holdup_test;
     end
   endtask
 
-  // COST_TLC_PROG raised until the write no longer fits, with HEADROOM leaving room for one and a half
+  // COST_TLC_PROG raised to the least value at which the write no longer fits, with HEADROOM
+  // leaving room for one and a half. The cost registers are locked while mounted, so the raised
+  // value is refused and every write must be admitted under the old cost.
   task cost_sweep();
     longint unsigned estimate = estimate_at(cap_reg, full_code());
     int unsigned room = int'((((debt() + write_cost() + write_cost() / 2) << 16) / estimate) + 1);
@@ -270,12 +293,9 @@ class ppl_test_admission_change extends ppl_holdup_test;
                         fitting_debt
                         ));
     for (int offset = first_offset; offset <= last_offset; offset++) begin
-      for (int tries = 0; tries < 3 && !held_at.exists(offset); tries++) begin
-        register_trial("COST_TLC_PROG raised", COST_TLC_PROG, raised, old, offset, 0, raised_debt);
-      end
       for (int tries = 0; tries < 3 && !granted_at.exists(offset); tries++) begin
-        register_trial("COST_TLC_PROG raised to fit", COST_TLC_PROG, raised - 1, old, offset, 1,
-                       fitting_debt);
+        register_trial("COST_TLC_PROG raised while mounted", COST_TLC_PROG, raised, old, offset, 1,
+                       debt(), 1);
       end
     end
   endtask
@@ -422,9 +442,11 @@ class ppl_test_admission_change extends ppl_holdup_test;
       default: headroom_sweep();
     endcase
 
-    // every offset of the range must have been judged both ways, or held for the health test
+    // every offset of the range must have been judged both ways, held for the health test and
+    // granted for the refused cost
     for (int offset = first_offset; offset <= last_offset; offset++) begin
-      if (!held_at.exists(offset) || (kind != "health" && !granted_at.exists(offset))) begin
+      if ((kind != "cost" && !held_at.exists(offset)) ||
+          (kind != "health" && !granted_at.exists(offset))) begin
         missing++;
       end
     end
