@@ -101,9 +101,9 @@ Targets
      - Every proof of ``FORMAL_PROOFS``, each in its own folder under
        ``build/formal``, with a limit of ``FORMAL_TIMEOUT`` seconds (1,200) per
        task, up to ``JOBS`` at a time. Prints one line per proof and the
-       totals, and fails if a proof fails that ``dv/known_failures.txt``
-       does not list as ``formal/NAME``. In CI the proofs of
-       ``FORMAL_OUTSIDE_CI`` are left out
+       totals, and fails unless every proof passes or is a known failure
+       (section Formal proofs). In CI the proofs of ``FORMAL_OUTSIDE_CI``
+       are left out
    * - ``make formal.NAME``
      - The named proof only
    * - ``make model``
@@ -306,9 +306,29 @@ variables are given a value before they are read.
 
 ``make test`` prints one line per run (``PASS``, ``FAIL``, ``XFAIL`` or
 ``XPASS``), then ``known failures: N`` and last ``N passed, N failed``. It
-fails if any run failed that is not listed in ``dv/known_failures.txt``. That
-file holds one test name per line, followed by ``#`` and the reason. A listed
-test that fails counts as a known failure, not as failed.
+fails on any run that neither passes nor is a known failure.
+
+``dv/known_failures.txt`` keeps a failing test, proof or mutant in the suite
+without failing its target, but only for the one failure that it is known
+for. Each line holds the name (``top/NAME``, a unit test's name,
+``formal/NAME`` or ``mutant/ID``), the known outcome, and after ``#`` the
+reason. The outcome of a proof is ``undecided`` (section Formal proofs) and
+that of a mutant ``survived``. The outcome of a test is the message of its
+failing check, or a fixed part of it that no other check prints. A listed
+test counts as a known failure (``XFAIL``) only when it ends in the
+testbench's ``$fatal`` with exit status 1 and every line of its log that
+reports a failure contains that text. Such lines are the testbench's
+``ERROR`` lines, lines that begin with ``FAIL`` and the simulator's error
+and fatal messages, up to the first fatal one, after which the simulator
+only closes the run. The top-level testbench's closing ``FAIL`` line must
+count exactly the ``ERROR`` lines printed, and its ``$fatal`` must name the
+test. Any other failure of a listed test fails the target, whether a second
+check, an assertion, the watchdog, a time-out, a crash or a missing log. The
+rule reads the run's own log, so a power-cut chain, whose logs are kept per
+cut, cannot be listed. A listed test that passes is printed as ``XPASS`` and
+fails the target as well. Its line must then be taken off the list, because
+a test that has passed must keep passing, and a line left behind would hide
+the same failure should it come back.
 
 Formal proofs
 -------------
@@ -339,10 +359,18 @@ Each proof ends as proved, failed or undecided, and only proved passes. A
 task that runs out of time, ends undecided or reaches no status leaves the
 proof undecided, and a counterexample fails it. The line printed gives the
 result, the method with its depth, the covers reached and the time, and for
-a failure the step reached and the folder of the counterexample. A proof
-that does not pass and is listed in the known failures is printed as
-``XFAIL`` with its reason and still counts in the totals, so it stays in
-sight until it passes.
+a failure the step reached and the folder of the counterexample. The status
+of each task is also kept in ``tasks`` in the proof's folder.
+
+A proof listed as ``undecided`` is printed as ``XFAIL`` with its reason,
+and counted apart in the totals, when its ``prove`` task (or its ``bmc`` task where it has no ``prove``
+task) runs out of time or ends unknown, and every other task ends as it
+would for a proof that passes: the bounded pass without failure, every
+cover reached and the deep cover's witness found. A counterexample, a task
+that ends in error, a cover not reached and a missing result fail
+``make formal`` as they would for a proof that is not listed. A listed
+proof that passes is printed as ``XPASS`` and fails the target, as a listed
+test does.
 
 Proofs that run on the bit-level engines of ABC (``abc pdr``, ``abc
 bmc3``) map memories and cells to gates in their script and turn undefined

@@ -1469,8 +1469,9 @@ the run.
 
 The rows of ``ppl_rcv`` name the test of the file that the line comes
 from, ``rcv`` for format and ``rcv_mount`` for mount. A survivor listed in the
-known failures as ``mutant/N`` is reported and does not fail the target,
-in the same way as a known test failure.
+known failures as ``mutant/N survived`` is reported as ``XSURVIVED`` and does
+not fail the target, and a listed row that is killed or proved equivalent
+fails it, in the same way as a known test failure.
 
 Every unit's share has been drawn (30 rows, 15 control and 15 datapath). On
 the last run of ``make mutants`` over every unit 26 were killed, 1 was proved

@@ -31,7 +31,8 @@ task_engine() {
   { grep "^$1: " <<< "$engines" | sed "s/^$1: //"; grep -v '^[a-z]*: ' <<< "$engines"; } | head -1
 }
 
-# status of one task: PASS, FAIL, UNKNOWN, ERROR or TIMEOUT
+# status of one task: PASS, FAIL, UNKNOWN, ERROR or TIMEOUT, also kept one task a line in
+# tasks, where the reach task's witness is "reach reached"
 run_task() {
   local task=$1
   local start=$SECONDS
@@ -46,6 +47,7 @@ run_task() {
     [ $rc -eq 0 ] || [ "$task_status" != PASS ] || task_status=ERROR
   fi
   task_step=$(grep -o 'step [0-9]*' "$out/$task.log" | tail -1 | awk '{ print $2 }')
+  [ "$task" = reach ] || echo "$task $task_status" >> "$out/tasks"
 }
 
 # The prove task where there is one, otherwise the bmc task. A bmc task beside a prove task
@@ -109,7 +111,9 @@ if [ $result != failed ] && has_task reach; then
   total=$((total + task_time))
   if [ "$task_status" = FAIL ] && grep -q 'failed assertion.*reach_' "$out/reach.log"; then
     covers="${covers:+$covers, }deep cover reached at step $task_step"
+    echo "reach reached" >> "$out/tasks"
   else
+    echo "reach $task_status" >> "$out/tasks"
     [ $result = undecided ] || result=failed
     covers="${covers:+$covers, }deep cover not reached ($task_status) within depth $(task_depth reach), see $out/reach"
   fi

@@ -110,8 +110,9 @@ tests=$(printf '%s\n' "${joined[@]}" | cut -f 8 | grep -v -x -e eqy -e 'formal/.
   done
 } | xargs -0 -n 3 -P "$jobs" bash -c 'run_copy "$@"' _
 
-# survivors still waiting for a test or an equivalence proof are listed as known failures, mutant/ID
-known=$(sed -n 's|^mutant/\([0-9]*\).*|\1|p' dv/known_failures.txt 2> /dev/null)
+# survivors still waiting for a test or an equivalence proof are listed as known failures,
+# mutant/ID survived
+known=$(sed -n 's|^mutant/\([0-9]*\)[[:space:]]\+survived[[:space:]]*#.*|\1|p' dv/known_failures.txt 2> /dev/null)
 killed=0
 proved=0
 survived=0
@@ -136,12 +137,17 @@ for row in "${joined[@]}"; do
     continue
   fi
   case $verdict in
-    killed)
-      killed=$((killed + 1))
-      echo "killed    $where" ;;
-    equivalent)
-      proved=$((proved + 1))
-      echo "proved    $where: equivalent" ;;
+    killed | equivalent)
+      if grep -qx "$id" <<< "$known"; then
+        errors=$((errors + 1))
+        echo "XKILLED   $where: $verdict but listed as a known survivor, take it off the list"
+      elif [ "$verdict" = killed ]; then
+        killed=$((killed + 1))
+        echo "killed    $where"
+      else
+        proved=$((proved + 1))
+        echo "proved    $where: equivalent"
+      fi ;;
     survived)
       if [ "$waiver" != - ] && [ -n "$waiver" ]; then
         waived=$((waived + 1))

@@ -4,32 +4,84 @@ out=$1
 known_file=$2
 shift 2
 
-declare -A known
+failed=0
+
+# known failures of tests: the name, the fixed text of the one failure it is known for, and the reason
+declare -A known_key
+declare -A known_reason
 if [ -f "$known_file" ]; then
+  number=0
   while IFS= read -r line; do
-    name=${line%%#*}
-    name=${name//[[:space:]]/}
-    [ -n "$name" ] && known[$name]=${line#*#}
+    number=$((number + 1))
+    entry=${line%%#*}
+    read -r name key <<< "$entry"
+    case $name in
+      "" | formal/* | mutant/*) continue ;;
+    esac
+    if [ -z "$key" ] || [[ $line != *#* ]] || [ -n "${known_key[$name]+set}" ]; then
+      echo "FAIL  $known_file line $number: not a test name, a failure message and # reason, or listed twice"
+      failed=$((failed + 1))
+      continue
+    fi
+    known_key[$name]=$key
+    known_reason[$name]=${line#*#}
   done < "$known_file"
 fi
 
+# A listed run is a known failure only if it ended in the testbench's $fatal and every line that
+# reports a failure holds the key. The top-level testbench closes with a verdict line that counts
+# its errors and a $fatal naming the test, so those two are checked by their count and name.
+# Whatever follows the first line that reports a fatal is the simulator's closing output.
+known_outcome() {
+  local dir=$1 name=${2#top/} seed=$3 key=$4
+  [ "$(cat "$dir/result" 2>/dev/null)" = "FAIL exit code 1" ] || return 1
+  [ -f "$dir/log" ] || return 1
+  awk -v key="$key" -v verdict="FAIL: $name seed $seed, " -v closing="$name failed" '
+    /^\[[0-9]+\] ERROR / {
+      errors++
+      if (index($0, key)) keyed++; else other++
+      next
+    }
+    index($0, verdict) == 1 {
+      verdicts++
+      if (match($0, /, [0-9]+ errors,/)) counted = substr($0, RSTART + 2, RLENGTH - 10) + 0; else other++
+      next
+    }
+    /^FAIL|ERROR|FATAL|[Ee]rror:|[Ff]atal:/ {
+      if (/FATAL|[Ff]atal:/) {
+        if (index($0, key)) keyed++
+        else if (!verdicts || !index($0, closing)) other++
+        fatal = 1
+        exit
+      }
+      if (index($0, key)) keyed++; else other++
+    }
+    END {
+      exit !(fatal && keyed > 0 && other == 0 && verdicts <= 1 && (!verdicts || counted == errors))
+    }' "$dir/log"
+}
+
 passed=0
-failed=0
 expected=0
 for run in "$@"; do
   test=${run%@*}
   seed=${run##*@}
   result=$(cat "$out/$run/result" 2>/dev/null || echo "FAIL no result")
   if [ "$result" = PASS ]; then
-    if [ -n "${known[$test]+set}" ]; then
-      echo "XPASS $test seed $seed (listed as a known failure)"
+    if [ -n "${known_key[$test]+set}" ]; then
+      echo "XPASS $test seed $seed: listed as a known failure, take it off the list"
+      failed=$((failed + 1))
     else
       echo "PASS  $test seed $seed"
+      passed=$((passed + 1))
     fi
-    passed=$((passed + 1))
-  elif [ -n "${known[$test]+set}" ]; then
-    echo "XFAIL $test seed $seed: ${result#FAIL } (known:${known[$test]})"
+  elif [ -n "${known_key[$test]+set}" ] && known_outcome "$out/$run" "$test" "$seed" "${known_key[$test]}"; then
+    echo "XFAIL $test seed $seed: ${known_key[$test]} (known:${known_reason[$test]})"
     expected=$((expected + 1))
+  elif [ -n "${known_key[$test]+set}" ]; then
+    echo "FAIL  $test seed $seed: ${result#FAIL }, not only the known failure \"${known_key[$test]}\"" \
+      "($out/$run/log)"
+    failed=$((failed + 1))
   else
     echo "FAIL  $test seed $seed: ${result#FAIL } ($out/$run/log)"
     failed=$((failed + 1))
@@ -38,7 +90,7 @@ done
 
 if [ $# -eq 0 ]; then
   echo "no tests found"
-  failed=1
+  failed=$((failed + 1))
 fi
 echo "known failures: $expected"
 echo "$passed passed, $failed failed"
