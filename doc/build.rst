@@ -517,47 +517,47 @@ production size too.
      - Cells as laid out
      - Laid out at
    * - ``ppl_blk``
-     - 46,750
+     - 46,876
      - 34,076
      - layout size
    * - ``ppl_cmd``
-     - 44,659
+     - 44,413
      - 37,557
      - layout size
    * - ``ppl_csr``
-     - 7,815
+     - 7,856
      - 6,764
      - production
    * - ``ppl_dump``
-     - 471
+     - 479
      - 461
      - production
    * - ``ppl_fop``
-     - 128,847
-     - 46,023
+     - 134,845
+     - 46,148
      - layout size
    * - ``ppl_gc``
-     - 53,124
+     - 52,246
      - 53,221
      - production
    * - ``ppl_jrnl``
-     - 104,716
+     - 104,760
      - 89,643
      - layout size
    * - ``ppl_map``
-     - 29,471
+     - 29,457
      - 29,170
      - production
    * - ``ppl_nrg``
-     - 66,514
+     - 66,441
      - 66,173
      - production
    * - ``ppl_rcv``
-     - 117,785
+     - 118,642
      - 99,269
      - layout size
    * - ``ppl_wbuf``
-     - 34,211
+     - 34,379
      - 33,768
      - production
 
