@@ -477,7 +477,10 @@ and via stacks kept 6 um from every macro, with the standard-cell rows cut
 as far. Hold repair aims 20 ps above zero (``HOLD_SLACK_MARGIN``), because it
 works on wires estimated before detailed routing, and after a repair to zero
 the routed map and register units were up to 10 ps short at the fast
-corner. In the log writer, whose register-file macros are clocked about
+corner. The margin does not cover every case: in the map unit the routed
+clock tree reaches the register of the output ``delta[16]`` 20 ps sooner at
+the fast corner than the estimate did, and that output still misses hold by
+0.0014 ps. In the log writer, whose register-file macros are clocked about
 270 ps ahead of the flops that take their read data, a repair to zero also
 left one such path 1 ps short at the slow corner.
 

@@ -31,7 +31,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Hold repair aims 20 ps above zero, because it runs on wires estimated before detailed routing and the routed wires
-# took up to 10 ps of hold slack back at the fast corner. In the log writer, whose register-file macros clock some
+# took 10 to 20 ps of hold slack back at the fast corner. In the log writer, whose register-file macros clock some
 # 270 ps ahead of the flops they feed, a repair to zero also left one read path 1 ps short at the slow corner.
 export HOLD_SLACK_MARGIN = 20
 
