@@ -393,6 +393,20 @@ module ppl_rcv
       .hold_log(hold_log)
   );
 
+  // staging base
+  // The base is registered here so that no path runs from this port to the flash request port.
+  // Its register is locked while a format or mount runs, and a write to it lands at least one
+  // register transfer ahead of the command, so the accesses built from it never see the delay.
+  ppl_pkg::unit_addr_t stage_base_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_base_q <= '0;
+    end else begin
+      stage_base_q <= stage_base;
+    end
+  end
+
   // anchor search
   logic anchor_req_valid;
   logic [DataW-1:0] anchor_req_data;
@@ -413,7 +427,7 @@ module ppl_rcv
       .rst_n(rst_n),
       .start(anchor_start),
       .stop(anchor_stop),
-      .stage_base(stage_base),
+      .stage_base(stage_base_q),
       .req_valid(anchor_req_valid),
       .req_ready(rcv_req_ready && anchor_req_valid),
       .req_data(anchor_req_data),
@@ -473,7 +487,7 @@ module ppl_rcv
       .rst_n(rst_n),
       .start(replay_start),
       .stop(replay_stop),
-      .stage_base(stage_base),
+      .stage_base(stage_base_q),
       .start_position(start_position),
       .start_page_no(anchor.start_page_no),
       .walk_bad(anchor_log_bad),
@@ -523,7 +537,7 @@ module ppl_rcv
       .rst_n(rst_n),
       .clear(replay_start),
       .stop(replay_stop),
-      .stage_base(stage_base),
+      .stage_base(stage_base_q),
       .fetch_valid(fetch_valid),
       .fetch_entry(fetch_entry),
       .fetch_ok(fetch_ok),
@@ -761,17 +775,21 @@ module ppl_rcv
 
   // log writer: the format start, or where the recovered log continues
   // The new mount number is registered, since its compare and increment would otherwise run into
-  // the log writer. Both inputs are final long before the log resumes.
+  // the log writer. Both inputs are final long before the log resumes. Both candidates are
+  // incremented beside the compare, which then only selects a sum, because the compare and an
+  // increment in series missed the clock.
+  logic anchor_mount_ahead;
   logic [31:0] mount_base;
   logic [31:0] new_mount_q;
 
-  assign mount_base = (anchor.mount > max_mount) ? anchor.mount : max_mount;
+  assign anchor_mount_ahead = anchor.mount > max_mount;
+  assign mount_base = anchor_mount_ahead ? anchor.mount : max_mount;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       new_mount_q <= '0;
     end else begin
-      new_mount_q <= mount_base + 1'b1;
+      new_mount_q <= anchor_mount_ahead ? anchor.mount + 1'b1 : max_mount + 1'b1;
     end
   end
 
