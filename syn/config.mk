@@ -34,11 +34,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # took 10 to 20 ps of hold slack back at the fast corner. In the log writer, whose register-file macros clock some
 # 270 ps ahead of the flops they feed, a repair to zero also left one read path 1 ps short at the slow corner.
 export HOLD_SLACK_MARGIN = 20
+# the map pipeline's routed tree reached an output register 20 ps sooner than the estimate, which used up that margin
+ifeq ($(PNR_UNIT),ppl_map)
+export HOLD_SLACK_MARGIN = 40
+endif
 
-# The log writer's tree reaches its inputs some 620 ps after the clock pin at the slow corner, and the early port
-# clock launches at 75 ps, so each input needs about 450 ps of hold buffers there. Repair after the tree stops at
-# buffers for 20% of the instances, so a second repair with a higher limit follows it.
-ifeq ($(PNR_UNIT),ppl_jrnl)
+# Repair after the tree stops at buffers for 20% of the instances, so a second repair with a higher limit follows it
+# where that is too few. The log writer's tree reaches its inputs some 620 ps after the clock pin at the slow corner,
+# and the early port clock launches at 75 ps, so each input needs about 450 ps of hold buffers there. In the map
+# pipeline the larger margin above took the first repair to its limit.
+ifneq ($(filter $(PNR_UNIT),ppl_jrnl ppl_map),)
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))cts_hold.tcl
 endif
 
