@@ -477,21 +477,23 @@ and via stacks kept 6 um from every macro, with the standard-cell rows cut
 as far. Hold repair aims 20 ps above zero (``HOLD_SLACK_MARGIN``), because it
 works on wires estimated before detailed routing, and after a repair to zero
 the routed map and register units were up to 10 ps short at the fast
-corner. The margin does not cover every case: in the map unit the routed
-clock tree reaches the register of the output ``delta[16]`` 20 ps sooner at
-the fast corner than the estimate did, and that output still misses hold by
-0.0014 ps. In the log writer, whose register-file macros are clocked about
+corner. In the log writer, whose register-file macros are clocked about
 270 ps ahead of the flops that take their read data, a repair to zero also
-left one such path 1 ps short at the slow corner.
+left one such path 1 ps short at the slow corner. The map unit aims 40 ps
+above zero, because its routed clock tree reached the register of the
+output ``delta[16]`` 20 ps sooner at the fast corner than the estimate did,
+and with 20 ps that output missed hold by 0.0014 ps.
 
-The log writer's tree reaches its registers about 620 ps after the clock
-pin at the slow corner, so each input launched by the early port clock
-needs about 450 ps of hold buffers there. The repair after the clock tree
-stops at buffers for 20% of the instances, which left inputs 424 ps short,
-so ``cts_hold.tcl`` repairs hold once more in that unit with a limit of 60%
-(``POST_CTS_TCL``). The layout then holds some 81,000 hold buffers for
-89,643 cells. The tool behind each step
-is named in the README of the tools folder.
+The repair after the clock tree stops at buffers for 20% of the instances,
+so ``cts_hold.tcl`` repairs hold once more with a limit of 60%
+(``POST_CTS_TCL``) in the two units where that is too few. The log writer's
+tree reaches its registers about 620 ps after the clock pin at the slow
+corner, so each input launched by the early port clock needs about 450 ps
+of hold buffers there, and the first repair left inputs 424 ps short. Its
+layout then holds some 81,000 hold buffers for 89,643 cells. In the map
+unit a layout with the first repair to 40 ps alone left an output 12.6 ps
+short, and the second repair adds about 16,800 buffers. The tool behind each
+step is named in the README of the tools folder.
 
 Layout sizes
 ------------
@@ -556,8 +558,8 @@ production size too.
      - 66,173
      - production
    * - ``ppl_rcv``
-     - 118,642
-     - 99,269
+     - 118,281
+     - 98,986
      - layout size
    * - ``ppl_wbuf``
      - 34,379

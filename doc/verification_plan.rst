@@ -939,14 +939,12 @@ Targets
        slow and fast corners
      - synthesis and layout
      - ``synth``, ``pnr``
-     - Every unit laid out alone routed with no violation and was proved
-       equal to its RTL. Nine of the eleven met setup and hold at both
-       corners, the least being 6.95 ps of setup in ``ppl_blk`` at the slow
-       corner and 1.87 ps of hold in ``ppl_wbuf`` at the fast one.
-       ``ppl_map`` missed hold at the fast corner by 0.0014 ps at the output
-       ``delta[16]``, and ``ppl_rcv`` missed setup at the slow corner by
-       6.09 ps from the input ``stage_base[1]`` to the output
-       ``rcv_req_data[13]``
+     - Every unit laid out alone routed with no violation, was proved
+       equal to its RTL and met setup and hold at both corners, the least
+       being 6.95 ps of setup in ``ppl_blk`` at the slow corner and 1.87 ps
+       of hold in ``ppl_wbuf`` at the fast one. ``ppl_top`` at production
+       size met the clock by the layout estimate (+34 ps), and its bare
+       netlist missed by 11.9 ps in ``ppl_gc`` and 4.4 ps in ``ppl_blk``
    * - Map operations in flight
      - 64
      - ``map``
