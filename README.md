@@ -126,13 +126,14 @@ unless the row says otherwise. "This version" is the RTL of this README.
 | map lookups per cycle, 120-cycle DRAM | none stated | 0.48 | `make test T=map` |
 | map read-modify-write operations per cycle | none stated | 0.256 | `make test T=map` |
 | replay in the mount unit test, deltas per cycle | at least 0.5 | 0.96, and 0.96 with every LPA repeating (previous version) | `make test T=rcv_mount` |
-| replay at the top level, deltas per cycle, 120-cycle DRAM with backpressure, full pages with segments | at least 0.5 | 0.538 | `make test T=chain/top_replay_rate_segments` |
-| replay at the top level with a quarter of the writes on 8 hot LPAs | at least 0.5 | 0.505 | `make test T=chain/top_replay_rate_dense` |
+| replay at the top level, deltas per cycle, 120-cycle DRAM with 20% backpressure, `SNAP_INTERVAL` 3,836, writes over 512 LPAs, log pages of up to 3,836 records, most with a segment | at least 0.5 | 0.540 in the replay step (23,605 deltas in 8 log pages of 6 to 3,836 records, 6 with a segment), 0.404 from the `CTRL.MOUNT` write to `MOUNTED` | `make test T=chain/top_replay_rate_segments` |
+| replay at the top level as above, with a quarter of the writes on 8 hot LPAs | at least 0.5 | 0.505 (previous version) | `make test T=chain/top_replay_rate_dense` |
 | energy estimate against the double model, every ADC code | within 0.25%, never above | 0.0087%, never above | `make test T=nrg` |
 | capacitance measurement, 20% to 100% of nominal | within 1% | 0.23% in the unit test (worst of three seeds), 0.21% at the top under writes (worst of two seeds) | `make test T=nrg`, `make test T=top/top_health_test_aged` |
-| dump energy used of the energy granted at the cut, 8 MiB of acknowledged data | at most 85% | 47.1% and 47.0% (two seeds) with the admission hold and 256 GC slots; 35.9% and 35.6% with a GC victim relocating at the cut (previous version) | `make test T=top/top_dump_energy_8mib`, `make dump8m` |
+| dump energy used of the energy granted at the cut, 8 MiB of acknowledged data | at most 85% | 47.1% and 47.0% (two seeds); 35.9% and 35.6% with a GC victim relocating at the cut (previous version) | `make test T=top/top_dump_energy_8mib`, `make dump8m` |
+| SLC stripes of a dump against the buffered slots that the debt charges, cost registers equal to the energy the flash model draws and a capacitor holding exactly the estimate at the cut | at most the sum of `ceil(B_s / 16)` plus one retry | equal to the sum of `ceil(B_s / 16)` on chain seeds 1 and 4 and on five more first-run seeds, 62% to 69% of the estimate used, every LPA read back after the mount. The previous version programmed 6 or 7 stripes for 5 on four seeds of seven | `make test T=chain/top_dump_stripe_debt` |
 | highest debt against the estimate times the headroom, saturating writes with GC and reads, sampled every 0 to 20 cycles | at most 1 | 0.998 and 0.996 (two seeds) with 256 GC slots before the admission hold; 0.844 with the hold and 32 GC slots | `make test T=top/top_admission_saturate_gc` |
-| admission after a change of `HEADROOM` or of `CAP` by a health test, one write reaching the command port at each offset of 0 to 44 cycles | no grant under the old value | none wrong: 90 writes after `HEADROOM` writes and 45 health tests on each of two seeds. Before the admission hold, writes at offsets 0 to 2 and 0 to 9 were acknowledged under the old ceiling. The same sweep after a cost write fails (known issues) | `make test T="top/top_admission_headroom_change top/top_admission_health_test top/top_admission_cost_change"` |
+| admission after a change of `HEADROOM` or of `CAP` by a health test, one write reaching the command port at each offset of 0 to 44 cycles | no grant under the old value | none wrong: 90 writes after `HEADROOM` writes and 45 health tests on each of two seeds. Before the admission hold, writes at offsets 0 to 2 and 0 to 9 were acknowledged under the old ceiling. A cost write while mounted is refused with PSLVERR, and every write of the same sweep is admitted under the old cost | `make test T="top/top_admission_headroom_change top/top_admission_health_test top/top_admission_cost_change"` |
 | `make test` in CI: every unit test on every seed, every top-level test and chain on its first seed, without the runs of `dv/top/regression_only` | all pass | 136 passed, 0 failed, and the 2 listed known failures `top_discarded_pages_remount` and `top_admission_cost_change`, on a clean clone of this version (19 minutes for all of CI on eight cores). A release candidate with the 13 runs of `dv/top/regression_only` and without the five tests of the protocol models' cases had 144 of 146 pass, the other 2 being the same known failures | `make test` |
 | power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 474 cuts made on earlier versions, all passed (222 with the present cut flow, each cutting after 32 to 480 acknowledged writes, and 252 with an older flow). A timing sample of the previous version's RTL on the present build flow, 5 cuts on each of seeds 1 and 2, all passed at 21.3 s of processor time a cut. The campaign has not been run on this version | `make powercut` |
 | stops in a row, every acknowledged LPA read back after the last mount | 30 before `MOUNTED` and 30 after | 30 stops before `MOUNTED`, at each mount step in turn from the log at the reserve, and 30 after `MOUNTED` with no host traffic, all mounts complete and every LPA read back | `make log_space_long` |
@@ -142,48 +143,59 @@ unless the row says otherwise. "This version" is the RTL of this README.
 | mutants | every one killed | 26 killed, 1 proved equivalent by a proof (row 18, `formal/nrg_code_reset`), 2 waived, and row 15 proved equivalent by eqy on an earlier version and not run on this one, of 30 rows. Five of the killed rows (12 to 14, 21 and 27) were run again after their lines had moved | `make mutants` |
 | formal proofs | all proved | 4 of 6: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200), estimator code register reset by k-induction (depth 4). Not proved: the map entry rule without a bound (PDR at two operations in flight, undecided) and the block manager's erase safety (PDR at four superblocks, undecided; bounded to depth 24; its cover, an erase of a superblock that held data, reached at step 86) | `make formal` |
 | line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (three versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (two versions back) | `make coverage` |
-| synthesis of each unit alone, production configuration, slow corner, bare netlist | 320 MHz | met in every unit: on this version `ppl_nrg` +176.2 ps (66,140 cells), `ppl_jrnl` +305.3 ps, `ppl_rcv` +93.0 ps, `ppl_gc` +16.7 ps (53,212 cells, 2,048 GC slots), `ppl_wbuf` +258.1 ps (33,648 cells) and `ppl_csr` +205.4 ps (6,556 cells); on earlier versions `ppl_map` +76 ps, `ppl_blk` +59 ps, `ppl_cmd` +306 ps, `ppl_fop` +368 ps, `ppl_dump` +617 ps | `make synth.UNIT` |
-| synthesis of `ppl_top`, production configuration, slow corner, bare netlist | 320 MHz | with this version's energy unit but before the GC slot, log-space and register changes were merged: 622,735 cells, 282 macros, 208,404 um2, layout estimate +6 ps, bare netlist missed by -6.1 ps on one path of the energy unit (applied records to the record room of the admission); every other unit at +15.6 ps or more. Not run on this version | `make synth` |
+| synthesis of each unit alone, production configuration, slow corner, bare netlist, sign-off constraints with clock uncertainty | 320 MHz | met in every unit on this version: `ppl_dump` +471.3 ps, `ppl_nrg` +230.1 ps, `ppl_csr` +206.9 ps, `ppl_jrnl` +151.3 ps, `ppl_fop` +92.0 ps, `ppl_gc` +89.7 ps, `ppl_map` +88.8 ps, `ppl_cmd` +71.5 ps, `ppl_rcv` +62.1 ps (116,921 cells), `ppl_blk` +19.5 ps and `ppl_wbuf` +4.0 ps | `make synth.UNIT` |
+| synthesis of `ppl_top`, production configuration, slow corner, bare netlist, sign-off constraints with clock uncertainty | 320 MHz | 647,889 cells, 374 macros, 237,260 um2, layout estimate +34 ps, bare netlist missed by -11.9 ps in `ppl_gc` (the sweep's cross-multiplied score into its best candidate) and by -4.4 ps in `ppl_blk` (the close engine's bank into the count unit); every other unit at +7.5 ps or more | `make synth` |
 
-Layout of each unit alone (`make pnr PNR_UNIT=ppl_<unit>`), each on an
-earlier version of its RTL as the size column says. Every unit routed with
-no router violation and its routed netlist was proved equal to its RTL. Slacks
-are in ps at the slow (WC) and fast (BC) corners. Units over 40,000 cells are
-laid out at the reduced size described in `doc/build.rst`.
+Layout of each unit alone (`make pnr PNR_UNIT=ppl_<unit>`) on this version's
+RTL, against the sign-off constraints with clock uncertainty and early and
+late port latencies (`doc/build.rst`, section Synthesis and layout). Every
+unit routed with no router violation, met setup and hold at both corners, and
+its routed netlist was proved equal to its RTL. Slacks are in ps at the slow
+(WC) and fast (BC) corners. Units over 40,000 cells are laid out at the
+reduced size described in `doc/build.rst`.
 
 | unit | size | cells | macros | setup WC / BC | hold WC / BC |
 |---|---|---|---|---|---|
-| `ppl_blk` | reduced | 33,927 | 20 | +115 / +383 | +73 / +16 |
-| `ppl_cmd` | reduced | 37,510 | 8 | +378 / +503 | +56 / +16 |
-| `ppl_csr` | production, before the register split | 5,960 | 0 | +592 / +1,124 | +88 / +37 |
-| `ppl_dump` | production | 461 | 0 | +620 / +1,102 | +68 / +32 |
-| `ppl_fop` | reduced | 46,988 | 24 | +872 / +1,253 | +72 / +12 |
-| `ppl_gc` | production with 256 GC slots | 46,602 | 5 | +755 / +1,178 | +51 / +4 |
-| `ppl_jrnl` | reduced, before the log-space change | 81,032 | 33 | +399 / +511 | +16 / +24 |
-| `ppl_map` | production | 29,320 | 9 | +276 / +538 | +39 / +11 |
-| `ppl_nrg` | production, before the registered border | 26,935 | 0 | +112 / +373 | +58 / +26 |
-| `ppl_rcv` | reduced, before the log-space change | 95,786 | 8 | +150 / +394 | +66 / +14 |
-| `ppl_wbuf` | production with 256 GC slots | 35,264 | 73 | +516 / +571 | +56 / +13 |
+| `ppl_blk` | reduced | 34,076 | 20 | +7 / +149 | +44 / +11 |
+| `ppl_cmd` | reduced | 37,557 | 8 | +95 / +194 | +41 / +2 |
+| `ppl_csr` | production | 6,764 | 0 | +299 / +922 | +36 / +11 |
+| `ppl_dump` | production | 461 | 0 | +349 / +925 | +52 / +18 |
+| `ppl_fop` | reduced | 46,148 | 24 | +756 / +1,134 | +19 / +7 |
+| `ppl_gc` | production | 53,221 | 81 | +140 / +848 | +40 / +11 |
+| `ppl_jrnl` | reduced | 89,643 | 33 | +31 / +165 | +10 / +12 |
+| `ppl_map` | production | 29,170 | 9 | +100 / +198 | +79 / +21 |
+| `ppl_nrg` | production | 66,173 | 0 | +836 / +1,166 | +50 / +2 |
+| `ppl_rcv` | reduced | 98,986 | 8 | +116 / +829 | +31 / +15 |
+| `ppl_wbuf` | production | 33,768 | 89 | +35 / +166 | +10 / +2 |
 
 ## Known issues
 
-Every failing test, proof or mutant below is listed in
-`dv/known_failures.txt`, which keeps it in the run without failing CI.
+Every failing test or proof below is listed in `dv/known_failures.txt` with
+the one failure it is known for (the message of its failing check, or
+`undecided` for a proof), so any other failure of it still fails CI, and so
+does a listed run that passes.
 
-- Timing of the whole top at full size misses 320 MHz in the bare netlist by
-  -6.1 ps (`make synth`, with this version's energy unit, before the GC
-  slot, log-space and register changes were merged), on one path of the
-  energy unit from the applied records of its event pipeline through the
-  record room to the admission decision. Synthesis sizes every operator that
-  it builds to its own layout estimate, so unrelated changes move the worst
-  path by up to about 300 ps from one run to the next. Not every signal
-  between units leaves a flop yet, so the top's timing is not yet the units'
-  timing. `ppl_gc` alone meets the clock by only +16.7 ps with 2,048 GC
-  slots.
-- The layouts in the table above ran on earlier versions of each unit's RTL,
-  a reduced-size layout does not show that the unit meets timing at full
-  size, and `ppl_blk` at production size still has 47 router violations.
-  The top has not been laid out and no gate-level test has run.
+- Timing of the whole top at full size misses 320 MHz in the bare netlist
+  against the sign-off constraints (`make synth`): by -11.9 ps in `ppl_gc`,
+  from the sweep's cross-multiplied score to its best candidate, and by
+  -4.4 ps in `ppl_blk`, from the close engine's bank to the count unit. The
+  layout estimate meets it by +34 ps, and both units alone meet it. Synthesis
+  sizes every operator that it builds to its own layout estimate, so
+  unrelated changes move the worst path by up to about 300 ps from one run
+  to the next. Not every signal between units leaves a flop yet, so the
+  top's timing is not yet the units' timing. `ppl_wbuf` alone meets the
+  clock by only +4.0 ps and `ppl_blk` by +19.5 ps.
+- One set of constraints serves both corners, because the layout reads one
+  constraints file, so the port clock's early latency (75 ps, below the
+  shallowest fast-corner tree) also applies at the slow corner, where input
+  hold is pessimistic. Units with deep trees therefore carry many hold
+  buffers: the log writer has about 81,000 for 89,643 cells and needs a
+  second hold repair with a higher buffer limit, as does the map pipeline
+  (about 16,800 more buffers).
+- A reduced-size layout does not show that the unit meets timing at full
+  size, and `ppl_blk` at production size, which had 47 router violations on
+  an earlier version, was not laid out again. The top has not been laid out
+  and no gate-level test has run.
 - The equivalence checks of ten units treat x values of the RTL reference as
   free, so they do not prove behaviour where the RTL reads past an array's
   end. Synthesis lint still warns of such reads in the recovery reader
@@ -192,14 +204,7 @@ Every failing test, proof or mutant below is listed in
   assembler and banked RAM (5 streams and 5 banks) and the flop storage of
   `ppl_fifo`. Each is guarded by a range check, so none happens in
   operation. The registers and the RAM wrappers no longer have any. The
-  equivalence checks have not been run since.
-- `top_admission_cost_change` fails. The cost registers are locked while
-  mounted, because the debt holds each step at the cost of its grant and
-  takes it back at that same cost, so a new cost would need the debt of
-  every step in flight re-priced, which is not designed. The raised
-  `COST_TLC_PROG` is refused with PSLVERR and every write of the sweep is
-  admitted under the old cost. A new `HEADROOM` or capacitance takes effect
-  before any later grant.
+  equivalence checks of this version's layouts treat x values the same way.
 - Admission grants leave a register, so one requester gets at most one grant
   every three cycles (interface document, section Debt and admission), and
   host writes are admitted at most at a third of the intake rate.
@@ -246,11 +251,49 @@ Every failing test, proof or mutant below is listed in
   or a dump that starts before the anchor following that erase is durable,
   leaves the newest anchor with an older walk mask. Recovery then reads
   positions without pages and copes.
-- `top_discarded_pages_remount`, the test of design review row 20, fails
-  because its case does not arise: a torn log page leaves at most three later
-  pages, and the mount then writes seven, so no discarded page is numbered
-  past the new log end. The rule it would check is covered in the mount unit
-  test only.
+- `top_discarded_pages_remount`, the test of design review row 20, fails on
+  its check that the case arose ("case not reached"), the only failure its
+  entry allows. A torn log page leaves at most three later pages, and the
+  mount then writes seven, so no discarded page is numbered past the new log
+  end. Its two mounts after the torn page, the replay-against-map checks and
+  the read-back of 256 LPAs run and pass on seeds 1 and 2. The rule it would
+  check is covered in the mount unit test only.
+- Replay on a log of part-full pages is not measured. Every page is read
+  whole (2,048 DRAM beats), so a log whose pages hold fewer than 1,024 deltas
+  on average, as under light writes where the idle timer closes pages early,
+  replays below the 0.5 deltas per cycle of the specification.
+- After a DRAM error response to a WRITE's own map write, if DRAM took that
+  write, the tag stays in the map, and an earlier acknowledged write of the
+  same LPA that was not yet durable misses its commit in the shutdown dump
+  and is lost (interface document, section Status codes). A snapshot taken
+  between the fault and the shutdown could also export that slot's durable
+  value from the ledger. Found by reading, not run.
+- After a fatal error, a write whose map operation was dropped stays in the
+  buffered count that the debt charges until reset, so the debt stays higher
+  than it needs to, which is the safe direction.
+- An erase that the flash scheduler holds in a dump keeps its cost in the
+  debt until reset, which can only make phase 4 skip a summary it would
+  otherwise write.
+- A program queued to a die that then fails in the same superblock is still
+  issued, and one that succeeds leaves units on a die marked bad there. GC
+  reads only a victim's good dies, so such units are never relocated, and
+  the superblock frees only when the host rewrites or trims them. The NAND
+  model fails every program to a failed block, so this is never exercised.
+  Several such programs failing in a dump use retries beyond the one per
+  phase that the debt and the dump superblock's spare stripes reserve (found
+  by reading, not run).
+- `LOG_RESERVE` is not limited in the RTL. A value above its reset value is
+  outside the design's sizing, and one near the size of the log holds WRITE
+  and TRIM for good (register map, `LOG_RESERVE`).
+- `DEBT` shows twice the fixed part for one cycle after reset, and for a
+  cycle after a cost change, before it shows the full value (register map,
+  section Energy). Admission is held across cost writes, so only `DEBT` and
+  `ENERGY_LOW` see it.
+- The stripe test of the dump (`top_dump_stripe_debt`) runs with
+  `IDLE_TIMEOUT` 0, so that every stripe closed before the cut is full. With
+  the idle timer on, a padded stripe closed but not yet handed to the
+  scheduler at the cut cannot be told apart at the ports, and its bound
+  would not be sound.
 - The steady-state runs of `make test` are on a 37.5% overprovisioned
   configuration, because a configuration at 7% small enough for CI would
   have fewer spare superblocks than the host reserve. `make steady` runs the
