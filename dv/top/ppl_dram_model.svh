@@ -4,6 +4,7 @@ class ppl_dram_burst;
   int beats;
   longint due;
   bit error;
+  bit [1:0] resp;
   int beat;
   bit [AXI_DATA_W-1:0] data[$];
 endclass
@@ -11,6 +12,8 @@ endclass
 class ppl_dram_model;
   localparam int AXI_IDS = 16;
   localparam int CLIENTS = 4;
+  localparam bit [1:0] RESP_SLVERR = 2'b10;
+  localparam bit [1:0] RESP_DECERR = 2'b11;
 
   virtual ppl_axi_if vif;
   virtual ppl_sys_if sys;
@@ -30,6 +33,8 @@ class ppl_dram_model;
   int error_reads;
   int error_writes;
   int error_id = -1;
+  int error_skip;
+  bit [1:0] error_resp = RESP_SLVERR;
   longint error_cycles[$];
   int reads;
   int writes;
@@ -143,14 +148,30 @@ class ppl_dram_model;
     background_seed = ppl_tb_random::next();
   endfunction
 
-  function void inject_read_error(int id = -1);
+  // skip lets that many bursts of the ID through first
+  function void inject_read_error(int id = -1, int skip = 0, bit [1:0] resp = RESP_SLVERR);
     error_reads++;
     error_id = id;
+    error_skip = skip;
+    error_resp = resp;
   endfunction
 
-  function void inject_write_error(int id = -1);
+  function void inject_write_error(int id = -1, int skip = 0, bit [1:0] resp = RESP_SLVERR);
     error_writes++;
     error_id = id;
+    error_skip = skip;
+    error_resp = resp;
+  endfunction
+
+  function bit take_error(int id);
+    if (error_id >= 0 && error_id != id) begin
+      return 0;
+    end
+    if (error_skip > 0) begin
+      error_skip--;
+      return 0;
+    end
+    return 1;
   endfunction
 
   // burst and region rules
@@ -278,8 +299,9 @@ class ppl_dram_model;
       burst.id = vif.awid;
       burst.addr = vif.awaddr;
       burst.beats = int'(vif.awlen) + 1;
-      if (error_writes > 0 && (error_id < 0 || error_id == int'(vif.awid))) begin
+      if (error_writes > 0 && take_error(int'(vif.awid))) begin
         burst.error = 1;
+        burst.resp = error_resp;
         error_writes--;
       end
       for (int b = 0; b < burst.beats; b++) begin
@@ -323,8 +345,9 @@ class ppl_dram_model;
       burst.addr = vif.araddr;
       burst.beats = int'(vif.arlen) + 1;
       burst.due = sys.cycle + cfg.dram_latency;
-      if (error_reads > 0 && (error_id < 0 || error_id == int'(vif.arid))) begin
+      if (error_reads > 0 && take_error(int'(vif.arid))) begin
         burst.error = 1;
+        burst.resp = error_resp;
         error_reads--;
       end
       // A single-beat map read may share its beat with an outstanding strobed write of another
@@ -417,7 +440,7 @@ class ppl_dram_model;
     vif.bvalid <= b_now != null;
     if (b_now != null) begin
       vif.bid   <= b_now.id;
-      vif.bresp <= b_now.error ? 2'b10 : AXI_RESP_OKAY;
+      vif.bresp <= b_now.error ? b_now.resp : AXI_RESP_OKAY;
     end
 
     // read data is taken when a burst starts, and bursts of different IDs interleave
@@ -436,7 +459,7 @@ class ppl_dram_model;
     if (r_shown) begin
       vif.rid   <= r_now.id;
       vif.rdata <= r_now.error ? ~r_now.data[r_now.beat] : r_now.data[r_now.beat];
-      vif.rresp <= r_now.error ? 2'b10 : AXI_RESP_OKAY;
+      vif.rresp <= r_now.error ? r_now.resp : AXI_RESP_OKAY;
       vif.rlast <= r_now.beat == r_now.beats - 1;
     end
   endfunction
