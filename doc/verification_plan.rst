@@ -614,6 +614,32 @@ initial state and with assertions on. Random tests run on fixed seeds.
        estimate forced and after the format. ``HOLD_LOG`` is checked only
        where ``LOG_FREE`` is at or below ``LOG_RESERVE`` or below 8, or at
        25 or more, because the dump's part of the hold is not visible
+   * - ``top_format_log_write_error``
+     - ``CTRL.FORMAT`` on a blank volume, with SLVERR or DECERR on one of
+       the first four write responses of the log writer (ID 1), both chosen
+       by the seed. ``STATUS.FATAL`` must be read within 2,000 cycles of
+       the error response. The specification times ``FATAL`` only from the
+       cycle in which recovery takes a beat, which the ports do not show.
+       Within 100,000 cycles the format must end with ``MOUNT_FAILED`` and
+       ``FATAL`` set, ``FORMATTING`` and ``MOUNTED`` clear, ``RCV_STATUS``
+       STATE 8 and ERROR 2 or 7, the ``MOUNT_FAILED`` and ``FATAL``
+       interrupts, and no DRAM burst or flash operation outstanding when
+       the end is read. ``MOUNTED`` must still be clear 5,000 cycles later
+   * - ``top_mount_fill_error``
+     - The same checks for ``CTRL.MOUNT`` on a blank volume, with the error
+       on one of the first four write responses of the map fill (ID 3).
+       ``RCV_STATUS`` ERROR must be 2, or 1 when the anchor search has
+       found no anchor before the error response
+   * - ``top_format_while_fatal``
+     - A format with the error on one of the first four map fill writes,
+       which must end as in ``top_format_log_write_error`` with ERROR 2.
+       ``CTRL.FORMAT`` is then written while ``FATAL`` is set, and ``CTRL``
+       must take it. Within 100 cycles, less than one DRAM round trip,
+       ``IRQ_STATUS.MOUNT_FAILED`` must set again, with ``STATUS``
+       ``MOUNT_FAILED`` and ``FATAL`` and ``RCV_STATUS`` STATE 8 and ERROR
+       7. No flash operation, DRAM write, ``FORMATTING`` or ``MOUNTED`` may
+       follow in the next 20,000 cycles. A ``CTRL.MOUNT`` then gets the same
+       checks
 
 Log-space chains
 ~~~~~~~~~~~~~~~~

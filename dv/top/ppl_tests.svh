@@ -86,6 +86,10 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_dump_stripe_debt dump_stripe_debt;
   ppl_test_dump_erase_stop dump_erase_stop;
 
+  ppl_test_format_log_write_error format_log_write_error;
+  ppl_test_format_while_fatal format_while_fatal;
+  ppl_test_mount_fill_error mount_fill_error;
+
   case (name)
     "top_smoke": begin
       smoke = new(env);
@@ -419,6 +423,19 @@ function automatic ppl_test create_test(string name, ppl_env env);
       dump_erase_stop = new(env);
       return dump_erase_stop;
     end
+    "top_format_log_write_error": begin
+      format_log_write_error = new(env);
+      return format_log_write_error;
+    end
+    "top_format_while_fatal": begin
+      format_while_fatal = new(env);
+      return format_while_fatal;
+    end
+    "top_mount_fill_error": begin
+      mount_fill_error = new(env);
+      return mount_fill_error;
+    end
+
     default: return null;
   endcase
 endfunction
