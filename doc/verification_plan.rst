@@ -1697,14 +1697,16 @@ and the points of dumps, mounts and power-fail (25 to 31) need them.
 Status
 ------
 
-Every unit has its own test, and every unit runs at the top level, where 51
-tests and 20 power-cut chains run in ``make test``. The known failures list
-each test, proof or mutant that does not pass, with the reason seen. All 30
-mutants have been drawn and run, with the results given under Mutants. Three
-of the four proofs pass and the block manager's does not, as given under
-Formal proofs. Coverage has been measured on the unit tests and five top-level tests only, and the
-full steady-state run and ``make powercut`` have been run in part, as the
-README's results give.
+Every unit has its own test, and every unit runs at the top level, where 64
+tests and 29 power-cut chains are listed for ``make test``. CI leaves the
+runs of ``dv/top/regression_only`` to ``make regression``. The known failures
+list each test or proof that does not pass, with the one failure it is known
+for and the reason seen. All 30 mutants have been drawn and run, with the
+results given under Mutants. Four of the six proofs pass, and the block
+manager's erase safety and the map's entry rule without a bound are
+undecided, as given under Formal proofs. Coverage has been measured in part,
+and the full steady-state run and ``make powercut`` have been run in part,
+as the README's results give.
 
 The dump energy test runs on 8 dies, where production has 64. Its 2,048
 slots become 128 SLC stripes, 16 per die instead of two, so phase 2 takes
