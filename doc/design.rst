@@ -637,6 +637,11 @@ top-level ports are in :doc:`interface`.
      - in, in, out, out
      - ``ppl_csr``
      - Commands and state
+   * - ``nothing_owed``
+     - in
+     - ``ppl_top``
+     - No DRAM burst or flash operation of any unit outstanding, and no
+       request raised, for the last 64 cycles (section Mount). Registered
    * - ``dram_req``, ``dram_rsp``
      - out, in
      - AXI arbiter
@@ -1626,9 +1631,10 @@ Every other superblock is free. The mount number is 1.
 A power-fail, a DRAM error of the fill or a fatal fault of another unit
 before the log resumes stops the format. It waits until the fill and every
 erase have their responses, and then sets ``STATUS.MOUNT_FAILED`` with the
-reason. Once the log resumes, a power-fail or a fatal fault ends the format at
-once, as in step 6 of a mount. A format requested while the block is fatal
-fails at once with ``RERR_FATAL`` and touches nothing.
+reason. Once the log resumes, a power-fail or a fatal fault stops the format
+as it stops step 6 of a mount, and the failure is reported when
+``nothing_owed`` is high. A format requested while the block is fatal fails at
+once with ``RERR_FATAL`` and touches nothing.
 
 Mount
 ~~~~~
@@ -1734,11 +1740,31 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
 A power-fail, a DRAM error or a fatal fault of another unit in steps 1 to 5
 stops the mount. Recovery stops every step, waits until nothing is owed by
 DRAM, the flash or the map (including the responses of replay writes), and
-then sets ``STATUS.MOUNT_FAILED`` with the reason. A power-fail or a fatal
-fault in step 6 ends the mount at once, since the log writer is already
-running. A mount requested while the block is fatal fails at once with
-``RERR_FATAL`` and touches nothing, because the map drops the replay writes
-of a fatal block.
+then sets ``STATUS.MOUNT_FAILED`` with the reason.
+
+A power-fail or a fatal fault in step 6 stops the mount too, but the log
+writer and the block manager already run and recovery cannot stop them or see
+their traffic. Every stopped format or mount therefore also waits for
+``nothing_owed`` from ``ppl_top`` before it reports the failure, which matters
+from step 6 on. ``ppl_top`` counts the bursts on the DRAM port and the
+requests that the flash scheduler has taken from every requester, less their
+responses and statuses, and raises ``nothing_owed`` once both counts have been
+zero, with no DRAM or flash request raised, for 64 cycles in a row. The 64
+cycles cover the few cycles in which the log writer or the block manager goes
+from a response to its next request, such as the erase ahead that follows the
+erase of the dump superblock. A log writer stopped by its own DRAM error
+issues nothing more, so the wait ends when its bursts are answered and every
+operation already taken by the flash scheduler has its status. A power-fail
+leaves the log writer running, and the wait ends at the first pause of 64
+cycles in its work. No dump starts before ``MOUNTED``, so the scheduler holds
+no erase back and the wait always ends.
+
+A mount requested while the block is fatal fails with ``RERR_FATAL`` and
+touches nothing, because the map drops the replay writes of a fatal block. A
+mount requested with a power-fail latched fails with ``RERR_POWER_FAIL`` in
+the same way. Taking the command clears ``STATUS.MOUNT_FAILED`` and shows
+``RCV_IDLE`` for one cycle, and the failure follows in the next cycle, so
+that ``IRQ_STATUS.MOUNT_FAILED`` sets again after an earlier failure.
 
 Replay streams every page whole, 2,048 beats of the DRAM read channel, however
 few records it holds. Its rate therefore falls with the page fill, and it can

@@ -1343,8 +1343,9 @@ ahead, is erasing (state 1), and every other superblock is free with erase
 count 0. The mount number after format is 1, the first page number 0 and the
 first sequence 1. Free superblocks are erased when they are first needed. On
 success ``STATUS.MOUNTED`` sets. A format that fails sets ``STATUS.MOUNT_FAILED``
-with the reason in ``RCV_STATUS``. A fatal fault during a format ends it with
-``MOUNT_FAILED``, and a format requested while the block is fatal fails at
+with the reason in ``RCV_STATUS``. A fatal fault or a power-fail during a
+format ends it with ``MOUNT_FAILED`` once nothing is owed by DRAM or flash
+(section `Errors`_), and a format requested while the block is fatal fails at
 once with error 7 and touches nothing.
 
 Mount
@@ -1363,10 +1364,12 @@ The new mount number is one more than the highest mount
 number recovery saw. The rules that choose the recovered log are given in
 :doc:`design`, section Recovery. A mount that fails sets
 ``STATUS.MOUNT_FAILED`` with the reason in ``RCV_STATUS``. Until replay has
-ended it changes nothing in flash. A fatal fault (``STATUS.FATAL``) during a
-mount ends it with ``STATUS.MOUNT_FAILED``, and a mount requested while the
-block is fatal fails at once, so a mount never stays in ``MOUNTING`` after a
-fatal fault. A power-fail in the last step, after the
+ended it changes nothing in flash. A fatal fault (``STATUS.FATAL``) or a
+power-fail during a mount ends it with ``STATUS.MOUNT_FAILED`` once nothing
+is owed by DRAM or flash (section `Errors`_), and a mount requested while the
+block is fatal fails at once with error 7 and touches nothing. Both failures
+set ``IRQ_STATUS.MOUNT_FAILED``, also when ``STATUS.MOUNT_FAILED`` was already
+set. A power-fail in the last step, after the
 log has started again, can leave the new dump superblock erased and its
 reservation record written, which the next mount replays like any other
 record.
@@ -1433,19 +1436,26 @@ recovery's page check or valid-count scan holds back its read data,
 takes the beat. This holds in every step of a format or mount, also once the
 format or mount has stopped for another reason. A format or mount that is
 still running then ends with ``MOUNT_FAILED`` when nothing is owed by DRAM or
-flash, with ``RCV_STATUS`` error 2 unless another reason stopped it first. The
-map operation that saw the error writes nothing, commits nothing and releases
-no slot, and every later map operation is dropped except those of a dump. An
-operation whose map write was already issued when the error arrived is not
-dropped. It completes by its own write response, because its entry has
-changed. The
-block stops acknowledging writes. Descriptors in flight whose map operation is
-dropped, and every later descriptor, complete with ``ST_FATAL``. Reads whose
-flash read was already issued complete normally. The block then waits for
-firmware to request a shutdown. The dump that follows runs all five phases
-and writes every acknowledged slot that is not durable to the dump superblock,
-including slots whose commit was dropped. A second DRAM error during that dump
-ends it without a commit page (``DUMP_STATUS.PHASE`` = 7).
+flash, with ``RCV_STATUS`` error 2 unless another reason stopped it first.
+Nothing is owed once every DRAM burst and every flash operation that the block
+has issued has its response, and the block has raised no new DRAM or flash
+request for 64 cycles. Once the log has started again in a format or in the
+last step of a mount, this includes the log pages, anchors and erases of the
+log writer and the block manager. When no new request is raised,
+``MOUNT_FAILED`` sets about 70 cycles after the last response. No fixed bound
+in cycles is given, because the wait includes the flash operations in
+progress, erases among them, and a power-fail leaves the log writer running.
+The map operation that saw the error writes nothing, commits nothing and
+releases no slot, and every later map operation is dropped except those of a
+dump. An operation whose map write was already issued when the error arrived
+is not dropped. It completes by its own write response, because its entry has
+changed. The block stops acknowledging writes. Descriptors in flight whose map
+operation is dropped, and every later descriptor, complete with ``ST_FATAL``.
+Reads whose flash read was already issued complete normally. The block then
+waits for firmware to request a shutdown. The dump that follows runs all five
+phases and writes every acknowledged slot that is not durable to the dump
+superblock, including slots whose commit was dropped. A second DRAM error
+during that dump ends it without a commit page (``DUMP_STATUS.PHASE`` = 7).
 
 A DRAM error on an access of the log writer itself (a snapshot read of the
 map or a write to a log page buffer) stops the log instead. No log page or

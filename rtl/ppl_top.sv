@@ -516,6 +516,62 @@ module ppl_top
 
   assign fatal = map_fatal || jrnl_fatal || rcv_dram_error;
 
+  // work owed to the block by DRAM and flash, for the end of a stopped format or mount
+  // Nothing counts as owed only once both counts have stayed at zero, with no request raised, for
+  // QuietCycles cycles. The log writer and the block manager can raise their next request a few
+  // cycles after a response, and the wait must not end in that gap.
+  localparam int unsigned OwedW = 16;
+  localparam int unsigned QuietCycles = 64;
+  localparam int unsigned QuietW = $clog2(QuietCycles + 1);
+  localparam int unsigned RequestCountW = $clog2(Requesters + 1);
+
+  logic [1:0] dram_issued;
+  logic [1:0] dram_answered;
+  logic [RequestCountW-1:0] flash_taken;
+  logic [RequestCountW-1:0] flash_answered;
+  logic work_raised;
+  logic [OwedW-1:0] dram_owed_q;
+  logic [OwedW-1:0] flash_owed_q;
+  logic [OwedW-1:0] dram_owed_next;
+  logic [OwedW-1:0] flash_owed_next;
+  logic [QuietW-1:0] quiet_cycles_q;
+  logic [QuietW-1:0] quiet_cycles_next;
+  logic nothing_owed_q;
+
+  always_comb begin
+    dram_issued = 2'(m_axi_awvalid && m_axi_awready) + 2'(m_axi_arvalid && m_axi_arready);
+    dram_answered = 2'(m_axi_bvalid && m_axi_bready) + 2'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
+    flash_taken = '0;
+    flash_answered = '0;
+    for (int r = 0; r < Requesters; r++) begin
+      flash_taken += RequestCountW'(fop_req_valid[r] && fop_req_ready[r] && fop_req_last[r]);
+      flash_answered += RequestCountW'(fop_sts_valid[r] && fop_sts_last[r]);
+    end
+    work_raised = (fop_req_valid != '0) || m_axi_awvalid || m_axi_wvalid || m_axi_arvalid;
+    for (int c = 0; c < DramClients; c++) begin
+      work_raised |= client_req[c].aw_valid || client_req[c].w_valid || client_req[c].ar_valid;
+    end
+  end
+
+  assign dram_owed_next = dram_owed_q + OwedW'(dram_issued) - OwedW'(dram_answered);
+  assign flash_owed_next = flash_owed_q + OwedW'(flash_taken) - OwedW'(flash_answered);
+  assign quiet_cycles_next = (work_raised || (dram_owed_q != '0) || (flash_owed_q != '0)) ? '0 :
+      (quiet_cycles_q == QuietW'(QuietCycles)) ? quiet_cycles_q : quiet_cycles_q + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dram_owed_q <= '0;
+      flash_owed_q <= '0;
+      quiet_cycles_q <= '0;
+      nothing_owed_q <= 1'b0;
+    end else begin
+      dram_owed_q <= dram_owed_next;
+      flash_owed_q <= flash_owed_next;
+      quiet_cycles_q <= quiet_cycles_next;
+      nothing_owed_q <= quiet_cycles_next == QuietW'(QuietCycles);
+    end
+  end
+
   // register values in unit form
   assign map_base = {map_base_unit, 12'h000};
   assign blk_host_reserve = (host_reserve > ppl_csr_pkg::SB_COUNT_W'(SbCountMax)) ? (SB_W + 1)'(SbCountMax) :
@@ -1260,6 +1316,7 @@ module ppl_top
       .mount_req(mount_req),
       .pf_latched(pf_latched),
       .fatal(fatal),
+      .nothing_owed(nothing_owed_q),
       .map_base(map_base_unit),
       .stage_base(stage_base),
       .mounted(mounted),
@@ -1406,5 +1463,14 @@ module ppl_top
       .evt_gc_relocation(evt_gc_relocation),
       .gc_busy(gc_busy)
   );
+
+  // verilog_format: off
+  a_dram_answer_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      OwedW'(dram_answered) <= dram_owed_q + OwedW'(dram_issued));
+  a_flash_status_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      OwedW'(flash_answered) <= flash_owed_q + OwedW'(flash_taken));
+  // verilog_format: on
 
 endmodule

@@ -19,6 +19,7 @@ module ppl_rcv
     input logic mount_req,
     input logic pf_latched,
     input logic fatal,
+    input logic nothing_owed,
     input ppl_pkg::unit_addr_t map_base,
     input ppl_pkg::unit_addr_t stage_base,
     output logic mounted,
@@ -234,6 +235,7 @@ module ppl_rcv
       .start(format_start),
       .pf_latched(pf_latched),
       .fatal(fatal),
+      .nothing_owed(nothing_owed),
       .done(format_done),
       .failed(format_failed),
       .error(format_error),
@@ -341,9 +343,10 @@ module ppl_rcv
   ) u_mount (
       .clk(clk),
       .rst_n(rst_n),
-      .start(mount_start && !pf_latched && !fatal),
+      .start(mount_start),
       .pf_latched(pf_latched),
       .fatal(fatal),
+      .nothing_owed(nothing_owed),
       .done(mount_done),
       .failed(mount_failed_pulse),
       .error(mount_error),
@@ -857,9 +860,11 @@ module ppl_rcv
         failed_q <= 1'b0;
         mount_mode_q <= 1'b0;
       end else if (mount_start && (pf_latched || fatal)) begin
-        state_q <= RCV_FAILED;
-        error_q <= pf_latched ? RERR_POWER_FAIL : RERR_FATAL;
-        failed_q <= 1'b1;
+        // A refused mount fails in the next cycle, so that MOUNT_FAILED rises again and raises
+        // its interrupt even when an earlier failure left it set. No step is shown meanwhile.
+        state_q <= RCV_IDLE;
+        error_q <= RERR_NONE;
+        failed_q <= 1'b0;
         mount_mode_q <= 1'b1;
       end else if (mount_start) begin
         state_q <= RCV_ANCHOR_SEARCH;
@@ -910,6 +915,9 @@ module ppl_rcv
   a_outcome_while_formatting :
   assert property (@(posedge clk) disable iff (!rst_n)
       (format_done || format_failed) |-> state_q == RCV_FORMAT);
+  a_no_command_as_mount_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mount_done || mount_failed_pulse) |-> !format_start && !mount_start);
   a_one_requester :
   assert property (@(posedge clk) disable iff (!rst_n)
       $onehot0({erase_valid, anchor_req_valid, reader_req_valid}));

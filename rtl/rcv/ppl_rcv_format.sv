@@ -11,6 +11,7 @@ module ppl_rcv_format
     input logic start,
     input logic pf_latched,
     input logic fatal,
+    input logic nothing_owed,
     output logic done,
     output logic failed,
     output rcv_error_e error,
@@ -271,11 +272,9 @@ module ppl_rcv_format
           end
         end
 
-        // the log writer runs from here, so a power-fail or a fatal fault ends the format at once
         FMT_RESUME, FMT_RESERVE, FMT_DURABLE: begin
           if (pf_latched || fatal) begin
-            state_q <= FMT_IDLE;
-            failed  <= 1'b1;
+            state_q <= FMT_ABORT;
             error_q <= pf_latched ? RERR_POWER_FAIL : RERR_FATAL;
           end else if (state_q == FMT_RESUME && jrnl_running) begin
             state_q <= FMT_RESERVE;
@@ -287,9 +286,11 @@ module ppl_rcv_format
           end
         end
 
-        // nothing is left owed by DRAM or flash when the failure is reported
+        // Nothing is left owed by DRAM or flash when the failure is reported. Once the log has
+        // resumed, that includes the log writer's page writes and programs and the block
+        // manager's erases, which recovery does not see.
         FMT_ABORT: begin
-          if (!fill_busy && all_returned) begin
+          if (!fill_busy && all_returned && nothing_owed) begin
             state_q <= FMT_IDLE;
             failed  <= 1'b1;
           end

@@ -13,6 +13,7 @@ module ppl_rcv_mount
     input logic start,
     input logic pf_latched,
     input logic fatal,
+    input logic nothing_owed,
     output logic done,
     output logic failed,
     output rcv_error_e error,
@@ -235,12 +236,10 @@ module ppl_rcv_mount
           end
         end
 
-        // from here the log runs, and a power-fail or a fatal fault ends the mount at once
         MT_RESUME, MT_RESERVE, MT_DURABLE: begin
           if (pf_latched || fatal) begin
-            state_q <= MT_IDLE;
-            failed  <= 1'b1;
-            error_q <= pf_latched ? RERR_POWER_FAIL : RERR_FATAL;
+            state_q <= MT_ABORT;
+            error_q <= stop_reason;
           end else if (state_q == MT_RESUME && jrnl_running) begin
             state_q <= MT_RESERVE;
           end else if (state_q == MT_RESERVE && blk_dump_sb_valid) begin
@@ -251,9 +250,10 @@ module ppl_rcv_mount
           end
         end
 
-        // nothing is left owed by DRAM, flash or the map when the failure is reported
+        // Nothing is left owed by DRAM, flash or the map when the failure is reported, including
+        // the log writer's and the block manager's work once the log has resumed.
         MT_ABORT: begin
-          if (all_quiet) begin
+          if (all_quiet && nothing_owed) begin
             state_q <= MT_IDLE;
             failed  <= 1'b1;
           end

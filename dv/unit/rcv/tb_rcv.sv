@@ -54,6 +54,7 @@ module tb_rcv;
   logic pf_latched;
   logic fatal;
   logic outside_fatal;
+  logic nothing_owed;
   unit_addr_t map_base;
   logic mounted;
   logic formatting;
@@ -120,6 +121,19 @@ module tb_rcv;
   // as in the block, recovery's own DRAM error is fatal until reset, as is a fault elsewhere
   assign fatal = dram_error || outside_fatal;
 
+  // the interrupt of a failure comes from a rising edge of MOUNT_FAILED, so every failure needs one
+  int failed_edges;
+  logic mount_failed_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mount_failed_q <= 1'b0;
+    end else begin
+      if (mount_failed && !mount_failed_q) failed_edges++;
+      mount_failed_q <= mount_failed;
+    end
+  end
+
   // a format uses none of the mount ports, which are tied off here and checked below
   ppl_rcv #(
       .Cfg(Cfg)
@@ -130,6 +144,7 @@ module tb_rcv;
       .mount_req(mount_req),
       .pf_latched(pf_latched),
       .fatal(fatal),
+      .nothing_owed(nothing_owed),
       .map_base(map_base),
       .stage_base(unit_addr_t'(0)),
       .mounted(mounted),
@@ -530,6 +545,8 @@ module tb_rcv;
     mount_req = 1'b0;
     pf_latched = 1'b0;
     outside_fatal = 1'b0;
+    nothing_owed = 1'b1;
+    failed_edges = 0;
     repeat (low_cycles) begin
       @(negedge clk);
       expect_true(
@@ -691,6 +708,20 @@ module tb_rcv;
     $display("tb_rcv: %s passed", name);
   endtask
 
+  // Once the log runs, other units can still owe DRAM or flash work when the format stops. It
+  // must not end before they are done, and must end soon after.
+  task automatic expect_failure_after_owed(input string name, input logic [3:0] error);
+    repeat ($urandom_range(100, 3000)) begin
+      @(negedge clk);
+      expect_true(formatting && !mount_failed && !mounted, $sformatf(
+                  "%s: ended while other units still owed work", name));
+    end
+    nothing_owed = 1'b1;
+    repeat (5) @(negedge clk);
+    expect_true(mount_failed, $sformatf("%s: no failure 5 cycles after nothing was owed", name));
+    expect_failure(name, error);
+  endtask
+
   task automatic test_no_pair();
     reset_all(2);
     setup(0, 1'b0);
@@ -741,7 +772,24 @@ module tb_rcv;
     expect_true(bursts_seen == bursts_before && erase_count == erases_before && resumes == 0 &&
                     !mounted && mount_failed && rcv_error == ERROR_FATAL,
                 "a format refused in the fatal state touched nothing");
-    $display("tb_rcv: format while fatal passed");
+    expect_true(failed_edges == 2, $sformatf(
+                "%0d rising edges of MOUNT_FAILED for two failed formats", failed_edges));
+    // a mount asked for while fatal fails at once as well, with an edge of its own
+    @(negedge clk);
+    mount_req = 1'b1;
+    @(negedge clk);
+    mount_req = 1'b0;
+    @(negedge clk);
+    expect_true(mount_failed && !mounted && rcv_state == STATE_FAILED && rcv_error == ERROR_FATAL,
+                $sformatf("mount while fatal: state %0d error %0d", rcv_state, rcv_error));
+    // the edge is counted at the next clock edge
+    @(negedge clk);
+    expect_true(failed_edges == 3, "no rising edge of MOUNT_FAILED for a mount refused while fatal");
+    repeat (100) @(negedge clk);
+    expect_true(bursts_seen == bursts_before && erase_count == erases_before && resumes == 0 &&
+                    !mounted && mount_failed && rcv_error == ERROR_FATAL && failed_edges == 3,
+                "a mount refused in the fatal state touched nothing");
+    $display("tb_rcv: format and mount while fatal passed");
   endtask
 
   // a fatal fault of another unit while the fill and the erases run
@@ -761,22 +809,18 @@ module tb_rcv;
     expect_true(resumes == 0 && !dram_error, "no resume, and no DRAM error of recovery's own");
   endtask
 
-  // Once the log runs, a fatal fault such as a DRAM error of the log writer ends the format at
-  // once. The writer stops, so the first records never become durable.
+  // Once the log runs, a fatal fault such as a DRAM error of the log writer ends the format when
+  // nothing is owed. The writer stops, so the first records never become durable.
   task automatic test_fatal_log_running();
-    int fault_cycle;
     reset_all(2);
     setup(5, 1'b1);
     durable_delay = 1_000_000;
     pulse_format();
     while (!jrnl_running) @(negedge clk);
     repeat ($urandom_range(0, 60)) @(negedge clk);
+    nothing_owed = 1'b0;
     outside_fatal = 1'b1;
-    fault_cycle = cycle;
-    while (!mounted && !mount_failed && int'(cycle) < fault_cycle + 1000) @(negedge clk);
-    expect_true(mount_failed, $sformatf("format still running %0d cycles after a fatal fault",
-                                        cycle - fault_cycle));
-    expect_failure("fatal fault once the log runs", ERROR_FATAL);
+    expect_failure_after_owed("fatal fault once the log runs", ERROR_FATAL);
     expect_true(resumes == 1 && !mounted && !dram_error, "state after a fatal fault in the log");
   endtask
 
@@ -812,8 +856,9 @@ module tb_rcv;
     pulse_format();
     while (!blk_dump_sb_valid) @(negedge clk);
     repeat ($urandom_range(1, 50)) @(negedge clk);
+    nothing_owed = 1'b0;
     pf_latched = 1'b1;
-    expect_failure("power-fail before the format was durable", ERROR_POWER_FAIL);
+    expect_failure_after_owed("power-fail before the format was durable", ERROR_POWER_FAIL);
   endtask
 
   task automatic test_power_fail_at_start();
@@ -840,6 +885,9 @@ module tb_rcv;
     expect_true(
         mount_failed && !mounted && rcv_state == STATE_FAILED && rcv_error == ERROR_POWER_FAIL,
         "mount with power-fail latched refused through RCV_STATUS");
+    // the edge is counted at the next clock edge
+    @(negedge clk);
+    expect_true(failed_edges == 1, "no rising edge of MOUNT_FAILED for the refused mount");
     repeat (100) @(negedge clk);
     expect_true(
         bursts_seen == 0 && erase_count == 0 && resumes == 0 && init_start_cycle < 0 && !mounted,
@@ -854,6 +902,9 @@ module tb_rcv;
     @(negedge clk);
     expect_true(mount_failed && !mounted && rcv_state == STATE_FAILED && rcv_error == ERROR_FATAL,
                 "mount with the block fatal refused through RCV_STATUS");
+    // the edge is counted at the next clock edge
+    @(negedge clk);
+    expect_true(failed_edges == 2, "no rising edge of MOUNT_FAILED for the second refused mount");
     repeat (100) @(negedge clk);
     expect_true(
         bursts_seen == 0 && erase_count == 0 && resumes == 0 && init_start_cycle < 0 && !mounted,

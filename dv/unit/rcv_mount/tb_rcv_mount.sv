@@ -82,6 +82,7 @@ module tb_rcv_mount;
   logic dram_error;
   logic fatal;
   logic outside_fatal;
+  logic nothing_owed;
   axi_req_t dram_req;
   axi_rsp_t dram_rsp;
   logic rcv_req_valid;
@@ -145,6 +146,19 @@ module tb_rcv_mount;
   // as in the block, recovery's own DRAM error is fatal until reset, as is a fault elsewhere
   assign fatal = dram_error || outside_fatal;
 
+  // the interrupt of a failure comes from a rising edge of MOUNT_FAILED, so every failure needs one
+  int failed_edges;
+  logic mount_failed_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mount_failed_q <= 1'b0;
+    end else begin
+      if (mount_failed && !mount_failed_q) failed_edges++;
+      mount_failed_q <= mount_failed;
+    end
+  end
+
   ppl_rcv #(
       .Cfg(Cfg)
   ) dut (
@@ -154,6 +168,7 @@ module tb_rcv_mount;
       .mount_req(mount_req),
       .pf_latched(pf_latched),
       .fatal(fatal),
+      .nothing_owed(nothing_owed),
       .map_base(map_base),
       .stage_base(stage_base),
       .mounted(mounted),
@@ -1928,6 +1943,8 @@ module tb_rcv_mount;
     mount_req = 1'b0;
     pf_latched = 1'b0;
     outside_fatal = 1'b0;
+    nothing_owed = 1'b1;
+    failed_edges = 0;
     repeat (low_cycles) begin
       @(negedge clk);
       expect_true(
@@ -2288,10 +2305,14 @@ module tb_rcv_mount;
     // the DRAM error is fatal until reset, so a new mount is refused at once and touches nothing
     read_error_burst = -1;
     flash_reads = 0;
+    expect_true(failed_edges == 1, "no rising edge of MOUNT_FAILED for the DRAM error");
     pulse_mount();
     @(negedge clk);
     expect_true(mount_failed && !mounted && rcv_state == STATE_FAILED && rcv_error == ERROR_FATAL,
                 $sformatf("mount in the fatal state: state %0d error %0d", rcv_state, rcv_error));
+    // the edge is counted at the next clock edge
+    @(negedge clk);
+    expect_true(failed_edges == 2, "no rising edge of MOUNT_FAILED for a mount refused while fatal");
     repeat (200) begin
       @(negedge clk);
       expect_true(
@@ -2353,24 +2374,39 @@ module tb_rcv_mount;
     outside_fatal = 1'b1;
     expect_failure("fatal fault during replay", ERROR_FATAL);
     expect_true(!dram_error, "fault of another unit reported as recovery's own");
-    // a fatal fault once the log runs ends the mount at once
-    reset_all(2);
-    setup_models(0);
-    default_knobs(k);
-    make_history(k);
-    pulse_mount();
-    while (!jrnl_running) @(negedge clk);
-    repeat ($urandom_range(0, 3)) @(negedge clk);
-    expect_true(!mounted && rcv_state == 4'd6, "the fault falls in the last step");
-    outside_fatal = 1'b1;
-    repeat (3) @(negedge clk);
-    expect_true(
-        mount_failed && !mounted && !mounting && rcv_state == STATE_FAILED &&
-                    rcv_error == ERROR_FATAL,
-        $sformatf("fatal fault in the last step: state %0d error %0d", rcv_state, rcv_error));
-    repeat (2000) @(negedge clk);
-    expect_true(!mounted && mount_failed, "MOUNTED after a fatal fault in the last step");
-    $display("tb_rcv_mount: fatal fault in the last step passed");
+    // A fatal fault or a power-fail once the log runs ends the mount when the log writer and the
+    // block manager owe nothing more, and soon after.
+    for (int cause = 0; cause < 2; cause++) begin
+      string name;
+      name = cause == 0 ? "fatal fault in the last step" : "power-fail in the last step";
+      reset_all(2);
+      setup_models(0);
+      default_knobs(k);
+      make_history(k);
+      pulse_mount();
+      while (!jrnl_running) @(negedge clk);
+      repeat ($urandom_range(0, 3)) @(negedge clk);
+      expect_true(!mounted && rcv_state == 4'd6, $sformatf("%s: the fault falls in the last step",
+                                                           name));
+      nothing_owed = 1'b0;
+      if (cause == 0) outside_fatal = 1'b1;
+      else pf_latched = 1'b1;
+      repeat ($urandom_range(100, 3000)) begin
+        @(negedge clk);
+        expect_true(mounting && !mount_failed && !mounted && rcv_state == 4'd6, $sformatf(
+                    "%s: ended while other units still owed work", name));
+      end
+      nothing_owed = 1'b1;
+      repeat (5) @(negedge clk);
+      expect_true(
+          mount_failed && !mounted && !mounting && rcv_state == STATE_FAILED &&
+                      rcv_error == (cause == 0 ? ERROR_FATAL : ERROR_POWER_FAIL),
+          $sformatf("%s: state %0d error %0d", name, rcv_state, rcv_error));
+      expect_true(failed_edges == 1, $sformatf("%s: no rising edge of MOUNT_FAILED", name));
+      repeat (2000) @(negedge clk);
+      expect_true(!mounted && mount_failed, $sformatf("%s: MOUNTED after the failure", name));
+      $display("tb_rcv_mount: %s passed", name);
+    end
     // power-fail in the middle of replay
     reset_all(2);
     setup_models(0);
