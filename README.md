@@ -268,6 +268,13 @@ does a listed run that passes.
   and is lost (interface document, section Status codes). A snapshot taken
   between the fault and the shutdown could also export that slot's durable
   value from the ledger. Found by reading, not run.
+- A format or mount stopped by a fatal fault or a power-fail reports
+  `MOUNT_FAILED` once nothing is owed, which the top decides from counts of
+  the DRAM bursts and flash operations outstanding and from 64 cycles with
+  no new request (interface document, section Errors). A power-fail in a
+  format, or in the last step of a mount, leaves the log writer running, so
+  the wait ends at its first pause of 64 cycles, and it can still issue work
+  after `MOUNT_FAILED`. No bound in cycles is given for the wait.
 - After a fatal error, a write whose map operation was dropped stays in the
   buffered count that the debt charges until reset, so the debt stays higher
   than it needs to, which is the safe direction.
