@@ -453,14 +453,13 @@ signals. The block has four DRAM clients, each with its own ID.
      - Log writer
      - Log page assembly in the log page buffers, segment snapshot reads of
        the map
-   * - 2
-     - Block manager
-     - Block summary export and import
    * - 3
      - Recovery
      - Map fill, staging page reads, segment copies into the map, map scan
 
-IDs 4 to 15 are never used. The block follows these rules on every burst:
+IDs 2 and 4 to 15 are never used. The block summary is written by the log
+writer and read back by recovery, on their own IDs. The block follows these
+rules on every burst:
 
 * The burst type is INCR and the size is 32 bytes (``awsize`` and ``arsize``
   are 5).
@@ -1427,14 +1426,14 @@ dump every retry beyond the first of its phase uses energy that the debt does
 not reserve. Failures are visible only in the counters.
 
 A DRAM response other than OKAY is fatal. ``STATUS.FATAL`` and
-``IRQ_STATUS.FATAL`` set, and the fatal state is cleared only by reset. For
-a response to recovery (ID 3), ``STATUS.FATAL`` is set two cycles after the
-cycle in which the beat is taken at the port, and ``IRQ_STATUS.FATAL`` one
-cycle later. When earlier responses wait ahead of the beat in the block, or
-recovery's page check or valid-count scan holds back its read data,
-``STATUS.FATAL`` is set instead in the cycle after the one in which recovery
-takes the beat. This holds in every step of a format or mount, also once the
-format or mount has stopped for another reason. A format or mount that is
+``IRQ_STATUS.FATAL`` set, and the fatal state is cleared only by reset.
+``STATUS.FATAL`` is set two cycles after the cycle in which the beat is taken
+at the port, and ``IRQ_STATUS.FATAL`` one cycle later. When earlier responses
+wait ahead of the beat in the block, or the client holds back its read data
+(recovery does while its page check or valid-count scan is busy),
+``STATUS.FATAL`` is set instead in the cycle after the one in which the client
+takes the beat. For recovery this holds in every step of a format or mount,
+also once the format or mount has stopped for another reason. A format or mount that is
 still running then ends with ``MOUNT_FAILED`` when nothing is owed by DRAM or
 flash, with ``RCV_STATUS`` error 2 unless another reason stopped it first.
 Nothing is owed once every DRAM burst and every flash operation that the block
