@@ -598,39 +598,69 @@ module ppl_rcv
   end
 
   // Each page as replay takes it, so the log writer finds the replay start again. The header is
-  // registered first, because the sequence subtraction would otherwise follow the page choice.
+  // registered first, because the sequence subtraction would otherwise follow the page choice, and
+  // the first sequence is registered again, because the log writer's tracker follows it.
   logic tap_valid;
   logic tap_first;
+  logic tap_valid_q;
+  logic tap_first_q;
+  logic [ppl_pkg::PAGENO_W-1:0] tap_page_no_q;
   ppl_pkg::seq_t tap_end_seq_q;
   logic [RECORD_COUNT_W-1:0] tap_count_q;
+  flash_pos_t tap_position_q;
+  logic tap_has_segment_q;
+  logic [ppl_pkg::SEG_W-1:0] tap_segment_q;
+  logic tap_summary_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_valid_q <= 1'b0;
+      tap_first_q <= 1'b0;
+      tap_page_no_q <= '0;
+      tap_end_seq_q <= '0;
+      tap_count_q <= '0;
+      tap_position_q <= '0;
+      tap_has_segment_q <= 1'b0;
+      tap_segment_q <= '0;
+      tap_summary_q <= 1'b0;
+    end else begin
+      tap_valid_q <= tap_valid;
+      if (tap_valid) begin
+        tap_first_q <= tap_first;
+        tap_page_no_q <= page.page_no;
+        tap_end_seq_q <= page.end_seq;
+        tap_count_q <= page.record_count;
+        tap_position_q <= page.pos;
+        tap_has_segment_q <= page.segment_valid;
+        tap_segment_q <= ppl_pkg::SEG_W'(page.segment);
+        tap_summary_q <= page.ptype == 2'(ppl_pkg::PG_SUMMARY);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       track_valid <= 1'b0;
       track_first <= 1'b0;
       track_page_no <= '0;
-      tap_end_seq_q <= '0;
-      tap_count_q <= '0;
+      track_first_seq <= '0;
       track_position <= '0;
       track_has_segment <= 1'b0;
       track_segment <= '0;
       track_summary <= 1'b0;
     end else begin
-      track_valid <= tap_valid;
-      if (tap_valid) begin
-        track_first <= tap_first;
-        track_page_no <= page.page_no;
-        tap_end_seq_q <= page.end_seq;
-        tap_count_q <= page.record_count;
-        track_position <= page.pos;
-        track_has_segment <= page.segment_valid;
-        track_segment <= ppl_pkg::SEG_W'(page.segment);
-        track_summary <= page.ptype == 2'(ppl_pkg::PG_SUMMARY);
+      track_valid <= tap_valid_q;
+      if (tap_valid_q) begin
+        track_first <= tap_first_q;
+        track_page_no <= tap_page_no_q;
+        track_first_seq <= tap_end_seq_q - ppl_pkg::seq_t'(tap_count_q);
+        track_position <= tap_position_q;
+        track_has_segment <= tap_has_segment_q;
+        track_segment <= tap_segment_q;
+        track_summary <= tap_summary_q;
       end
     end
   end
-
-  assign track_first_seq = tap_end_seq_q - ppl_pkg::seq_t'(tap_count_q);
 
   ppl_rcv_apply #(
       .Cfg(Cfg),
