@@ -558,8 +558,8 @@ production size too.
      - 66,173
      - production
    * - ``ppl_rcv``
-     - 118,722
-     - 99,112
+     - 119,126
+     - 99,740
      - layout size
    * - ``ppl_wbuf``
      - 34,379

@@ -969,10 +969,8 @@ Targets
        equal to its RTL and met setup and hold at both corners, the least
        being 6.95 ps of setup in ``ppl_blk`` at the slow corner and 1.87 ps
        of hold in ``ppl_wbuf`` at the fast one. ``ppl_top`` at production
-       size met the clock in its bare netlist by 0.7 ps (in ``ppl_rcv``) and
-       by the layout estimate by 17 ps. ``ppl_rcv`` synthesized alone misses
-       by 55.4 ps on the path to its output ``track_first_seq``, which the
-       log writer registers, so the path ends inside ``ppl_top``
+       size meets the clock by the layout estimate (+9 ps), and its bare
+       netlist misses by 10.7 ps in ``ppl_cmd``, which meets it alone
    * - Map operations in flight
      - 64
      - ``map``

@@ -143,8 +143,8 @@ unless the row says otherwise. "This version" is the RTL of this README.
 | mutants | every one killed | 26 killed, 1 proved equivalent by a proof (row 18, `formal/nrg_code_reset`), 2 waived, and row 15 proved equivalent by eqy on an earlier version and not run on this one, of 30 rows. Five of the killed rows (12 to 14, 21 and 27) were run again after their lines had moved | `make mutants` |
 | formal proofs | all proved | 4 of 6: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200), estimator code register reset by k-induction (depth 4). Not proved: the map entry rule without a bound (PDR at two operations in flight, undecided) and the block manager's erase safety (PDR at four superblocks, undecided; bounded to depth 24; its cover, an erase of a superblock that held data, reached at step 86) | `make formal` |
 | line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (three versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (two versions back) | `make coverage` |
-| synthesis of each unit alone, production configuration, slow corner, bare netlist, sign-off constraints with clock uncertainty | 320 MHz | met in ten units on this version: `ppl_dump` +471.3 ps, `ppl_nrg` +230.1 ps, `ppl_csr` +206.9 ps, `ppl_jrnl` +151.3 ps, `ppl_fop` +92.0 ps, `ppl_gc` +89.7 ps, `ppl_map` +88.8 ps, `ppl_cmd` +71.5 ps, `ppl_blk` +19.5 ps and `ppl_wbuf` +4.0 ps. `ppl_rcv` (117,433 cells) misses by -55.4 ps on the path to its output `track_first_seq`, with the layout estimate at +37 ps (known issues) | `make synth.UNIT` |
-| synthesis of `ppl_top`, production configuration, slow corner, bare netlist, sign-off constraints with clock uncertainty | 320 MHz | met: 648,715 cells, 374 macros, 237,335 um2, bare netlist +0.7 ps in `ppl_rcv` (page check), then `ppl_blk` +8.1 ps and `ppl_cmd` +13.8 ps, layout estimate +17 ps. A run on the RTL before recovery's last change missed by -11.9 ps in `ppl_gc` and -4.4 ps in `ppl_blk` | `make synth` |
+| synthesis of each unit alone, production configuration, slow corner, bare netlist, sign-off constraints with clock uncertainty | 320 MHz | met in every unit on this version: `ppl_dump` +471.3 ps, `ppl_nrg` +230.1 ps, `ppl_csr` +206.9 ps, `ppl_jrnl` +151.3 ps, `ppl_fop` +92.0 ps, `ppl_gc` +89.7 ps, `ppl_map` +88.8 ps, `ppl_cmd` +71.5 ps, `ppl_rcv` +21.1 ps (117,762 cells), `ppl_blk` +19.5 ps and `ppl_wbuf` +4.0 ps | `make synth.UNIT` |
+| synthesis of `ppl_top`, production configuration, slow corner, bare netlist, sign-off constraints with clock uncertainty | 320 MHz | 649,985 cells, 374 macros, 237,433 um2, layout estimate +9 ps, bare netlist missed by -10.7 ps in `ppl_cmd` (the hazard tracker's skid ready, fan-out 116); every other unit at +28.2 ps or more. Runs on the RTL of the last two recovery changes met by +0.7 ps, and missed by -11.9 ps in `ppl_gc` and -4.4 ps in `ppl_blk` | `make synth` |
 
 Layout of each unit alone (`make pnr PNR_UNIT=ppl_<unit>`) on this version's
 RTL, against the sign-off constraints with clock uncertainty and early and
@@ -165,7 +165,7 @@ reduced size described in `doc/build.rst`.
 | `ppl_jrnl` | reduced | 89,643 | 33 | +31 / +165 | +10 / +12 |
 | `ppl_map` | production | 29,170 | 9 | +100 / +198 | +79 / +21 |
 | `ppl_nrg` | production | 66,173 | 0 | +836 / +1,166 | +50 / +2 |
-| `ppl_rcv` | reduced | 99,112 | 8 | +94 / +807 | +38 / +15 |
+| `ppl_rcv` | reduced | 99,740 | 8 | +187 / +862 | +34 / +14 |
 | `ppl_wbuf` | production | 33,768 | 89 | +35 / +166 | +10 / +2 |
 
 ## Known issues
@@ -175,17 +175,16 @@ the one failure it is known for (the message of its failing check, or
 `undecided` for a proof), so any other failure of it still fails CI, and so
 does a listed run that passes.
 
-- The whole top at full size meets 320 MHz in the bare netlist by only
-  +0.7 ps (`make synth`), and a run on the RTL before recovery's last change
-  missed by -11.9 ps in `ppl_gc` and -4.4 ps in `ppl_blk`. Synthesis sizes
-  every operator that it builds to its own layout estimate, so unrelated
-  changes move the worst path by up to about 300 ps from one run to the
-  next. Not every signal between units leaves a flop yet, so the top's
-  timing is not yet the units' timing. `ppl_rcv` synthesized alone misses by
-  -55.4 ps on the 64-bit subtraction that drives its output
-  `track_first_seq`, which the log writer registers; its reduced-size layout
-  meets the clock. `ppl_wbuf` alone meets the clock by only +4.0 ps and
-  `ppl_blk` by +19.5 ps.
+- The whole top at full size misses 320 MHz in the bare netlist by -10.7 ps
+  in `ppl_cmd`, from the trim expander to the hazard tracker's skid ready
+  (`make synth`), while the layout estimate meets it by +9 ps and `ppl_cmd`
+  alone meets it by +71.5 ps. Runs on the RTL of the last two recovery
+  changes met by +0.7 ps, and missed by -11.9 ps in `ppl_gc` and -4.4 ps in
+  `ppl_blk`. Synthesis sizes every operator that it builds to its own layout
+  estimate, so unrelated changes move the worst path by tens of ps, and up
+  to about 300 ps, from one run to the next. Not every signal between units
+  leaves a flop yet, so the top's timing is not yet the units' timing.
+  `ppl_wbuf` alone meets the clock by only +4.0 ps and `ppl_blk` by +19.5 ps.
 - One set of constraints serves both corners, because the layout reads one
   constraints file, so the port clock's early latency (75 ps, below the
   shallowest fast-corner tree) also applies at the slow corner, where input
