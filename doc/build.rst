@@ -522,39 +522,39 @@ production size too.
      - Cells as laid out
      - Laid out at
    * - ``ppl_blk``
-     - 46,876
+     - 46,718
      - 34,076
      - layout size
    * - ``ppl_cmd``
-     - 44,413
+     - 45,164
      - 37,557
      - layout size
    * - ``ppl_csr``
-     - 7,856
+     - 7,821
      - 6,764
      - production
    * - ``ppl_dump``
-     - 479
+     - 471
      - 461
      - production
    * - ``ppl_fop``
-     - 134,845
+     - 135,030
      - 46,148
      - layout size
    * - ``ppl_gc``
-     - 52,246
+     - 52,927
      - 53,221
      - production
    * - ``ppl_jrnl``
-     - 104,760
+     - 104,949
      - 89,643
      - layout size
    * - ``ppl_map``
-     - 29,457
+     - 29,425
      - 29,170
      - production
    * - ``ppl_nrg``
-     - 66,441
+     - 66,664
      - 66,173
      - production
    * - ``ppl_rcv``
@@ -562,7 +562,7 @@ production size too.
      - 99,740
      - layout size
    * - ``ppl_wbuf``
-     - 34,379
+     - 34,277
      - 33,768
      - production
 
