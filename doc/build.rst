@@ -182,12 +182,10 @@ the steady state and ``top_dump_energy_8mib`` for the dump. Every unit test
 runs on all its seeds. CI has no layout sample, and the mutant table has no
 row whose test is a top-level test.
 
-The figures below were taken on a fresh clone of a release candidate of
-this version with ``.ci/run`` pinned to two cores (``taskset -c 6,7``, so
-``nproc`` and ``JOBS`` were 2) and an empty ``HOME``, on the shared
-eight-core machine. For its first 55 minutes the other six cores were busy
-and the load average was 15 to 60, so processes of other work also ran on
-the two cores. A second clone ran at the same time on the other six cores.
+The figures below were taken on two fresh clones of this version with an
+empty ``HOME``, run at the same time on the eight-core machine: one with
+``.ci/run`` pinned to two cores (``taskset -c 6,7``, so ``nproc`` and
+``JOBS`` were 2), the other pinned to the remaining six.
 
 .. list-table::
    :header-rows: 1
@@ -198,51 +196,44 @@ the two cores. A second clone ran at the same time on the other six cores.
      - Wall time, six cores
      - Runs
    * - ``lint``
-     - 86 s
-     - 82 s
+     - 50 s
+     - 49 s
      - 2 builds
    * - ``elab``
-     - 3 s
-     - 3 s
+     - 2 s
+     - 2 s
      - 2 builds
    * - ``cmodel``
-     - 2 s
-     - 2 s
+     - 1 s
+     - 1 s
      - 221,544 checks
    * - ``formal``
-     - 350 s
-     - 311 s
-     - 5 proofs, 4 passed and the unbounded map proof undecided
+     - 117 s
+     - 72 s
+     - 4 proofs, all proved
    * - ``mutants``
-     - 240 s
-     - 140 s
-     - 29 rows, 5 of which had not followed their moved lines
+     - 168 s
+     - 91 s
+     - 29 rows, 26 killed, 1 proved equivalent, 2 waived, and row 15 not
+       run
    * - ``coverage_sample``
-     - 52 s
-     - 25 s
+     - 24 s
+     - 15 s
      - 8 runs of ``dump``
    * - ``test``
-     - 3,223 s
-     - 1,520 s
-     - 146 runs, 144 passed, 2 known failures
+     - 1,672 s
+     - 613 s
+     - 143 runs, 142 passed, 1 known failure
    * - Total
-     - 3,956 s (66 minutes), 112 minutes of processor time
-     - 2,083 s (35 minutes)
+     - 2,034 s (34 minutes)
+     - 843 s (14 minutes)
      -
 
-The two-core run took 66 minutes, over the limit. The test runs of the six-core
-clone took 5,809 s of processor time in all, 3,167 s of it in the chains, and
-the longest were the chains ``top_log_space_stop_run`` (392 s),
-``top_log_space_trim_span`` (284 s), ``top_log_space_snapshot_stops`` (235 s),
-``top_log_space_first_round`` (231 s) and ``top_log_space_single_records``
-(204 s). After these runs the mutant table was brought to the moved lines
-(the five rows were then killed), the undecided unbounded map proof (about
-310 s) and the 13 runs of ``dv/top/regression_only`` (about 960 s of processor
-time) were left to ``make formal`` and ``make regression``, and five tests of
-the protocol models' cases (about 350 s) were added. A clean clone of the
-result then took 19 minutes on eight cores, with 112 minutes of processor
-time. On two cores that needs at least 56 minutes if each run keeps its
-processor time, so the limit is not shown with any margin.
+The test runs of the two-core clone took 3,320 s of processor time, 1,695 s
+of it in the chains, and the longest were the chains
+``top_log_space_stop_run`` (222 s), ``top_log_space_trim_span`` (194 s),
+``top_log_space_first_round`` (132 s), ``top_log_space_snapshot_stops``
+(131 s) and ``top_log_space_single_records`` (116 s).
 
 
 File lists

@@ -86,12 +86,8 @@ is missing and calls it. CI must end within 60 minutes on two cores, so it
 leaves out the runs listed below as outside CI, the erase-safety and
 unbounded map proofs, the equivalence proof of mutant row 15 and the runs
 named in `dv/top/regression_only`, and runs the top-level tests and chains on
-their first seed only. On a fresh clone pinned to two cores of the shared
-machine, with the other cores busy for most of the run, CI took 66 minutes
-before those last runs were moved out, and 35 minutes on six cores. After
-the move, a clean clone took 19 minutes on eight cores and 112 minutes of
-processor time, so on two cores it would need at least 56 minutes if each
-run kept its processor time. The limit is therefore not shown
+their first seed only. A fresh clone of this version with `.ci/run` pinned
+to two cores took 34 minutes, and one pinned to six cores 14 minutes
 (`doc/build.rst`, section CI time). The tools behind each step, and
 their versions, are listed in `tools/README.rst`. The targets, and what CI
 leaves out with its reasons and figures, are described in `doc/build.rst`
@@ -134,7 +130,7 @@ unless the row says otherwise. "This version" is the RTL of this README.
 | SLC stripes of a dump against the buffered slots that the debt charges, cost registers equal to the energy the flash model draws and a capacitor holding exactly the estimate at the cut | at most the sum of `ceil(B_s / 16)` plus one retry | equal to the sum of `ceil(B_s / 16)` on chain seeds 1 and 4 and on five more first-run seeds, 62% to 69% of the estimate used, every LPA read back after the mount. The previous version programmed 6 or 7 stripes for 5 on four seeds of seven | `make test T=chain/top_dump_stripe_debt` |
 | highest debt against the estimate times the headroom, saturating writes with GC and reads, sampled every 0 to 20 cycles | at most 1 | 0.998 and 0.996 (two seeds) with 256 GC slots before the admission hold; 0.844 with the hold and 32 GC slots | `make test T=top/top_admission_saturate_gc` |
 | admission after a change of `HEADROOM` or of `CAP` by a health test, one write reaching the command port at each offset of 0 to 44 cycles | no grant under the old value | none wrong: 90 writes after `HEADROOM` writes and 45 health tests on each of two seeds. Before the admission hold, writes at offsets 0 to 2 and 0 to 9 were acknowledged under the old ceiling. A cost write while mounted is refused with PSLVERR, and every write of the same sweep is admitted under the old cost | `make test T="top/top_admission_headroom_change top/top_admission_health_test top/top_admission_cost_change"` |
-| `make test` in CI: every unit test on every seed, every top-level test and chain on its first seed, without the runs of `dv/top/regression_only` | all pass | 136 passed, 0 failed, and the 2 listed known failures `top_discarded_pages_remount` and `top_admission_cost_change`, on a clean clone of this version (19 minutes for all of CI on eight cores). A release candidate with the 13 runs of `dv/top/regression_only` and without the five tests of the protocol models' cases had 144 of 146 pass, the other 2 being the same known failures | `make test` |
+| `make test` in CI: every unit test on every seed, every top-level test and chain on its first seed, without the runs of `dv/top/regression_only` | all pass | 142 passed, 0 failed, and the listed known failure `top_discarded_pages_remount` (its case check only), on clean clones of this version pinned to two and to six cores (34 and 14 minutes for all of CI) | `make test` |
 | power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 474 cuts made on earlier versions, all passed (222 with the present cut flow, each cutting after 32 to 480 acknowledged writes, and 252 with an older flow). A timing sample of the previous version's RTL on the present build flow, 5 cuts on each of seeds 1 and 2, all passed at 21.3 s of processor time a cut. The campaign has not been run on this version | `make powercut` |
 | stops in a row, every acknowledged LPA read back after the last mount | 30 before `MOUNTED` and 30 after | 30 stops before `MOUNTED`, at each mount step in turn from the log at the reserve, and 30 after `MOUNTED` with no host traffic, all mounts complete and every LPA read back | `make log_space_long` |
 | log-space replay window, log written with a snapshot in nearly every page | one round plus one log superblock | largest distance from the newest anchor to the next page number 82 pages, against 93 (a round of 13, a log superblock of 64 and the 16 pages that can be numbered ahead); largest replay window at a mount 69 pages against 77; lowest `LOG_FREE` 174 | `make test T=chain/top_log_space_window_long` |
@@ -319,10 +315,6 @@ does a listed run that passes.
   At about 21 s of processor time per cut it takes about 12 hours of one
   core. The target reports a partial run, or a sample of fewer cuts, as
   failed.
-- CI has not been shown to end within 60 minutes on two cores. Pinned to two
-  cores of the shared machine it took 66 minutes. After the last runs moved
-  out it took 19 minutes on eight cores with 112 minutes of processor time,
-  which leaves no margin on two cores.
 - CI runs the top-level tests and chains on their first seed only
   (`make regression` runs every seed), and leaves the erase-safety proof,
   the unbounded map proof and the equivalence proof of mutant row 15 to
