@@ -675,9 +675,11 @@ APB and interrupt
 
 The APB4 port has a 12-bit byte address and 32-bit registers at word
 addresses. Every transfer has exactly one wait state: ``apb_pready`` is low in
-the first cycle of the access phase and high in the second. ``apb_pprot`` is
-ignored. ``apb_pslverr`` is set with ``apb_pready`` when the transfer is
-refused, and a refused write changes nothing. A transfer is refused when:
+the first cycle of the access phase and high in the second. A read returns the
+value that the register holds in the first cycle of its access phase.
+``apb_pprot`` is ignored. ``apb_pslverr`` is set with ``apb_pready`` when the
+transfer is refused, and a refused write changes nothing. A transfer is
+refused when:
 
 * the address is not mapped or not a multiple of 4,
 * a write has ``apb_pstrb`` other than ``4'b1111``,

@@ -211,8 +211,8 @@ is set, and then fail at once with ``RCV_STATUS.ERROR`` 7 and touch nothing.
 ``STATUS`` bits 10 and 11 follow their comparisons from reset, which the reset
 values of the registers compared make true. ``ENERGY_LOW`` is 0 in reset and
 sets at E4 (:doc:`interface`, section Reset), once the debt of the reset costs
-reaches the comparison, so the earliest read, which completes at E3, returns
-0x00000C00, and later reads return 0x00000E00 until firmware programs the
+reaches the comparison, so reads that complete at E5 or earlier return
+0x00000C00, and later ones return 0x00000E00 until firmware programs the
 energy registers. The rise of these bits after reset sets ``ENERGY_LOW`` and
 ``INTAKE_HELD`` in ``IRQ_STATUS``.
 
