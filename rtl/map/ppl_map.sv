@@ -319,6 +319,13 @@ module ppl_map #(
   logic replay_answered;
   logic write_fault;
   retire_t head;
+  logic restore_valid;
+  logic restore_taken;
+  beat_t restore_beat_q;
+  write_data_t restore_data_q;
+  logic restore_answered;
+  logic restore_error;
+  logic restore_done_q;
 
   ppl_map_write #(
       .Cfg(Cfg)
@@ -339,6 +346,12 @@ module ppl_map #(
       .resp_valid(b_valid),
       .resp_error(b_error),
       .resp_pop(b_pop),
+      .restore_valid(restore_valid),
+      .restore_taken(restore_taken),
+      .restore_beat(restore_beat_q),
+      .restore_data(restore_data_q),
+      .restore_answered(restore_answered),
+      .restore_error(restore_error),
       .replay_taken(replay_taken),
       .replay_retire(retire && head.early),
       .replay_written(replay_answered),
@@ -386,6 +399,76 @@ module ppl_map #(
       .count()
   );
 
+  // Write-back of the entry that the op at the head read, once its own write was answered with an
+  // error. DRAM may have performed that write, and the op must leave the map as it found it.
+  // The op keeps its hazard entry until the write-back is answered OKAY, so nothing reads the
+  // entry before then. An error answer sends the write-back again.
+  typedef enum logic [2:0] {
+    RESTORE_IDLE,
+    RESTORE_ADDR,
+    RESTORE_SEND,
+    RESTORE_WAIT,
+    RESTORE_DONE
+  } restore_state_e;
+
+  restore_state_e restore_state_q;
+  logic restore_start;
+  logic [LPA_W-WORD_W-1:0] restore_row_q;
+
+  assign restore_start = retire_valid && head.write && !head.early && b_valid && b_error &&
+      (restore_state_q == RESTORE_IDLE);
+  assign restore_valid = restore_state_q == RESTORE_SEND;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restore_state_q <= RESTORE_IDLE;
+      restore_done_q  <= 1'b0;
+    end else begin
+      case (restore_state_q)
+        RESTORE_IDLE: begin
+          if (restore_start) begin
+            restore_state_q <= RESTORE_ADDR;
+          end
+        end
+        RESTORE_ADDR: begin
+          restore_state_q <= RESTORE_SEND;
+        end
+        RESTORE_SEND: begin
+          if (restore_taken) begin
+            restore_state_q <= RESTORE_WAIT;
+          end
+        end
+        RESTORE_WAIT: begin
+          if (restore_answered) begin
+            restore_state_q <= restore_error ? RESTORE_SEND : RESTORE_DONE;
+            restore_done_q  <= !restore_error;
+          end
+        end
+        RESTORE_DONE: begin
+          if (retire) begin
+            restore_state_q <= RESTORE_IDLE;
+            restore_done_q  <= 1'b0;
+          end
+        end
+        default: begin
+          restore_state_q <= RESTORE_IDLE;
+          restore_done_q  <= 1'b0;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (restore_start) begin
+      restore_row_q <= head.lpa[LPA_W-1:WORD_W];
+      restore_data_q.word <= head.lpa[WORD_W-1:0];
+      restore_data_q.value <= head.found;
+    end
+    if (restore_state_q == RESTORE_ADDR) begin
+      restore_beat_q <= map_beat + beat_t'(restore_row_q);
+    end
+  end
+
   // retire
   logic frd_in_ready;
   logic frd_push;
@@ -396,7 +479,7 @@ module ppl_map #(
   logic [ORDER_W-1:0] retire_order_q;
 
   assign retire = retire_valid && (!head.flash_read || frd_in_ready) &&
-      (head.early ? replay_taken : (!head.write || b_valid));
+      (head.early ? replay_taken : (!head.write || (b_valid && (!b_error || restore_done_q))));
   assign b_pop = retire && head.write && !head.early;
   // An op whose write went out before the fatal has changed its entry, so its own response decides.
   // Dropping it would leave a tag in the map for a slot the write buffer never holds.

@@ -23,6 +23,14 @@ module ppl_map_write #(
     output logic resp_valid,
     output logic resp_error,
     input  logic resp_pop,
+
+    input logic restore_valid,
+    output logic restore_taken,
+    input ppl_map_pkg::beat_t restore_beat,
+    input ppl_map_pkg::write_data_t restore_data,
+    output logic restore_answered,
+    output logic restore_error,
+
     output logic replay_taken,
     input  logic replay_retire,
     output logic replay_written,
@@ -39,17 +47,37 @@ module ppl_map_write #(
   localparam int unsigned CHANNEL_DEPTH = 4;
   localparam int unsigned PAIR_DEPTH = 2 * CHANNEL_DEPTH;
   localparam int unsigned AHEAD_W = $clog2(PAIR_DEPTH + 1);
+  localparam int unsigned OWED_W = $clog2(ENTRIES + 2);
+
+  typedef struct packed {
+    logic early;
+    logic restore;
+  } kind_t;
 
   // write queue, split onto the address and data channels
-  logic   in_ready;
-  logic   write_valid;
+  logic in_ready;
+  logic write_valid;
   write_t write_head;
-  logic   write_pop;
-  logic   aw_in_ready;
-  logic   w_in_ready;
-  logic   pair_in_ready;
+  logic write_pop;
+  logic aw_in_ready;
+  logic w_in_ready;
+  logic pair_in_ready;
+  logic channel_room;
+  logic channel_push;
+  beat_t channel_beat;
+  write_data_t channel_data;
+  kind_t channel_kind;
 
-  assign write_pop = write_valid && aw_in_ready && w_in_ready && pair_in_ready;
+  // A write-back goes ahead of the queue. The queue holds writes of later ops only, and the
+  // hazard tracker keeps those on other LPAs, so their entries never overlap it.
+  assign channel_room = aw_in_ready && w_in_ready && pair_in_ready;
+  assign restore_taken = restore_valid && channel_room;
+  assign write_pop = write_valid && channel_room && !restore_valid;
+  assign channel_push = write_pop || restore_taken;
+  assign channel_beat = restore_valid ? restore_beat : write_head.beat;
+  assign channel_data = restore_valid ? restore_data : write_head.data;
+  assign channel_kind.early = !restore_valid && write_head.early;
+  assign channel_kind.restore = restore_valid;
 
   ppl_fifo #(
       .DEPTH  (ENTRIES),
@@ -73,9 +101,9 @@ module ppl_map_write #(
   ) u_aw (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(write_pop),
+      .in_valid(channel_push),
       .in_ready(aw_in_ready),
-      .in_data(write_head.beat),
+      .in_data(channel_beat),
       .out_valid(aw_valid),
       .out_ready(aw_ready),
       .out_data(aw_beat),
@@ -88,9 +116,9 @@ module ppl_map_write #(
   ) u_w (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(write_pop),
+      .in_valid(channel_push),
       .in_ready(w_in_ready),
-      .in_data(write_head.data),
+      .in_data(channel_data),
       .out_valid(w_valid),
       .out_ready(w_ready),
       .out_data(w_data),
@@ -110,7 +138,7 @@ module ppl_map_write #(
   logic pair_early;
   logic kind_in_ready;
   logic kind_valid;
-  logic kind_early;
+  kind_t kind_head;
   logic [EARLY_W-1:0] taken_q;
   logic [EARLY_W-1:0] early_q;
 
@@ -135,9 +163,9 @@ module ppl_map_write #(
   ) u_pair (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(write_pop),
+      .in_valid(channel_push),
       .in_ready(pair_in_ready),
-      .in_data(write_head.early),
+      .in_data(channel_kind.early),
       .out_valid(pair_valid),
       .out_ready(pair),
       .out_data(pair_early),
@@ -146,16 +174,16 @@ module ppl_map_write #(
 
   ppl_fifo #(
       .DEPTH (UNACKED_DEPTH),
-      .data_t(logic)
+      .data_t(kind_t)
   ) u_kind (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(write_pop),
+      .in_valid(channel_push),
       .in_ready(kind_in_ready),
-      .in_data(write_head.early),
+      .in_data(channel_kind),
       .out_valid(kind_valid),
       .out_ready(b_take),
-      .out_data(kind_early),
+      .out_data(kind_head),
       .count()
   );
 
@@ -166,16 +194,19 @@ module ppl_map_write #(
       early_q <= '0;
     end else begin
       taken_q <= taken_q + EARLY_W'(pair && pair_early) - EARLY_W'(replay_retire);
-      early_q <= early_q + EARLY_W'(pair && pair_early) - EARLY_W'(b_take && kind_early);
+      early_q <= early_q + EARLY_W'(pair && pair_early) - EARLY_W'(b_take && kind_head.early);
     end
   end
 
   assign replay_taken = taken_q != '0;
-  assign replay_written = b_take && kind_early;
+  assign replay_written = b_take && kind_head.early;
   assign early_full = early_q >= EARLY_W'(EARLY_MAX);
 
   // write responses of ops still waiting to retire, in issue order
   logic b_in_ready;
+  logic op_answer;
+
+  assign op_answer = !kind_head.early && !kind_head.restore;
 
   ppl_fifo #(
       .DEPTH (ENTRIES),
@@ -183,7 +214,7 @@ module ppl_map_write #(
   ) u_b (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(b_take && !kind_early),
+      .in_valid(b_take && op_answer),
       .in_ready(b_in_ready),
       .in_data(b_resp != AXI_RESP_OKAY),
       .out_valid(resp_valid),
@@ -194,14 +225,51 @@ module ppl_map_write #(
 
   assign fault = b_take && (b_resp != AXI_RESP_OKAY);
 
+  // write-back response, registered towards the retire stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restore_answered <= 1'b0;
+      restore_error <= 1'b0;
+    end else begin
+      restore_answered <= b_take && kind_head.restore;
+      restore_error <= b_take && kind_head.restore && (b_resp != AXI_RESP_OKAY);
+    end
+  end
+
+  // Writes owed a response, by kind. A write-back is issued only for the op at the retire head,
+  // after that op's own write was answered, so op writes and write-backs together never exceed
+  // the ops in flight, and u_b and u_kind keep the depths they had without write-backs.
+  logic [OWED_W-1:0] op_owed_q;
+  logic restore_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_owed_q <= '0;
+      restore_owed_q <= 1'b0;
+    end else begin
+      op_owed_q <= op_owed_q + OWED_W'(write_pop && !write_head.early) - OWED_W'(b_take && op_answer);
+      if (restore_taken) begin
+        restore_owed_q <= 1'b1;
+      end else if (b_take && kind_head.restore) begin
+        restore_owed_q <= 1'b0;
+      end
+    end
+  end
+
   a_write_room :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_ready);
   a_b_room :
-  assert property (@(posedge clk) disable iff (!rst_n) b_take && !kind_early |-> b_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) b_take && op_answer |-> b_in_ready);
+  a_restore_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restore_taken |-> !restore_owed_q && !(b_take && kind_head.restore));
+  a_owed_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_owed_q + OWED_W'(restore_owed_q) <= OWED_W'(ENTRIES));
   a_b_expected :
   assert property (@(posedge clk) disable iff (!rst_n) b_take |-> kind_valid);
   a_kind_room :
-  assert property (@(posedge clk) disable iff (!rst_n) write_pop |-> kind_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) channel_push |-> kind_in_ready);
   a_ahead_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       aw_ahead_q <= AHEAD_W'(PAIR_DEPTH) && w_ahead_q <= AHEAD_W'(PAIR_DEPTH));

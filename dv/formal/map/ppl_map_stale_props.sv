@@ -136,12 +136,30 @@ module ppl_map_stale_props
     end
   end
 
+  // the entry before the op's own write, which a write-back after an error answer restores
+  logic before_known_q;
+  entry_t before_q;
+  logic write_back;
+
+  always_ff @(posedge clk) begin
+    if (watched_write && op_valid_q && !op_wrote_q) begin
+      before_known_q <= known_q;
+      before_q <= entry_q;
+    end
+  end
+
+  // Where the entry before the op was not known, the value written back is not checked here.
+  assign write_back = op_valid_q && op_wrote_q && op_q.op != MOP_REPLAY &&
+      (!before_known_q || written == before_q);
+
   // what the op in flight may write over what the entry holds
   logic allowed;
 
   always_comb begin
     allowed = 1'b0;
-    if (op_valid_q && !op_wrote_q) begin
+    if (write_back) begin
+      allowed = 1'b1;
+    end else if (op_valid_q && !op_wrote_q) begin
       case (op_q.op)
         MOP_INSTALL: allowed = written == entry_from_tag(op_q.slot);
         MOP_TRIM: allowed = written == ENTRY_UNMAPPED;
@@ -182,7 +200,8 @@ module ppl_map_stale_props
   assign watched_busy = op_valid_q && !retire;
 
   // the watched entry changes only by an install, a trim, a commit that finds its own tag, a
-  // remap that finds its expected PPA, or a replay, each writing its own value once
+  // remap that finds its expected PPA, or a replay, each writing its own value once, and then by
+  // write-backs of the value that the op's own write replaced
   a_no_stale_overwrite :
   assert property (@(posedge clk) disable iff (!rst_n) !watched_write || allowed);
 
@@ -201,13 +220,13 @@ module ppl_map_stale_props
   // the same rules as sequences, for simulation
   a_commit_finds_tag_seq :
   assert property (@(posedge clk) disable iff (!rst_n)
-      watched_write && op_q.op == MOP_COMMIT && known_q |-> entry_q == entry_from_tag(op_q.slot));
+      watched_write && !op_wrote_q && op_q.op == MOP_COMMIT && known_q |-> entry_q == entry_from_tag(op_q.slot));
   a_remap_finds_expected_seq :
   assert property (@(posedge clk) disable iff (!rst_n)
-      watched_write && op_q.op == MOP_REMAP && known_q |-> entry_q == op_q.expected);
+      watched_write && !op_wrote_q && op_q.op == MOP_REMAP && known_q |-> entry_q == op_q.expected);
   a_write_by_op_seq :
   assert property (@(posedge clk) disable iff (!rst_n)
-      watched_write |-> op_valid_q && !op_wrote_q &&
+      watched_write |-> op_valid_q && (!op_wrote_q || write_back) &&
       op_q.op inside {MOP_INSTALL, MOP_TRIM, MOP_COMMIT, MOP_REMAP, MOP_REPLAY});
 `endif
 

@@ -278,6 +278,8 @@ module tb_map;
   typedef struct {
     int unsigned due;
     logic [1:0]  resp;
+    op_rec       op;
+    bit          restore;
   } b_beat_t;
 
   r_beat_t r_pend[$];
@@ -297,11 +299,31 @@ module tb_map;
   typedef enum int {
     ERR_NONE,
     ERR_COMMIT_READ,
-    ERR_COMMIT_WRITE
+    ERR_WRITE
   } err_mode_e;
 
   err_mode_e err_mode = ERR_NONE;
   bit err_injected = 1'b0;
+
+  // Write errors go to the first err_left writes of ops of kind err_op (and source err_src unless
+  // err_any_src) on LPAs from err_lpa_min up. err_performed says whether DRAM still takes such a
+  // write. The first restore_err_left write-backs are answered with an error too, and every
+  // other one of them is taken.
+  map_op_e err_op = MOP_COMMIT;
+  map_src_e err_src = MSRC_COMMIT;
+  bit err_any_src = 1'b1;
+  int unsigned err_lpa_min = 0;
+  bit err_performed = 1'b1;
+  int unsigned err_left = 0;
+  int unsigned restore_err_left = 0;
+  int unsigned write_errors = 0;
+  int unsigned restore_errors = 0;
+  int unsigned restores_seen = 0;
+
+  function automatic bit err_target(op_rec o, int unsigned lpa);
+    return err_mode == ERR_WRITE && err_left != 0 && lpa >= err_lpa_min && !o.written &&
+        o.req.op == err_op && (err_any_src || o.req.src == err_src);
+  endfunction
 
   always_comb begin
     dram_rsp = '0;
@@ -386,22 +408,44 @@ module tb_map;
         if (w.strb == (32'hf << (4 * i))) k = i;
       end
       b.resp = AXI_RESP_OKAY;
+      b.op = null;
+      b.restore = 1'b0;
       if (k < 0) begin
         fail($sformatf("write strobe %h is not one whole entry", w.strb));
       end else begin
         lpa = beat_lpa(aw.addr) + k;
         if (lpa >= LPAS) begin
           fail("write beyond the map");
-        end else begin
-          if (err_mode == ERR_COMMIT_WRITE && !err_injected && model.by_lpa.exists(
-                  lpa
-              ) && model.by_lpa[lpa].req.op == MOP_COMMIT) begin
+        end else if (model.by_lpa.exists(lpa) && model.by_lpa[lpa].written &&
+                     model.by_lpa[lpa].write_error) begin
+          bit taken;
+          b.op = model.by_lpa[lpa];
+          b.restore = 1'b1;
+          restores_seen++;
+          model.dram_write(lpa, w.data[k*32+:32]);
+          taken = 1'b1;
+          if (restore_err_left != 0) begin
             b.resp = 2'b10;
-            err_injected = 1'b1;
-            model.err_seq = model.by_lpa[lpa].seq;
-            model.enter_fatal();
-            $display("  write error injected at lpa %0d, cycle %0d", lpa, cycle);
+            taken = restore_err_left % 2 == 0;
+            restore_err_left--;
+            restore_errors++;
+            $display("  write-back error injected at lpa %0d (%s), cycle %0d", lpa,
+                     taken ? "taken" : "not taken", cycle);
           end
+          if (taken) dram[lpa] = w.data[k*32+:32];
+        end else if (model.by_lpa.exists(lpa) && err_target(model.by_lpa[lpa], lpa)) begin
+          b.resp = 2'b10;
+          err_injected = 1'b1;
+          err_left--;
+          write_errors++;
+          model.err_seq = model.by_lpa[lpa].seq;
+          model.enter_fatal();
+          model.dram_write(lpa, w.data[k*32+:32]);
+          model.by_lpa[lpa].write_error = 1'b1;
+          if (err_performed) dram[lpa] = w.data[k*32+:32];
+          $display("  write error injected at lpa %0d op %0d (%s), cycle %0d", lpa,
+                   model.by_lpa[lpa].req.op, err_performed ? "taken" : "not taken", cycle);
+        end else begin
           model.dram_write(lpa, w.data[k*32+:32]);
           dram[lpa] = w.data[k*32+:32];
         end
@@ -417,7 +461,9 @@ module tb_map;
       void'(r_pend.pop_front());
     end
     if (b_valid_q && dram_req.b_ready) begin
-      void'(b_pend.pop_front());
+      b_beat_t b;
+      b = b_pend.pop_front();
+      if (b.restore && b.resp == AXI_RESP_OKAY) b.op.restore_ok = 1'b1;
     end
   endtask
 
@@ -1078,7 +1124,8 @@ module tb_map;
   function automatic bit quiet(bit need_releases);
     bit stub_quiet;
     stub_quiet = host_q.size() == 0 && !s_cmd_tvalid && cq_q.size() == 0 && !cq_valid && gq_q.size() == 0 &&
-        !gq_valid && rq_q.size() == 0 && !rq_valid && fsts_q.size() == 0 && !fsts_body;
+        !gq_valid && rq_q.size() == 0 && !rq_valid && fsts_q.size() == 0 && !fsts_body &&
+        model.sent_commit.size() == 0 && model.sent_gc.size() == 0 && model.sent_replay.size() == 0;
     if (need_releases) begin
       for (int s = 0; s < SLOTS; s++) begin
         if (wb_state[s] != WB_FREE && wb_state[s] != WB_STUCK) stub_quiet = 1'b0;
@@ -1195,6 +1242,8 @@ module tb_map;
     lock_state = LOCK_IDLE;
     err_mode = ERR_NONE;
     err_injected = 1'b0;
+    err_left = 0;
+    restore_err_left = 0;
   endfunction
 
   // Reset lands at a random point inside a cycle. The map is then recovered the way a
@@ -1686,6 +1735,11 @@ module tb_map;
     mix_bad = 0;
     gen_rate = 60;
     wait_cycles(1500);
+    err_op = MOP_COMMIT;
+    err_any_src = 1'b1;
+    err_lpa_min = 0;
+    err_performed = 1'b1;
+    err_left = 1;
     err_mode = mode;
     start = cycle;
     while (!err_injected && cycle - start < 20000) @(posedge clk);
@@ -1731,6 +1785,129 @@ module tb_map;
     mix_commit_dump = 10;
     reset_dut(2);
     release_reset();
+  endtask
+
+  // An error answer to the map writes of count ops of one kind, each taken by DRAM or not, then
+  // a later op of each LPA, a reset and a read. The earlier values come from the model.
+  int unsigned write_error_cases = 0;
+
+  task automatic write_error_case(map_op_e op, bit dump_src, bit performed, int unsigned count,
+                                  int unsigned restore_fails);
+    int unsigned base;
+    int unsigned lpas[$];
+    entry_t earlier[$];
+    int unsigned hits;
+    int unsigned errors_before;
+    int unsigned restores_before;
+    map_req_t r;
+    phase = $sformatf("write error on %s%s, %s", op.name(), dump_src ? " of the dump" : "",
+                      performed ? "taken" : "not taken");
+    calm();
+    commit_delay_min = 1_000_000;
+    commit_delay_max = 1_000_000;
+    mix_commit_dump = dump_src ? 100 : 0;
+    base = 10000 + 64 * write_error_cases;
+    write_error_cases++;
+    for (int i = 0; i < count; i++) lpas.push_back(base + 3 * i);
+
+    // an earlier value in every entry: a buffered write, or a PPA for a remap
+    foreach (lpas[i]) begin
+      if (op == MOP_REMAP) begin
+        r = '0;
+        r.op = MOP_REPLAY;
+        r.src = MSRC_REPLAY;
+        r.lpa = LPA_W'(lpas[i]);
+        r.ppa = random_ppa();
+        rq_q.push_back(r);
+      end else begin
+        void'(push_write(lpas[i]));
+      end
+    end
+    drain(1'b0);
+    foreach (lpas[i]) earlier.push_back(model.map[lpas[i]]);
+
+    // the ops whose writes are answered with an error
+    errors_before = write_errors;
+    restores_before = restores_seen;
+    err_op = op;
+    err_src = dump_src ? MSRC_DUMP : MSRC_COMMIT;
+    err_any_src = op != MOP_COMMIT;
+    err_lpa_min = base;
+    err_performed = performed;
+    err_left = count;
+    restore_err_left = restore_fails;
+    err_mode = ERR_WRITE;
+    foreach (lpas[i]) begin
+      case (op)
+        MOP_INSTALL: void'(push_write(lpas[i]));
+        MOP_TRIM: push_trim(lpas[i], 1);
+        MOP_REMAP: begin
+          r = '0;
+          r.op = MOP_REMAP;
+          r.src = MSRC_GC;
+          r.lpa = LPA_W'(lpas[i]);
+          r.expected = earlier[i];
+          r.ppa = random_ppa();
+          gq_q.push_back(r);
+        end
+        default: begin
+          for (int s = 0; s < SLOTS; s++) begin
+            if (wb_state[s] == WB_LIVE && wb_lpa[s] == lpas[i]) begin
+              cq_q.push_back(commit_req(s));
+              wb_commit_sent[s] = 1'b1;
+              wb_commit_due[s]  = -1;
+            end
+          end
+        end
+      endcase
+    end
+    drain(1'b0);
+    if (!fatal) fail("no fatal after a write error");
+    if (write_errors - errors_before != count) begin
+      fail($sformatf("%0d write errors injected, %0d wanted", write_errors - errors_before, count));
+    end
+    if (restores_seen - restores_before != count + restore_fails) begin
+      fail($sformatf(
+           "%0d write-backs for %0d write errors and %0d failed write-backs",
+           restores_seen - restores_before,
+           count,
+           restore_fails
+           ));
+    end
+    foreach (lpas[i]) begin
+      if (dram[lpas[i]] != earlier[i]) begin
+        fail($sformatf("lpa %0d holds %h after its failed op, not the earlier %h", lpas[i],
+                       dram[lpas[i]], earlier[i]));
+      end
+    end
+
+    // the dump commits every earlier slot, and each commit must find its own tag
+    if (op != MOP_REMAP) begin
+      hits = model.commit_hits;
+      foreach (lpas[i]) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          if (entry_from_tag(slot_t'(s)) == earlier[i] && wb_lpa[s] == lpas[i]) begin
+            r = commit_req(s);
+            r.src = MSRC_DUMP;
+            cq_q.push_back(r);
+            wb_commit_sent[s] = 1'b1;
+          end
+        end
+      end
+      drain(1'b0);
+      if (model.commit_hits - hits != count) begin
+        fail($sformatf("%0d of %0d dump commits of the earlier slots hit", model.commit_hits - hits,
+                       count));
+      end
+    end
+
+    // after a reset the map holds what the model holds, and reads of the LPAs see it
+    mix_commit_dump = 10;
+    calm();
+    reset_dut(2);
+    release_reset();
+    foreach (lpas[i]) push_read(lpas[i]);
+    drain();
   endtask
 
   // reset in the middle of traffic, then an access in the first cycle after it
@@ -1800,7 +1977,18 @@ module tb_map;
     model.compare_dram(dram);
     power_fail_test();
     dram_error_test(ERR_COMMIT_READ);
-    dram_error_test(ERR_COMMIT_WRITE);
+    dram_error_test(ERR_WRITE);
+    write_error_case(MOP_INSTALL, 1'b0, 1'b1, 1, 0);
+    write_error_case(MOP_INSTALL, 1'b0, 1'b0, 1, 0);
+    write_error_case(MOP_INSTALL, 1'b0, 1'b1, 3, 1);
+    write_error_case(MOP_COMMIT, 1'b0, 1'b1, 1, 1);
+    write_error_case(MOP_COMMIT, 1'b0, 1'b0, 1, 0);
+    write_error_case(MOP_COMMIT, 1'b1, 1'b1, 1, 0);
+    write_error_case(MOP_COMMIT, 1'b1, 1'b0, 1, 2);
+    write_error_case(MOP_TRIM, 1'b0, 1'b1, 1, 0);
+    write_error_case(MOP_TRIM, 1'b0, 1'b0, 1, 1);
+    write_error_case(MOP_REMAP, 1'b0, 1'b1, 1, 2);
+    write_error_case(MOP_REMAP, 1'b0, 1'b0, 2, 0);
     reset_test();
     phase = "end";
     drain();

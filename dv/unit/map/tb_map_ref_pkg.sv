@@ -19,6 +19,8 @@ package tb_map_ref_pkg;
     bit resolved;
     bit error;
     entry_t ledger_before;
+    bit write_error;
+    bit restore_ok;
 
     function bit emits_sevt();
       if (error) begin
@@ -109,6 +111,7 @@ package tb_map_ref_pkg;
     int unsigned dump_after_fatal;
     int unsigned written_after_fatal;
     int unsigned dump_in_range;
+    int unsigned restores;
 
     function new(ppl_cfg_t c);
       cfg = c;
@@ -525,6 +528,13 @@ package tb_map_ref_pkg;
         return;
       end
       o = by_lpa[lpa];
+      // after an error answer to its own write, the op writes back what it found
+      if (o.written && o.write_error) begin
+        check(value == o.pre, $sformatf(
+              "write-back of lpa %0d value %h, the op found %h", lpa, value, o.pre));
+        restores++;
+        return;
+      end
       check(o.writes && !o.written && value == o.post, $sformatf(
             "DRAM write of lpa %0d value %h, op %0d expects %h (writes %0d written %0d)",
             lpa,
@@ -560,16 +570,17 @@ package tb_map_ref_pkg;
             r.op == e.op && r.src == e.src && r.hz == e.hz && r.lpa == e.lpa && r.cmd_id == e.cmd_id &&
               !r.applied,
             $sformatf("errored map result of lpa %0d does not match its op", r.lpa));
-        check(r.src != MSRC_DUMP || int'(o.seq) == err_seq, $sformatf(
+        check(r.src != MSRC_DUMP || int'(o.seq) == err_seq || o.write_error, $sformatf(
               "dump op on lpa %0d dropped after a fatal error", r.lpa));
         // an op whose write landed has changed its entry, so only its own error may drop it
-        check(!o.written || int'(o.seq) == err_seq, $sformatf(
+        check(!o.written || o.write_error, $sformatf(
               "op %0d on lpa %0d dropped after its map write landed", o.req.op, r.lpa));
+        check(!o.write_error || o.restore_ok, $sformatf(
+              "op %0d on lpa %0d retired before a write-back was answered OKAY", o.req.op, r.lpa));
         error_seen = 1'b1;
-        if (!o.written) begin
-          map[o.req.lpa] = o.pre;
-          if (o.req.op == MOP_INSTALL) ledger[o.req.slot] = o.ledger_before;
-        end
+        // an errored op leaves the entry as it found it, whether or not DRAM took its write
+        map[o.req.lpa] = o.pre;
+        if (o.req.op == MOP_INSTALL) ledger[o.req.slot] = o.ledger_before;
       end else begin
         check(!error_seen || r.src == MSRC_DUMP || o.written, $sformatf(
               "map result for lpa %0d without error after an errored one", r.lpa));
@@ -589,7 +600,7 @@ package tb_map_ref_pkg;
         if (o.writes)
           check(o.written, $sformatf("op on lpa %0d retired before its DRAM write", r.lpa));
       end
-      if (int'(o.seq) == err_seq) begin
+      if (int'(o.seq) == err_seq || o.write_error) begin
         check(r.error, $sformatf(
               "the op that saw the DRAM error (lpa %0d) retired without error", r.lpa));
       end
