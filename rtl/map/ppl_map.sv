@@ -647,6 +647,17 @@ module ppl_map #(
       !map_req_ready && !dram_req.ar_valid && !dram_req.aw_valid && !dram_req.w_valid &&
       !dram_req.r_ready && !dram_req.b_ready);
 
+  // write-back
+  a_restore_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restore_state_q != RESTORE_IDLE |->
+      retire_valid && head.write && !head.early && b_valid && b_error);
+  a_restore_fatal :
+  assert property (@(posedge clk) disable iff (!rst_n) restore_start |-> fatal_q);
+  a_restore_before_retire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire && head.write && !head.early && b_error |-> restore_done_q);
+
   // order
   a_retire_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) retire |-> head.order == retire_order_q);
