@@ -768,6 +768,25 @@ so the pipeline retires in issue order.
    * - ``MOP_REPLAY``
      - Writes the entry without reading it. No delta
 
+An operation whose own map write is answered with an error may or may not
+have changed its entry, because AXI leaves that open. When it reaches the
+retire head, ``ppl_map`` writes the value the operation read back to the same
+entry, with the same beat address and strobe. The write-back enters the map's
+write channel ahead of the queued writes, which belong to later operations
+and therefore to other LPAs. The operation retires once a write-back is
+answered OKAY, and a write-back answered with an error is issued again. The
+operation keeps its hazard entry until then, so no later operation of the LPA
+and no snapshot of its segment reads the entry before it is restored.
+Operations behind it whose own writes also got an error restore their entries
+in turn as each reaches the head. A kind FIFO marks each write as an
+operation's, a replay's or a write-back, and write-back responses never enter
+the operations' response queue. At most one write-back is outstanding, and it
+is issued only after the head's own response has arrived, so the responses
+owed never exceed the operations in flight and the queues keep their depths.
+A replay needs no write-back. It has retired before its response arrives, and
+a mount that fails on a DRAM error leaves the map to be rebuilt by the next
+mount.
+
 A replay operation frees its hazard entry when its write has been accepted on
 the write data channel, not at the response. During replay nothing reads the
 map, and writes of one ID reach memory in order, so two replays of one LPA
@@ -1959,8 +1978,13 @@ Errors and reset
 
 A DRAM error response on any client sets ``fatal``. The map operation that saw
 it writes nothing, emits ``SEV_ERROR`` and no delta, and releases no slot.
-Every later map operation except those of the dump source is dropped with
-``error`` set, so the hazard entries still free. An operation whose map write
+If the error answered its own map write, it first writes back the value it
+read (section Map pipeline and hazards). A write-back answered with an error
+is a DRAM error like any other, and it always follows the error that caused
+the write-back, so it ends a dump that is running. If DRAM answers every
+write-back with an error, the operation never retires, and every operation
+behind it waits. Every later map operation except those of the dump source
+is dropped with ``error`` set, so the hazard entries still free. An operation whose map write
 was issued before ``fatal`` set retires by its own write response instead,
 with its slot event, delta and completion as usual. Its entry has changed, and
 dropping it would leave a tag in the map for a slot the write buffer never

@@ -425,10 +425,7 @@ Status codes
      - The block was fatal at check 4, or the descriptor's own map operation
        saw a DRAM error or was dropped after one (see `Errors`_). The slot of
        such a WRITE is never programmed, and its LPA keeps its earlier
-       content. The one exception is an error response to the WRITE's own map
-       write. If DRAM took that write, the tag stays in the map, and an earlier
-       acknowledged write of the LPA that was not yet durable misses its
-       commit in the dump and is lost
+       content
 
 Codes 9 to 15 are never returned.
 
@@ -1448,13 +1445,22 @@ The map operation that saw the error writes nothing, commits nothing and
 releases no slot, and every later map operation is dropped except those of a
 dump. An operation whose map write was already issued when the error arrived
 is not dropped. It completes by its own write response, because its entry has
-changed. The block stops acknowledging writes. Descriptors in flight whose map
-operation is dropped, and every later descriptor, complete with ``ST_FATAL``.
+changed. When the error answers an operation's own map write, DRAM may or may
+not have taken that write. The block then writes the entry's earlier value
+back to it, with the same address and strobe on the map's ID, and the
+operation completes only once such a write-back is answered OKAY. A write-back
+answered with an error is issued again. No later operation of the LPA, and no
+snapshot of its segment, reads the entry before that. If DRAM answers every
+write-back with an error, the operation never completes, no later map
+operation completes, and a dump ends at the next write-back error. The block
+stops acknowledging writes. Descriptors in flight whose map operation is
+dropped, and every later descriptor, complete with ``ST_FATAL``.
 Reads whose flash read was already issued complete normally. The block then
 waits for firmware to request a shutdown. The dump that follows runs all five
 phases and writes every acknowledged slot that is not durable to the dump
 superblock, including slots whose commit was dropped. A second DRAM error
 during that dump ends it without a commit page (``DUMP_STATUS.PHASE`` = 7).
+An error response to a write-back counts as such an error.
 
 A DRAM error on an access of the log writer itself (a snapshot read of the
 map or a write to a log page buffer) stops the log instead. No log page or
