@@ -490,6 +490,34 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - A DRAM error on a map write, then ``CTRL.SHUTDOWN``. The dump writes
        every slot not yet durable and the next mount reads every
        acknowledged LPA back
+   * - ``top_map_error_install``
+     - Chain of a shutdown and a mount. After a format, WRITEs of LPAs 104,
+       107, 117, 122, 131 and 137 on stream 3 become durable and their slots
+       return, then the same six are written again with ``IDLE_TIMEOUT`` 0
+       and stay in a partial stripe. A rewrite of LPA 104 follows, and the
+       map write of its install is answered SLVERR. The rewrite must end
+       ``ST_FATAL`` and ``STATUS.FATAL`` must set. After ``CTRL.SHUTDOWN``
+       ``DUMP_UNITS`` must equal the acknowledged slots that the block held
+       at the shutdown (six), and after the mount every LPA of the span
+       must read back its last acknowledged write
+   * - ``top_map_error_commit``
+     - The same with LPAs 100, 108, 118, 122, 130 and 136 on stream 1, where
+       ``IDLE_TIMEOUT`` 50 then closes the partial stripe and the commit's
+       map write of LPA 100 is answered SLVERR after the stripe's program
+       has passed
+   * - ``top_map_error_trim``
+     - The same with LPAs 140 and 149 on stream 2, where a TRIM of LPA 140
+       meets the error on its map write. The TRIM must end ``ST_FATAL``, and
+       LPA 140 must read back exactly its buffered rewrite after the mount,
+       because the operation that saw the error writes nothing
+   * - ``top_map_error_snapshot``
+     - LPA 900 is written and durable, then ``SNAP_INTERVAL`` is 1 while
+       WRITEs of LPAs 1,024 to 3,071 (each once) keep snapshots running. As
+       the snapshot of segment 11 is read, LPA 900 is written again, and
+       its install's map write is answered SLVERR 3,000 cycles late, so
+       that the snapshot of segment 0 waits for it. A snapshot read of the
+       entry of LPA 900 must follow the error. ``DUMP_UNITS`` and the mount
+       are checked as above
    * - ``top_shutdown_remount``
      - Shutdown, reset, mount with valid counts from the summary
    * - ``top_powercut``
@@ -640,6 +668,18 @@ initial state and with assertions on. Random tests run on fixed seeds.
        7. No flash operation, DRAM write, ``FORMATTING`` or ``MOUNTED`` may
        follow in the next 20,000 cycles. A ``CTRL.MOUNT`` then gets the same
        checks
+
+AXI leaves open whether a write answered with SLVERR updated its location,
+so each ``top_map_error`` chain runs twice. The chain of the plain name
+leaves the entry as it was, and the chain named with ``_written`` stores the
+write's data before the error is answered. Either way the run fails unless
+the error went to a single-beat map write (ID 0) with the strobes of exactly
+the chosen LPA's entry, and DRAM holds the written entry or not as the chain
+requires. The stale-overwrite checker bound into the map keeps the entry as
+the writes left it, like the abstract DRAM of its proof, so it counts a
+write as performed whatever its response. The chains of the plain name
+therefore point it at another LPA of the case (``+stale_watch_lpa``), and
+the faulted entry is covered there only by the mount and the readback.
 
 Log-space chains
 ~~~~~~~~~~~~~~~~

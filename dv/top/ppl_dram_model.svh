@@ -4,9 +4,12 @@ class ppl_dram_burst;
   int beats;
   longint due;
   bit error;
+  bit performed;
   bit [1:0] resp;
   int beat;
   bit [AXI_DATA_W-1:0] data[$];
+  bit [AXI_STRB_W-1:0] strb[$];
+  longint answered = -1;
 endclass
 
 class ppl_dram_model;
@@ -35,7 +38,13 @@ class ppl_dram_model;
   int error_id = -1;
   int error_skip;
   bit [1:0] error_resp = RESP_SLVERR;
+  longint signed error_address = -1;
+  bit error_performs;
+  int error_delay;
   longint error_cycles[$];
+
+  // write bursts answered with an error, with the data and strobes they carried
+  ppl_dram_burst error_bursts[$];
   int reads;
   int writes;
 
@@ -154,17 +163,28 @@ class ppl_dram_model;
     error_id = id;
     error_skip = skip;
     error_resp = resp;
+    error_address = -1;
   endfunction
 
-  function void inject_write_error(int id = -1, int skip = 0, bit [1:0] resp = RESP_SLVERR);
+  // perform stores the burst's data all the same, which AXI allows for a write answered SLVERR;
+  // address, when given, picks only a burst whose beats cover it, and error_delay holds back
+  // the answer of an errored write
+  function void inject_write_error(int id = -1, int skip = 0, bit [1:0] resp = RESP_SLVERR,
+                                   bit perform = 0, longint signed address = -1);
     error_writes++;
     error_id = id;
     error_skip = skip;
     error_resp = resp;
+    error_performs = perform;
+    error_address = address;
   endfunction
 
-  function bit take_error(int id);
+  function bit take_error(int id, longint unsigned addr = 0, int beats = 1);
     if (error_id >= 0 && error_id != id) begin
+      return 0;
+    end
+    if (error_address >= 0 && !(longint'(error_address) >= longint'(addr) &&
+                                longint'(error_address) < longint'(addr) + 32 * beats)) begin
       return 0;
     end
     if (error_skip > 0) begin
@@ -299,8 +319,9 @@ class ppl_dram_model;
       burst.id = vif.awid;
       burst.addr = vif.awaddr;
       burst.beats = int'(vif.awlen) + 1;
-      if (error_writes > 0 && take_error(int'(vif.awid))) begin
+      if (error_writes > 0 && take_error(int'(vif.awid), burst.addr, burst.beats)) begin
         burst.error = 1;
+        burst.performed = error_performs;
         burst.resp = error_resp;
         error_writes--;
       end
@@ -334,6 +355,7 @@ class ppl_dram_model;
       end
       if (b_now.error) begin
         error_cycles.push_back(sys.cycle);
+        b_now.answered = sys.cycle;
       end
       b_now = null;
     end
@@ -398,11 +420,18 @@ class ppl_dram_model;
               "WLAST %0d on beat %0d of a %0d-beat burst at %h", last, b, burst.beats, burst.addr));
         end
         check_strobe(addr, strb, burst.beats);
-        if (!burst.error) begin
+        if (!burst.error || burst.performed) begin
           write_beat(addr, data, strb);
         end
+        if (burst.error) begin
+          burst.data.push_back(data);
+          burst.strb.push_back(strb);
+        end
       end
-      burst.due = sys.cycle + cfg.dram_latency;
+      if (burst.error) begin
+        error_bursts.push_back(burst);
+      end
+      burst.due = sys.cycle + cfg.dram_latency + (burst.error ? error_delay : 0);
       b_wait[burst.id].push_back(burst);
       writes++;
     end

@@ -90,6 +90,11 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_format_while_fatal format_while_fatal;
   ppl_test_mount_fill_error mount_fill_error;
 
+  ppl_test_map_error_install map_error_install;
+  ppl_test_map_error_commit map_error_commit;
+  ppl_test_map_error_trim map_error_trim;
+  ppl_test_map_error_snapshot map_error_snapshot;
+
   case (name)
     "top_smoke": begin
       smoke = new(env);
@@ -434,6 +439,22 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_mount_fill_error": begin
       mount_fill_error = new(env);
       return mount_fill_error;
+    end
+    "top_map_error_install": begin
+      map_error_install = new(env);
+      return map_error_install;
+    end
+    "top_map_error_commit": begin
+      map_error_commit = new(env);
+      return map_error_commit;
+    end
+    "top_map_error_trim": begin
+      map_error_trim = new(env);
+      return map_error_trim;
+    end
+    "top_map_error_snapshot": begin
+      map_error_snapshot = new(env);
+      return map_error_snapshot;
     end
 
     default: return null;
