@@ -414,6 +414,7 @@ module ppl_map #(
   restore_state_e restore_state_q;
   logic restore_start;
   logic [LPA_W-WORD_W-1:0] restore_row_q;
+  beat_t restore_base_q;
 
   assign restore_start = retire_valid && head.write && !head.early && b_valid && b_error &&
       (restore_state_q == RESTORE_IDLE);
@@ -459,13 +460,16 @@ module ppl_map #(
   end
 
   always_ff @(posedge clk) begin
+    // The beat is added a cycle later from registers only, so the write-back puts no adder on the
+    // map base input, whose late arrival already limits the read address.
+    restore_base_q <= map_beat;
     if (restore_start) begin
       restore_row_q <= head.lpa[LPA_W-1:WORD_W];
       restore_data_q.word <= head.lpa[WORD_W-1:0];
       restore_data_q.value <= head.found;
     end
     if (restore_state_q == RESTORE_ADDR) begin
-      restore_beat_q <= map_beat + beat_t'(restore_row_q);
+      restore_beat_q <= restore_base_q + beat_t'(restore_row_q);
     end
   end
 

@@ -48,11 +48,7 @@ module ppl_map_write #(
   localparam int unsigned PAIR_DEPTH = 2 * CHANNEL_DEPTH;
   localparam int unsigned AHEAD_W = $clog2(PAIR_DEPTH + 1);
   localparam int unsigned OWED_W = $clog2(ENTRIES + 2);
-
-  typedef struct packed {
-    logic early;
-    logic restore;
-  } kind_t;
+  localparam int unsigned KIND_COUNT_W = $clog2(UNACKED_DEPTH + 1);
 
   // write queue, split onto the address and data channels
   logic in_ready;
@@ -66,7 +62,6 @@ module ppl_map_write #(
   logic channel_push;
   beat_t channel_beat;
   write_data_t channel_data;
-  kind_t channel_kind;
 
   // A write-back goes ahead of the queue. The queue holds writes of later ops only, and the
   // hazard tracker keeps those on other LPAs, so their entries never overlap it.
@@ -76,8 +71,6 @@ module ppl_map_write #(
   assign channel_push = write_pop || restore_taken;
   assign channel_beat = restore_valid ? restore_beat : write_head.beat;
   assign channel_data = restore_valid ? restore_data : write_head.data;
-  assign channel_kind.early = !restore_valid && write_head.early;
-  assign channel_kind.restore = restore_valid;
 
   ppl_fifo #(
       .DEPTH  (ENTRIES),
@@ -138,7 +131,9 @@ module ppl_map_write #(
   logic pair_early;
   logic kind_in_ready;
   logic kind_valid;
-  kind_t kind_head;
+  logic kind_early;
+  logic [KIND_COUNT_W-1:0] kind_count;
+  logic kind_pop;
   logic [EARLY_W-1:0] taken_q;
   logic [EARLY_W-1:0] early_q;
 
@@ -165,7 +160,7 @@ module ppl_map_write #(
       .rst_n(rst_n),
       .in_valid(channel_push),
       .in_ready(pair_in_ready),
-      .in_data(channel_kind.early),
+      .in_data(write_head.early && !restore_valid),
       .out_valid(pair_valid),
       .out_ready(pair),
       .out_data(pair_early),
@@ -174,18 +169,44 @@ module ppl_map_write #(
 
   ppl_fifo #(
       .DEPTH (UNACKED_DEPTH),
-      .data_t(kind_t)
+      .data_t(logic)
   ) u_kind (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(channel_push),
+      .in_valid(write_pop),
       .in_ready(kind_in_ready),
-      .in_data(channel_kind),
+      .in_data(write_head.early),
       .out_valid(kind_valid),
-      .out_ready(b_take),
-      .out_data(kind_head),
-      .count()
+      .out_ready(kind_pop),
+      .out_data(kind_early),
+      .count(kind_count)
   );
+
+  // The write-back takes no place among the kinds. At most one is outstanding, so it counts the
+  // responses owed ahead of it instead, which keeps u_kind one bit wide.
+  logic restore_owed_q;
+  logic [KIND_COUNT_W-1:0] restore_ahead_q;
+  logic restore_answer;
+
+  assign restore_answer = b_take && restore_owed_q && (restore_ahead_q == '0);
+  assign kind_pop = b_take && !restore_answer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restore_owed_q  <= 1'b0;
+      restore_ahead_q <= '0;
+    end else if (restore_taken) begin
+      restore_owed_q  <= 1'b1;
+      restore_ahead_q <= kind_count - KIND_COUNT_W'(kind_pop);
+    end else begin
+      if (restore_answer) begin
+        restore_owed_q <= 1'b0;
+      end
+      if (kind_pop && restore_owed_q) begin
+        restore_ahead_q <= restore_ahead_q - 1'b1;
+      end
+    end
+  end
 
   // replays whose write was taken, waiting to retire and waiting for a response
   always_ff @(posedge clk or negedge rst_n) begin
@@ -194,19 +215,16 @@ module ppl_map_write #(
       early_q <= '0;
     end else begin
       taken_q <= taken_q + EARLY_W'(pair && pair_early) - EARLY_W'(replay_retire);
-      early_q <= early_q + EARLY_W'(pair && pair_early) - EARLY_W'(b_take && kind_head.early);
+      early_q <= early_q + EARLY_W'(pair && pair_early) - EARLY_W'(kind_pop && kind_early);
     end
   end
 
   assign replay_taken = taken_q != '0;
-  assign replay_written = b_take && kind_head.early;
+  assign replay_written = kind_pop && kind_early;
   assign early_full = early_q >= EARLY_W'(EARLY_MAX);
 
   // write responses of ops still waiting to retire, in issue order
   logic b_in_ready;
-  logic op_answer;
-
-  assign op_answer = !kind_head.early && !kind_head.restore;
 
   ppl_fifo #(
       .DEPTH (ENTRIES),
@@ -214,7 +232,7 @@ module ppl_map_write #(
   ) u_b (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(b_take && op_answer),
+      .in_valid(kind_pop && !kind_early),
       .in_ready(b_in_ready),
       .in_data(b_resp != AXI_RESP_OKAY),
       .out_valid(resp_valid),
@@ -231,45 +249,41 @@ module ppl_map_write #(
       restore_answered <= 1'b0;
       restore_error <= 1'b0;
     end else begin
-      restore_answered <= b_take && kind_head.restore;
-      restore_error <= b_take && kind_head.restore && (b_resp != AXI_RESP_OKAY);
+      restore_answered <= restore_answer;
+      restore_error <= restore_answer && (b_resp != AXI_RESP_OKAY);
     end
   end
 
-  // Writes owed a response, by kind. A write-back is issued only for the op at the retire head,
-  // after that op's own write was answered, so op writes and write-backs together never exceed
-  // the ops in flight, and u_b and u_kind keep the depths they had without write-backs.
+  // Op writes owed a response. A write-back is issued only for the op at the retire head, after
+  // that op's own write was answered, so op writes and the write-back together never exceed the
+  // ops in flight, and u_b and u_kind keep the depths they had without write-backs.
   logic [OWED_W-1:0] op_owed_q;
-  logic restore_owed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       op_owed_q <= '0;
-      restore_owed_q <= 1'b0;
     end else begin
-      op_owed_q <= op_owed_q + OWED_W'(write_pop && !write_head.early) - OWED_W'(b_take && op_answer);
-      if (restore_taken) begin
-        restore_owed_q <= 1'b1;
-      end else if (b_take && kind_head.restore) begin
-        restore_owed_q <= 1'b0;
-      end
+      op_owed_q <= op_owed_q + OWED_W'(write_pop && !write_head.early) -
+          OWED_W'(kind_pop && !kind_early);
     end
   end
 
   a_write_room :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_ready);
   a_b_room :
-  assert property (@(posedge clk) disable iff (!rst_n) b_take && op_answer |-> b_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) kind_pop && !kind_early |-> b_in_ready);
   a_restore_single :
+  assert property (@(posedge clk) disable iff (!rst_n) restore_taken |-> !restore_owed_q);
+  a_restore_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
-      restore_taken |-> !restore_owed_q && !(b_take && kind_head.restore));
+      restore_owed_q |-> restore_ahead_q <= kind_count);
   a_owed_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       op_owed_q + OWED_W'(restore_owed_q) <= OWED_W'(ENTRIES));
   a_b_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) b_take |-> kind_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) kind_pop |-> kind_valid);
   a_kind_room :
-  assert property (@(posedge clk) disable iff (!rst_n) channel_push |-> kind_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) write_pop |-> kind_in_ready);
   a_ahead_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       aw_ahead_q <= AHEAD_W'(PAIR_DEPTH) && w_ahead_q <= AHEAD_W'(PAIR_DEPTH));
