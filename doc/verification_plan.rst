@@ -159,7 +159,7 @@ Only the primitives and the hardest units have testbenches of their own.
        lock and trim range, checked against the model's map after every retire.
        Error responses to a commit's read and to the map writes of installs,
        commits, dump commits, trims and remaps, with DRAM taking the errored
-       write or not, one to three failing operations in flight and up to two
+       write or not, one to eight failing operations in flight and up to two
        failed write-backs. Each entry must hold the model's value from before
        the failed operation, a later dump commit or read of the LPA must find
        it, and the map must equal the model's after a reset

@@ -1981,6 +1981,7 @@ module tb_map;
     write_error_case(MOP_INSTALL, 1'b0, 1'b1, 1, 0);
     write_error_case(MOP_INSTALL, 1'b0, 1'b0, 1, 0);
     write_error_case(MOP_INSTALL, 1'b0, 1'b1, 3, 1);
+    write_error_case(MOP_INSTALL, 1'b0, 1'b0, 8, 0);
     write_error_case(MOP_COMMIT, 1'b0, 1'b1, 1, 1);
     write_error_case(MOP_COMMIT, 1'b0, 1'b0, 1, 0);
     write_error_case(MOP_COMMIT, 1'b1, 1'b1, 1, 0);
