@@ -778,11 +778,12 @@ answered OKAY, and a write-back answered with an error is issued again. The
 operation keeps its hazard entry until then, so no later operation of the LPA
 and no snapshot of its segment reads the entry before it is restored.
 Operations behind it whose own writes also got an error restore their entries
-in turn as each reaches the head. A kind FIFO marks each write as an
-operation's, a replay's or a write-back, and write-back responses never enter
-the operations' response queue. At most one write-back is outstanding, and it
-is issued only after the head's own response has arrived, so the responses
-owed never exceed the operations in flight and the queues keep their depths.
+in turn as each reaches the head. At most one write-back is outstanding. It
+takes no place in the FIFO that tells operations' writes from replays', but
+counts the responses owed ahead of it, and its own response never enters the
+operations' response queue. It is issued only after the head's own response
+has arrived, so the responses owed never exceed the operations in flight and
+the queues keep their depths.
 A replay needs no write-back. It has retired before its response arrives, and
 a mount that fails on a DRAM error leaves the map to be rebuilt by the next
 mount.
