@@ -154,8 +154,8 @@ virtual class ppl_test_map_error extends ppl_test_cut;
       return;
     end
     ppl_tb_report::check(ppl_model_candidate_count(lpa) == 1 && ppl_model_candidate(lpa, 0) == token,
-                         $sformatf("LPA %0d reads %h after the mount, expected %h", lpa,
-                                   ppl_model_candidate(lpa, 0), token));
+                         $sformatf("LPA %0d after the mount: %0d values left by the readback, the first %h, expected only %h",
+                                   lpa, ppl_model_candidate_count(lpa), ppl_model_candidate(lpa, 0), token));
   endtask
 endclass
 
