@@ -675,11 +675,8 @@ leaves the entry as it was, and the chain named with ``_written`` stores the
 write's data before the error is answered. Either way the run fails unless
 the error went to a single-beat map write (ID 0) with the strobes of exactly
 the chosen LPA's entry, and DRAM holds the written entry or not as the chain
-requires. The stale-overwrite checker bound into the map keeps the entry as
-the writes left it, like the abstract DRAM of its proof, so it counts a
-write as performed whatever its response. The chains of the plain name
-therefore point it at another LPA of the case (``+stale_watch_lpa``), and
-the faulted entry is covered there only by the mount and the readback.
+requires. The stale-overwrite checker bound into the map watches the
+faulted LPA in every chain, since it is the LPA of the first install.
 
 Log-space chains
 ~~~~~~~~~~~~~~~~
