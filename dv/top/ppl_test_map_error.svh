@@ -307,6 +307,9 @@ class ppl_test_map_error_snapshot extends ppl_test_map_error;
                          "case not reached: no snapshot of segment %0d in %0d cycles",
                          (segment + segments - 1) % segments, env.sys.cycle - start));
     entry_reads.delete();
+
+    // Snapshots stop once map operations are dropped, so the error is answered late enough for the
+    // snapshot that is due next to lock the segment and wait for the install.
     env.dram.error_delay = ERROR_DELAY;
     arm(LPA);
     host.write_slot(LPA, 1, slot);
