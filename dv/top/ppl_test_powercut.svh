@@ -226,6 +226,7 @@ class ppl_test_powercut extends ppl_test;
     longint beats_at_start[4];
     longint beats_at_end[4];
     bit [31:0] rcv_cycles;
+    bit [31:0] rcv_records;
 
     void'(replay_log(applied));
     used = used_superblocks();
@@ -303,7 +304,8 @@ class ppl_test_powercut extends ppl_test;
                          value[12],
                          ppl_log_counts_from_summary()
                          ));
-    env.reg_read(RCV_RECORDS, value);
+    env.reg_read(RCV_RECORDS, rcv_records);
+    value = rcv_records;
     ppl_tb_report::check(value == ppl_log_records(), $sformatf(
                          "RCV_RECORDS %0d, the log from the anchor holds %0d records",
                          value,
@@ -331,7 +333,7 @@ class ppl_test_powercut extends ppl_test;
                         replay_end - replay_start,
                         replay_end > replay_start ?
                             real'(ppl_log_deltas()) / real'(replay_end - replay_start) : 0.0,
-                        value,
+                        rcv_records,
                         rcv_cycles
                         ));
     ppl_tb_report::info($sformatf("log pages replayed hold %0d to %0d records",
