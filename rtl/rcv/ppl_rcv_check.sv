@@ -60,6 +60,12 @@ module ppl_rcv_check
   localparam int unsigned HELD_W = $clog2(PAGES_HELD);
   localparam int unsigned HELD_COUNT_W = $clog2(PAGES_HELD + 1);
   localparam ring_pos_t RING_BEATS = ring_pos_t'(2 * PAGE_BEATS);
+  localparam int unsigned CRC_W = 32;
+  localparam logic [CRC_W-1:0] CRC_POLY = 32'h82F6_3B78;
+  localparam int unsigned ADVANCES = PAGE_BEAT_W + 1;
+  localparam int unsigned ADVANCES_PER_STEP = 3;
+  localparam int unsigned ADVANCE_STEPS = (ADVANCES + ADVANCES_PER_STEP - 1) / ADVANCES_PER_STEP;
+  localparam int unsigned STEP_W = $clog2(ADVANCE_STEPS + 1);
 
   if (PAGES_HELD != (1 << HELD_W)) begin : g_held_check
     $error("the pages held must be a power of two");
@@ -73,8 +79,9 @@ module ppl_rcv_check
     logic [ppl_pkg::AXI_DATA_W-1:0] data;
   } stage_write_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     CK_IDLE,
+    CK_SIZE,
     CK_STREAM,
     CK_CRC,
     CK_DRAIN
@@ -87,6 +94,12 @@ module ppl_rcv_check
   /* verilator lint_on UNUSEDSIGNAL */
   used_t used_q;
   ring_pos_t write_pos_q;
+
+  // beats read: the content from beat 0, then the two trailer beats
+  used_t content_q;
+  logic [BURST_W-1:0] content_bursts_q;
+  logic [PAGE_BEAT_W-1:0] gap_q;
+  logic [ppl_pkg::AXI_ADDR_W-1:0] slot_addr_q;
 
   // checked pages in the ring, oldest first
   ring_pos_t tail_q;
@@ -104,14 +117,16 @@ module ppl_rcv_check
   logic [BURST_W-1:0] issued_q;
   logic [FLIGHT_W-1:0] flight_q;
   logic ar_valid_q;
+  logic [ppl_pkg::AXI_ADDR_W-1:0] ar_addr_q;
+  logic [7:0] ar_len_q;
   logic [PAGE_BEAT_W-1:0] beat_q;
   logic r_fire;
   logic ar_fire;
   logic take;
   logic stopped_q;
+  logic trailer_burst;
   used_t burst_first;
   used_t burst_end;
-  used_t stored_end;
   ring_pos_t burst_room;
   logic burst_free;
 
@@ -119,17 +134,15 @@ module ppl_rcv_check
       (32'(held_count_q) < PAGES_HELD);
   assign ar_valid = ar_valid_q;
   assign ar_fire = ar_valid_q && ar_ready;
-  assign ar_addr = {
-    stage_base + ppl_pkg::unit_addr_t'({entry_q.slot, ppl_pkg::UNIT_W'(0)}),
-    12'b0
-  } + ppl_pkg::AXI_ADDR_W'({issued_q, 9'b0});
-  assign ar_len = 8'(BURST_BEATS - 1);
+  assign ar_addr = ar_addr_q;
+  assign ar_len = ar_len_q;
 
-  assign burst_first = used_t'({issued_q, 4'b0});
-  assign burst_end = burst_first + used_t'(BURST_BEATS);
-  assign stored_end = (burst_end < used_q) ? burst_end : used_q;
-  assign burst_room = tail_q + ring_pos_t'(stored_end) - live_pos;
-  assign burst_free = (burst_first >= used_q) || (burst_room <= RING_BEATS);
+  assign trailer_burst = issued_q == content_bursts_q;
+  assign burst_first = trailer_burst ? used_t'(TRAILER_BEAT) : used_t'({issued_q, 4'b0});
+  assign burst_end = (burst_first + used_t'(BURST_BEATS) < content_q) ?
+      burst_first + used_t'(BURST_BEATS) : content_q;
+  assign burst_room = tail_q + ring_pos_t'(burst_end) - live_pos;
+  assign burst_free = trailer_burst || (burst_room <= RING_BEATS);
 
   // beats past the part the apply stage reads are checked and dropped
   logic write_in_ready;
@@ -139,7 +152,8 @@ module ppl_rcv_check
   stage_write_t write_in;
   stage_write_t write_head;
 
-  assign store_beat = used_t'(beat_q) < used_q;
+  // the trailer beats are never stored, as a page that needs them fails its record limit
+  assign store_beat = used_t'(beat_q) < content_q;
   assign r_ready = (state_q == CK_STREAM) && write_in_ready;
   assign r_fire = r_valid && r_ready;
   assign write_in = '{pos: write_pos_q[RING_W-2:0], data: r_data};
@@ -191,13 +205,19 @@ module ppl_rcv_check
       (((record_q < entry_q.info.record_count) && (low_record.seq_low != expect_q)) ||
        ((record_q + 1'b1 < entry_q.info.record_count) && (high_record.seq_low != expect_q + 1'b1)));
 
-  // crc over bytes 0 to 65,531
+  // crc over bytes 0 to 65,531, as two messages: the content, then the trailer
   logic last_beat;
+  logic content_last;
   logic crc_valid;
-  logic [31:0] crc;
-  logic [31:0] crc_q;
+  logic [CRC_W-1:0] crc;
+  logic [CRC_W-1:0] crc_q;
+  logic [1:0] crc_owed_q;
+  logic content_owed_q;
+  logic trailer_crc_q;
+  logic [CRC_W-1:0] trailer_part_q;
 
   assign last_beat = 32'(beat_q) == PAGE_BEATS - 1;
+  assign content_last = used_t'(beat_q) + 1'b1 == content_q;
 
   ppl_crc32c #(
       .DATA_W(ppl_pkg::AXI_DATA_W)
@@ -208,10 +228,96 @@ module ppl_rcv_check
       .in_valid(r_fire),
       .in_data(r_data),
       .in_bytes(last_beat ? CRC_BYTES_W'(CRC_LAST_BYTES) : CRC_BYTES_W'(ppl_pkg::BEAT_BYTES)),
-      .in_last(last_beat),
+      .in_last(last_beat || content_last),
       .out_valid(crc_valid),
       .out_crc(crc)
   );
+
+  // The beats between the content and the trailer are not read. The writer leaves them zero, so
+  // the register after the content is advanced over them by constant matrices, one for each bit of
+  // the beat count, and then over the trailer's 60 bytes. The trailer's own crc from the initial
+  // value is corrected by that advance, less the advance of the initial value.
+  typedef logic [CRC_W-1:0][CRC_W-1:0] crc_matrix_t;
+  typedef crc_matrix_t [ADVANCES-1:0] advance_table_t;
+
+  function automatic logic [CRC_W-1:0] zero_bit(logic [CRC_W-1:0] value);
+    return (value >> 1) ^ (value[0] ? CRC_POLY : '0);
+  endfunction
+
+  // row j lists the register bits that feed bit j
+  function automatic crc_matrix_t zero_bits(int unsigned bits);
+    crc_matrix_t rows;
+    logic [CRC_W-1:0] column;
+    rows = '0;
+    for (int j = 0; j < CRC_W; j++) begin
+      column = CRC_W'(1) << j;
+      for (int unsigned n = 0; n < bits; n++) begin
+        column = zero_bit(column);
+      end
+      for (int k = 0; k < CRC_W; k++) begin
+        rows[k][j] = column[k];
+      end
+    end
+    return rows;
+  endfunction
+
+  function automatic crc_matrix_t square(crc_matrix_t rows);
+    crc_matrix_t result;
+    for (int k = 0; k < CRC_W; k++) begin
+      for (int j = 0; j < CRC_W; j++) begin
+        result[k][j] = 1'b0;
+        for (int i = 0; i < CRC_W; i++) begin
+          result[k][j] = result[k][j] ^ (rows[k][i] & rows[i][j]);
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // 1, 2, 4 ... 1,024 zero beats, then the trailer
+  function automatic advance_table_t advance_table();
+    advance_table_t table_rows;
+    table_rows[0] = zero_bits(ppl_pkg::AXI_DATA_W);
+    for (int i = 1; i < PAGE_BEAT_W; i++) begin
+      table_rows[i] = square(table_rows[i-1]);
+    end
+    table_rows[PAGE_BEAT_W] = zero_bits(8 * (ppl_pkg::BEAT_BYTES + CRC_LAST_BYTES));
+    return table_rows;
+  endfunction
+
+  function automatic logic [CRC_W-1:0] apply_rows(crc_matrix_t rows, logic [CRC_W-1:0] value);
+    logic [CRC_W-1:0] result;
+    for (int j = 0; j < CRC_W; j++) begin
+      result[j] = ^(rows[j] & value);
+    end
+    return result;
+  endfunction
+
+  localparam advance_table_t ADVANCE_ROWS = advance_table();
+  localparam logic [CRC_W-1:0] TRAILER_INIT = apply_rows(ADVANCE_ROWS[PAGE_BEAT_W], '1);
+
+  // three matrices a step
+  logic [STEP_W-1:0] step_q;
+  logic [CRC_W-1:0] advance_q;
+  logic [ADVANCES-1:0] advance_use;
+  logic [CRC_W-1:0] advanced;
+  logic advance_done;
+
+  assign advance_use  = {1'b1, gap_q};
+  assign advance_done = step_q == STEP_W'(ADVANCE_STEPS);
+
+  always_comb begin
+    advanced = advance_q;
+    for (int s = 0; s < ADVANCE_STEPS; s++) begin
+      if (step_q == STEP_W'(s)) begin
+        for (int m = s * ADVANCES_PER_STEP; m < (s + 1) * ADVANCES_PER_STEP; m++) begin
+          if ((m < ADVANCES) && advance_use[m]) begin
+            advanced = apply_rows(ADVANCE_ROWS[m], advanced);
+          end
+        end
+      end
+    end
+  end
 
   // trailer as streamed, against the trailer of the probe
   // the snapshot sequence and reserved fields are not checked
@@ -235,8 +341,9 @@ module ppl_rcv_check
       (entry_q.info.record_count <= limit);
   assign pass = !fields_bad_q && !error_q && trailer_ok && (crc_q == trailer_q.crc);
 
-  // a page is handed on once its last stored beat is in the SRAM
-  assign finish = (state_q == CK_DRAIN) && !write_valid;
+  // a page is handed on once its last stored beat is in the SRAM, and a stopped one once no
+  // crc of it is owed
+  assign finish = (state_q == CK_DRAIN) && !write_valid && (crc_owed_q == '0);
   assign accept = finish && pass && !stop && !stopped_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -244,6 +351,10 @@ module ppl_rcv_check
       state_q <= CK_IDLE;
       entry_q <= '0;
       used_q <= '0;
+      content_q <= '0;
+      content_bursts_q <= '0;
+      gap_q <= '0;
+      slot_addr_q <= '0;
       write_pos_q <= '0;
       tail_q <= '0;
       held_head_q <= '0;
@@ -251,11 +362,19 @@ module ppl_rcv_check
       issued_q <= '0;
       flight_q <= '0;
       ar_valid_q <= 1'b0;
+      ar_addr_q <= '0;
+      ar_len_q <= '0;
       beat_q <= '0;
       record_q <= '0;
       expect_q <= '0;
       trailer_q <= '0;
       crc_q <= '0;
+      crc_owed_q <= '0;
+      content_owed_q <= 1'b0;
+      trailer_crc_q <= 1'b0;
+      trailer_part_q <= '0;
+      step_q <= '0;
+      advance_q <= '0;
       fields_bad_q <= 1'b0;
       error_q <= 1'b0;
       stopped_q <= 1'b0;
@@ -266,17 +385,24 @@ module ppl_rcv_check
       check_done <= 1'b0;
       check_pass <= 1'b0;
 
+      // content bursts end at the content, and the last one reads the trailer beats alone
       if (ar_fire) begin
         ar_valid_q <= 1'b0;
         issued_q   <= issued_q + 1'b1;
       end else if ((state_q == CK_STREAM) && !ar_valid_q && !stop && !stopped_q &&
-                   (32'(issued_q) < BURSTS) && (32'(flight_q) < BURSTS_IN_FLIGHT) && burst_free) begin
+                   (issued_q <= content_bursts_q) && (32'(flight_q) < BURSTS_IN_FLIGHT) &&
+                   burst_free) begin
         ar_valid_q <= 1'b1;
+        ar_addr_q  <= slot_addr_q + ppl_pkg::AXI_ADDR_W'({burst_first, 5'b0});
+        ar_len_q   <= 8'(burst_end - burst_first - 1'b1);
+        if (trailer_burst) begin
+          ar_len_q <= 8'(PAGE_BEATS - TRAILER_BEAT - 1);
+        end
       end
       flight_q <= flight_q + FLIGHT_W'(ar_fire) - FLIGHT_W'(r_fire && r_last);
 
       if (r_fire) begin
-        beat_q <= beat_q + 1'b1;
+        beat_q <= content_last ? PAGE_BEAT_W'(TRAILER_BEAT) : beat_q + 1'b1;
         write_pos_q <= write_pos_q + 1'b1;
         if (in_records) begin
           record_q <= record_q + RECORD_COUNT_W'(RECORDS_PER_BEAT);
@@ -295,6 +421,21 @@ module ppl_rcv_check
         if (last_beat) begin
           trailer_q[2*ppl_pkg::AXI_DATA_W-1:ppl_pkg::AXI_DATA_W] <= r_data;
         end
+      end
+
+      // the content's crc comes first and starts the advance
+      crc_owed_q <= crc_owed_q + 2'(r_fire && (last_beat || content_last)) - 2'(crc_valid);
+      if (crc_valid && content_owed_q) begin
+        content_owed_q <= 1'b0;
+        advance_q <= ~crc;
+        step_q <= '0;
+      end else if (crc_valid) begin
+        trailer_crc_q  <= 1'b1;
+        trailer_part_q <= crc;
+      end
+      if (!(crc_valid && content_owed_q) && !content_owed_q && !advance_done) begin
+        advance_q <= advanced;
+        step_q <= step_q + 1'b1;
       end
 
       held_count_q <= held_count_q + HELD_COUNT_W'(accept) -
@@ -318,19 +459,40 @@ module ppl_rcv_check
           end else if (take && !fetch_ok) begin
             check_done <= 1'b1;
           end else if (take) begin
-            state_q <= CK_STREAM;
+            state_q <= CK_SIZE;
             entry_q <= fetch_entry;
             used_q <= used_beats(
                 Cfg, fetch_entry.info.ptype, fetch_entry.info.segment, fetch_entry.info.record_count
             );
+            slot_addr_q <= {
+              stage_base + ppl_pkg::unit_addr_t'({fetch_entry.slot, ppl_pkg::UNIT_W'(0)}), 12'b0
+            };
             write_pos_q <= tail_q;
             issued_q <= '0;
-            beat_q <= '0;
             record_q <= '0;
             expect_q <= fetch_entry.info.seq_low;
             fields_bad_q <= 1'b0;
             error_q <= 1'b0;
             stopped_q <= 1'b0;
+          end
+        end
+
+        // the read is sized from the probed trailer, which the streamed one must match
+        CK_SIZE: begin
+          content_q <= (used_q < used_t'(TRAILER_BEAT)) ? used_q : used_t'(TRAILER_BEAT);
+          content_bursts_q <= BURST_W'((used_q < used_t'(TRAILER_BEAT) ? used_q :
+              used_t'(TRAILER_BEAT)) + used_t'(BURST_BEATS - 1) >> 4);
+          gap_q <= (used_q < used_t'(TRAILER_BEAT)) ?
+              PAGE_BEAT_W'(used_t'(TRAILER_BEAT) - used_q) : '0;
+          beat_q <= (used_q == '0) ? PAGE_BEAT_W'(TRAILER_BEAT) : '0;
+          content_owed_q <= used_q != '0;
+          trailer_crc_q <= 1'b0;
+          advance_q <= '1;
+          step_q <= '0;
+          state_q <= CK_STREAM;
+          if (stop) begin
+            state_q   <= CK_DRAIN;
+            stopped_q <= 1'b1;
           end
         end
 
@@ -351,9 +513,9 @@ module ppl_rcv_check
           if (stop) begin
             stopped_q <= 1'b1;
           end
-          if (crc_valid) begin
+          if (trailer_crc_q && advance_done) begin
             state_q <= CK_DRAIN;
-            crc_q   <= crc;
+            crc_q   <= advance_q ^ trailer_part_q ^ TRAILER_INIT;
           end
         end
 
@@ -404,11 +566,15 @@ module ppl_rcv_check
   a_beats_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> flight_q != '0);
   a_burst_end :
-  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> r_last == (beat_q[3:0] == 4'hF));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_fire |-> r_last == ((beat_q[3:0] == 4'hF) || content_last || last_beat));
   a_result_when_owed :
   assert property (@(posedge clk) disable iff (!rst_n) check_done |-> $past(fetch_valid));
-  a_crc_after_stream :
-  assert property (@(posedge clk) disable iff (!rst_n) crc_valid |-> state_q == CK_CRC);
+  a_crc_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) crc_valid |-> crc_owed_q != '0);
+  a_trailer_crc_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      crc_valid && !content_owed_q |-> state_q inside {CK_CRC, CK_DRAIN});
   a_ring_holds_pages :
   assert property (@(posedge clk) disable iff (!rst_n) tail_q - live_pos <= RING_BEATS);
   a_stored_beat_free :

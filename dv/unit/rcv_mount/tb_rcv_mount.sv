@@ -396,14 +396,52 @@ module tb_rcv_mount;
     img[2047] = t[511:256];
   endfunction
 
+  // beats before the trailer that the check reads: segment and records, summary entries or the
+  // commit record, as the trailer sizes them
+  function automatic int content_beats(input page_trailer_t t);
+    int beats;
+    beats = (int'(t.record_count) + 1) / 2 + (t.flags[0] ? SEG_BEATS : 0);
+    if (t.ptype == 8'd2) beats = (SBS + 1) / 2;
+    if (t.ptype == 8'd3) beats = 1;
+    return (beats < 2046) ? beats : 2046;
+  endfunction
+
   function automatic void place(int key, input beat_t img[], input bit corrupt,
                                 input bit uncorrectable);
     nand_state[key] = '{programmed: 1'b1, uncorrectable: uncorrectable};
     nand_page[key]  = img;
     if (corrupt) begin
-      // a torn program: the body is damaged, the trailer unit still reads
-      for (int k = 0; k < 4; k++) nand_page[key][$urandom_range(0, 2040)] ^= {8{$urandom}};
+      // a torn program: the body is damaged, in the content and anywhere else, and the trailer
+      // unit still reads
+      int content;
+      content = content_beats({img[2047], img[2046]});
+      if (content > 0) nand_page[key][$urandom_range(0, content-1)] ^= {8{$urandom}} | 256'(1);
+      else nand_page[key][2047][63:0] ^= {$urandom, $urandom} | 64'(1);
+      for (int k = 0; k < 3; k++) nand_page[key][$urandom_range(0, 2040)] ^= {8{$urandom}};
     end
+  endfunction
+
+  // one byte of a page changed: 0 in a record, 1 in a trailer field that the probe does not
+  // read, 2 in the segment, 3 in the zeros between the content and the trailer
+  function automatic void damage(inout beat_t img[], input int kind);
+    page_trailer_t t;
+    int base;
+    int records;
+    int at;
+    t = {img[2047], img[2046]};
+    records = int'(t.record_count);
+    base = t.flags[0] ? SEG_ENTRIES * 4 : 0;
+    case (kind)
+      0: at = base + 16 * $urandom_range(0, records - 1) + $urandom_range(0, 13);
+      1: begin
+        int field;
+        field = $urandom_range(0, 29);
+        at = 65472 + ((field < 2) ? 26 + field : 30 + field);
+      end
+      2: at = $urandom_range(0, SEG_ENTRIES * 4 - 1);
+      default: at = $urandom_range(32 * content_beats(t), 65471);
+    endcase
+    img[at/32][(at%32)*8+:8] ^= 8'($urandom_range(1, 255));
   endfunction
 
   // anchors: body, then one mask per log superblock and the crc of the masks
@@ -777,8 +815,13 @@ module tb_rcv_mount;
     page_trailer_t raw;
     int base;
     int limit;
+    beat_t read[];
     raw = {nand_page[key][2047], nand_page[key][2046]};
-    if (crc_page(nand_page[key]) != raw.crc) return 0;
+    // the beats between the content and the trailer are not read, and count as the zeros that
+    // the writer leaves there
+    read = nand_page[key];
+    for (int b = content_beats(raw); b < 2046; b++) read[b] = '0;
+    if (crc_page(read) != raw.crc) return 0;
     base  = (t.segment >= 0) ? SEG_ENTRIES * 4 : 0;
     limit = (t.segment >= 0) ? RECORDS_SEG : RECORDS_FULL;
     if (t.record_count > limit) return 0;
@@ -1677,6 +1720,9 @@ module tb_rcv_mount;
     bit known_dies;
     int anchor_mode;
     int bad_seq_at;
+    int damage_at;
+    int damage_kind;
+    int flash_latency;
     bit start_first;
     bit stale_ahead;
     bit stale_known;
@@ -1709,6 +1755,9 @@ module tb_rcv_mount;
     k.anchor_mode = 0;
     k.recent_window = 0;
     k.bad_seq_at = -1;
+    k.damage_at = -1;
+    k.damage_kind = 0;
+    k.flash_latency = 0;
     k.start_first = 0;
     k.stale_ahead = 0;
     k.stale_known = 0;
@@ -1786,12 +1835,19 @@ module tb_rcv_mount;
         saved = 1;
       end
       log_page_desc(d, $urandom_range(k.records_min, k.records_max),
-                    k.seg_every != 0 && i % k.seg_every == 0);
+                    (k.seg_every != 0 && i % k.seg_every == 0) ||
+                        (i == k.damage_at && k.damage_kind == 2));
       failures = 0;
       foreach (k.rewrite_page[j]) if (k.rewrite_page[j] == i) failures = k.rewrite_failures[j];
       // a page whose records do not follow its first sequence, with a good crc
       if (i == k.bad_seq_at) d.recs[$urandom_range(0, d.recs.size()-1)][127:112] ^= 16'h0100;
-      if (i == k.torn_at) begin
+      if (i == k.damage_at) begin
+        beat_t img[];
+        build_page(d, img);
+        damage(img, k.damage_kind);
+        place(wkey(wpos), img, 1'b0, 1'b0);
+        wpos = wnext(wpos);
+      end else if (i == k.torn_at) begin
         beat_t img[];
         build_page(d, img);
         place(wkey(wpos), img, !k.torn_uncorrectable, k.torn_uncorrectable);
@@ -2081,6 +2137,10 @@ module tb_rcv_mount;
     int start_cycle;
     reset_all(3);
     setup_models(fast);
+    if (k.flash_latency != 0) begin
+      flash_latency_min = k.flash_latency;
+      flash_latency_max = k.flash_latency;
+    end
     map_ready_percent = k.map_ready_percent;
     make_history(k);
     expect_true(ref_accepted.size() > 0, "scenario without a recoverable log");
@@ -2175,6 +2235,35 @@ module tb_rcv_mount;
     k.bad_seq_at = 6;
     run_mount("records out of sequence", k, 0);
     expect_true(ref_end_page == start_page_no + 6, "a page out of sequence ends the log");
+  endtask
+
+  // the check reads the content and the trailer, and takes the beats between them as zeros
+  task automatic test_damage();
+    knobs_t k;
+    string names[4];
+    names = '{"record byte", "trailer byte", "segment byte", "byte between content and trailer"};
+    for (int kind = 0; kind < 4; kind++) begin
+      default_knobs(k);
+      k.pages = 14;
+      k.records_min = 1;
+      k.records_max = 320;
+      k.damage_at = $urandom_range(2, 11);
+      k.damage_kind = kind;
+      run_mount($sformatf("%s changed", names[kind]), k, 0);
+      if (kind == 3) begin
+        expect_true(ref_end_page == start_page_no + k.pages,
+                    "a change between content and trailer ends the log");
+      end else begin
+        expect_true(ref_end_page == start_page_no + k.damage_at, $sformatf(
+                    "a %s changed does not end the log", names[kind]));
+      end
+    end
+    // empty pages, one-beat pages and odd record counts
+    default_knobs(k);
+    k.pages = 40;
+    k.records_min = 0;
+    k.records_max = 3;
+    run_mount("pages of up to three records", k, 0);
   endtask
 
   task automatic test_rewrites();
@@ -2476,19 +2565,28 @@ module tb_rcv_mount;
     $display("tb_rcv_mount: reset in mid-mount passed");
   endtask
 
-  // replay rate on logs in which every page carries a segment, against a DRAM with 120 cycles
-  // of latency
-  task automatic measure_rate(input string name, input int recent, output real rate);
+  // Replay rate against a DRAM with 120 cycles of latency, on 24 pages of the given fill. A flash
+  // read takes 3,000 to 6,000 cycles, one at a time on a die, unless a read time is given. The
+  // probe and the fetch of a page each take one read, so with those times the eight dies supply
+  // a page about every 1,100 cycles, which bounds the rate of part-full pages. Those are measured
+  // with the top-level testbench's SLC read time of 60 cycles as well.
+  task automatic measure_rate(input string name, input string label, input int records_min,
+                              input int records_max, input int seg_every, input int recent,
+                              input int flash_latency, input bit target);
     knobs_t k;
+    real rate;
+    real register_rate;
     default_knobs(k);
     k.pages = 24;
-    k.records_min = RECORDS_SEG;
-    k.records_max = RECORDS_SEG;
-    k.seg_every = 1;
+    k.records_min = records_min;
+    k.records_max = records_max;
+    k.seg_every = seg_every;
     k.events = 0;
     k.recent_window = recent;
+    k.flash_latency = flash_latency;
     run_mount(name, k, 1);
     rate = real'(rq_count) / real'(last_retire_cycle - first_rq_cycle);
+    register_rate = real'(rcv_records) / real'(rcv_cycles);
     $display(
         "tb_rcv_mount: %0d deltas in %0d cycles, RCV_CYCLES %0d, peak %0d map writes in flight",
         rq_count, last_retire_cycle - first_rq_cycle, rcv_cycles, map_inflight_peak);
@@ -2496,19 +2594,35 @@ module tb_rcv_mount;
              cycles_full, cycles_hazard, cycles_starved);
     $display("tb_rcv_mount: peak %0d page reads in flight on %0d channels", max_page_reads,
              max_page_channels);
-    expect_true(max_page_reads >= 8 && max_page_channels >= 8,
-                "fewer than eight page reads in flight on different channels");
+    $display("MEASURE rcv_replay_deltas_per_cycle%s=%0.4f", label, rate);
+    $display("MEASURE rcv_replay_records_per_rcv_cycle%s=%0.4f", label, register_rate);
+    if (flash_latency == 0)
+      expect_true(max_page_reads >= 8 && max_page_channels >= 8,
+                  "fewer than eight page reads in flight on different channels");
+    if (target)
+      expect_true(rate >= RATE_TARGET && register_rate >= RATE_TARGET, $sformatf(
+                  "%s: replay rate %0.4f, RCV_RECORDS over RCV_CYCLES %0.4f, below %0.2f",
+                  name,
+                  rate,
+                  register_rate,
+                  RATE_TARGET
+                  ));
   endtask
 
   task automatic test_rate();
-    real dense;
-    real spread;
-    measure_rate("replay rate, every LPA of the test geometry", 0, dense);
-    $display("MEASURE rcv_replay_deltas_per_cycle_dense_lpas=%0.4f", dense);
-    measure_rate("replay rate, no LPA repeated within 256 deltas", 256, spread);
-    $display("MEASURE rcv_replay_deltas_per_cycle=%0.4f", spread);
-    expect_true(spread >= RATE_TARGET, $sformatf(
-                "replay rate %0.4f below %0.2f deltas per cycle", spread, RATE_TARGET));
+    measure_rate("replay rate, full pages with a segment, every LPA of the test geometry",
+                 "_dense_lpas", RECORDS_SEG, RECORDS_SEG, 1, 0, 0, 0);
+    measure_rate("replay rate, full pages with a segment", "", RECORDS_SEG, RECORDS_SEG, 1, 256, 0,
+                 1);
+    measure_rate("replay rate, full pages without a segment", "_full", RECORDS_FULL, RECORDS_FULL,
+                 0, 256, 0, 1);
+    measure_rate("replay rate, pages of 230 to 310 records, slow flash", "_part_slow_flash", 230,
+                 310, 0, 256, 0, 0);
+    measure_rate("replay rate, pages of 230 to 310 records", "_part", 230, 310, 0, 256, 60, 1);
+    measure_rate("replay rate, pages of 230 to 310 records with a segment", "_part_segments", 230,
+                 310, 1, 256, 60, 0);
+    measure_rate("replay rate, pages of 60 records", "_60", 60, 60, 0, 256, 60, 0);
+    measure_rate("replay rate, pages of 20 records", "_20", 20, 20, 0, 256, 60, 0);
   endtask
 
   initial begin
@@ -2540,6 +2654,7 @@ module tb_rcv_mount;
     end
     test_basic();
     test_torn();
+    test_damage();
     test_rewrites();
     test_stale_mount();
     test_summary_counts();
