@@ -96,6 +96,7 @@ module ppl_rcv_check
   ring_pos_t write_pos_q;
 
   // beats read: the content from beat 0, then the two trailer beats
+  used_t content_size;
   used_t content_q;
   logic [BURST_W-1:0] content_bursts_q;
   logic [PAGE_BEAT_W-1:0] gap_q;
@@ -135,6 +136,7 @@ module ppl_rcv_check
   assign ar_valid = ar_valid_q;
   assign ar_fire = ar_valid_q && ar_ready;
   assign ar_addr = ar_addr_q;
+  assign content_size = (used_q < used_t'(TRAILER_BEAT)) ? used_q : used_t'(TRAILER_BEAT);
   assign ar_len = ar_len_q;
 
   assign trailer_burst = issued_q == content_bursts_q;
@@ -250,7 +252,8 @@ module ppl_rcv_check
     logic [CRC_W-1:0] column;
     rows = '0;
     for (int j = 0; j < CRC_W; j++) begin
-      column = CRC_W'(1) << j;
+      column = '0;
+      column[j] = 1'b1;
       for (int unsigned n = 0; n < bits; n++) begin
         column = zero_bit(column);
       end
@@ -479,11 +482,9 @@ module ppl_rcv_check
 
         // the read is sized from the probed trailer, which the streamed one must match
         CK_SIZE: begin
-          content_q <= (used_q < used_t'(TRAILER_BEAT)) ? used_q : used_t'(TRAILER_BEAT);
-          content_bursts_q <= BURST_W'((used_q < used_t'(TRAILER_BEAT) ? used_q :
-              used_t'(TRAILER_BEAT)) + used_t'(BURST_BEATS - 1) >> 4);
-          gap_q <= (used_q < used_t'(TRAILER_BEAT)) ?
-              PAGE_BEAT_W'(used_t'(TRAILER_BEAT) - used_q) : '0;
+          content_q <= content_size;
+          content_bursts_q <= BURST_W'((content_size + used_t'(BURST_BEATS - 1)) >> 4);
+          gap_q <= PAGE_BEAT_W'(used_t'(TRAILER_BEAT) - content_size);
           beat_q <= (used_q == '0) ? PAGE_BEAT_W'(TRAILER_BEAT) : '0;
           content_owed_q <= used_q != '0;
           trailer_crc_q <= 1'b0;
