@@ -34,8 +34,29 @@ fi
 # Whatever follows the first line that reports a fatal is the simulator's closing output.
 known_outcome() {
   local dir=$1 name=${2#top/} seed=$3 key=$4
+  if [[ $2 == chain/* ]]; then
+    known_chain_outcome "$dir" "$key"
+    return
+  fi
   [ "$(cat "$dir/result" 2>/dev/null)" = "FAIL exit code 1" ] || return 1
-  [ -f "$dir/log" ] || return 1
+  known_log "$dir/log" "$name" "$seed" "$key"
+}
+
+# A chain is a known failure only if every cut that failed is one on its own log, named by the
+# test and run seed of its verdict line.
+known_chain_outcome() {
+  local dir=$1 key=$2 cut run_seed cycle verdict rest name
+  [[ $(cat "$dir/result" 2>/dev/null) == FAIL* ]] && [ -s "$dir/runs" ] || return 1
+  while read -r cut run_seed cycle verdict rest; do
+    [ "$verdict" = FAIL ] || continue
+    name=$(sed -n "s/^FAIL: \([^ ]*\) seed $run_seed, .*/\1/p" "$dir/cut$cut/log" 2>/dev/null | head -1)
+    [ -n "$name" ] && known_log "$dir/cut$cut/log" "$name" "$run_seed" "$key" || return 1
+  done < "$dir/runs"
+}
+
+known_log() {
+  local log=$1 name=$2 seed=$3 key=$4
+  [ -f "$log" ] || return 1
   awk -v key="$key" -v verdict="FAIL: $name seed $seed, " -v closing="$name failed" '
     /^\[[0-9]+\] ERROR / {
       errors++
@@ -58,7 +79,7 @@ known_outcome() {
     }
     END {
       exit !(fatal && keyed > 0 && other == 0 && verdicts <= 1 && (!verdicts || counted == errors))
-    }' "$dir/log"
+    }' "$log"
 }
 
 passed=0
