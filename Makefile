@@ -169,9 +169,9 @@ $(OUT)/chain/%/result: $(BUILD)/$(CHAIN_SIM)/build/top/status
 	  3,$(call chain_line,$(call run_test,$*))),$(word 4,$(call chain_line,$(call run_test,$*))),$(wordlist \
 	  5,99,$(call chain_line,$(call run_test,$*))),$(CHAIN_SIM))
 
-# replay rate at the top level, outside CI, from the chains of the extra list named top_replay_rate*
-REPLAY_RATE_CHAINS := $(addprefix chain/,$(shell sed -e 's/#.*//' $(CHAIN_EXTRA) 2>/dev/null | awk '$$1 ~ \
-  /^top_replay_rate/ { print $$1 }'))
+# replay rate at the top level on every seed, from the chains of both lists named top_replay_rate*
+REPLAY_RATE_CHAINS := $(addprefix chain/,$(shell sed -e 's/#.*//' $(CHAIN_LIST) $(CHAIN_EXTRA) 2>/dev/null | \
+  awk '$$1 ~ /^top_replay_rate/ { print $$1 }'))
 
 .PHONY: replay_rate
 replay_rate:

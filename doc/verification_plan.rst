@@ -561,6 +561,15 @@ initial state and with assertions on. Random tests run on fixed seeds.
    * - ``top_replay_rate_dense``
      - The same recovery with a quarter of the writes on 8 hot LPAs, so
        that replay meets the same LPA every few deltas
+   * - ``top_replay_rate_partial``
+     - After a format and ``SNAP_INTERVAL`` 0xFFFFFFFF, 20 bursts of 200 to
+       400 WRITEs on random streams, each followed by 6,000 idle cycles, so
+       that the page timer closes every log page part full, then a shutdown
+       and a mount against 120-cycle DRAM without backpressure. Every LPA
+       is read back. ``RCV_RECORDS`` over ``RCV_CYCLES``, and the model's
+       deltas over ``RCV_CYCLES``, must each reach 0.5. The test fails with
+       its own message if a page carries a segment or if half the log pages
+       or more, or their mean, reach 1,024 records
    * - ``top_steady_state_op7``
      - On ``PPL_CFG_STEADY``: seeded random writes and reads, with trims in
        the second half. The first pass writes every LPA once in a random
@@ -999,6 +1008,16 @@ Targets
        deltas in 6 log pages, 4 with a segment, with a quarter of the writes
        on 8 hot LPAs (``top_replay_rate_dense``), each on seed 1 with
        ``make test T=chain/NAME``. Both meet the target in the replay step
+   * - Replay rate on part-full pages
+     - At least 0.5 deltas per cycle against 120-cycle DRAM
+     - ``top_replay_rate_partial``
+     - ``test``, ``replay_rate``
+     - Not met. 0.125, 0.111, 0.109 and 0.108 records per cycle
+       (``RCV_RECORDS`` over ``RCV_CYCLES``) and 0.124, 0.111, 0.108 and
+       0.108 deltas per cycle on seeds 1 to 4, over 24 pages replayed in
+       about 2,150 cycles each. Of these, 21 are log pages, one of 6 records
+       from the format and 20 of 196 to 389 records closed by the page
+       timer. Known failure
    * - Energy estimate
      - Within 0.25% of the double model and never above it, every code
      - ``nrg``, ``top_energy_estimate``

@@ -588,6 +588,19 @@ int ppl_log_fewest_records(void) { return lg->fewest_records; }
 
 int ppl_log_most_records(void) { return lg->most_records; }
 
+int ppl_log_applied_pages(void) { return lg->applied_count; }
+
+/* records of the index-th page of the last replay, or -1 if it is not a log page */
+int ppl_log_applied_records(int index)
+{
+  const page_t *page;
+  if (index < 0 || index >= lg->applied_count) {
+    return -1;
+  }
+  page = &lg->pages[lg->applied[index]];
+  return page->type == PG_LOG ? (int)page->record_count : -1;
+}
+
 unsigned ppl_log_max_mount(void) { return lg->max_mount; }
 
 /* highest mount number of any page that passed its CRC, applied or not */

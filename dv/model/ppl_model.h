@@ -115,6 +115,8 @@ int ppl_log_segment_pages(void);
 int ppl_log_log_pages(void);
 int ppl_log_fewest_records(void);
 int ppl_log_most_records(void);
+int ppl_log_applied_pages(void);
+int ppl_log_applied_records(int index);
 unsigned ppl_log_max_mount(void);
 unsigned ppl_log_max_mount_read(void);
 int ppl_log_counts_from_summary(void);

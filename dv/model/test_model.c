@@ -664,6 +664,9 @@ static void test_log(void)
   EXPECT(ppl_log_deltas() == 4 && ppl_log_records() == 4 && ppl_log_segment_pages() == 1 &&
              ppl_log_log_pages() == 2,
          "deltas, records and segment pages replayed");
+  EXPECT(ppl_log_applied_pages() == 2 && ppl_log_applied_records(0) == 2 &&
+             ppl_log_applied_records(1) == 2 && ppl_log_applied_records(2) == -1,
+         "records of each page replayed");
   EXPECT(ppl_log_max_mount() == 1 && !ppl_log_counts_from_summary(), "mount, no commit page");
 
   page_start();

@@ -105,6 +105,8 @@ import "DPI-C" function int ppl_log_segment_pages();
 import "DPI-C" function int ppl_log_log_pages();
 import "DPI-C" function int ppl_log_fewest_records();
 import "DPI-C" function int ppl_log_most_records();
+import "DPI-C" function int ppl_log_applied_pages();
+import "DPI-C" function int ppl_log_applied_records(input int index);
 import "DPI-C" function int unsigned ppl_log_max_mount();
 import "DPI-C" function int unsigned ppl_log_max_mount_read();
 import "DPI-C" function int ppl_log_counts_from_summary();

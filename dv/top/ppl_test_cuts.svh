@@ -1165,3 +1165,131 @@ class ppl_test_log_space_single_records extends ppl_test_cut;
     hold_and_cut();
   endtask
 endclass
+
+// a log of part-full pages: bursts of writes, each followed by a quiet spell in which the page
+// timer closes the open page, then a shutdown; the mount must replay the log at the target rate
+class ppl_test_replay_rate_partial extends ppl_test_cut;
+  localparam int BURSTS = 20;
+  localparam int BURST_MIN = 200;
+  localparam int BURST_MAX = 400;
+  localparam int QUIET_CYCLES = 6000;
+  localparam int FULL_RECORDS = 1024;
+  localparam int TARGET_PERMILLE = 500;
+  localparam int DRAM_LATENCY = 120;
+
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    start_run();
+    if (mounted_run) begin
+      check_rate();
+      env.finish();
+      return;
+    end
+
+    // no snapshot in the whole log
+    env.reg_write(SNAP_INTERVAL, 32'hffff_ffff);
+
+    for (int burst = 0; burst < BURSTS; burst++) begin
+      writes(ppl_tb_random::range(BURST_MIN, BURST_MAX));
+      host.wait_idle(400_000);
+      env.cycles(QUIET_CYCLES);
+    end
+    ppl_tb_report::info($sformatf("%0d writes in %0d bursts", host.acked_writes, BURSTS));
+
+    ppl_model_note_set("last_end", END_SHUTDOWN);
+    env.shutdown();
+    env.cycles(int'(cfg.watchdog_cycles));
+  endtask
+
+  // the rate in RCV_RECORDS over RCV_CYCLES, on pages as the model decodes them from the flash
+  task check_rate();
+    bit [31:0] pages;
+    bit [31:0] records;
+    bit [31:0] cycles;
+    int log_pages = 0;
+    int part_full = 0;
+    longint total = 0;
+    string fill = "";
+    real mean;
+    real records_rate;
+    real deltas_rate;
+
+    // every read and write answered after the latency, with no stall on any channel
+    ppl_tb_report::check(env.dram.stall == 0 && cfg.dram_latency == DRAM_LATENCY, $sformatf(
+                         "DRAM at %0d cycles with %0d%% stalls, the rate is measured at %0d cycles without",
+                         cfg.dram_latency,
+                         env.dram.stall,
+                         DRAM_LATENCY
+                         ));
+
+    for (int i = 0; i < ppl_log_applied_pages(); i++) begin
+      int count = ppl_log_applied_records(i);
+      if (count >= 0) begin
+        log_pages++;
+        total += count;
+        part_full += count < FULL_RECORDS;
+        fill = {fill, $sformatf(" %0d", count)};
+      end
+    end
+    mean = log_pages > 0 ? real'(total) / real'(log_pages) : 0.0;
+
+    env.reg_read(RCV_PAGES, pages);
+    env.reg_read(RCV_RECORDS, records);
+    env.reg_read(RCV_CYCLES, cycles);
+    records_rate = cycles > 0 ? real'(records) / real'(cycles) : 0.0;
+    deltas_rate = cycles > 0 ? real'(ppl_log_deltas()) / real'(cycles) : 0.0;
+    ppl_tb_report::info($sformatf("records of each log page replayed:%s", fill));
+    ppl_tb_report::info($sformatf(
+                        "part-full replay rate: %0d pages replayed (RCV_PAGES %0d), %0d log pages, %0d with a segment, %0d below %0d records, %.1f records a page; RCV_RECORDS %0d (%0d records, %0d deltas in the log) in RCV_CYCLES %0d: %.3f records and %.3f deltas per cycle, %.0f cycles a page replayed; mount %0d cycles",
+                        ppl_log_applied_pages(),
+                        pages,
+                        log_pages,
+                        ppl_log_segment_pages(),
+                        part_full,
+                        FULL_RECORDS,
+                        mean,
+                        records,
+                        ppl_log_records(),
+                        ppl_log_deltas(),
+                        cycles,
+                        records_rate,
+                        deltas_rate,
+                        ppl_log_applied_pages() > 0 ?
+                            real'(cycles) / real'(ppl_log_applied_pages()) : 0.0,
+                        mount_cycles
+                        ));
+
+    // the case: most pages part full, none with a segment
+    ppl_tb_report::check(log_pages > 0 && 2 * part_full > log_pages && mean < real'(FULL_RECORDS) &&
+                             ppl_log_segment_pages() == 0, $sformatf(
+                         "the case did not arise: %0d log pages, %0d below %0d records, %.1f records a page, %0d with a segment",
+                         log_pages,
+                         part_full,
+                         FULL_RECORDS,
+                         mean,
+                         ppl_log_segment_pages()
+                         ));
+
+    // the count must lie inside the mount as seen at the ports
+    ppl_tb_report::check(cycles > 0 && longint'(cycles) <= mount_cycles, $sformatf(
+                         "RCV_CYCLES %0d, the mount took %0d cycles", cycles, mount_cycles));
+
+    ppl_tb_report::check(1000.0 * records_rate >= real'(TARGET_PERMILLE), $sformatf(
+                         "replay below the target of %.3f: %.3f records per cycle, RCV_RECORDS %0d in RCV_CYCLES %0d",
+                         real'(TARGET_PERMILLE) / 1000.0,
+                         records_rate,
+                         records,
+                         cycles
+                         ));
+    ppl_tb_report::check(1000.0 * deltas_rate >= real'(TARGET_PERMILLE), $sformatf(
+                         "replay below the target of %.3f: %.3f deltas per cycle, %0d deltas in RCV_CYCLES %0d",
+                         real'(TARGET_PERMILLE) / 1000.0,
+                         deltas_rate,
+                         ppl_log_deltas(),
+                         cycles
+                         ));
+  endtask
+endclass

@@ -69,6 +69,7 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_two_cuts_summary_skipped two_cuts_summary_skipped;
   ppl_test_remount_unclean_reset remount_unclean_reset;
   ppl_test_log_space_single_records log_space_single_records;
+  ppl_test_replay_rate_partial replay_rate_partial;
   ppl_test_admission_change admission_change;
   ppl_test_log_space_stop_run log_space_stop_run;
   ppl_test_log_space_snapshot_stops log_space_snapshot_stops;
@@ -338,6 +339,10 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_log_space_single_records": begin
       log_space_single_records = new(env);
       return log_space_single_records;
+    end
+    "top_replay_rate_partial": begin
+      replay_rate_partial = new(env);
+      return replay_rate_partial;
     end
     "top_discarded_page_later_mount": begin
       discarded_page_later_mount = new(env);
