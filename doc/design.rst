@@ -1668,11 +1668,21 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
    mount number, the later position on a tie, and it stops at a page whose
    mount number is below that of the page chosen before it. Each chosen page
    is read whole into one of 24 fetch slots of staging, with at least eight
-   such reads in flight on different channels, and streamed once from there
-   while its CRC-32C is computed. The check also compares the streamed trailer
-   with the probed one, requires each record's ``seq_low`` to follow
-   ``first_seq`` and the record count to fit the page. A page that fails is
-   rejected, and the choice is made again from the page accepted last. The
+   such reads in flight on different channels. The check then reads from the
+   slot only the beats that carry content (the segment when the trailer's
+   flag bit 0 is set, the records, a summary page's entries or a commit
+   page's record) and the two trailer beats, and sizes that read from the
+   probed trailer. The beats in between, which the writer leaves zero, are
+   not read. Their share of the CRC-32C is applied by advancing the CRC
+   register after the content with constant matrices for 1, 2, 4 up to 1,024
+   zero beats, one for each set bit of the skipped-beat count, three matrices
+   per cycle. A change confined to those zeros is therefore not detected,
+   and it carries no information, since nothing reads those bytes. The check
+   also compares the streamed trailer with the probed one, so a page whose
+   size differs from the probe fails, and it requires each record's
+   ``seq_low`` to follow ``first_seq`` and the record count to fit the page.
+   A page that fails is rejected, and the choice is made again from the page
+   accepted last. The
    beats that the apply stage reads (segment and records, the summary entries
    or the commit record) are stored in the staging SRAM, whose two banks form
    one ring of 4,096 beats. Each checked page follows the one checked before
@@ -1766,13 +1776,11 @@ the same way. Taking the command clears ``STATUS.MOUNT_FAILED`` and shows
 ``RCV_IDLE`` for one cycle, and the failure follows in the next cycle, so
 that ``IRQ_STATUS.MOUNT_FAILED`` sets again after an earlier failure.
 
-Replay streams every page whole, 2,048 beats of the DRAM read channel, however
-few records it holds. Its rate therefore falls with the page fill, and it can
-reach the 0.5 deltas per cycle of the specification only on pages that hold
-1,024 deltas or more on average. ``make replay_rate`` measures it in the test
-configuration at ``SNAP_INTERVAL`` 3,836, on logs whose pages mostly carry a
-segment and hold up to 3,836 records, the capacity of such a page. A log made
-mostly of part-full pages is not measured.
+The check of a page takes its content beats, two trailer beats and one DRAM
+round trip, because the bursts of the next page start only when the check of
+the page before it has ended. At 120 cycles of DRAM latency a page costs about
+135 cycles besides its beats, so a log whose pages hold fewer than about 90
+records on average replays below 0.5 deltas per cycle.
 
 Recovery sets ``fatal`` itself in the cycle after it takes an error response
 on its DRAM port, whatever step runs. An error that arrives after a format or

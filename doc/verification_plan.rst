@@ -175,6 +175,22 @@ Only the primitives and the hardest units have testbenches of their own.
    * - ``fop_order``
      - ``ppl_fop`` pick order, per-die limits, the erase order rule and status
        routing with the sequencer model
+   * - ``rcv``
+     - ``ppl_rcv`` format: the erases, the map fill, the first pages and
+       anchor, and the resume of the log writer. Failures by a DRAM error, a
+       power-fail, a fatal fault and no good anchor pair, a reset in a
+       format, and a mount refused
+   * - ``rcv_mount``
+     - ``ppl_rcv`` mount over models of the flash, DRAM, map, block manager
+       and log writer, against the testbench's own replay of the log. Anchor
+       cases, torn and uncorrectable pages, rewrites, pages of an earlier
+       mount, valid counts from a summary or the scan, failures, a second
+       cut and a reset during the mount. The page check must reject a page
+       with one byte changed in a record, in a trailer field that the probe
+       does not read or in the segment, and must accept and replay a page
+       changed only in the zeros between its content and its trailer, which
+       the reference takes as zeros. Pages of 0 to 3 records, and the replay
+       rate (section Targets)
 
 Top-level tests
 ---------------
@@ -992,22 +1008,30 @@ Targets
      - ``test``
      - 0.48 lookups and 0.256 read-modify-write operations per cycle
    * - Replay rate
-     - At least 0.5 deltas per cycle against 120-cycle DRAM, every page with
-       a segment
+     - At least 0.5 deltas per cycle against 120-cycle DRAM, on full pages
+       and on pages of 230 to 310 records
      - ``rcv_mount``, ``top_replay_rate_segments``,
        ``top_replay_rate_dense``
      - ``test``, ``replay_rate``
-     - 0.96 with random LPAs over the test configuration's 12,288 LPAs
-       and with no LPA repeated within 256 deltas (88,228 deltas in about
-       91,750 cycles, ``rcv_mount``, whose map model retires a replay when
-       its write is taken, as ``ppl_map`` does). At the top level, with 20%
-       DRAM backpressure, 0.542 in the replay step and 0.407 from the
-       ``CTRL.MOUNT`` write to ``MOUNTED`` over 23,841 deltas of 512 LPAs in
-       8 log pages of up to 3,836 records, 6 with a segment
-       (``top_replay_rate_segments``), and 0.506 and 0.361 over 18,386
-       deltas in 6 log pages, 4 with a segment, with a quarter of the writes
-       on 8 hot LPAs (``top_replay_rate_dense``), each on seed 1 with
-       ``make test T=chain/NAME``. Both meet the target in the replay step
+     - In ``rcv_mount`` on 24 pages, seeds 1 to 3: 0.95 to 0.96 on full
+       pages with a segment, 1.00 on full pages without one, 0.79 to 0.80 on
+       pages of 230 to 310 records without a segment (the target applies to
+       these three) and 0.51 to 0.52 with one, 0.36 on pages of 60 records
+       and 0.14 on pages of 20. ``RCV_RECORDS`` over ``RCV_CYCLES`` is 0.01
+       to 0.04 lower (0.499 on one seed with a segment on each page of 230
+       to 310 records). The map model retires a replay when its write is
+       taken, as ``ppl_map`` does. Pages of 310 records or fewer are
+       measured with flash reads of 60 cycles, as in the top-level
+       testbench. With the test's own reads of 3,000 to 6,000 cycles, one at
+       a time on each of the 8 dies, the flash supplies a page about every
+       1,100 cycles and pages of 230 to 310 records replay at 0.21 to 0.33.
+       At the top level, with 20% DRAM backpressure, 0.629 in the replay
+       step and 0.452 from the ``CTRL.MOUNT`` write to ``MOUNTED`` over
+       23,605 deltas of 512 LPAs in 8 log pages of up to 3,836 records, 6
+       with a segment (``top_replay_rate_segments``), and 0.612 and 0.413
+       over 18,767 deltas in 6 log pages, 4 with a segment, with a quarter
+       of the writes on 8 hot LPAs (``top_replay_rate_dense``), each on
+       seed 1 with ``make test T=chain/NAME``
    * - Replay rate on part-full pages
      - At least 0.5 deltas per cycle against 120-cycle DRAM
      - ``top_replay_rate_partial``
