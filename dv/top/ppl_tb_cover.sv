@@ -418,19 +418,38 @@ module ppl_tb_cover #(
     end
   end
 
+  // a later candidate beats an earlier one by its mount number, in a pair of lanes, between the
+  // pairs of a group or against the best of the groups before
+  logic later_mount_wins;
+
+  always_comb begin
+    later_mount_wins = `PPL_DUT.u_rcv.u_reader.group_valid_q &&
+        `PPL_DUT.u_rcv.u_reader.group_q.valid && `PPL_DUT.u_rcv.u_reader.best_q.valid &&
+        `PPL_DUT.u_rcv.u_reader.group_q.info.mount > `PPL_DUT.u_rcv.u_reader.best_q.info.mount;
+    if (`PPL_DUT.u_rcv.u_reader.pair_valid_q && `PPL_DUT.u_rcv.u_reader.pair_q[0].valid &&
+        `PPL_DUT.u_rcv.u_reader.pair_q[1].valid &&
+        `PPL_DUT.u_rcv.u_reader.pair_q[1].info.mount > `PPL_DUT.u_rcv.u_reader.pair_q[0].info.mount)
+      later_mount_wins = 1'b1;
+    for (int l = 0; l < 4; l += 2) begin
+      if (`PPL_DUT.u_rcv.u_reader.lane_valid_q && `PPL_DUT.u_rcv.u_reader.lane_q[l].valid &&
+          `PPL_DUT.u_rcv.u_reader.lane_q[l+1].valid &&
+          `PPL_DUT.u_rcv.u_reader.lane_q[l+1].info.mount >
+          `PPL_DUT.u_rcv.u_reader.lane_q[l].info.mount)
+        later_mount_wins = 1'b1;
+    end
+  end
+
   cp27a_page_rejected_for_mount :
   cover property (@(posedge clk) disable iff (!rst_n)
-      `PPL_DUT.u_rcv.u_reader.chain_stops && `PPL_DUT.u_rcv.u_reader.best_valid_q);
+      `PPL_DUT.u_rcv.u_reader.chain_stops && `PPL_DUT.u_rcv.u_reader.best_q.valid);
   cp27b_page_chosen_by_mount :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      `PPL_DUT.u_rcv.u_reader.candidate && `PPL_DUT.u_rcv.u_reader.best_valid_q &&
-      `PPL_DUT.u_rcv.u_reader.table_info.mount > `PPL_DUT.u_rcv.u_reader.best_info_q.mount);
+  cover property (@(posedge clk) disable iff (!rst_n) later_mount_wins);
   cp28_page_check_failed_copy_taken :
   cover property (@(posedge clk) disable iff (!rst_n) check_failed_q && `PPL_DUT.u_rcv.u_reader.take_best);
   cp29_page_at_window_edge :
   cover property (@(posedge clk) disable iff (!rst_n)
       `PPL_DUT.u_rcv.u_reader.take_best &&
-      `PPL_DUT.u_rcv.u_reader.best_seq_q == `PPL_DUT.u_rcv.u_reader.scan_high_q);
+      `PPL_DUT.u_rcv.u_reader.best_q.seq == `PPL_DUT.u_rcv.u_reader.scan_high_q);
 
   // 30: where the mount took its valid counts
   logic mount_run_q;

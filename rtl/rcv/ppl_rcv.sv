@@ -466,6 +466,10 @@ module ppl_rcv
   logic fetch_valid;
   fetch_entry_t fetch_entry;
   logic fetch_ok;
+  logic [FETCH_SLOT_W-1:0] next_offset;
+  logic next_valid;
+  fetch_entry_t next_entry;
+  logic next_ok;
   logic check_done;
   logic check_pass;
   logic [ppl_pkg::PAGENO_W-1:0] end_page_no;
@@ -516,6 +520,10 @@ module ppl_rcv
       .fetch_valid(fetch_valid),
       .fetch_entry(fetch_entry),
       .fetch_ok(fetch_ok),
+      .next_offset(next_offset),
+      .next_valid(next_valid),
+      .next_entry(next_entry),
+      .next_ok(next_ok),
       .check_done(check_done),
       .check_pass(check_pass),
       .end_valid(end_valid),
@@ -544,6 +552,10 @@ module ppl_rcv
       .fetch_valid(fetch_valid),
       .fetch_entry(fetch_entry),
       .fetch_ok(fetch_ok),
+      .next_offset(next_offset),
+      .next_valid(next_valid),
+      .next_entry(next_entry),
+      .next_ok(next_ok),
       .check_done(check_done),
       .check_pass(check_pass),
       .ar_valid(rd_ar_valid[RD_CHECK]),

@@ -4,7 +4,8 @@ module ppl_rcv_check
     parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
     parameter int unsigned BURSTS_IN_FLIGHT = 12,
     parameter int unsigned PAGES_HELD = 4,
-    parameter int unsigned WRITE_DEPTH = 4
+    parameter int unsigned WRITE_DEPTH = 4,
+    parameter int unsigned PAGES_AHEAD = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,6 +18,10 @@ module ppl_rcv_check
     input logic fetch_valid,
     input fetch_entry_t fetch_entry,
     input logic fetch_ok,
+    output logic [FETCH_SLOT_W-1:0] next_offset,
+    input logic next_valid,
+    input fetch_entry_t next_entry,
+    input logic next_ok,
     output logic check_done,
     output logic check_pass,
 
@@ -67,8 +72,11 @@ module ppl_rcv_check
   localparam int unsigned ADVANCE_STEPS = (ADVANCES + ADVANCES_PER_STEP - 1) / ADVANCES_PER_STEP;
   localparam int unsigned STEP_W = $clog2(ADVANCE_STEPS + 1);
 
-  if (PAGES_HELD != (1 << HELD_W)) begin : g_held_check
-    $error("the pages held must be a power of two");
+  localparam int unsigned AHEAD_W = $clog2(PAGES_AHEAD);
+  localparam int unsigned AHEAD_COUNT_W = $clog2(PAGES_AHEAD + 1);
+
+  if (PAGES_HELD != (1 << HELD_W) || PAGES_AHEAD != (1 << AHEAD_W)) begin : g_held_check
+    $error("the pages held and the pages ahead must be powers of two");
   end
 
   typedef logic [PAGE_BEAT_W:0] used_t;
@@ -84,7 +92,8 @@ module ppl_rcv_check
     CK_SIZE,
     CK_STREAM,
     CK_CRC,
-    CK_DRAIN
+    CK_DRAIN,
+    CK_FLUSH
   } check_state_e;
 
   check_state_e state_q;
@@ -98,9 +107,33 @@ module ppl_rcv_check
   // beats read: the content from beat 0, then the two trailer beats
   used_t content_size;
   used_t content_q;
-  logic [BURST_W-1:0] content_bursts_q;
   logic [PAGE_BEAT_W-1:0] gap_q;
   logic [ppl_pkg::AXI_ADDR_W-1:0] slot_addr_q;
+
+  // The bursts of the next chosen pages are issued once every burst of the page before them is,
+  // so the DRAM round trip is spent while earlier pages stream. Their beats wait on the read
+  // channel until the check of the page before them has ended.
+  logic ahead_take;
+  logic ahead_size_q;
+  fetch_entry_t ahead_entry_q[PAGES_AHEAD];
+  used_t ahead_used_q[PAGES_AHEAD];
+  logic [AHEAD_W-1:0] ahead_head_q;
+  logic [AHEAD_COUNT_W-1:0] ahead_count_q;
+  logic [AHEAD_W-1:0] ahead_tail;
+  logic from_ahead_q;
+  used_t ahead_content;
+
+  assign ahead_tail  = ahead_head_q + AHEAD_W'(ahead_count_q);
+  assign next_offset = FETCH_SLOT_W'(ahead_count_q) + 1'b1;
+
+  // burst issue of the page in check or of the last page taken after it
+  used_t issue_content_q;
+  used_t issue_used_q;
+  logic [BURST_W-1:0] issue_bursts_q;
+  logic [ppl_pkg::AXI_ADDR_W-1:0] issue_addr_q;
+  ring_pos_t issue_base_q;
+  logic issue_open_q;
+  logic issue_done;
 
   // checked pages in the ring, oldest first
   ring_pos_t tail_q;
@@ -122,6 +155,7 @@ module ppl_rcv_check
   logic [7:0] ar_len_q;
   logic [PAGE_BEAT_W-1:0] beat_q;
   logic r_fire;
+  logic r_take;
   logic ar_fire;
   logic take;
   logic stopped_q;
@@ -133,17 +167,23 @@ module ppl_rcv_check
 
   assign take = (state_q == CK_IDLE) && fetch_valid && !check_done && !stop && !clear &&
       (32'(held_count_q) < PAGES_HELD);
+  assign issue_done = issued_q > issue_bursts_q;
+  assign ahead_take = ((state_q == CK_STREAM) || (state_q == CK_CRC)) && !ahead_size_q &&
+      (32'(ahead_count_q) < PAGES_AHEAD) && issue_open_q && issue_done && !ar_valid_q &&
+      next_valid && next_ok && !stop && !stopped_q;
+  assign ahead_content = (ahead_used_q[ahead_tail-1'b1] < used_t'(TRAILER_BEAT)) ?
+      ahead_used_q[ahead_tail-1'b1] : used_t'(TRAILER_BEAT);
   assign ar_valid = ar_valid_q;
   assign ar_fire = ar_valid_q && ar_ready;
   assign ar_addr = ar_addr_q;
   assign content_size = (used_q < used_t'(TRAILER_BEAT)) ? used_q : used_t'(TRAILER_BEAT);
   assign ar_len = ar_len_q;
 
-  assign trailer_burst = issued_q == content_bursts_q;
+  assign trailer_burst = issued_q == issue_bursts_q;
   assign burst_first = trailer_burst ? used_t'(TRAILER_BEAT) : used_t'({issued_q, 4'b0});
-  assign burst_end = (burst_first + used_t'(BURST_BEATS) < content_q) ?
-      burst_first + used_t'(BURST_BEATS) : content_q;
-  assign burst_room = tail_q + ring_pos_t'(burst_end) - live_pos;
+  assign burst_end = (burst_first + used_t'(BURST_BEATS) < issue_content_q) ?
+      burst_first + used_t'(BURST_BEATS) : issue_content_q;
+  assign burst_room = issue_base_q + ring_pos_t'(burst_end) - live_pos;
   assign burst_free = trailer_burst || (burst_room <= RING_BEATS);
 
   // beats past the part the apply stage reads are checked and dropped
@@ -156,8 +196,9 @@ module ppl_rcv_check
 
   // the trailer beats are never stored, as a page that needs them fails its record limit
   assign store_beat = used_t'(beat_q) < content_q;
-  assign r_ready = (state_q == CK_STREAM) && write_in_ready;
+  assign r_ready = ((state_q == CK_STREAM) && write_in_ready) || (state_q == CK_FLUSH);
   assign r_fire = r_valid && r_ready;
+  assign r_take = r_fire && (state_q == CK_STREAM);
   assign write_in = '{pos: write_pos_q[RING_W-2:0], data: r_data};
 
   ppl_fifo #(
@@ -166,7 +207,7 @@ module ppl_rcv_check
   ) u_write (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(r_fire && store_beat),
+      .in_valid(r_take && store_beat),
       .in_ready(write_in_ready),
       .in_data(write_in),
       .out_valid(write_valid),
@@ -203,7 +244,7 @@ module ppl_rcv_check
       RECORD_COUNT_W'(FULL_RECORDS);
   assign low_record = ppl_pkg::rec_delta_t'(r_data[ppl_pkg::RECORD_W-1:0]);
   assign high_record = ppl_pkg::rec_delta_t'(r_data[ppl_pkg::AXI_DATA_W-1:ppl_pkg::RECORD_W]);
-  assign sequence_bad = r_fire && in_records &&
+  assign sequence_bad = r_take && in_records &&
       (((record_q < entry_q.info.record_count) && (low_record.seq_low != expect_q)) ||
        ((record_q + 1'b1 < entry_q.info.record_count) && (high_record.seq_low != expect_q + 1'b1)));
 
@@ -227,7 +268,7 @@ module ppl_rcv_check
       .clk(clk),
       .rst_n(rst_n),
       .clear(clear),
-      .in_valid(r_fire),
+      .in_valid(r_take),
       .in_data(r_data),
       .in_bytes(last_beat ? CRC_BYTES_W'(CRC_LAST_BYTES) : CRC_BYTES_W'(ppl_pkg::BEAT_BYTES)),
       .in_last(last_beat || content_last),
@@ -333,6 +374,7 @@ module ppl_rcv_check
   logic pass;
   logic finish;
   logic accept;
+  logic ahead_pop;
 
   assign trailer_ok = (trailer_q.magic == ppl_pkg::PAGE_MAGIC) &&
       (trailer_q.version == PAGE_VERSION) && (trailer_q.ptype[7:2] == '0) &&
@@ -344,10 +386,12 @@ module ppl_rcv_check
       (entry_q.info.record_count <= limit);
   assign pass = !fields_bad_q && !error_q && trailer_ok && (crc_q == trailer_q.crc);
 
-  // a page is handed on once its last stored beat is in the SRAM, and a stopped one once no
-  // crc of it is owed
-  assign finish = (state_q == CK_DRAIN) && !write_valid && (crc_owed_q == '0);
+  // A page is handed on once its last stored beat is in the SRAM and there is room among the held
+  // pages, and a stopped or failed one once no crc of it is owed.
+  assign finish = (state_q == CK_DRAIN) && !write_valid && (crc_owed_q == '0) &&
+      ((32'(held_count_q) < PAGES_HELD) || !pass || stop || stopped_q);
   assign accept = finish && pass && !stop && !stopped_q;
+  assign ahead_pop = accept && (ahead_count_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -355,13 +399,22 @@ module ppl_rcv_check
       entry_q <= '0;
       used_q <= '0;
       content_q <= '0;
-      content_bursts_q <= '0;
       gap_q <= '0;
       slot_addr_q <= '0;
       write_pos_q <= '0;
       tail_q <= '0;
       held_head_q <= '0;
       held_count_q <= '0;
+      ahead_size_q <= 1'b0;
+      ahead_head_q <= '0;
+      ahead_count_q <= '0;
+      from_ahead_q <= 1'b0;
+      issue_content_q <= '0;
+      issue_used_q <= '0;
+      issue_bursts_q <= '0;
+      issue_addr_q <= '0;
+      issue_base_q <= '0;
+      issue_open_q <= 1'b0;
       issued_q <= '0;
       flight_q <= '0;
       ar_valid_q <= 1'b0;
@@ -392,11 +445,10 @@ module ppl_rcv_check
       if (ar_fire) begin
         ar_valid_q <= 1'b0;
         issued_q   <= issued_q + 1'b1;
-      end else if ((state_q == CK_STREAM) && !ar_valid_q && !stop && !stopped_q &&
-                   (issued_q <= content_bursts_q) && (32'(flight_q) < BURSTS_IN_FLIGHT) &&
-                   burst_free) begin
+      end else if (issue_open_q && (state_q != CK_FLUSH) && !ar_valid_q && !stop && !stopped_q &&
+                   !issue_done && (32'(flight_q) < BURSTS_IN_FLIGHT) && burst_free) begin
         ar_valid_q <= 1'b1;
-        ar_addr_q  <= slot_addr_q + ppl_pkg::AXI_ADDR_W'({burst_first, 5'b0});
+        ar_addr_q  <= issue_addr_q + ppl_pkg::AXI_ADDR_W'({burst_first, 5'b0});
         ar_len_q   <= 8'(burst_end - burst_first - 1'b1);
         if (trailer_burst) begin
           ar_len_q <= 8'(PAGE_BEATS - TRAILER_BEAT - 1);
@@ -404,7 +456,26 @@ module ppl_rcv_check
       end
       flight_q <= flight_q + FLIGHT_W'(ar_fire) - FLIGHT_W'(r_fire && r_last);
 
-      if (r_fire) begin
+      // a page taken ahead is sized in the next cycle and placed after the last one in the ring
+      ahead_size_q <= ahead_take;
+      ahead_count_q <= ahead_count_q + AHEAD_COUNT_W'(ahead_take) - AHEAD_COUNT_W'(ahead_pop);
+      if (ahead_pop) begin
+        ahead_head_q <= ahead_head_q + 1'b1;
+      end
+      if (ahead_size_q) begin
+        issue_content_q <= ahead_content;
+        issue_bursts_q <= BURST_W'((ahead_content + used_t'(BURST_BEATS - 1)) >> 4);
+        issue_addr_q <= {
+          stage_base +
+              ppl_pkg::unit_addr_t'({ahead_entry_q[ahead_tail-1'b1].slot, ppl_pkg::UNIT_W'(0)}),
+          12'b0
+        };
+        issue_base_q <= issue_base_q + ring_pos_t'(issue_used_q);
+        issue_used_q <= ahead_used_q[ahead_tail-1'b1];
+        issued_q <= '0;
+      end
+
+      if (r_take) begin
         beat_q <= content_last ? PAGE_BEAT_W'(TRAILER_BEAT) : beat_q + 1'b1;
         write_pos_q <= write_pos_q + 1'b1;
         if (in_records) begin
@@ -416,7 +487,6 @@ module ppl_rcv_check
         end
         if (r_error) begin
           error_q <= 1'b1;
-          dram_error <= 1'b1;
         end
         if (32'(beat_q) == TRAILER_BEAT) begin
           trailer_q[ppl_pkg::AXI_DATA_W-1:0] <= r_data;
@@ -425,9 +495,12 @@ module ppl_rcv_check
           trailer_q[2*ppl_pkg::AXI_DATA_W-1:ppl_pkg::AXI_DATA_W] <= r_data;
         end
       end
+      if (r_fire && r_error) begin
+        dram_error <= 1'b1;
+      end
 
       // the content's crc comes first and starts the advance
-      crc_owed_q <= crc_owed_q + 2'(r_fire && (last_beat || content_last)) - 2'(crc_valid);
+      crc_owed_q <= crc_owed_q + 2'(r_take && (last_beat || content_last)) - 2'(crc_valid);
       if (crc_valid && content_owed_q) begin
         content_owed_q <= 1'b0;
         advance_q <= ~crc;
@@ -454,7 +527,9 @@ module ppl_rcv_check
 
       case (state_q)
         CK_IDLE: begin
+          issue_open_q <= 1'b0;
           if (clear) begin
+            ahead_count_q <= '0;
             tail_q <= '0;
             held_head_q <= '0;
             held_count_q <= '0;
@@ -471,7 +546,6 @@ module ppl_rcv_check
               stage_base + ppl_pkg::unit_addr_t'({fetch_entry.slot, ppl_pkg::UNIT_W'(0)}), 12'b0
             };
             write_pos_q <= tail_q;
-            issued_q <= '0;
             record_q <= '0;
             expect_q <= fetch_entry.info.seq_low;
             fields_bad_q <= 1'b0;
@@ -483,7 +557,6 @@ module ppl_rcv_check
         // the read is sized from the probed trailer, which the streamed one must match
         CK_SIZE: begin
           content_q <= content_size;
-          content_bursts_q <= BURST_W'((content_size + used_t'(BURST_BEATS - 1)) >> 4);
           gap_q <= PAGE_BEAT_W'(used_t'(TRAILER_BEAT) - content_size);
           beat_q <= (used_q == '0) ? PAGE_BEAT_W'(TRAILER_BEAT) : '0;
           content_owed_q <= used_q != '0;
@@ -491,6 +564,16 @@ module ppl_rcv_check
           advance_q <= '1;
           step_q <= '0;
           state_q <= CK_STREAM;
+          from_ahead_q <= 1'b0;
+          if (!from_ahead_q) begin
+            issue_content_q <= content_size;
+            issue_bursts_q <= BURST_W'((content_size + used_t'(BURST_BEATS - 1)) >> 4);
+            issue_addr_q <= slot_addr_q;
+            issue_base_q <= tail_q;
+            issue_used_q <= used_q;
+            issue_open_q <= 1'b1;
+            issued_q <= '0;
+          end
           if (stop) begin
             state_q   <= CK_DRAIN;
             stopped_q <= 1'b1;
@@ -505,7 +588,7 @@ module ppl_rcv_check
           if ((stop || stopped_q) && !ar_valid_q && (flight_q == '0)) begin
             state_q   <= CK_DRAIN;
             stopped_q <= 1'b1;
-          end else if (r_fire && last_beat) begin
+          end else if (r_take && last_beat) begin
             state_q <= CK_CRC;
           end
         end
@@ -520,22 +603,58 @@ module ppl_rcv_check
           end
         end
 
+        // an accepted page hands over to the page after it, whose bursts may already be out,
+        // and any other end drops that page's beats
         CK_DRAIN: begin
           if (stop) begin
             stopped_q <= 1'b1;
           end
           if (finish) begin
-            state_q <= CK_IDLE;
             check_done <= !stop && !stopped_q;
             check_pass <= accept;
             if (accept) begin
               tail_q <= tail_q + ring_pos_t'(used_q);
             end
+            if (ahead_pop) begin
+              state_q <= CK_SIZE;
+              from_ahead_q <= 1'b1;
+              entry_q <= ahead_entry_q[ahead_head_q];
+              used_q <= ahead_used_q[ahead_head_q];
+              write_pos_q <= tail_q + ring_pos_t'(used_q);
+              record_q <= '0;
+              expect_q <= ahead_entry_q[ahead_head_q].info.seq_low;
+              fields_bad_q <= 1'b0;
+              error_q <= 1'b0;
+              stopped_q <= 1'b0;
+            end else if ((ahead_count_q != '0) || ar_valid_q || (flight_q != '0)) begin
+              state_q <= CK_FLUSH;
+              ahead_count_q <= '0;
+              issue_open_q <= 1'b0;
+            end else begin
+              state_q <= CK_IDLE;
+            end
+          end
+        end
+
+        CK_FLUSH: begin
+          issue_open_q  <= 1'b0;
+          ahead_count_q <= '0;
+          if (!ar_valid_q && (flight_q == '0)) begin
+            state_q <= CK_IDLE;
           end
         end
 
         default: state_q <= CK_IDLE;
       endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ahead_take) begin
+      ahead_entry_q[ahead_tail] <= next_entry;
+      ahead_used_q[ahead_tail] <= used_beats(
+          Cfg, next_entry.info.ptype, next_entry.info.segment, next_entry.info.record_count
+      );
     end
   end
 
@@ -568,7 +687,7 @@ module ppl_rcv_check
   assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> flight_q != '0);
   a_burst_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_fire |-> r_last == ((beat_q[3:0] == 4'hF) || content_last || last_beat));
+      r_take |-> r_last == ((beat_q[3:0] == 4'hF) || content_last || last_beat));
   a_result_when_owed :
   assert property (@(posedge clk) disable iff (!rst_n) check_done |-> $past(fetch_valid));
   a_crc_owed :
@@ -580,7 +699,13 @@ module ppl_rcv_check
   assert property (@(posedge clk) disable iff (!rst_n) tail_q - live_pos <= RING_BEATS);
   a_stored_beat_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_fire && store_beat |-> write_pos_q + 1'b1 - live_pos <= RING_BEATS);
+      r_take && store_beat |-> write_pos_q + 1'b1 - live_pos <= RING_BEATS);
+  a_issue_base :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == CK_STREAM) && (ahead_count_q == '0) && !ahead_size_q && issue_open_q |->
+      issue_base_q == tail_q && issue_used_q == used_q);
+  a_accept_held :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> 32'(held_count_q) < PAGES_HELD);
   a_write_beside_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_wr_en && stage_rd_en |-> stage_wr_bank != stage_rd_bank);

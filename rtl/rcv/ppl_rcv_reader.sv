@@ -43,10 +43,14 @@ module ppl_rcv_reader
     input logic [ppl_pkg::AXI_DATA_W-1:0] r_data,
     input logic r_error,
 
-    // chosen pages in page number order, each held until its check ends
+    // chosen pages in page number order, each held until its check ends, and a later one
     output logic fetch_valid,
     output fetch_entry_t fetch_entry,
     output logic fetch_ok,
+    input logic [FETCH_SLOT_W-1:0] next_offset,
+    output logic next_valid,
+    output fetch_entry_t next_entry,
+    output logic next_ok,
     input logic check_done,
     input logic check_pass,
 
@@ -206,10 +210,27 @@ module ppl_rcv_reader
 
   assign wrapped = left_start_q && (walk_q.index == start_index_q);
 
-  // page fetch issue: all units into a staging slot
+  // page fetch issue: the content units and the trailer unit into a staging slot
+  localparam int unsigned UNIT_BEATS = UNIT_BYTES / ppl_pkg::BEAT_BYTES;
+  localparam int unsigned UNIT_COUNT_W = $clog2(PAGE_UNITS + 1);
+  localparam int unsigned UNIT_SHIFT = $clog2(UNIT_BEATS);
+
   logic fetch_pending_q;
   logic [FETCH_SLOT_W-1:0] fetch_slot_q;
   flash_pos_t fetch_pos_q;
+  logic [PAGE_BEAT_W:0] fetch_used_q;
+  logic [UNIT_COUNT_W-1:0] content_units;
+  logic [UNIT_COUNT_W-1:0] content_units_q;
+  logic [UNIT_COUNT_W-1:0] fetch_units;
+  logic [PAGE_BEAT_W:0] fetch_content;
+
+  assign fetch_content = (fetch_used_q < (PAGE_BEAT_W + 1)'(TRAILER_BEAT)) ? fetch_used_q :
+      (PAGE_BEAT_W + 1)'(TRAILER_BEAT);
+  assign content_units = UNIT_COUNT_W'((fetch_content + (PAGE_BEAT_W + 1)'(UNIT_BEATS - 1)) >>
+                                       UNIT_SHIFT);
+  assign fetch_units = (32'(content_units_q) > TRAILER_UNIT) ? content_units_q :
+      content_units_q + 1'b1;
+
   logic [FETCH_SLOTS-1:0] slot_busy_q;
   // flags cover every slot number, so no read falls past their end
   logic [SLOT_SPACE-1:0] slot_arrived_q;
@@ -269,11 +290,12 @@ module ppl_rcv_reader
     fetch_hdr.block = fetch_pos_q.sb;
     fetch_hdr.page = fetch_pos_q.page;
     fetch_hdr.op_id = fetch_ctx;
-    fetch_hdr.unit_count = 5'(PAGE_UNITS);
+    fetch_hdr.unit_count = fetch_units;
     fetch_unit = '0;
-    fetch_unit.unit = ppl_pkg::UNIT_W'(beat_q - 1'b1);
+    fetch_unit.unit = (beat_q <= content_units_q) ?
+        ppl_pkg::UNIT_W'(beat_q - 1'b1) : ppl_pkg::UNIT_W'(TRAILER_UNIT);
     fetch_unit.addr = stage_base + ppl_pkg::unit_addr_t'({fetch_slot_q, ppl_pkg::UNIT_W'(0)}) +
-        ppl_pkg::unit_addr_t'(ppl_pkg::UNIT_W'(beat_q - 1'b1));
+        ppl_pkg::unit_addr_t'(fetch_unit.unit);
   end
 
   always_comb begin
@@ -285,7 +307,7 @@ module ppl_rcv_reader
       req_last = beat_q != '0;
     end else if (owner_q == OWN_FETCH) begin
       req_data = (beat_q == '0) ? DataW'(fetch_hdr) : DataW'(fetch_unit);
-      req_last = 32'(beat_q) == PAGE_UNITS;
+      req_last = beat_q == fetch_units;
     end
   end
 
@@ -379,26 +401,41 @@ module ppl_rcv_reader
   end
 
   // probe table: trailer fields written when the trailer lands, positions when the probe issues
-  logic table_rd_en;
-  index_t table_rd_index;
-  probe_info_t table_info;
-  flash_pos_t table_pos;
+  // The trailer fields are split into banks by the low bits of the index, so that a scan reads a
+  // group of LANES neighbouring entries each cycle. Only the chosen page's position is read.
+  localparam int unsigned LANES = 4;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned ROW_W = INDEX_W - LANE_W;
 
-  ppl_ram_1r1w #(
-      .WORDS (TABLE),
-      .data_t(probe_info_t),
-      .MASK_W(1)
-  ) u_info (
-      .clk(clk),
-      .rst_n(rst_n),
-      .rd_en(table_rd_en),
-      .rd_addr(table_rd_index),
-      .rd_data(table_info),
-      .wr_en(r_fire),
-      .wr_addr(flight_head),
-      .wr_data(trailer_info),
-      .wr_mask(1'b1)
-  );
+  typedef logic [ROW_W-1:0] row_t;
+
+  logic info_rd_en;
+  row_t info_rd_row;
+  probe_info_t table_info[LANES];
+  logic pos_rd_en;
+  index_t pos_rd_index;
+  flash_pos_t table_pos;
+  index_t info_wr_index;
+
+  assign info_wr_index = flight_head;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    ppl_ram_1r1w #(
+        .WORDS (TABLE / LANES),
+        .data_t(probe_info_t),
+        .MASK_W(1)
+    ) u_info (
+        .clk(clk),
+        .rst_n(rst_n),
+        .rd_en(info_rd_en),
+        .rd_addr(info_rd_row),
+        .rd_data(table_info[l]),
+        .wr_en(r_fire && (info_wr_index[LANE_W-1:0] == LANE_W'(l))),
+        .wr_addr(info_wr_index[INDEX_W-1:LANE_W]),
+        .wr_data(trailer_info),
+        .wr_mask(1'b1)
+    );
+  end
 
   ppl_ram_1r1w #(
       .WORDS (TABLE),
@@ -407,8 +444,8 @@ module ppl_rcv_reader
   ) u_positions (
       .clk(clk),
       .rst_n(rst_n),
-      .rd_en(table_rd_en),
-      .rd_addr(table_rd_index),
+      .rd_en(pos_rd_en),
+      .rd_addr(pos_rd_index),
       .rd_data(table_pos),
       .wr_en(probe_take),
       .wr_addr(table_index(next_seq_q)),
@@ -416,26 +453,46 @@ module ppl_rcv_reader
       .wr_mask(1'b1)
   );
 
-  // choice: a scan of the window around the page chosen before, one entry a cycle
+  // choice: a scan of the window around the page chosen before, a group of entries a cycle
   typedef enum logic [2:0] {
     CH_IDLE,
     CH_SCAN,
     CH_DRAIN,
+    CH_POSITION,
     CH_ISSUE,
     CH_END
   } choose_state_e;
 
   choose_state_e choose_q;
+  typedef struct packed {
+    logic valid;
+    pos_seq_t seq;
+    probe_info_t info;
+  } pick_t;
+
+  // later positions win a tie of mount numbers, because a rewrite lands after its failed copy
+  function automatic pick_t later_best(pick_t early, pick_t late);
+    return (late.valid && (!early.valid || (late.info.mount >= early.info.mount))) ? late : early;
+  endfunction
+
   pos_seq_t scan_seq_q;
+  pos_seq_t scan_low_q;
   pos_seq_t scan_high_q;
-  logic scan_eval_q;
-  logic scan_last_q;
-  pos_seq_t eval_seq_q;
-  logic eval_flags_q;
-  logic best_valid_q;
-  pos_seq_t best_seq_q;
-  probe_info_t best_info_q;
-  flash_pos_t best_pos_q;
+  logic scan_last;
+  logic read_valid_q;
+  logic read_last_q;
+  pos_seq_t read_seq_q;
+  logic [LANES-1:0] read_flags_q;
+  logic lane_valid_q;
+  logic lane_last_q;
+  pick_t lane_q[LANES];
+  logic pair_valid_q;
+  logic pair_last_q;
+  pick_t pair_q[2];
+  logic group_valid_q;
+  logic group_last_q;
+  pick_t group_q;
+  pick_t best_q;
   logic choose_ready;
   logic fetch_room;
   logic fetch_push;
@@ -447,7 +504,6 @@ module ppl_rcv_reader
   logic head_stale;
   logic head_pop;
   logic check_reject;
-  logic candidate;
   pos_seq_t scan_low;
 
   assign scan_low = (floor_at(
@@ -458,22 +514,55 @@ module ppl_rcv_reader
   assign fetch_room = free_found && fetch_in_ready && !fetch_pending_q;
   assign choose_ready = (state_q == RD_RUN) && !stop && !chain_end_q && fetch_room &&
       (done_ptr_q > prev_seq_q + SEQ_WINDOW + POS_SEQ_W'(2));
-  assign candidate = scan_eval_q && eval_flags_q && (table_info.page_no == choose_page_q);
+  assign scan_last = scan_seq_q[POS_SEQ_W-1:LANE_W] == scan_high_q[POS_SEQ_W-1:LANE_W];
   assign check_reject = check_done && !check_pass;
 
-  // the last-programmed search at the end shares the read port
+  // the last-programmed search at the end shares the position read port
   pos_seq_t last_seq_q;
+  index_t last_next_index;
 
   logic last_stop;
 
+  assign last_next_index = table_index(last_seq_q + 1'b1);
+
+  assign info_rd_en = choose_q == CH_SCAN;
+  assign info_rd_row = table_index(scan_seq_q) [INDEX_W-1:LANE_W];
+
+  // The last-programmed search reads every cycle, so that its stop condition stays out of the
+  // read address.
   always_comb begin
-    table_rd_en = 1'b0;
-    table_rd_index = table_index(scan_seq_q);
-    if (choose_q == CH_SCAN) begin
-      table_rd_en = 1'b1;
-    end else if (state_q == RD_LAST && last_stop) begin
-      table_rd_en = 1'b1;
-      table_rd_index = table_index(last_seq_q + 1'b1);
+    pos_rd_en = state_q == RD_LAST;
+    pos_rd_index = last_next_index;
+    if (choose_q == CH_POSITION) begin
+      pos_rd_en = 1'b1;
+      pos_rd_index = table_index(best_q.seq);
+    end
+  end
+
+  // lanes of the group read, the best of each pair, then of the group
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      lane_q[l] <= '{
+          valid: read_flags_q[l] && (table_info[l].page_no == choose_page_q),
+          seq: read_seq_q + POS_SEQ_W'(l),
+          info: table_info[l]
+      };
+    end
+    pair_q[0] <= later_best(lane_q[0], lane_q[1]);
+    pair_q[1] <= later_best(lane_q[2], lane_q[3]);
+    group_q   <= later_best(pair_q[0], pair_q[1]);
+  end
+
+  // entries of the group that the scan takes
+  logic [TABLE-1:0] eligible;
+  logic [LANES-1:0] group_flags;
+
+  assign eligible = done_q & programmed_q & valid_q & ~rejected_q;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      group_flags[l] = eligible[table_index(scan_seq_q+POS_SEQ_W'(l))] &&
+          (scan_seq_q + POS_SEQ_W'(l) >= scan_low_q) && (scan_seq_q + POS_SEQ_W'(l) <= scan_high_q);
     end
   end
 
@@ -481,60 +570,69 @@ module ppl_rcv_reader
     if (!rst_n) begin
       choose_q <= CH_IDLE;
       scan_seq_q <= '0;
+      scan_low_q <= '0;
       scan_high_q <= '0;
-      scan_eval_q <= 1'b0;
-      scan_last_q <= 1'b0;
-      eval_seq_q <= '0;
-      eval_flags_q <= 1'b0;
-      best_valid_q <= 1'b0;
-      best_seq_q <= '0;
-      best_info_q <= '0;
-      best_pos_q <= '0;
+      read_valid_q <= 1'b0;
+      read_last_q <= 1'b0;
+      read_seq_q <= '0;
+      read_flags_q <= '0;
+      lane_valid_q <= 1'b0;
+      lane_last_q <= 1'b0;
+      pair_valid_q <= 1'b0;
+      pair_last_q <= 1'b0;
+      group_valid_q <= 1'b0;
+      group_last_q <= 1'b0;
+      best_q <= '0;
     end else begin
-      scan_eval_q <= choose_q == CH_SCAN;
-      scan_last_q <= (choose_q == CH_SCAN) && (scan_seq_q == scan_high_q);
-      eval_seq_q <= scan_seq_q;
-      eval_flags_q <= done_q[table_index(
-          scan_seq_q
-      )] && programmed_q[table_index(
-          scan_seq_q
-      )] && valid_q[table_index(
-          scan_seq_q
-      )] && !rejected_q[table_index(
-          scan_seq_q
-      )];
-
-      // later positions win a tie of mount numbers, because a rewrite lands after its failed copy
-      if (candidate && (!best_valid_q || table_info.mount >= best_info_q.mount)) begin
-        best_valid_q <= 1'b1;
-        best_seq_q   <= eval_seq_q;
-        best_info_q  <= table_info;
-        best_pos_q   <= table_pos;
+      read_valid_q <= choose_q == CH_SCAN;
+      read_last_q <= (choose_q == CH_SCAN) && scan_last;
+      read_seq_q <= scan_seq_q;
+      read_flags_q <= group_flags;
+      lane_valid_q <= read_valid_q;
+      lane_last_q <= read_last_q;
+      pair_valid_q <= lane_valid_q;
+      pair_last_q <= lane_last_q;
+      group_valid_q <= pair_valid_q;
+      group_last_q <= pair_last_q;
+      if (group_valid_q) begin
+        best_q <= later_best(best_q, group_q);
       end
 
       if (start || check_reject) begin
         choose_q <= CH_IDLE;
+        read_valid_q <= 1'b0;
+        read_last_q <= 1'b0;
+        lane_valid_q <= 1'b0;
+        lane_last_q <= 1'b0;
+        pair_valid_q <= 1'b0;
+        pair_last_q <= 1'b0;
+        group_valid_q <= 1'b0;
+        group_last_q <= 1'b0;
       end else begin
         case (choose_q)
           CH_IDLE: begin
             if (choose_ready) begin
               choose_q <= CH_SCAN;
-              scan_seq_q <= scan_low;
+              scan_seq_q <= {scan_low[POS_SEQ_W-1:LANE_W], LANE_W'(0)};
+              scan_low_q <= scan_low;
               scan_high_q <= prev_seq_q + SEQ_WINDOW + 1'b1;
-              best_valid_q <= 1'b0;
+              best_q.valid <= 1'b0;
             end
           end
           CH_SCAN: begin
-            if (scan_seq_q == scan_high_q) begin
+            if (scan_last) begin
               choose_q <= CH_DRAIN;
             end else begin
-              scan_seq_q <= scan_seq_q + 1'b1;
+              scan_seq_q <= scan_seq_q + POS_SEQ_W'(LANES);
             end
           end
           CH_DRAIN: begin
-            if (scan_last_q) begin
-              choose_q <= CH_ISSUE;
+            if (group_valid_q && group_last_q) begin
+              choose_q <= CH_POSITION;
             end
+          end
+          CH_POSITION: begin
+            choose_q <= CH_ISSUE;
           end
           CH_ISSUE: begin
             choose_q <= CH_IDLE;
@@ -549,8 +647,8 @@ module ppl_rcv_reader
   logic take_best;
   logic chain_stops;
 
-  assign take_best = (choose_q == CH_ISSUE) && best_valid_q &&
-      (!prev_any_q || best_info_q.mount >= prev_mount_q);
+  assign take_best = (choose_q == CH_ISSUE) && best_q.valid &&
+      (!prev_any_q || best_q.info.mount >= prev_mount_q);
   assign chain_stops = (choose_q == CH_ISSUE) && !take_best;
   assign fetch_push = take_best;
 
@@ -558,25 +656,54 @@ module ppl_rcv_reader
     fetch_in = '0;
     fetch_in.epoch = epoch_q;
     fetch_in.slot = free_slot;
-    fetch_in.seq = best_seq_q;
-    fetch_in.pos = best_pos_q;
-    fetch_in.info = best_info_q;
+    fetch_in.seq = best_q.seq;
+    fetch_in.pos = table_pos;
+    fetch_in.info = best_q.info;
   end
 
-  ppl_fifo #(
-      .DEPTH (FETCH_SLOTS),
-      .data_t(fetch_entry_t)
-  ) u_fetches (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(fetch_push),
-      .in_ready(fetch_in_ready),
-      .in_data(fetch_in),
-      .out_valid(head_valid),
-      .out_ready(head_pop),
-      .out_data(head),
-      .count(fetch_count)
-  );
+  // chosen pages, the head and the one the check asks for next both shown to it
+  fetch_entry_t chosen_q[FETCH_SLOTS];
+  logic [FETCH_SLOT_W-1:0] chosen_head_q;
+  logic [FETCH_SLOT_W-1:0] chosen_tail_q;
+  logic [FETCH_SLOT_W-1:0] chosen_second;
+  logic [FETCH_SLOT_W:0] chosen_later;
+  logic [SLOT_COUNT_W-1:0] chosen_count_q;
+  fetch_entry_t second;
+
+  function automatic logic [FETCH_SLOT_W-1:0] chosen_step(logic [FETCH_SLOT_W-1:0] index);
+    return (32'(index) == FETCH_SLOTS - 1) ? '0 : index + 1'b1;
+  endfunction
+
+  assign chosen_second = chosen_step(chosen_head_q);
+  assign chosen_later = {1'b0, chosen_head_q} + {1'b0, next_offset};
+  assign head = chosen_q[chosen_head_q];
+  assign second = chosen_q[(32'(chosen_later) >= FETCH_SLOTS) ?
+      FETCH_SLOT_W'(32'(chosen_later) - FETCH_SLOTS) : FETCH_SLOT_W'(chosen_later)];
+  assign head_valid = chosen_count_q != '0;
+  assign fetch_count = chosen_count_q;
+  assign fetch_in_ready = 32'(chosen_count_q) < FETCH_SLOTS;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chosen_head_q  <= '0;
+      chosen_tail_q  <= '0;
+      chosen_count_q <= '0;
+    end else begin
+      if (fetch_push) begin
+        chosen_tail_q <= chosen_step(chosen_tail_q);
+      end
+      if (head_pop) begin
+        chosen_head_q <= chosen_second;
+      end
+      chosen_count_q <= chosen_count_q + SLOT_COUNT_W'(fetch_push) - SLOT_COUNT_W'(head_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_push) begin
+      chosen_q[chosen_tail_q] <= fetch_in;
+    end
+  end
 
   // a page chosen before a failed check is dropped once its read has returned
   assign head_stale = head_valid && (head.epoch != epoch_q);
@@ -584,6 +711,11 @@ module ppl_rcv_reader
   assign fetch_valid = (state_q == RD_RUN) && head_valid && !head_stale && slot_arrived_q[head.slot];
   assign fetch_entry = head;
   assign fetch_ok = slot_ok_q[head.slot];
+  assign next_valid = fetch_valid && (32'(chosen_count_q) > 32'(next_offset)) &&
+      (32'(next_offset) < FETCH_SLOTS) && (second.epoch == epoch_q) &&
+      slot_arrived_q[second.slot];
+  assign next_entry = second;
+  assign next_ok = slot_ok_q[second.slot];
 
   // end of the log: the last programmed position of the final window, then the position after it
   pos_seq_t last_low;
@@ -646,6 +778,8 @@ module ppl_rcv_reader
       fetch_pending_q <= 1'b0;
       fetch_slot_q <= '0;
       fetch_pos_q <= '0;
+      fetch_used_q <= '0;
+      content_units_q <= '0;
       slot_busy_q <= '0;
       slot_arrived_q <= '0;
       slot_ok_q <= '0;
@@ -730,16 +864,20 @@ module ppl_rcv_reader
         slot_busy_q[head.slot] <= 1'b0;
       end
 
-      // a chosen page goes to a free slot
+      // a chosen page goes to a free slot, and its unit list is ready before the owner is taken
+      content_units_q <= content_units;
       if (fetch_push) begin
         fetch_pending_q <= 1'b1;
         fetch_slot_q <= free_slot;
-        fetch_pos_q <= best_pos_q;
+        fetch_pos_q <= table_pos;
+        fetch_used_q <= used_beats(
+            Cfg, best_q.info.ptype, best_q.info.segment, best_q.info.record_count
+        );
         slot_busy_q[free_slot] <= 1'b1;
         slot_arrived_q[free_slot] <= 1'b0;
         choose_page_q <= choose_page_q + 1'b1;
-        prev_seq_q <= best_seq_q;
-        prev_mount_q <= best_info_q.mount;
+        prev_seq_q <= best_q.seq;
+        prev_mount_q <= best_q.info.mount;
         prev_any_q <= 1'b1;
       end
       if (chain_stops) begin
@@ -879,13 +1017,16 @@ module ppl_rcv_reader
       probe_sts && sts_ok && !sts_erased |-> trailer_in_ready);
   a_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_push |-> free_found && fetch_in_ready);
+  a_pop_chosen :
+  assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid);
   a_done_behind_issue :
   assert property (@(posedge clk) disable iff (!rst_n) done_ptr_q <= next_seq_q);
   a_table_holds_window :
   assert property (@(posedge clk) disable iff (!rst_n) next_seq_q - floor_seq <= POS_SEQ_W'(TABLE));
   a_scan_probed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      choose_q == CH_SCAN |-> scan_seq_q < done_ptr_q && scan_seq_q >= floor_seq);
+      choose_q == CH_SCAN |-> scan_high_q < done_ptr_q && scan_low_q >= floor_seq &&
+      scan_seq_q <= scan_high_q);
   a_check_of_head :
   assert property (@(posedge clk) disable iff (!rst_n) check_done |-> fetch_valid);
   a_start_walk_good :

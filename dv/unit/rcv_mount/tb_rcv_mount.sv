@@ -19,6 +19,8 @@ module tb_rcv_mount;
   localparam int RECORDS_FULL = 65472 / 16;
   localparam int MAP_BEATS = (LPAS + 7) / 8;
   localparam int STAGE_UNITS = 512;
+  // 24 fetch slots of a page each, then the probe area
+  localparam int FETCH_UNITS = 24 * 16;
   localparam int MAX_CYCLES = 6_000_000;
   localparam real RATE_TARGET = 0.5;
 
@@ -1381,6 +1383,23 @@ module tb_rcv_mount;
   int max_page_reads;
   int max_page_channels;
   int flash_reads;
+  int page_fetches;
+  int fetch_units_read;
+
+  // units a page fetch must ask for: those that hold the content, as its trailer in flash sizes
+  // it, and the trailer unit
+  function automatic void expected_units(int key, ref int units[$]);
+    page_trailer_t t;
+    int content;
+    units.delete();
+    content = 0;
+    if (nand_state.exists(key) && nand_page[key].size() == 2048) begin
+      t = {nand_page[key][2047], nand_page[key][2046]};
+      content = content_beats(t);
+    end
+    for (int u = 0; u < (content + 127) / 128; u++) units.push_back(u);
+    if (units.size() < 16) units.push_back(15);
+  endfunction
 
   typedef struct {
     int die;
@@ -1447,7 +1466,23 @@ module tb_rcv_mount;
             build_units = -1;
             reads_in_flight++;
             flash_reads++;
-            if (building.unit_list.size() == 16) begin
+            if (building.block != 0) begin
+              int key;
+              int need[$];
+              key = fkey(building.block, building.page, building.die);
+              if (building.addrs[0] >= longint'(stage_base + FETCH_UNITS)) begin
+                expect_true(building.unit_list.size() == 1 && building.unit_list[0] == 15,
+                            "a probe reads the trailer unit alone");
+              end else begin
+                expected_units(key, need);
+                expect_true(building.unit_list == need, $sformatf(
+                            "page fetch of %0d units, %0d needed", building.unit_list.size(),
+                            need.size()));
+                page_fetches++;
+                fetch_units_read += building.unit_list.size();
+              end
+            end
+            if (building.block != 0 && building.unit_list.size() != 1) begin
               int chans;
               int total;
               page_reads_chan[building.die%8]++;
@@ -1497,7 +1532,8 @@ module tb_rcv_mount;
             su.uncorrectable = uncorrectable;
             sts_beats.push_back({u == fops[i].unit_list.size() - 1, 64'(su)});
           end
-          if (fops[i].unit_list.size() == 16) page_reads_chan[fops[i].die%8]--;
+          if (fops[i].block != 0 && fops[i].unit_list.size() != 1)
+            page_reads_chan[fops[i].die%8]--;
           fops.delete(i);
           reads_in_flight--;
           break;
@@ -2031,6 +2067,8 @@ module tb_rcv_mount;
     max_page_reads = 0;
     max_page_channels = 0;
     flash_reads = 0;
+    page_fetches = 0;
+    fetch_units_read = 0;
     map_inflight_peak = 0;
     cycles_full = 0;
     cycles_hazard = 0;
@@ -2565,19 +2603,20 @@ module tb_rcv_mount;
     $display("tb_rcv_mount: reset in mid-mount passed");
   endtask
 
-  // Replay rate against a DRAM with 120 cycles of latency, on 24 pages of the given fill. A flash
-  // read takes 3,000 to 6,000 cycles, one at a time on a die, unless a read time is given. The
-  // probe and the fetch of a page each take one read, so with those times the eight dies supply
-  // a page about every 1,100 cycles, which bounds the rate of part-full pages. Those are measured
-  // with the top-level testbench's SLC read time of 60 cycles as well.
-  task automatic measure_rate(input string name, input string label, input int records_min,
-                              input int records_max, input int seg_every, input int recent,
-                              input int flash_latency, input bit target);
+  // Replay rate against a DRAM with 120 cycles of latency, on the given number of pages of the
+  // given fill. A flash read takes 3,000 to 6,000 cycles, one at a time on a die, unless a read
+  // time is given. The probe and the fetch of a page each take one read, so with those times the
+  // eight dies supply a page about every 1,100 cycles, which bounds the rate of part-full pages.
+  // Those are measured with the top-level testbench's SLC read time of 60 cycles as well. The
+  // model charges no time per unit transferred, so fetching fewer units does not show here.
+  task automatic measure_rate(input string name, input string label, input int pages,
+                              input int records_min, input int records_max, input int seg_every,
+                              input int recent, input int flash_latency, input bit target);
     knobs_t k;
     real rate;
     real register_rate;
     default_knobs(k);
-    k.pages = 24;
+    k.pages = pages;
     k.records_min = records_min;
     k.records_max = records_max;
     k.seg_every = seg_every;
@@ -2594,6 +2633,8 @@ module tb_rcv_mount;
              cycles_full, cycles_hazard, cycles_starved);
     $display("tb_rcv_mount: peak %0d page reads in flight on %0d channels", max_page_reads,
              max_page_channels);
+    $display("tb_rcv_mount: %0d page fetches of %0d units", page_fetches, fetch_units_read);
+    expect_true(page_fetches >= k.pages, "fewer page fetches than pages");
     $display("MEASURE rcv_replay_deltas_per_cycle%s=%0.4f", label, rate);
     $display("MEASURE rcv_replay_records_per_rcv_cycle%s=%0.4f", label, register_rate);
     if (flash_latency == 0)
@@ -2611,18 +2652,23 @@ module tb_rcv_mount;
 
   task automatic test_rate();
     measure_rate("replay rate, full pages with a segment, every LPA of the test geometry",
-                 "_dense_lpas", RECORDS_SEG, RECORDS_SEG, 1, 0, 0, 0);
-    measure_rate("replay rate, full pages with a segment", "", RECORDS_SEG, RECORDS_SEG, 1, 256, 0,
-                 1);
-    measure_rate("replay rate, full pages without a segment", "_full", RECORDS_FULL, RECORDS_FULL,
-                 0, 256, 0, 1);
-    measure_rate("replay rate, pages of 230 to 310 records, slow flash", "_part_slow_flash", 230,
-                 310, 0, 256, 0, 0);
-    measure_rate("replay rate, pages of 230 to 310 records", "_part", 230, 310, 0, 256, 60, 1);
-    measure_rate("replay rate, pages of 230 to 310 records with a segment", "_part_segments", 230,
-                 310, 1, 256, 60, 0);
-    measure_rate("replay rate, pages of 60 records", "_60", 60, 60, 0, 256, 60, 0);
-    measure_rate("replay rate, pages of 20 records", "_20", 20, 20, 0, 256, 60, 0);
+                 "_dense_lpas", 24, RECORDS_SEG, RECORDS_SEG, 1, 0, 0, 0);
+    measure_rate("replay rate, full pages with a segment", "", 24, RECORDS_SEG, RECORDS_SEG, 1, 256,
+                 0, 1);
+    measure_rate("replay rate, full pages without a segment", "_full", 24, RECORDS_FULL,
+                 RECORDS_FULL, 0, 256, 0, 1);
+    measure_rate("replay rate, pages of 230 to 310 records, slow flash", "_part_slow_flash", 24,
+                 230, 310, 0, 256, 0, 0);
+    measure_rate("replay rate, pages of 230 to 310 records", "_part", 96, 230, 310, 0, 256, 60, 1);
+    measure_rate("replay rate, pages of 60 records", "_60", 96, 60, 60, 0, 256, 60, 1);
+    measure_rate("replay rate, pages of 20 records", "_20", 96, 20, 20, 0, 256, 60, 1);
+    // every page with a segment, whose copy into the map bounds the rate
+    measure_rate("replay rate, pages of 230 to 310 records with a segment", "_part_segments", 96,
+                 230, 310, 1, 256, 60, 0);
+    measure_rate("replay rate, pages of 60 records with a segment", "_60_segments", 96, 60, 60, 1,
+                 256, 60, 0);
+    measure_rate("replay rate, pages of 20 records with a segment", "_20_segments", 96, 20, 20, 1,
+                 256, 60, 0);
   endtask
 
   initial begin
