@@ -3,7 +3,7 @@ module ppl_rcv_check
 #(
     parameter ppl_pkg::ppl_cfg_t Cfg = ppl_pkg::PPL_CFG_PROD,
     parameter int unsigned BURSTS_IN_FLIGHT = 12,
-    parameter int unsigned PAGES_HELD = 4,
+    parameter int unsigned PAGES_HELD = 8,
     parameter int unsigned WRITE_DEPTH = 4,
     parameter int unsigned PAGES_AHEAD = 4
 ) (
@@ -168,9 +168,13 @@ module ppl_rcv_check
   assign take = (state_q == CK_IDLE) && fetch_valid && !check_done && !stop && !clear &&
       (32'(held_count_q) < PAGES_HELD);
   assign issue_done = issued_q > issue_bursts_q;
+  // Every page in check has its place among the held pages, so a page never waits for one with
+  // beats of later pages on the read channel. The DRAM read channel is shared, and the map reads
+  // that the apply stage waits for could otherwise queue behind those beats.
   assign ahead_take = ((state_q == CK_STREAM) || (state_q == CK_CRC)) && !ahead_size_q &&
-      (32'(ahead_count_q) < PAGES_AHEAD) && issue_open_q && issue_done && !ar_valid_q &&
-      next_valid && next_ok && !stop && !stopped_q;
+      (32'(ahead_count_q) < PAGES_AHEAD) &&
+      (32'(held_count_q) + 32'(ahead_count_q) + 2 <= PAGES_HELD) && issue_open_q && issue_done &&
+      !ar_valid_q && next_valid && next_ok && !stop && !stopped_q;
   assign ahead_content = (ahead_used_q[ahead_tail-1'b1] < used_t'(TRAILER_BEAT)) ?
       ahead_used_q[ahead_tail-1'b1] : used_t'(TRAILER_BEAT);
   assign ar_valid = ar_valid_q;
@@ -386,10 +390,9 @@ module ppl_rcv_check
       (entry_q.info.record_count <= limit);
   assign pass = !fields_bad_q && !error_q && trailer_ok && (crc_q == trailer_q.crc);
 
-  // A page is handed on once its last stored beat is in the SRAM and there is room among the held
-  // pages, and a stopped or failed one once no crc of it is owed.
-  assign finish = (state_q == CK_DRAIN) && !write_valid && (crc_owed_q == '0) &&
-      ((32'(held_count_q) < PAGES_HELD) || !pass || stop || stopped_q);
+  // a page is handed on once its last stored beat is in the SRAM, and a stopped one once no
+  // crc of it is owed
+  assign finish = (state_q == CK_DRAIN) && !write_valid && (crc_owed_q == '0);
   assign accept = finish && pass && !stop && !stopped_q;
   assign ahead_pop = accept && (ahead_count_q != '0);
 
