@@ -1666,32 +1666,56 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
    mount that continued the log after a discarded page. Among the pages with
    the expected number and a valid trailer it takes the one with the highest
    mount number, the later position on a tie, and it stops at a page whose
-   mount number is below that of the page chosen before it. Each chosen page
-   is read whole into one of 24 fetch slots of staging, with at least eight
-   such reads in flight on different channels. The check then reads from the
-   slot only the beats that carry content (the segment when the trailer's
-   flag bit 0 is set, the records, a summary page's entries or a commit
-   page's record) and the two trailer beats, and sizes that read from the
-   probed trailer. The beats in between, which the writer leaves zero, are
-   not read. Their share of the CRC-32C is applied by advancing the CRC
-   register after the content with constant matrices for 1, 2, 4 up to 1,024
-   zero beats, one for each set bit of the skipped-beat count, three matrices
-   per cycle. A change confined to those zeros is therefore not detected,
+   mount number is below that of the page chosen before it. The probe table
+   is split into four banks by the low bits of its index, so the scan reads
+   four neighbouring positions per cycle.
+
+   Each chosen page is read into one of 24 fetch slots of staging, with at
+   least eight such reads in flight on different channels. The read names,
+   in rising order, only the units that hold content (the segment when the
+   trailer's flag bit 0 is set, the records, a summary page's entries or a
+   commit page's record), as the probed trailer sizes it, and unit 15, which
+   holds the trailer. A page of 20 records is read as units 0 and 15, for
+   example. The other units of the slot keep what an earlier page left
+   there, and nothing reads them. The check then reads from the slot only
+   the beats that carry content and the two trailer beats, and sizes that
+   read from the probed trailer. The beats in between, which the writer
+   leaves zero, are not read. Their share of the CRC-32C is applied by
+   advancing the CRC register after the content with constant matrices for
+   1, 2, 4 up to 1,024 zero beats, one for each set bit of the skipped-beat
+   count, three matrices per cycle. A change confined to those zeros is therefore not detected,
    and it carries no information, since nothing reads those bytes. The check
    also compares the streamed trailer with the probed one, so a page whose
    size differs from the probe fails, and it requires each record's
    ``seq_low`` to follow ``first_seq`` and the record count to fit the page.
    A page that fails is rejected, and the choice is made again from the page
-   accepted last. The
-   beats that the apply stage reads (segment and records, the summary entries
-   or the commit record) are stored in the staging SRAM, whose two banks form
-   one ring of 4,096 beats. Each checked page follows the one checked before
-   it in the ring, and up to four checked pages wait there in log order. A
-   burst of the check is issued only when the beats it stores are free, that
-   is, when the apply stage has read them from the page that held them. Later
-   pages are therefore checked while a long page is applied, and a short page
-   needs almost no room. A bank takes one access per cycle, so the check's
-   writes wait in a four-beat queue while the apply stage reads the same bank.
+   accepted last.
+
+   The beats that the apply stage reads (segment and records, the summary
+   entries or the commit record) are stored in the staging SRAM, whose two
+   banks form one ring of 4,096 beats. Each checked page follows the one
+   checked before it in the ring, and up to eight checked pages wait there
+   in log order. A burst of the check is issued only when the beats it
+   stores are free, that is, when the apply stage has read them from the
+   page that held them. Later pages are therefore checked while a long page
+   is applied, and a short page needs almost no room. A bank takes one
+   access per cycle, so the check's writes wait in a four-beat queue while
+   the apply stage reads the same bank.
+
+   The check does not wait for the end of a page before it reads the next
+   one. Once every burst of a page has been issued, it takes the next chosen
+   page whose fetch has landed, up to four pages beyond the one in check,
+   and issues that page's bursts for the ring positions after it. Their
+   beats wait on the read channel until the check of the page before them
+   ends, so the DRAM round trip of a page is spent while earlier pages
+   stream. A page is taken only while the waiting pages and the pages in
+   check, itself included, number eight or fewer, so a page that passes
+   always finds its place. It never waits for the apply stage with beats of
+   later pages on the read channel, where the map's reads, which the apply
+   stage may be waiting for, would queue behind them. When a page fails or
+   the mount stops, the bursts already issued for later pages land and
+   their beats are dropped.
+
    A segment is copied into the map with full-strobe bursts, a map delta with
    an LPA in range becomes a ``MOP_REPLAY`` of its new entry, and block events
    and summary entries go to the block manager in log order. As each page starts
@@ -1776,11 +1800,13 @@ the same way. Taking the command clears ``STATUS.MOUNT_FAILED`` and shows
 ``RCV_IDLE`` for one cycle, and the failure follows in the next cycle, so
 that ``IRQ_STATUS.MOUNT_FAILED`` sets again after an earlier failure.
 
-The check of a page takes its content beats, two trailer beats and one DRAM
-round trip, because the bursts of the next page start only when the check of
-the page before it has ended. At 120 cycles of DRAM latency a page costs about
-135 cycles besides its beats, so a log whose pages hold fewer than about 90
-records on average replays below 0.5 deltas per cycle.
+Besides its content beats, a page costs the scan that chooses it and a few
+cycles of the check, as its DRAM round trip overlaps the pages before it. The
+scan reads ``2W + 2`` positions four at a time, about 30 cycles with
+``W = 41``, which bounds a log of 20-record pages near 0.6 deltas per cycle.
+A page with a segment also costs the copy of the segment into the map, which
+waits for the older replay writes of its class to be answered, so a log in
+which every short page carries a segment replays well below 0.5.
 
 Recovery sets ``fatal`` itself in the cycle after it takes an error response
 on its DRAM port, whatever step runs. An error that arrives after a format or

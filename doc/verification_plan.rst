@@ -189,8 +189,12 @@ Only the primitives and the hardest units have testbenches of their own.
        with one byte changed in a record, in a trailer field that the probe
        does not read or in the segment, and must accept and replay a page
        changed only in the zeros between its content and its trailer, which
-       the reference takes as zeros. Pages of 0 to 3 records, and the replay
-       rate (section Targets)
+       the reference takes as zeros. Pages of 0 to 3 records. Every read of
+       a log page is checked against the page in the flash model: a probe
+       reads unit 15 alone, and a page fetch reads exactly the units that
+       hold the content its trailer sizes, then unit 15, in rising order.
+       The replay rate on full pages, on pages of 230 to 310, 60 and 20
+       records, each with and without a segment (section Targets)
 
 Top-level tests
 ---------------
@@ -1009,39 +1013,47 @@ Targets
      - 0.48 lookups and 0.256 read-modify-write operations per cycle
    * - Replay rate
      - At least 0.5 deltas per cycle against 120-cycle DRAM, on full pages
-       and on pages of 230 to 310 records
+       and on pages of 20 records and more
      - ``rcv_mount``, ``top_replay_rate_segments``,
        ``top_replay_rate_dense``
      - ``test``, ``replay_rate``
-     - In ``rcv_mount`` on 24 pages, seeds 1 to 3: 0.95 to 0.96 on full
-       pages with a segment, 1.00 on full pages without one, 0.79 to 0.80 on
-       pages of 230 to 310 records without a segment (the target applies to
-       these three) and 0.51 to 0.52 with one, 0.36 on pages of 60 records
-       and 0.14 on pages of 20. ``RCV_RECORDS`` over ``RCV_CYCLES`` is 0.01
-       to 0.04 lower (0.499 on one seed with a segment on each page of 230
-       to 310 records). The map model retires a replay when its write is
-       taken, as ``ppl_map`` does. Pages of 310 records or fewer are
-       measured with flash reads of 60 cycles, as in the top-level
-       testbench. With the test's own reads of 3,000 to 6,000 cycles, one at
-       a time on each of the 8 dies, the flash supplies a page about every
-       1,100 cycles and pages of 230 to 310 records replay at 0.21 to 0.33.
-       At the top level, with 20% DRAM backpressure, 0.629 in the replay
-       step and 0.452 from the ``CTRL.MOUNT`` write to ``MOUNTED`` over
-       23,605 deltas of 512 LPAs in 8 log pages of up to 3,836 records, 6
-       with a segment (``top_replay_rate_segments``), and 0.612 and 0.413
-       over 18,767 deltas in 6 log pages, 4 with a segment, with a quarter
-       of the writes on 8 hot LPAs (``top_replay_rate_dense``), each on
-       seed 1 with ``make test T=chain/NAME``
+     - In ``rcv_mount``, seeds 1 to 3, on 24 full pages: 0.92 to 0.96 with a
+       segment and 1.00 without one. On 96 pages without a segment: 0.98
+       with 230 to 310 records, 0.88 with 60 and 0.60 with 20. The target
+       is asserted on these five. With a segment on every one of 96 pages:
+       0.52 to 0.53 with 230 to 310 records, 0.19 with 60 and 0.07 with 20,
+       so the target is not met on pages of 60 records or fewer that all
+       carry a segment, because each copy of a segment waits for the older
+       replay writes of its class and costs 250 to 280 cycles. Pages of 310
+       records or fewer are measured with flash reads of 60 cycles, as in
+       the top-level testbench. With the test's own reads of 3,000 to 6,000
+       cycles, one at a time on each of the 8 dies, pages of 230 to 310
+       records replay at 0.24 to 0.26. The flash model charges no time per
+       unit, so the shorter page fetches do not show in these figures.
+       ``RCV_RECORDS`` over ``RCV_CYCLES`` is within 0.07 of each figure.
+       The map model retires a replay when its write is taken, as
+       ``ppl_map`` does. At the top level, with 20% DRAM backpressure,
+       0.635 in the replay step and 0.455 from the ``CTRL.MOUNT`` write to
+       ``MOUNTED`` over 23,605 deltas of 512 LPAs in 8 log pages of up to
+       3,836 records, 6 with a segment (``top_replay_rate_segments``), and
+       0.619 and 0.417 over 18,767 deltas in 6 log pages, 4 with a segment,
+       with a quarter of the writes on 8 hot LPAs
+       (``top_replay_rate_dense``), each on seed 1 with
+       ``make test T=chain/NAME``. The last mount of ``top_mount_cuts``
+       replays 310 deltas in 17 log pages of 1 to 318 records at 0.114 in
+       the replay step and 0.27 over ``RCV_CYCLES``. Of its 2,725 cycles in
+       the replay step, about 1,600 pass before the first page is applied,
+       as the first choice waits for the probes of ``2W + 3`` positions
    * - Replay rate on part-full pages
      - At least 0.5 deltas per cycle against 120-cycle DRAM
      - ``top_replay_rate_partial``
      - ``test``, ``replay_rate``
-     - Not met. 0.125, 0.111, 0.109 and 0.108 records per cycle
-       (``RCV_RECORDS`` over ``RCV_CYCLES``) and 0.124, 0.111, 0.108 and
-       0.108 deltas per cycle on seeds 1 to 4, over 24 pages replayed in
-       about 2,150 cycles each. Of these, 21 are log pages, one of 6 records
-       from the format and 20 of 196 to 389 records closed by the page
-       timer. Known failure
+     - 0.947, 0.941, 0.938 and 0.943 records per cycle (``RCV_RECORDS``
+       over ``RCV_CYCLES``) and 0.945, 0.939, 0.936 and 0.940 deltas per
+       cycle on seeds 1 to 4, over 24 pages replayed in 246 to 284 cycles
+       each. Of these, 21 are log pages, one of 6 records from the format and
+       20 of up to 389 records closed by the page timer. The replay step as
+       polled in ``RCV_STATUS`` reaches 0.725 to 0.754
    * - Energy estimate
      - Within 0.25% of the double model and never above it, every code
      - ``nrg``, ``top_energy_estimate``
