@@ -339,7 +339,7 @@ module ppl_gc
       .pass_active(pass_active),
       .victim_sb(verify_entry.sb),
       .victim_slc(verify_entry.slc),
-      .victim_good_dies(~verify_entry.bad_dies & PRESENT_DIES),
+      .victim_bad_dies(verify_entry.bad_dies & PRESENT_DIES),
       .stop(dump_active),
       .gc_base(gc_base),
       .want_read(want_read),

@@ -15,7 +15,7 @@ module ppl_gc_reads
     input logic pass_active,
     input logic [SB_W-1:0] victim_sb,
     input logic victim_slc,
-    input logic [MAX_DIES-1:0] victim_good_dies,
+    input logic [MAX_DIES-1:0] victim_bad_dies,
     input logic stop,
     input unit_addr_t gc_base,
 
@@ -56,7 +56,7 @@ module ppl_gc_reads
   localparam int unsigned MAP_WORDS = TAGS * READ_UNITS;
   localparam int unsigned MAP_ADDR_W = (MAP_WORDS > 1) ? $clog2(MAP_WORDS) : 1;
   localparam int unsigned DIES = Cfg.channels * Cfg.dies_per_channel;
-  localparam logic [MAX_DIES-1:0] PRESENT_DIES = {MAX_DIES{1'b1}} >> (MAX_DIES - DIES);
+  localparam logic [DIE_W-1:0] LAST_DIE = DIE_W'(DIES - 1);
   localparam logic [PAGE_W-1:0] TLC_LAST_PAGE = PAGE_W'(Cfg.tlc_pages - 1);
   localparam logic [PAGE_W-1:0] SLC_LAST_PAGE = PAGE_W'(Cfg.slc_pages - 1);
   localparam logic [LPA_W:0] LPA_LIMIT = Cfg.lpas;
@@ -69,25 +69,13 @@ module ppl_gc_reads
     logic [FL_DATA_W-1:0] data;
   } beat_t;
 
-  function automatic logic [DIE_W-1:0] lowest_die(logic [MAX_DIES-1:0] mask);
-    logic [DIE_W-1:0] die;
-    die = '0;
-    for (int d = MAX_DIES - 1; d >= 0; d--) begin
-      if (mask[d]) begin
-        die = DIE_W'(d);
-      end
-    end
-    return die;
-  endfunction
-
   // cursor over the victim, dies inside pages
   logic [SB_W-1:0] victim_sb_q;
   logic [PAGE_W-1:0] last_page_q;
-  logic [MAX_DIES-1:0] good_dies_q;
+  logic [MAX_DIES-1:0] bad_dies_q;
   logic cursor_valid_q;
   logic [PAGE_W-1:0] page_q;
   logic [DIE_W-1:0] die_q;
-  logic [MAX_DIES-1:0] dies_above;
   logic uncorrectable_q;
   logic stop_q;
 
@@ -131,16 +119,16 @@ module ppl_gc_reads
   logic u1_valid_q;
   logic u1_last_q;
   tag_t u1_tag_q;
+  logic u1_bad_die_q;
   logic u1_good;
 
-  // cursor
-  assign dies_above = good_dies_q & ({MAX_DIES{1'b1}} << ((DIE_W + 1)'(die_q) + 1'b1));
-
+  // The cursor reads every present die, the bad ones too. A die marked bad after some of its
+  // pages were written still holds live units, and the valid count includes them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       victim_sb_q <= '0;
       last_page_q <= '0;
-      good_dies_q <= '0;
+      bad_dies_q <= '0;
       cursor_valid_q <= 1'b0;
       page_q <= '0;
       die_q <= '0;
@@ -148,23 +136,26 @@ module ppl_gc_reads
     end else if (pass_start) begin
       victim_sb_q <= victim_sb;
       last_page_q <= victim_slc ? SLC_LAST_PAGE : TLC_LAST_PAGE;
-      good_dies_q <= victim_good_dies & PRESENT_DIES;
-      cursor_valid_q <= (victim_good_dies & PRESENT_DIES) != '0;
+      bad_dies_q <= victim_bad_dies;
+      cursor_valid_q <= 1'b1;
       page_q <= '0;
-      die_q <= lowest_die(victim_good_dies & PRESENT_DIES);
+      die_q <= '0;
       uncorrectable_q <= 1'b0;
     end else begin
       if (read_pick) begin
-        if (dies_above != '0) begin
-          die_q <= lowest_die(dies_above);
+        if (die_q != LAST_DIE) begin
+          die_q <= die_q + 1'b1;
         end else if (page_q == last_page_q) begin
           cursor_valid_q <= 1'b0;
         end else begin
           page_q <= page_q + 1'b1;
-          die_q  <= lowest_die(good_dies_q);
+          die_q  <= '0;
         end
       end
-      if (u1_valid_q && u1_unit_q.uncorrectable) begin
+
+      // The page of a failed program reads back uncorrectable, so on a die bad in the victim
+      // an uncorrectable unit is only dropped. On a good die it ends the pass and retires.
+      if (u1_valid_q && u1_unit_q.uncorrectable && !u1_bad_die_q) begin
         uncorrectable_q <= 1'b1;
       end
     end
@@ -342,6 +333,7 @@ module ppl_gc_reads
   always_ff @(posedge clk) begin
     if (unit_beat) begin
       u1_unit_q <= sts_unit;
+      u1_bad_die_q <= bad_dies_q[tag_die_q[sts_tag_q]];
     end
   end
 

@@ -255,6 +255,8 @@ module tb_gc;
   // world
   geometry_t geo;
   sb_model_t tbl[SBS];
+  // a bad die either failed a program in the superblock's own use or was bad before it opened
+  bit failed_in_use[SBS][DIES];
   bit fl_valid[FLASH_UNITS];
   bit fl_erased[FLASH_UNITS];
   bit fl_uncorr[FLASH_UNITS];
@@ -380,6 +382,12 @@ module tb_gc;
   longint n_rechosen;
   longint n_reloc_checks;
   longint n_full_worlds;
+  longint n_bad_die_relocs;
+  longint n_bad_die_uncorr;
+  longint n_failed_die_freed;
+  longint n_bad_uncorr_kept;
+  int pass_bad_uncorr;
+  int victim_failed_live;
   int worlds_made;
   int max_relocs;
   bit was_excluded[SBS];
@@ -492,6 +500,36 @@ module tb_gc;
     mq.push_back(m);
   endfunction
 
+  // one written page, a share of its units live in the map and some stale
+  function automatic void fill_page(int sb, int page, int die, int pct, ref int lpa_next);
+    for (int unit = 0; unit < UNITS; unit++) begin
+      int idx;
+      idx = flash_index(sb, page, die, unit);
+      fl_erased[idx] = 1'b0;
+      if (chance(pct) && lpa_next < LPAS) begin
+        fl_valid[idx] = 1'b1;
+        fl_lpa[idx] = lpa_next;
+        map_mem[lpa_next] = entry_from_ppa(make_ppa(sb, page, die, unit));
+        lpa_next++;
+      end else if (chance(55)) begin
+        fl_valid[idx] = 1'b1;
+        fl_lpa[idx]   = chance(2) ? rnd(LPAS, LPAS + 500) : rnd(0, LPAS - 1);
+      end
+    end
+  endfunction
+
+  // a page whose program failed, every unit uncorrectable
+  function automatic void tear_page(int sb, int page, int die);
+    for (int unit = 0; unit < UNITS; unit++) begin
+      int idx;
+      idx = flash_index(sb, page, die, unit);
+      fl_erased[idx] = 1'b0;
+      fl_uncorr[idx] = 1'b1;
+      fl_valid[idx] = chance(50);
+      fl_lpa[idx] = rnd(0, LPAS - 1);
+    end
+  endfunction
+
   // world setup, while the DUT is in reset
   function automatic void setup_world();
     int lpa_next;
@@ -505,9 +543,16 @@ module tb_gc;
       tbl[sb].valid = 0;
       tbl[sb].erase = rnd(0, 7);
       tbl[sb].close_seq = $urandom();
+      for (int d = 0; d < DIES; d++) failed_in_use[sb][d] = 1'b0;
       if (chance(25)) begin
         tbl[sb].bad[rnd(0, DIES-1)] = 1'b1;
         if (chance(40)) tbl[sb].bad[rnd(0, DIES-1)] = 1'b1;
+      end
+      if (chance(35)) begin
+        int d;
+        d = rnd(0, DIES - 1);
+        failed_in_use[sb][d] = !tbl[sb].bad[d];
+        tbl[sb].bad[d] = 1'b1;
       end
       r = rnd(0, 99);
       if (sb == 0 || (sb >= 1 && sb <= 4) || sb == SB_DUMP) tbl[sb].state = int'(SBS_RESERVED);
@@ -530,6 +575,7 @@ module tb_gc;
       tbl[b].state = int'(SBS_CLOSED);
       tbl[b].slc = tbl[a].slc;
       tbl[b].bad = tbl[a].bad;
+      failed_in_use[b] = failed_in_use[a];
       tbl[b].close_seq = tbl[a].close_seq;
     end
     for (int i = 0; i < FLASH_UNITS; i++) begin
@@ -560,21 +606,32 @@ module tb_gc;
       end
       pct = all_full ? 100 : fracs[rnd(0, 7)];
       written = (all_full || chance(85)) ? pages_of(sb) : rnd(1, pages_of(sb) - 1);
-      for (int page = 0; page < written; page++) begin
-        for (int die = 0; die < DIES; die++) begin
-          if (tbl[sb].bad[die]) continue;
-          for (int unit = 0; unit < UNITS; unit++) begin
-            int idx;
-            idx = flash_index(sb, page, die, unit);
-            fl_erased[idx] = 1'b0;
-            if (chance(pct) && lpa_next < LPAS) begin
-              fl_valid[idx] = 1'b1;
-              fl_lpa[idx] = lpa_next;
-              map_mem[lpa_next] = entry_from_ppa(make_ppa(sb, page, die, unit));
-              lpa_next++;
-            end else if (chance(55)) begin
-              fl_valid[idx] = 1'b1;
-              fl_lpa[idx]   = chance(2) ? rnd(LPAS, LPAS + 500) : rnd(0, LPAS - 1);
+      for (int die = 0; die < DIES; die++) begin
+        if (!tbl[sb].bad[die]) begin
+          for (int page = 0; page < written; page++) fill_page(sb, page, die, pct, lpa_next);
+        end else if (failed_in_use[sb][die] && !all_full) begin
+          int failed;
+          int torn;
+          // pages before the failed program hold data, the failed one and those queued behind
+          // it read back uncorrectable, and a queued program may still have succeeded
+          failed = rnd(0, written - 1);
+          torn = rnd(0, 2);
+          for (int page = 0; page < failed; page++) fill_page(sb, page, die, pct, lpa_next);
+          for (int page = failed; page <= failed + torn && page < written; page++) begin
+            tear_page(sb, page, die);
+          end
+          if (chance(25) && failed + torn + 1 < written) begin
+            fill_page(sb, failed + torn + 1, die, pct, lpa_next);
+          end
+        end else begin
+          failed_in_use[sb][die] = 1'b0;
+          // a die bad before the superblock opened may hold an earlier use's pages
+          if (chance(50)) begin
+            int stale;
+            stale = rnd(1, pages_of(sb));
+            for (int page = 0; page < stale; page++) begin
+              if (chance(10)) tear_page(sb, page, die);
+              else fill_page(sb, page, die, 0, lpa_next);
             end
           end
         end
@@ -664,6 +721,7 @@ module tb_gc;
     foreach (read_done_map[p, d]) read_done_map[p][d] = 1'b0;
     pass_found_tag = 1'b0;
     pass_uncorr_seen = 1'b0;
+    pass_bad_uncorr = 0;
     uncorr_cycle = NEVER;
     late_reads = 0;
     reloc_hits = 0;
@@ -684,15 +742,18 @@ module tb_gc;
     bit settled;
     exclusion_t e;
     int pages;
+    int unread;
     pages = pages_of(cur_victim);
+    unread = 0;
     for (int p = 0; p < pages; p++) begin
       for (int d = 0; d < DIES; d++) begin
-        if (tbl[cur_victim].bad[d]) continue;
         if (!read_done_map[p][d] && !pass_uncorr_seen && !dump_active) begin
-          fail($sformatf("victim %0d page %0d die %0d never read", cur_victim, p, d));
+          if (unread == 0) fail($sformatf("victim %0d page %0d die %0d never read", cur_victim, p, d));
+          unread++;
         end
       end
     end
+    if (unread > 1) fail($sformatf("victim %0d has %0d pages never read", cur_victim, unread));
     foreach (exp_check[i]) begin
       if (exp_check[i].valid && !dump_active) fail($sformatf("slot %0d never checked", i));
       if (live[i].valid && !dump_active)
@@ -718,6 +779,17 @@ module tb_gc;
     end
     if (victim_retire != pass_uncorr_seen)
       fail("victim retire does not follow the uncorrectable read");
+
+    // A pass that is not retired or cut by a dump leaves no unit of its victim in the map,
+    // those on its bad dies included. Units behind buffer tags wait for their commits.
+    if (!pass_uncorr_seen && !dump_active) begin
+      int left;
+      left = 0;
+      foreach (map_mem[l]) if (entry_is_ppa(map_mem[l]) && int'(entry_ppa(map_mem[l]).sb) == cur_victim) left++;
+      if (left != 0) fail($sformatf("victim %0d ended its pass with %0d units still mapped", cur_victim, left));
+      else if (victim_failed_live > 0) n_failed_die_freed++;
+      if (pass_bad_uncorr > 0) n_bad_uncorr_kept++;
+    end
     // Slots only leave the set at the end of a pass, so a set still held now was held when
     // the pass ended, and one empty for the last 16 cycles was empty then.
     keep = !pass_uncorr_seen && !dump_active;
@@ -894,8 +966,7 @@ module tb_gc;
             fail("bad read header");
           if (!pass_on || int'(req_hdr.block) != cur_victim)
             fail($sformatf("read of block %0d outside the victim", req_hdr.block));
-          if (req_hdr.die >= DIES || tbl[cur_victim].bad[req_hdr.die])
-            fail($sformatf("read of bad die %0d", req_hdr.die));
+          if (req_hdr.die >= DIES) fail($sformatf("read of die %0d", req_hdr.die));
           if (req_hdr.page >= pages_of(cur_victim))
             fail($sformatf("read of page %0d", req_hdr.page));
           else if (read_done_map[req_hdr.page][req_hdr.die]) fail("page read twice in one pass");
@@ -997,7 +1068,10 @@ module tb_gc;
           su.erased = fl_erased[idx];
           su.spare_valid = fl_valid[idx];
           su.spare_lpa = LPA_W'(fl_lpa[idx]);
-          if (fl_uncorr[idx] && !pass_uncorr_seen) begin
+          if (fl_uncorr[idx] && tbl[sts_cur.sb].bad[sts_cur.die]) begin
+            pass_bad_uncorr++;
+            n_bad_die_uncorr++;
+          end else if (fl_uncorr[idx] && !pass_uncorr_seen) begin
             pass_uncorr_seen = 1'b1;
             uncorr_cycle = cycle;
           end
@@ -1150,6 +1224,9 @@ module tb_gc;
             relocs_out--;
             r.applied = found == m.req.expected;
             if (r.applied) begin
+              ppa_t old;
+              old = entry_ppa(m.req.expected);
+              if (tbl[old.sb].bad[old.die]) n_bad_die_relocs++;
               map_mem[lpa] = m.req.ppa;
               count_sub(m.req.expected);
               count_add(m.req.ppa);
@@ -1334,6 +1411,14 @@ module tb_gc;
           fail($sformatf("victim %0d not eligible", cur_victim));
         pass_on = 1'b1;
         start_pass_tracking();
+        victim_failed_live = 0;
+        foreach (map_mem[l]) begin
+          if (entry_is_ppa(map_mem[l])) begin
+            ppa_t p;
+            p = entry_ppa(map_mem[l]);
+            if (int'(p.sb) == cur_victim && failed_in_use[cur_victim][p.die]) victim_failed_live++;
+          end
+        end
         for (int i = 0; i < HSLOTS; i++) begin
           if (hs[i].used && hs[i].late) begin
             hs[i].late = 1'b0;
@@ -1459,9 +1544,9 @@ module tb_gc;
     end
   endtask
 
-  task automatic wait_done(input int limit);
-    int start;
-    start = n_dones;
+  // a pass whose checks all miss can end while its caller still waits on the batch
+  task automatic wait_done(input int limit, input int start);
+    if (n_dones != start) return;
     for (int i = 0; i < limit; i++) begin
       @(posedge clk);
       if (n_dones != start) return;
@@ -1500,6 +1585,7 @@ module tb_gc;
     bit seen;
     bit batch;
     int saved_gcu;
+    int dones_before;
     more = 1'b1;
     if (settled) begin
       bit late_close;
@@ -1541,6 +1627,7 @@ module tb_gc;
       free_count <= (SB_W + 1)'(WATERMARK + 2);
       return;
     end
+    dones_before = n_dones;
     exp_victim_checked = 1'b0;
     free_count <= (SB_W + 1)'(WATERMARK + rnd(0, 3));
     host_on = 1'b1;
@@ -1600,7 +1687,7 @@ module tb_gc;
         dump_cycle = cycle;
         n_dumps++;
         host_on = 1'b0;
-        check_dump();
+        check_dump(dones_before);
         more = 1'b0;
         return;
       end
@@ -1610,11 +1697,11 @@ module tb_gc;
       more = 1'b0;
       return;
     end
-    wait_done(200000);
+    wait_done(200000, dones_before);
   endtask
 
   // after the dump starts: GC work drains and nothing new starts
-  task automatic check_dump();
+  task automatic check_dump(input int dones_before);
     int guard;
     guard = 0;
     while (gc_busy || gc_ops_out > 0 || relocs_out > 0) begin
@@ -1629,7 +1716,7 @@ module tb_gc;
       fail($sformatf("%0d checks issued in the dump", checks_after_dump));
     end
     // with every admission held the pass may wait for its read grant, but GC is idle
-    if (!hold_in_dump) wait_done(20000);
+    if (!hold_in_dump) wait_done(20000, dones_before);
     // a request raised just before the dump still takes its grant, at most grant_max cycles on
     if (!hold_in_dump) begin
       for (int i = 0; i <= grant_max + 2 && adm_req_valid; i++) @(posedge clk);
@@ -1645,7 +1732,7 @@ module tb_gc;
     drop_in_dump = 1'b0;
   endtask
 
-  task automatic run_epoch(int epoch);
+  task automatic run_epoch(int epoch, int last_epoch);
     bit immediate;
     bit more;
     int r;
@@ -1654,6 +1741,8 @@ module tb_gc;
     else if (r < 60) mode = MODE_DUMP;
     else if (r < 80) mode = MODE_RESET;
     else mode = MODE_UNCORR;
+    // a retire is forced late in the run, over three epochs since some worlds hold only full superblocks
+    if (epoch >= last_epoch - 2 && n_retires == 0) mode = MODE_UNCORR;
     immediate = chance(50);
     $display("tb_gc: epoch %0d mode %s%s", epoch, mode.name(), immediate ? " first cycle" : "");
     reset_dut(rnd(1, 4), immediate);
@@ -1702,7 +1791,7 @@ module tb_gc;
     uncorr_cycle = NEVER;
     clear_flight();
     setup_world();
-    for (int e = 0; e < epochs; e++) run_epoch(e);
+    for (int e = 0; e < epochs; e++) run_epoch(e, epochs - 1);
     wait_cycles(10);
     $display("tb_gc: %0d victims (%0d against the reference, %0d with a victim excluded),",
              n_victims, n_victim_checks, n_excluded_choices);
@@ -1718,8 +1807,15 @@ module tb_gc;
     $display("tb_gc: %0d cycles with relocation held by the log writer", n_reloc_held);
     $display("tb_gc: %0d passes whose live units waited together", n_batches);
     $display("tb_gc: %0d passes chosen from a walk during which a superblock closed", n_late_closes);
+    $display("tb_gc: %0d units relocated from bad dies, %0d victims emptied of live units on a failed die",
+             n_bad_die_relocs, n_failed_die_freed);
+    $display("tb_gc: %0d uncorrectable units read on bad dies, %0d passes that read some and kept their victim",
+             n_bad_die_uncorr, n_bad_uncorr_kept);
     if (n_victim_checks == 0 || n_relocated == 0 || n_host_wins == 0 || n_flushes == 0 || n_reloc_checks == 0) begin
       fail("the run did not reach victim choice, relocation, host wins and flushes");
+    end
+    if (n_bad_die_relocs == 0 || n_failed_die_freed == 0 || n_bad_uncorr_kept == 0 || n_retires == 0) begin
+      fail("the run did not reach relocation from failed dies, uncorrectable reads on bad and good dies");
     end
     if (errors == 0) begin
       $display("PASS tb_gc (%0d cycles)", cycle);
