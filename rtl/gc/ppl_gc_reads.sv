@@ -119,7 +119,7 @@ module ppl_gc_reads
   logic u1_valid_q;
   logic u1_last_q;
   tag_t u1_tag_q;
-  logic u1_bad_die_q;
+  logic u1_bad_die;
   logic u1_good;
 
   // The cursor reads every present die, the bad ones too. A die marked bad after some of its
@@ -155,7 +155,7 @@ module ppl_gc_reads
 
       // The page of a failed program reads back uncorrectable, so on a die bad in the victim
       // an uncorrectable unit is only dropped. On a good die it ends the pass and retires.
-      if (u1_valid_q && u1_unit_q.uncorrectable && !u1_bad_die_q) begin
+      if (u1_valid_q && u1_unit_q.uncorrectable && !u1_bad_die) begin
         uncorrectable_q <= 1'b1;
       end
     end
@@ -333,7 +333,6 @@ module ppl_gc_reads
   always_ff @(posedge clk) begin
     if (unit_beat) begin
       u1_unit_q <= sts_unit;
-      u1_bad_die_q <= bad_dies_q[tag_die_q[sts_tag_q]];
     end
   end
 
@@ -348,6 +347,7 @@ module ppl_gc_reads
   assign cand_info.ppa.page = tag_page_q[u1_tag_q];
   assign cand_info.ppa.die = tag_die_q[u1_tag_q];
   assign cand_info.ppa.unit = u1_unit_q.unit;
+  assign u1_bad_die = bad_dies_q[cand_info.ppa.die];
   logic free_valid_q;
   gc_slot_t free_slot_q;
   logic tag_release_q;
