@@ -569,7 +569,8 @@ top-level ports are in :doc:`interface`.
    * - ``victim_retire``
      - out
      - ``ppl_blk``
-     - With ``victim_done``, an uncorrectable read retires the victim
+     - With ``victim_done``, an uncorrectable read on a good die retires
+       the victim
    * - ``victim_relocs``
      - out
      - ``ppl_blk``
@@ -1823,7 +1824,10 @@ through a pipelined multiplier, then the cross multiplication against the
 best entry of one of eight lanes. When the walk ends, the lanes are reduced
 to one result. Before a pass starts, the chosen superblock is read again and
 must still be closed, not empty and not excluded, since the sweep result can
-be one walk old.
+be one walk old. The capacity counts the good dies only, while the valid count
+also holds the units written to a die before a program failure marked it bad.
+Such a superblock therefore scores as fuller than it is, and one whose valid
+count reaches its good-die capacity is never a victim.
 
 .. list-table::
    :header-rows: 1
@@ -1845,7 +1849,16 @@ be one walk old.
      - Victims excluded until the commits of their tag-held slots retire
 
 The victim's pages are read into GC slots, several dies at a time, each read
-admitted. Each unit with ``spare_valid`` becomes ``MOP_GC_CHECK`` with its PPA.
+admitted. A pass reads every page of every present die, page by page, the
+dies bad in the victim included. A program failure marks its die bad in the
+superblock, but the units on that die's earlier pages stay valid and are
+counted, and only a read of that die can relocate them. The block table keeps
+one mask of bad dies, so a die that was bad before the superblock opened is
+read too. It holds no unit of this use of the superblock (its pages are
+erased or left from an earlier use), so its reads cost die time and GC checks
+that miss. A stale unit whose LPA holds a tag counts as held behind that tag,
+as on any die. Each unit with ``spare_valid`` becomes ``MOP_GC_CHECK`` with
+its PPA.
 A unit whose entry still holds that PPA goes to the GC stream. Each group of
 up to 16 such units is admitted as a GC program before it enters the stream.
 Live units that wait together leave in full groups. A group closes short
@@ -1916,9 +1929,24 @@ since the count follows the durable map. When a pass leaves such units in its
 victim, ``ppl_gc`` asks ``ppl_wbuf`` to pad and issue the partial stripes of the
 streams that hold those slots, and excludes the victim until the commits of
 those slots have retired. A single idle partial stripe can then never keep a
-victim from emptying. An uncorrectable GC read retires the victim with its
-remaining units in place, and the block manager logs ``REC_SB_RETIRED`` so
-that a mount finds it retired.
+victim from emptying.
+
+An uncorrectable unit on a good die of the victim stops the pass's reads, and
+the pass retires the victim with its remaining units in place. The block
+manager logs ``REC_SB_RETIRED`` so that a mount finds it retired. On a die
+that is bad in the victim, an uncorrectable unit is no candidate and retires
+nothing, because the page of the failed program, and later pages of that die
+whose programs failed too, can read back uncorrectable. A live unit on an
+earlier page of such a die that reads back uncorrectable cannot be told apart
+from them. It is not relocated and stays in the valid count, so the victim is
+not freed, and the sweep can choose it again. Every later pass on it reads it
+whole and frees nothing until the host rewrites or trims that LPA, and while
+it ranks first GC frees no other superblock.
+
+The pass takes the victim's bad dies from its verify read. A program of a
+superblock that is logged closed while its last stripes are still at the dies
+can fail after that read, and its page then reads back uncorrectable on a die
+that the pass takes for good, which retires the victim.
 
 While the log writer raises ``hold_relocation``, GC starts no pass and asks
 for no victim read, because each read leads to remap records. Candidates

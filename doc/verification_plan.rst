@@ -175,6 +175,16 @@ Only the primitives and the hardest units have testbenches of their own.
    * - ``fop_order``
      - ``ppl_fop`` pick order, per-die limits, the erase order rule and status
        routing with the sequencer model
+   * - ``gc``
+     - ``ppl_gc`` alone against models of the block manager, map pipeline,
+       flash, energy unit and write buffer: victim choice against the
+       reference score, checks, groups, remaps, host wins, exclusion and
+       padding, dumps and resets. Victims hold dies that failed a program in
+       their own use, with live units before the failed page and torn pages
+       from it on, and dies bad before they opened. Every page of every die
+       must be read, and a pass that is neither retired nor cut by a dump
+       must leave no unit of its victim mapped. An uncorrectable unit on a
+       good die must retire the victim, and one on a bad die must not
 
 Top-level tests
 ---------------
