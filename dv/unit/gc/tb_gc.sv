@@ -383,6 +383,8 @@ module tb_gc;
   longint n_reloc_checks;
   longint n_full_worlds;
   longint n_bad_die_relocs;
+  longint n_small_victims;
+  longint n_end_batches;
   longint n_bad_die_uncorr;
   longint n_failed_die_freed;
   longint n_bad_uncorr_kept;
@@ -1477,6 +1479,35 @@ module tb_gc;
     n_ties++;
   endfunction
 
+  // An eligible superblock keeps between 16 and 26 mapped units and takes an old close, so it
+  // likely wins. Its units then all fit in the GC slots and wait together after its last read.
+  function automatic void make_small_victim();
+    int cands[$];
+    int sb;
+    int keep;
+    int mapped;
+    for (int s = 5; s < SBS; s++) begin
+      if (!eligible(tbl[s], geo, in_excl(s))) continue;
+      mapped = 0;
+      foreach (map_mem[l]) if (entry_is_ppa(map_mem[l]) && int'(entry_ppa(map_mem[l]).sb) == s) mapped++;
+      if (mapped > 26) cands.push_back(s);
+    end
+    if (cands.size() == 0) return;
+    sb = cands[rnd(0, cands.size() - 1)];
+    keep = rnd(16, 26);
+    foreach (map_mem[l]) begin
+      if (entry_is_ppa(map_mem[l]) && int'(entry_ppa(map_mem[l]).sb) == sb) begin
+        if (keep > 0 && chance(50)) keep--;
+        else begin
+          count_sub(map_mem[l]);
+          map_mem[l] = ENTRY_UNMAPPED;
+        end
+      end
+    end
+    tbl[sb].close_seq = cur_seq[31:0] - 32'hf000_0000;
+    n_small_victims++;
+  endfunction
+
   // the reference victim of a frozen table
   task automatic check_selection();
     exp_victim = reference_victim();
@@ -1493,7 +1524,7 @@ module tb_gc;
   endtask
 
   // quiet the world, let every commit after a flush land, then let two sweeps finish
-  task automatic freeze();
+  task automatic freeze(input bit small_victim);
     int guard;
     host_on = 1'b0;
     guard   = 0;
@@ -1508,7 +1539,8 @@ module tb_gc;
     for (int sb = 0; sb < SBS; sb++) begin
       if (tbl[sb].state == int'(SBS_CLOSED) && tbl[sb].valid == 0) tbl[sb].state = int'(SBS_FREE);
     end
-    if (chance(35)) make_tie();
+    if (small_victim) make_small_victim();
+    else if (chance(35)) make_tie();
     wait_cycles(SETTLE);
   endtask
 
@@ -1587,11 +1619,15 @@ module tb_gc;
     int saved_gcu;
     int dones_before;
     more = 1'b1;
+    // In some passes the write buffer takes no GC unit until every candidate read so far is
+    // checked, so the live units wait together and must leave in full groups.
+    batch = (mode == MODE_NORMAL || (mode == MODE_RESET && pass_no == 0)) && chance(60);
     if (settled) begin
       bit late_close;
       longint ties;
       ties = n_ties;
-      freeze();
+      // until one batch has waited after the victim's last read, batches get small victims
+      freeze(batch && mode == MODE_NORMAL && n_end_batches == 0);
       late_close = 1'b0;
       if (mode == MODE_NORMAL && n_ties == ties && chance(30)) close_during_walk(late_close);
       if (late_close) @(posedge clk);
@@ -1605,9 +1641,6 @@ module tb_gc;
       do die = rnd(0, DIES - 1); while (tbl[exp_victim].bad[die]);
       fl_uncorr[flash_index(exp_victim, page, die, rnd(0, UNITS-1))] = 1'b1;
     end
-    // In some passes the write buffer takes no GC unit until every candidate read so far is
-    // checked, so the live units wait together and must leave in full groups.
-    batch = (mode == MODE_NORMAL || (mode == MODE_RESET && pass_no == 0)) && chance(60);
     if (batch) begin
       saved_gcu = ready_gcu_pct;
       ready_gcu_pct = 0;
@@ -1634,6 +1667,7 @@ module tb_gc;
     if (batch) begin
       int quiet = 0;
       int live_now = 0;
+      bit all_read;
       for (int i = 0; i < 40000 && quiet < 200; i++) begin
         bit pending = gc_ops_out > 0 || reads_q.size() > 0 || sending;
         foreach (exp_check[s]) pending |= exp_check[s].valid;
@@ -1641,6 +1675,8 @@ module tb_gc;
         @(posedge clk);
       end
       foreach (live[s]) live_now += live[s].valid ? 1 : 0;
+      all_read = 1'b1;
+      foreach (read_done_map[p, d]) if (p < pages_of(cur_victim) && !read_done_map[p][d]) all_read = 1'b0;
       // The first units taken may have been sent, and their groups closed, before the release: as
       // many as the output queue and the read stage hold. They are not counted.
       batch_skip = OUT_DEPTH + 1;
@@ -1655,6 +1691,7 @@ module tb_gc;
         if (batch_left == 0 && batch_groups > (batch_units + UNITS - 1) / UNITS + 2) begin
           fail($sformatf("%0d live units waiting together left in %0d groups", batch_units, batch_groups));
         end
+        if (batch_left == 0 && all_read) n_end_batches++;
       end
       batch_left = 0;
       batch_skip = 0;
@@ -1805,7 +1842,9 @@ module tb_gc;
     $display("tb_gc: %0d worlds whose closed superblocks were all full", n_full_worlds);
     $display("tb_gc: %0d GC units dropped by the write buffer in a dump", n_units_dropped);
     $display("tb_gc: %0d cycles with relocation held by the log writer", n_reloc_held);
-    $display("tb_gc: %0d passes whose live units waited together", n_batches);
+    $display("tb_gc: %0d passes whose live units waited together, %0d of them after the last read",
+             n_batches, n_end_batches);
+    $display("tb_gc: %0d superblocks cut down to a few live units to become victims", n_small_victims);
     $display("tb_gc: %0d passes chosen from a walk during which a superblock closed", n_late_closes);
     $display("tb_gc: %0d units relocated from bad dies, %0d victims emptied of live units on a failed die",
              n_bad_die_relocs, n_failed_die_freed);
@@ -1814,6 +1853,7 @@ module tb_gc;
     if (n_victim_checks == 0 || n_relocated == 0 || n_host_wins == 0 || n_flushes == 0 || n_reloc_checks == 0) begin
       fail("the run did not reach victim choice, relocation, host wins and flushes");
     end
+    if (n_end_batches == 0) fail("no live units waited together after their victim's last read");
     if (n_bad_die_relocs == 0 || n_failed_die_freed == 0 || n_bad_uncorr_kept == 0 || n_retires == 0) begin
       fail("the run did not reach relocation from failed dies, uncorrectable reads on bad and good dies");
     end
