@@ -170,6 +170,9 @@ class ppl_nand_array;
       fail = 1;
     end else if (ppl_tb_random::below(1000) < cfg.program_fail_permille) begin
       fail = 1;
+    end else if (cfg.data_program_fail_permille > 0 && !log_class && blk != 0 &&
+                 ppl_tb_random::below(1000) < cfg.data_program_fail_permille) begin
+      fail = 1;
     end
 
     target.mode = slc ? MODE_SLC : MODE_TLC;

@@ -38,6 +38,7 @@ class ppl_tb_config;
   // flash faults
   int factory_bad_permille = 0;
   int program_fail_permille = 0;
+  int data_program_fail_permille = 0;
   int erase_fail_permille = 0;
   bit strict_page_order = 1;
 
@@ -98,6 +99,7 @@ class ppl_tb_config;
     void'($value$plusargs("t_erase=%d", t_erase));
     void'($value$plusargs("factory_bad_permille=%d", factory_bad_permille));
     void'($value$plusargs("program_fail_permille=%d", program_fail_permille));
+    void'($value$plusargs("data_program_fail_permille=%d", data_program_fail_permille));
     void'($value$plusargs("erase_fail_permille=%d", erase_fail_permille));
     void'($value$plusargs("nand_load=%s", nand_load));
     void'($value$plusargs("nand_save=%s", nand_save));

@@ -49,5 +49,6 @@ package ppl_tb_pkg;
   `include "ppl_test_cuts.svh"
   `include "ppl_test_logspace.svh"
   `include "ppl_test_mount_fault.svh"
+  `include "ppl_test_gc_failed_die.svh"
   `include "ppl_tests.svh"
 endpackage

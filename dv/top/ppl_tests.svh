@@ -89,6 +89,7 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_format_log_write_error format_log_write_error;
   ppl_test_format_while_fatal format_while_fatal;
   ppl_test_mount_fill_error mount_fill_error;
+  ppl_test_gc_failed_die gc_failed_die;
 
   case (name)
     "top_smoke": begin
@@ -434,6 +435,10 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_mount_fill_error": begin
       mount_fill_error = new(env);
       return mount_fill_error;
+    end
+    "top_gc_failed_die", "top_gc_failed_die_long": begin
+      gc_failed_die = new(env);
+      return gc_failed_die;
     end
 
     default: return null;
