@@ -58,6 +58,11 @@ module ppl_gc
     input logic [FL_DATA_W-1:0] gc_sts_data,
     input logic gc_sts_last,
 
+    // flash scheduler, failed programs and erases
+    input logic bad_valid,
+    input logic [SB_W-1:0] bad_sb,
+    input logic [DIE_W-1:0] bad_die,
+
     // energy
     output logic adm_req_valid,
     output logic [ADM_KIND_W-1:0] adm_req_kind,
@@ -110,6 +115,9 @@ module ppl_gc
   logic pass_active;
   logic pass_end;
   logic [SB_W-1:0] victim_sb_q;
+  logic [SB_W-1:0] watch_sb;
+  logic [MAX_DIES-1:0] late_bad_q;
+  logic [MAX_DIES-1:0] late_bad;
   logic victim_valid_q;
   logic victim_done_q;
   logic victim_retire_q;
@@ -191,6 +199,22 @@ module ppl_gc
   assign verify_ok = (verify_entry.state == SBS_CLOSED) && (verify_entry.valid_count != '0) &&
       !verify_excluded && run;
   assign pass_start = (pass_q == PASS_VERIFY) && verify_done && verify_ok;
+
+  // A program of a superblock that is already closed can fail after its verify read, and the
+  // block table may take the mark later still. Such dies are collected from the flash
+  // scheduler's own events, from the verify request to the end of the pass.
+  assign watch_sb = (pass_q == PASS_VERIFY) ? result_sb : victim_sb_q;
+  assign late_bad = late_bad_q | ((bad_valid && (bad_sb == watch_sb)) ? MAX_DIES'(1) << bad_die : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_bad_q <= '0;
+    end else if (trigger) begin
+      late_bad_q <= '0;
+    end else if ((pass_q == PASS_VERIFY) || pass_active) begin
+      late_bad_q <= late_bad;
+    end
+  end
   assign pass_active = (pass_q == PASS_ACTIVE) || (pass_q == PASS_FINISH);
   assign pass_end = (pass_q == PASS_ACTIVE) && reads_done && !reloc_busy && !hold_busy;
 
@@ -340,6 +364,7 @@ module ppl_gc
       .victim_sb(verify_entry.sb),
       .victim_slc(verify_entry.slc),
       .victim_bad_dies(verify_entry.bad_dies & PRESENT_DIES),
+      .late_bad_dies(late_bad_q),
       .stop(dump_active),
       .gc_base(gc_base),
       .want_read(want_read),

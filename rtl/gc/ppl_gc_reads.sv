@@ -16,6 +16,7 @@ module ppl_gc_reads
     input logic [SB_W-1:0] victim_sb,
     input logic victim_slc,
     input logic [MAX_DIES-1:0] victim_bad_dies,
+    input logic [MAX_DIES-1:0] late_bad_dies,
     input logic stop,
     input unit_addr_t gc_base,
 
@@ -347,7 +348,7 @@ module ppl_gc_reads
   assign cand_info.ppa.page = tag_page_q[u1_tag_q];
   assign cand_info.ppa.die = tag_die_q[u1_tag_q];
   assign cand_info.ppa.unit = u1_unit_q.unit;
-  assign u1_bad_die = bad_dies_q[cand_info.ppa.die];
+  assign u1_bad_die = bad_dies_q[cand_info.ppa.die] || late_bad_dies[cand_info.ppa.die];
   logic free_valid_q;
   gc_slot_t free_slot_q;
   logic tag_release_q;

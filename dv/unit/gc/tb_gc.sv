@@ -147,6 +147,9 @@ module tb_gc;
   logic gc_sts_valid;
   logic [FL_DATA_W-1:0] gc_sts_data;
   logic gc_sts_last;
+  logic bad_valid;
+  logic [SB_W-1:0] bad_sb;
+  logic [DIE_W-1:0] bad_die;
   logic adm_req_valid;
   logic [2:0] adm_req_kind;
   logic [15:0] adm_req_amount;
@@ -207,6 +210,9 @@ module tb_gc;
       .gc_sts_valid(gc_sts_valid),
       .gc_sts_data(gc_sts_data),
       .gc_sts_last(gc_sts_last),
+      .bad_valid(bad_valid),
+      .bad_sb(bad_sb),
+      .bad_die(bad_die),
       .adm_req_valid(adm_req_valid),
       .adm_req_kind(adm_req_kind),
       .adm_req_amount(adm_req_amount),
@@ -390,6 +396,22 @@ module tb_gc;
   longint n_bad_uncorr_kept;
   int pass_bad_uncorr;
   int victim_failed_live;
+
+  // a program of the next victim that fails late, reported in its verify or in its pass
+  typedef enum int {
+    LATE_NONE,
+    LATE_IN_PASS,
+    LATE_IN_VERIFY
+  } late_e;
+  late_e late_kind;
+  int late_sb;
+  int late_die;
+  bit late_sent;
+  int pass_late_uncorr;
+  bit [MAX_DIES-1:0] known_bad;
+  longint n_late_events;
+  longint n_late_kept;
+  longint n_noise_events;
   int worlds_made;
   int max_relocs;
   bit was_excluded[SBS];
@@ -724,6 +746,7 @@ module tb_gc;
     pass_found_tag = 1'b0;
     pass_uncorr_seen = 1'b0;
     pass_bad_uncorr = 0;
+    pass_late_uncorr = 0;
     uncorr_cycle = NEVER;
     late_reads = 0;
     reloc_hits = 0;
@@ -791,7 +814,9 @@ module tb_gc;
       if (left != 0) fail($sformatf("victim %0d ended its pass with %0d units still mapped", cur_victim, left));
       else if (victim_failed_live > 0) n_failed_die_freed++;
       if (pass_bad_uncorr > 0) n_bad_uncorr_kept++;
+      if (pass_late_uncorr > 0) n_late_kept++;
     end
+    late_kind = LATE_NONE;
     // Slots only leave the set at the end of a pass, so a set still held now was held when
     // the pass ended, and one empty for the last 16 cycles was empty then.
     keep = !pass_uncorr_seen && !dump_active;
@@ -871,6 +896,8 @@ module tb_gc;
       gc_sts_last <= 1'b0;
       gcd_valid <= 1'b0;
       gcx_valid <= 1'b0;
+      bad_valid <= 1'b0;
+      late_kind = LATE_NONE;
       drop_index = 0;
       dump_d1 = 1'b0;
     end else begin
@@ -892,6 +919,27 @@ module tb_gc;
       if (relocs_known > 0) n_reloc_checks++;
       if (int'(victim_relocs) > max_relocs) max_relocs = int'(victim_relocs);
       if (evt_gc_relocation) evt_reloc_count++;
+
+      // failed programs reported by the flash scheduler, the planned one and others of
+      // superblocks that cannot be a victim
+      bad_valid <= 1'b0;
+      if (late_kind == LATE_IN_VERIFY && !late_sent && dut.pass_q == ppl_gc_pkg::PASS_VERIFY ||
+          late_kind == LATE_IN_PASS && !late_sent && pass_on && cur_victim == late_sb) begin
+        bad_valid <= 1'b1;
+        bad_sb <= SB_W'(late_sb);
+        bad_die <= DIE_W'(late_die);
+        late_sent = 1'b1;
+        n_late_events++;
+      end else if (chance(1)) begin
+        int sb;
+        sb = rnd(0, SBS - 1);
+        if (tbl[sb].state != int'(SBS_CLOSED)) begin
+          bad_valid <= 1'b1;
+          bad_sb <= SB_W'(sb);
+          bad_die <= DIE_W'(rnd(0, DIES - 1));
+          n_noise_events++;
+        end
+      end
 
       // sweep port
       if (sweep_req_valid && sweep_req_ready) begin
@@ -1070,9 +1118,10 @@ module tb_gc;
           su.erased = fl_erased[idx];
           su.spare_valid = fl_valid[idx];
           su.spare_lpa = LPA_W'(fl_lpa[idx]);
-          if (fl_uncorr[idx] && tbl[sts_cur.sb].bad[sts_cur.die]) begin
+          if (fl_uncorr[idx] && known_bad[sts_cur.die]) begin
             pass_bad_uncorr++;
             n_bad_die_uncorr++;
+            if (late_kind != LATE_NONE && sts_cur.die == late_die) pass_late_uncorr++;
           end else if (fl_uncorr[idx] && !pass_uncorr_seen) begin
             pass_uncorr_seen = 1'b1;
             uncorr_cycle = cycle;
@@ -1413,6 +1462,13 @@ module tb_gc;
           fail($sformatf("victim %0d not eligible", cur_victim));
         pass_on = 1'b1;
         start_pass_tracking();
+        known_bad = tbl[cur_victim].bad;
+        if (late_kind != LATE_NONE && late_sb != cur_victim) late_kind = LATE_NONE;
+        if (late_kind != LATE_NONE) begin
+          // the block table takes the mark some time after the event
+          known_bad[late_die] = 1'b1;
+          tbl[cur_victim].bad[late_die] = 1'b1;
+        end
         victim_failed_live = 0;
         foreach (map_mem[l]) begin
           if (entry_is_ppa(map_mem[l])) begin
@@ -1479,33 +1535,67 @@ module tb_gc;
     n_ties++;
   endfunction
 
-  // An eligible superblock keeps between 16 and 26 mapped units and takes an old close, so it
-  // likely wins. Its units then all fit in the GC slots and wait together after its last read.
+  function automatic int mapped_units(int sb);
+    int mapped;
+    mapped = 0;
+    foreach (map_mem[l]) if (entry_is_ppa(map_mem[l]) && int'(entry_ppa(map_mem[l]).sb) == sb) mapped++;
+    return mapped;
+  endfunction
+
+  // The reference victim, or else an eligible superblock given an old close, keeps between 16
+  // and 26 mapped units. Its units then all fit in the GC slots and wait together after its
+  // last read. Dropping units only raises its score.
   function automatic void make_small_victim();
     int cands[$];
     int sb;
     int keep;
-    int mapped;
-    for (int s = 5; s < SBS; s++) begin
-      if (!eligible(tbl[s], geo, in_excl(s))) continue;
-      mapped = 0;
-      foreach (map_mem[l]) if (entry_is_ppa(map_mem[l]) && int'(entry_ppa(map_mem[l]).sb) == s) mapped++;
-      if (mapped > 26) cands.push_back(s);
+    sb = reference_victim();
+    if (sb < 0 || mapped_units(sb) < 16) begin
+      for (int s = 5; s < SBS; s++) begin
+        if (eligible(tbl[s], geo, in_excl(s)) && mapped_units(s) >= 16) cands.push_back(s);
+      end
+      if (cands.size() == 0) return;
+      sb = cands[rnd(0, cands.size() - 1)];
+      tbl[sb].close_seq = cur_seq[31:0] - 32'hf000_0000;
     end
-    if (cands.size() == 0) return;
-    sb = cands[rnd(0, cands.size() - 1)];
     keep = rnd(16, 26);
     foreach (map_mem[l]) begin
       if (entry_is_ppa(map_mem[l]) && int'(entry_ppa(map_mem[l]).sb) == sb) begin
-        if (keep > 0 && chance(50)) keep--;
+        if (keep > 0) keep--;
         else begin
           count_sub(map_mem[l]);
           map_mem[l] = ENTRY_UNMAPPED;
         end
       end
     end
-    tbl[sb].close_seq = cur_seq[31:0] - 32'hf000_0000;
     n_small_victims++;
+  endfunction
+
+  // A good die of the victim fails a program on a page that holds no mapped unit, as the
+  // last stripes of a superblock just closed can, and its event comes after the table read.
+  function automatic void plan_late_failure(int sb, int avoid_die);
+    int die;
+    int page;
+    bit used[MAXP][DIES];
+    foreach (used[p, d]) used[p][d] = 1'b0;
+    foreach (map_mem[l]) begin
+      entry_t e;
+      e = entry_is_tag(map_mem[l]) ? hs[int'(entry_slot(map_mem[l]))].durable : map_mem[l];
+      if (entry_is_ppa(e) && int'(entry_ppa(e).sb) == sb) used[entry_ppa(e).page][entry_ppa(e).die] = 1'b1;
+    end
+    die = -1;
+    for (int i = 0; i < 32 && die < 0; i++) begin
+      int d;
+      d = rnd(0, DIES - 1);
+      page = rnd(0, pages_of(sb) - 1);
+      if (!tbl[sb].bad[d] && d != avoid_die && !used[page][d]) die = d;
+    end
+    if (die < 0) return;
+    tear_page(sb, page, die);
+    late_kind = chance(50) ? LATE_IN_VERIFY : LATE_IN_PASS;
+    late_sb = sb;
+    late_die = die;
+    late_sent = 1'b0;
   endfunction
 
   // the reference victim of a frozen table
@@ -1618,7 +1708,9 @@ module tb_gc;
     bit batch;
     int saved_gcu;
     int dones_before;
+    int uncorr_die;
     more = 1'b1;
+    uncorr_die = -1;
     // In some passes the write buffer takes no GC unit until every candidate read so far is
     // checked, so the live units wait together and must leave in full groups.
     batch = (mode == MODE_NORMAL || (mode == MODE_RESET && pass_no == 0)) && chance(60);
@@ -1640,6 +1732,11 @@ module tb_gc;
       page = rnd(0, pages_of(exp_victim) - 1);
       do die = rnd(0, DIES - 1); while (tbl[exp_victim].bad[die]);
       fl_uncorr[flash_index(exp_victim, page, die, rnd(0, UNITS-1))] = 1'b1;
+      uncorr_die = die;
+    end
+    if (settled && exp_victim >= 0 && (mode == MODE_NORMAL || mode == MODE_UNCORR) &&
+        (n_late_kept == 0 || chance(35))) begin
+      plan_late_failure(exp_victim, uncorr_die);
     end
     if (batch) begin
       saved_gcu = ready_gcu_pct;
@@ -1817,6 +1914,11 @@ module tb_gc;
     gcu_ready = 1'b0;
     gcd_valid = 1'b0;
     gcx_valid = 1'b0;
+    bad_valid = 1'b0;
+    bad_sb = '0;
+    bad_die = '0;
+    late_kind = LATE_NONE;
+    known_bad = '0;
     mul_a = '0;
     mul_b = '0;
     host_on = 1'b0;
@@ -1850,10 +1952,13 @@ module tb_gc;
              n_bad_die_relocs, n_failed_die_freed);
     $display("tb_gc: %0d uncorrectable units read on bad dies, %0d passes that read some and kept their victim",
              n_bad_die_uncorr, n_bad_uncorr_kept);
+    $display("tb_gc: %0d late program failures of a victim, %0d passes that read one and kept their victim, %0d other failures",
+             n_late_events, n_late_kept, n_noise_events);
     if (n_victim_checks == 0 || n_relocated == 0 || n_host_wins == 0 || n_flushes == 0 || n_reloc_checks == 0) begin
       fail("the run did not reach victim choice, relocation, host wins and flushes");
     end
     if (n_end_batches == 0) fail("no live units waited together after their victim's last read");
+    if (n_late_kept == 0) fail("no pass read a page whose program failed after the victim's table read");
     if (n_bad_die_relocs == 0 || n_failed_die_freed == 0 || n_bad_uncorr_kept == 0 || n_retires == 0) begin
       fail("the run did not reach relocation from failed dies, uncorrectable reads on bad and good dies");
     end
