@@ -446,7 +446,7 @@ top-level ports are in :doc:`interface`.
      - Status header with the context restored, then unit beats of a read
    * - ``bad_valid``, ``bad_sb``, ``bad_die``
      - out, push
-     - ``ppl_blk``
+     - ``ppl_blk``, ``ppl_gc``
      - Program or erase failure of a die
    * - ``nrg_issue_valid``, ``nrg_issue_class``, ``nrg_done_valid[7:0]``,
        ``nrg_done_class[8]``
@@ -537,6 +537,10 @@ top-level ports are in :doc:`interface`.
      - out, in
      - ``ppl_fop``
      - Victim page reads into GC slots, statuses with spare LPAs
+   * - ``bad_valid``, ``bad_sb``, ``bad_die``
+     - in, push
+     - ``ppl_fop``
+     - Die failed a program or erase in a superblock, taken for the victim
    * - ``adm_req_valid``, ``adm_req_kind``, ``adm_req_amount``, ``adm_gnt``
      - out, in
      - ``ppl_nrg``
@@ -1943,10 +1947,15 @@ not freed, and the sweep can choose it again. Every later pass on it reads it
 whole and frees nothing until the host rewrites or trims that LPA, and while
 it ranks first GC frees no other superblock.
 
-The pass takes the victim's bad dies from its verify read. A program of a
-superblock that is logged closed while its last stripes are still at the dies
-can fail after that read, and its page then reads back uncorrectable on a die
-that the pass takes for good, which retires the victim.
+A superblock is logged closed when its last stripe is allocated, so it can
+become a victim while its last programs are still at the dies. A die is
+therefore bad in the victim when the verify read says so, or when the flash
+scheduler reports a failure of that superblock and die (``bad_valid``) from
+the verify request to the end of the pass. The report of a failed program
+reaches ``ppl_gc`` long before the status of any read that its die starts
+after it, so the torn page never retires the victim. A failure reported
+before the verify request whose mark has not yet reached the block table is
+not seen, and its page retires the victim.
 
 While the log writer raises ``hold_relocation``, GC starts no pass and asks
 for no victim read, because each read leads to remap records. Candidates

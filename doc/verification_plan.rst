@@ -184,7 +184,12 @@ Only the primitives and the hardest units have testbenches of their own.
        from it on, and dies bad before they opened. Every page of every die
        must be read, and a pass that is neither retired nor cut by a dump
        must leave no unit of its victim mapped. An uncorrectable unit on a
-       good die must retire the victim, and one on a bad die must not
+       good die must retire the victim, and one on a bad die must not. A
+       program of the next victim fails on a good die after its table read,
+       reported in the verify read or early in the pass, and the pass that
+       reads that page must keep its victim. Every run must reach each of
+       these cases and a batch of live units that waits after its victim's
+       last read
 
 Top-level tests
 ---------------
