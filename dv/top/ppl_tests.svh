@@ -90,6 +90,7 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_format_log_write_error format_log_write_error;
   ppl_test_format_while_fatal format_while_fatal;
   ppl_test_mount_fill_error mount_fill_error;
+  ppl_test_gc_failed_die gc_failed_die;
 
   ppl_test_map_error_install map_error_install;
   ppl_test_map_error_commit map_error_commit;
@@ -460,6 +461,10 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_map_error_snapshot": begin
       map_error_snapshot = new(env);
       return map_error_snapshot;
+    end
+    "top_gc_failed_die", "top_gc_failed_die_long": begin
+      gc_failed_die = new(env);
+      return gc_failed_die;
     end
 
     default: return null;
