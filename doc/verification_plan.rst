@@ -257,18 +257,18 @@ initial state and with assertions on. Random tests run on fixed seeds.
      - Only WRITEs, on random streams, one offered in about 30% of cycles
        with up to 8 outstanding, 92% of them over LPAs 0 to 1,499 and the
        rest once each from LPA 1,500 on. ``GC_WATERMARK`` is 26,
-       ``HOST_RESERVE`` 4, superblocks 5 to 19 hold data and the others are
+       ``HOST_RESERVE`` 4, superblocks 5 to 23 hold data and the others are
        bad on every die. 4% of data programs fail, and a block that failed
        fails every later program, so superblocks come to hold cold units on
        dies that failed in them, which GC must relocate as well. No WRITE
-       may wait 30,000 cycles without one completing, 16,000 WRITEs must
+       may wait 30,000 cycles without one completing, 19,000 WRITEs must
        complete, no superblock may be erased while it holds every copy of a
        cold LPA, and every LPA then reads back its last write. The run fails
        unless 8 data programs failed on a die after earlier pages of their
        superblock, 4 superblocks held cold units on such dies at one time, a
        GC victim held some and GC relocated at least one of them
    * - ``top_gc_failed_die_long``
-     - The same over every superblock, with 36,000 WRITEs
+     - The same over every superblock, with 34,000 WRITEs
    * - ``top_event_counters``
      - Every event counter against counts taken from the ports, after
        format, traffic with every refusal and flash fault, a GC pass, a

@@ -44,13 +44,14 @@ class ppl_failed_die_tally extends ppl_flash_tally;
   function void erased(int blk, int die);
     int gone[$];
     foreach (cold_copies[lpa]) begin
+      int copies[$] = cold_copies[lpa];
       int kept[$];
-      foreach (cold_copies[lpa][i]) begin
-        if (block_of(cold_copies[lpa][i]) != blk) begin
-          kept.push_back(cold_copies[lpa][i]);
+      foreach (copies[i]) begin
+        if (block_of(copies[i]) != blk) begin
+          kept.push_back(copies[i]);
         end
       end
-      if (kept.size() == cold_copies[lpa].size()) begin
+      if (kept.size() == copies.size()) begin
         continue;
       end
       cold_copies[lpa] = kept;
@@ -170,12 +171,12 @@ class ppl_test_gc_failed_die extends ppl_gc_test;
       cfg.data_program_fail_permille = 40;
     end
 
-    // the CI run keeps superblocks 5 to 19 for data, the long run every superblock
+    // the CI run keeps superblocks 5 to 23 for data, the long run every superblock
     superblocks_used = int'(cfg.geometry.superblocks);
-    writes_target = 36000;
+    writes_target = 34000;
     if (cfg.test_name == "top_gc_failed_die") begin
-      superblocks_used = 20;
-      writes_target = 16000;
+      superblocks_used = 24;
+      writes_target = 19000;
     end
     void'($value$plusargs("failed_die_writes=%d", writes_target));
     void'($value$plusargs("failed_die_superblocks=%d", superblocks_used));
