@@ -268,7 +268,9 @@ initial state and with assertions on. Random tests run on fixed seeds.
        superblock, 4 superblocks held cold units on such dies at one time, a
        GC victim held some and GC relocated at least one of them
    * - ``top_gc_failed_die_long``
-     - The same over every superblock, with 34,000 WRITEs
+     - The same over every superblock, with 34,000 WRITEs. Both counts stay
+       below the point at which so many blocks have failed for good that GC
+       can no longer gain a superblock
    * - ``top_event_counters``
      - Every event counter against counts taken from the ports, after
        format, traffic with every refusal and flash fault, a GC pass, a
