@@ -191,7 +191,12 @@ class ppl_test_gc_failed_die extends ppl_gc_test;
       do begin
         env.cycles(1);
       end while (!ppl_tb_random::chance(offer_percent));
-      lpa = ppl_tb_random::chance(hot_percent) ? int'(ppl_tb_random::below(hot_span)) : cold_next++;
+      if (ppl_tb_random::chance(hot_percent)) begin
+        lpa = int'(ppl_tb_random::below(hot_span));
+      end else begin
+        lpa = cold_next;
+        cold_next++;
+      end
       wanting = 1;
       write(lpa, int'(ppl_tb_random::below(cfg.geometry.host_streams)));
       wanting = 0;
