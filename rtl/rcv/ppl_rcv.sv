@@ -819,12 +819,14 @@ module ppl_rcv
   end
 
   // log writer: the format start, or where the recovered log continues
-  // The new mount number is registered, since its compare and increment would otherwise run into
-  // the log writer. Both inputs are final long before the log resumes. Both candidates are
-  // incremented beside the compare, which then only selects a sum, because the compare and an
-  // increment in series missed the clock.
+  // The new mount number takes two register stages, the compare and both increments in the first
+  // and the choice in the second, since in series they missed the clock. Both inputs are final
+  // long before the log resumes.
   logic anchor_mount_ahead;
   logic [31:0] mount_base;
+  logic anchor_ahead_q;
+  logic [31:0] anchor_next_q;
+  logic [31:0] max_next_q;
   logic [31:0] new_mount_q;
 
   assign anchor_mount_ahead = anchor.mount > max_mount;
@@ -832,9 +834,15 @@ module ppl_rcv
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      anchor_ahead_q <= 1'b0;
+      anchor_next_q <= '0;
+      max_next_q <= '0;
       new_mount_q <= '0;
     end else begin
-      new_mount_q <= anchor_mount_ahead ? anchor.mount + 1'b1 : max_mount + 1'b1;
+      anchor_ahead_q <= anchor_mount_ahead;
+      anchor_next_q <= anchor.mount + 1'b1;
+      max_next_q <= max_mount + 1'b1;
+      new_mount_q <= anchor_ahead_q ? anchor_next_q : max_next_q;
     end
   end
 

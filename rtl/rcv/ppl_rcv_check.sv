@@ -379,6 +379,7 @@ module ppl_rcv_check
   logic finish;
   logic accept;
   logic ahead_pop;
+  ppl_pkg::seq_t end_seq_q;
 
   assign trailer_ok = (trailer_q.magic == ppl_pkg::PAGE_MAGIC) &&
       (trailer_q.version == PAGE_VERSION) && (trailer_q.ptype[7:2] == '0) &&
@@ -661,6 +662,11 @@ module ppl_rcv_check
     end
   end
 
+  // the end sequence is added a cycle ahead, since the trailer is complete cycles before the crc
+  always_ff @(posedge clk) begin
+    end_seq_q <= trailer_q.first_seq + ppl_pkg::seq_t'(trailer_q.record_count);
+  end
+
   always_ff @(posedge clk) begin
     if (accept) begin
       info_q[held_tail] <= '{
@@ -669,7 +675,7 @@ module ppl_rcv_check
           segment_valid: trailer_q.flags[ppl_pkg::TRAILER_FLAG_SEGMENT],
           segment: trailer_q.segment,
           record_count: trailer_q.record_count,
-          end_seq: trailer_q.first_seq + ppl_pkg::seq_t'(trailer_q.record_count),
+          end_seq: end_seq_q,
           page_no: trailer_q.page_no,
           mount: trailer_q.mount,
           pos: entry_q.pos
@@ -682,6 +688,8 @@ module ppl_rcv_check
   assign quiet = (state_q == CK_IDLE) && !ar_valid_q && (flight_q == '0) && !write_valid;
 
   // verilog_format: off
+  a_trailer_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> $stable(trailer_q));
   a_take_room :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> 32'(held_count_q) < PAGES_HELD);
   a_page_done_held :
