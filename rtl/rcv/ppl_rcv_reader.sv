@@ -377,6 +377,29 @@ module ppl_rcv_reader
   assign r_ready = flight_head_valid;
   assign r_fire  = r_valid && r_ready;
 
+  // A trailer beat is registered before its fields are compared, since the compares and the
+  // table writes after them missed the clock from the port.
+  logic landed_q;
+  index_t landed_index_q;
+  logic [ppl_pkg::AXI_DATA_W-1:0] landed_data_q;
+  logic landed_error_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      landed_q <= 1'b0;
+    end else begin
+      landed_q <= r_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_fire) begin
+      landed_index_q <= flight_head;
+      landed_data_q  <= r_data;
+      landed_error_q <= r_error;
+    end
+  end
+
   // trailer fields, from the first 32 bytes of the trailer
   // a probe reads the first half of the trailer, up to the segment number
   /* verilator lint_off UNUSEDSIGNAL */
@@ -385,8 +408,8 @@ module ppl_rcv_reader
   probe_info_t trailer_info;
   logic trailer_good;
 
-  assign trailer = ppl_pkg::page_trailer_t'({256'b0, r_data});
-  assign trailer_good = !r_error && (trailer.magic == ppl_pkg::PAGE_MAGIC) &&
+  assign trailer = ppl_pkg::page_trailer_t'({256'b0, landed_data_q});
+  assign trailer_good = !landed_error_q && (trailer.magic == ppl_pkg::PAGE_MAGIC) &&
       (trailer.version == PAGE_VERSION) && (trailer.ptype >= 8'(ppl_pkg::PG_LOG)) &&
       (trailer.ptype <= 8'(ppl_pkg::PG_COMMIT));
 
@@ -417,7 +440,7 @@ module ppl_rcv_reader
   flash_pos_t table_pos;
   index_t info_wr_index;
 
-  assign info_wr_index = flight_head;
+  assign info_wr_index = landed_index_q;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     ppl_ram_1r1w #(
@@ -430,7 +453,7 @@ module ppl_rcv_reader
         .rd_en(info_rd_en),
         .rd_addr(info_rd_row),
         .rd_data(table_info[l]),
-        .wr_en(r_fire && (info_wr_index[LANE_W-1:0] == LANE_W'(l))),
+        .wr_en(landed_q && (info_wr_index[LANE_W-1:0] == LANE_W'(l))),
         .wr_addr(info_wr_index[INDEX_W-1:LANE_W]),
         .wr_data(trailer_info),
         .wr_mask(1'b1)
@@ -819,19 +842,19 @@ module ppl_rcv_reader
         programmed_q[sts_entry] <= !(sts_ok && sts_erased);
         valid_q[sts_entry] <= 1'b0;
       end
-      if (r_fire) begin
-        done_q[flight_head] <= 1'b1;
-        programmed_q[flight_head] <= 1'b1;
-        valid_q[flight_head] <= trailer_good;
+      if (landed_q) begin
+        done_q[landed_index_q] <= 1'b1;
+        programmed_q[landed_index_q] <= 1'b1;
+        valid_q[landed_index_q] <= trailer_good;
         if (trailer_good && trailer.mount > max_mount) begin
           max_mount <= trailer.mount;
         end
         if (trailer_good && (trailer.page_no >= start_page_no)) begin
-          entered_q[probe_sb_q[flight_head]] <= 1'b1;
+          entered_q[probe_sb_q[landed_index_q]] <= 1'b1;
         end
-        if (r_error) begin
-          dram_error <= 1'b1;
-        end
+      end
+      if (r_fire && r_error) begin
+        dram_error <= 1'b1;
       end
       if ((done_ptr_q != next_seq_q) && done_q[table_index(done_ptr_q)]) begin
         done_ptr_q <= done_ptr_q + 1'b1;
@@ -993,7 +1016,7 @@ module ppl_rcv_reader
   assign end_position = end_pos_q;
 
   assign quiet = (owner_q == OWN_NONE) && !probe_pending_q && !fetch_pending_q &&
-      (probes_owed_q == '0) && !trailer_head_valid && !flight_head_valid &&
+      (probes_owed_q == '0) && !trailer_head_valid && !flight_head_valid && !landed_q &&
       ((slot_busy_q & ~slot_arrived_q[FETCH_SLOTS-1:0]) == '0);
 
   ppl_handshake_check #(
