@@ -513,47 +513,47 @@ production size too.
      - Cells as laid out
      - Laid out at
    * - ``ppl_blk``
-     - 46,718
+     - 47,081
      - 34,076
      - layout size
    * - ``ppl_cmd``
-     - 45,164
+     - 46,041
      - 37,557
      - layout size
    * - ``ppl_csr``
-     - 7,821
+     - 7,803
      - 6,764
      - production
    * - ``ppl_dump``
-     - 471
+     - 486
      - 461
      - production
    * - ``ppl_fop``
-     - 135,030
+     - 134,881
      - 46,148
      - layout size
    * - ``ppl_gc``
-     - 52,927
-     - 53,221
+     - 52,068
+     - 52,984
      - production
    * - ``ppl_jrnl``
-     - 104,949
+     - 104,785
      - 89,643
      - layout size
    * - ``ppl_map``
-     - 29,425
-     - 29,170
+     - 29,966
+     - 29,374
      - production
    * - ``ppl_nrg``
-     - 66,664
+     - 66,838
      - 66,173
      - production
    * - ``ppl_rcv``
-     - 119,126
-     - 99,740
+     - 132,042
+     - 113,694
      - layout size
    * - ``ppl_wbuf``
-     - 34,277
+     - 34,492
      - 33,768
      - production
 

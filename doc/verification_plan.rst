@@ -1074,8 +1074,8 @@ Targets
        equal to its RTL and met setup and hold at both corners, the least
        being 6.95 ps of setup in ``ppl_blk`` at the slow corner and 1.87 ps
        of hold in ``ppl_wbuf`` at the fast one. ``ppl_top`` at production
-       size meets the clock by the layout estimate (+9 ps), and its bare
-       netlist misses by 10.7 ps in ``ppl_cmd``, which meets it alone
+       size meets the clock by the layout estimate (+4 ps), and its bare
+       netlist misses by 34.0 ps in ``ppl_rcv``, whose layout meets it
    * - Map operations in flight
      - 64
      - ``map``

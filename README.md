@@ -121,9 +121,10 @@ unless the row says otherwise. "This version" is the RTL of this README.
 | map operations in flight | 64 | 64 | `make test T=map` |
 | map lookups per cycle, 120-cycle DRAM | none stated | 0.48 | `make test T=map` |
 | map read-modify-write operations per cycle | none stated | 0.256 | `make test T=map` |
-| replay in the mount unit test, deltas per cycle | at least 0.5 | 0.96, and 0.96 with every LPA repeating (previous version) | `make test T=rcv_mount` |
-| replay at the top level, deltas per cycle, 120-cycle DRAM with 20% backpressure, `SNAP_INTERVAL` 3,836, writes over 512 LPAs, log pages of up to 3,836 records, most with a segment | at least 0.5 | 0.540 in the replay step (23,605 deltas in 8 log pages of 6 to 3,836 records, 6 with a segment), 0.404 from the `CTRL.MOUNT` write to `MOUNTED` | `make test T=chain/top_replay_rate_segments` |
-| replay at the top level as above, with a quarter of the writes on 8 hot LPAs | at least 0.5 | 0.505 (previous version) | `make test T=chain/top_replay_rate_dense` |
+| replay in the mount unit test, deltas per cycle, 120-cycle DRAM | at least 0.5 | full pages 0.93 to 0.96 with a segment and 0.99 to 1.00 without; pages of 230 to 310, 60 and 20 records without a segment 0.98, 0.88 and 0.60; with a segment on every page 0.52 to 0.53, 0.19 and 0.07 (seeds 1 to 3) | `make test T=rcv_mount SEEDS=all` |
+| replay at the top level, deltas per cycle, 120-cycle DRAM with 20% backpressure, `SNAP_INTERVAL` 3,836, writes over 512 LPAs, log pages of up to 3,836 records, most with a segment | at least 0.5 | 0.634 in the replay step (23,605 deltas in 8 log pages of 6 to 3,836 records, 6 with a segment), 0.454 from the `CTRL.MOUNT` write to `MOUNTED` | `make test T=chain/top_replay_rate_segments` |
+| replay at the top level as above, with a quarter of the writes on 8 hot LPAs | at least 0.5 | 0.615 in the replay step, 0.416 from the `CTRL.MOUNT` write to `MOUNTED` | `make test T=chain/top_replay_rate_dense` |
+| replay at the top level on part-full pages, `SNAP_INTERVAL` 0xFFFFFFFF, 20 bursts of 200 to 400 writes each followed by 6,000 idle cycles, 120-cycle DRAM without backpressure | at least 0.5 | 0.936 to 0.940 deltas per cycle over `RCV_CYCLES` (0.938 to 0.947 records per cycle) on seeds 1 to 4, 24 pages replayed, 20 of them log pages of up to 389 records with no segment. The previous version replayed 0.108 to 0.125 | `make test T=chain/top_replay_rate_partial SEEDS=all` |
 | energy estimate against the double model, every ADC code | within 0.25%, never above | 0.0087%, never above | `make test T=nrg` |
 | capacitance measurement, 20% to 100% of nominal | within 1% | 0.23% in the unit test (worst of three seeds), 0.21% at the top under writes (worst of two seeds) | `make test T=nrg`, `make test T=top/top_health_test_aged` |
 | dump energy used of the energy granted at the cut, 8 MiB of acknowledged data | at most 85% | 47.1% and 47.0% (two seeds); 35.9% and 35.6% with a GC victim relocating at the cut (previous version) | `make test T=top/top_dump_energy_8mib`, `make dump8m` |
@@ -139,8 +140,8 @@ unless the row says otherwise. "This version" is the RTL of this README.
 | mutants | every one killed | 26 killed, 1 proved equivalent by a proof (row 18, `formal/nrg_code_reset`), 2 waived, and row 15 proved equivalent by eqy on an earlier version and not run on this one, of 30 rows. Five of the killed rows (12 to 14, 21 and 27) were run again after their lines had moved | `make mutants` |
 | formal proofs | all proved | 4 of 6: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200), estimator code register reset by k-induction (depth 4). Not proved: the map entry rule without a bound (PDR at two operations in flight, undecided) and the block manager's erase safety (PDR at four superblocks, undecided; bounded to depth 24; its cover, an erase of a superblock that held data, reached at step 86) | `make formal` |
 | line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (three versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (two versions back) | `make coverage` |
-| synthesis of each unit alone, production configuration, slow corner, bare netlist, sign-off constraints with clock uncertainty | 320 MHz | met in every unit on this version: `ppl_dump` +471.3 ps, `ppl_nrg` +230.1 ps, `ppl_csr` +206.9 ps, `ppl_jrnl` +151.3 ps, `ppl_fop` +92.0 ps, `ppl_gc` +89.7 ps, `ppl_map` +88.8 ps, `ppl_cmd` +71.5 ps, `ppl_rcv` +21.1 ps (117,762 cells), `ppl_blk` +19.5 ps and `ppl_wbuf` +4.0 ps | `make synth.UNIT` |
-| synthesis of `ppl_top`, production configuration, slow corner, bare netlist, sign-off constraints with clock uncertainty | 320 MHz | 649,985 cells, 374 macros, 237,433 um2, layout estimate +9 ps, bare netlist missed by -10.7 ps in `ppl_cmd` (the hazard tracker's skid ready, fan-out 116); every other unit at +28.2 ps or more. Runs on the RTL of the last two recovery changes met by +0.7 ps, and missed by -11.9 ps in `ppl_gc` and -4.4 ps in `ppl_blk` | `make synth` |
+| synthesis of each unit alone, production configuration, slow corner, bare netlist, sign-off constraints with clock uncertainty | 320 MHz | met in every unit but `ppl_rcv` on this version: `ppl_dump` +471.3 ps, `ppl_nrg` +230.1 ps, `ppl_csr` +206.9 ps, `ppl_jrnl` +151.3 ps, `ppl_map` +151.9 ps, `ppl_fop` +92.0 ps, `ppl_gc` +77.7 ps, `ppl_cmd` +71.5 ps, `ppl_blk` +19.5 ps and `ppl_wbuf` +4.0 ps. `ppl_rcv` missed by -31.4 ps (130,498 cells) in the log writer's first-sequence subtraction and by -15.5 ps in the fetch's unit list at its output port; the RTL before its last two timing changes met by +2.5 ps (129,748 cells) | `make synth.UNIT` |
+| synthesis of `ppl_top`, production configuration, slow corner, bare netlist, sign-off constraints with clock uncertainty | 320 MHz | 663,906 cells, 378 macros, 240,313 um2, layout estimate +4 ps, bare netlist missed by -34.0 ps in `ppl_rcv` (the end sequence of a checked page, a 64-bit add); every other path at +5.3 ps or more. The run before the last two recovery timing changes missed by -112.8 ps in `ppl_rcv` (the new mount number) | `make synth` |
 
 Layout of each unit alone (`make pnr PNR_UNIT=ppl_<unit>`) on this version's
 RTL, against the sign-off constraints with clock uncertainty and early and
@@ -157,11 +158,11 @@ reduced size described in `doc/build.rst`.
 | `ppl_csr` | production | 6,764 | 0 | +299 / +922 | +36 / +11 |
 | `ppl_dump` | production | 461 | 0 | +349 / +925 | +52 / +18 |
 | `ppl_fop` | reduced | 46,148 | 24 | +756 / +1,134 | +19 / +7 |
-| `ppl_gc` | production | 53,221 | 81 | +140 / +848 | +40 / +11 |
+| `ppl_gc` | production | 52,984 | 81 | +205 / +891 | +50 / +14 |
 | `ppl_jrnl` | reduced | 89,643 | 33 | +31 / +165 | +10 / +12 |
-| `ppl_map` | production | 29,170 | 9 | +100 / +198 | +79 / +21 |
+| `ppl_map` | production | 29,374 | 9 | +37 / +164 | +78 / +16 |
 | `ppl_nrg` | production | 66,173 | 0 | +836 / +1,166 | +50 / +2 |
-| `ppl_rcv` | reduced | 99,740 | 8 | +187 / +862 | +34 / +14 |
+| `ppl_rcv` | reduced | 113,694 | 12 | +198 / +862 | +51 / +13 |
 | `ppl_wbuf` | production | 33,768 | 89 | +35 / +166 | +10 / +2 |
 
 ## Known issues
@@ -171,16 +172,18 @@ the one failure it is known for (the message of its failing check, or
 `undecided` for a proof), so any other failure of it still fails CI, and so
 does a listed run that passes.
 
-- The whole top at full size misses 320 MHz in the bare netlist by -10.7 ps
-  in `ppl_cmd`, from the trim expander to the hazard tracker's skid ready
-  (`make synth`), while the layout estimate meets it by +9 ps and `ppl_cmd`
-  alone meets it by +71.5 ps. Runs on the RTL of the last two recovery
-  changes met by +0.7 ps, and missed by -11.9 ps in `ppl_gc` and -4.4 ps in
-  `ppl_blk`. Synthesis sizes every operator that it builds to its own layout
-  estimate, so unrelated changes move the worst path by tens of ps, and up
-  to about 300 ps, from one run to the next. Not every signal between units
-  leaves a flop yet, so the top's timing is not yet the units' timing.
-  `ppl_wbuf` alone meets the clock by only +4.0 ps and `ppl_blk` by +19.5 ps.
+- The whole top at full size misses 320 MHz in the bare netlist by -34.0 ps
+  in `ppl_rcv`, in the 64-bit add of a checked page's end sequence
+  (`make synth`), while the layout estimate meets it by +4 ps and every
+  other path meets it by +5.3 ps or more. `ppl_rcv` alone at production
+  size misses by -31.4 ps in the log writer's first-sequence subtraction and
+  by -15.5 ps in the fetch's unit list (`make synth.ppl_rcv`), while its
+  layout at the reduced size meets setup by +198 ps. Synthesis sizes every
+  operator that it builds to its own layout estimate, so unrelated changes
+  move the worst path by tens of ps, and up to about 300 ps, from one run to
+  the next. Not every signal between units leaves a flop yet, so the top's
+  timing is not yet the units' timing. `ppl_wbuf` alone meets the clock by
+  only +4.0 ps and `ppl_blk` by +19.5 ps.
 - One set of constraints serves both corners, because the layout reads one
   constraints file, so the port clock's early latency (75 ps, below the
   shallowest fast-corner tree) also applies at the slow corner, where input
@@ -254,16 +257,23 @@ does a listed run that passes.
   end. Its two mounts after the torn page, the replay-against-map checks and
   the read-back of 256 LPAs run and pass on seeds 1 and 2. The rule it would
   check is covered in the mount unit test only.
-- Replay on a log of part-full pages is not measured. Every page is read
-  whole (2,048 DRAM beats), so a log whose pages hold fewer than 1,024 deltas
-  on average, as under light writes where the idle timer closes pages early,
-  replays below the 0.5 deltas per cycle of the specification.
-- After a DRAM error response to a WRITE's own map write, if DRAM took that
-  write, the tag stays in the map, and an earlier acknowledged write of the
-  same LPA that was not yet durable misses its commit in the shutdown dump
-  and is lost (interface document, section Status codes). A snapshot taken
-  between the fault and the shutdown could also export that slot's durable
-  value from the ledger. Found by reading, not run.
+- Replay stays below 0.5 deltas per cycle on a log whose short pages each
+  carry a segment (0.19 at 60 records and 0.07 at 20 in `make test
+  T=rcv_mount`), because the copy of each segment into the map waits for the
+  older replay writes of its class. A short log is dominated by the probes
+  of the first window: the last mount of `chain/top_mount_cuts` replays 310
+  deltas in 17 log pages at 0.114 in the replay step, of which about 1,600 of
+  2,725 cycles pass before the first page is applied.
+- The page check reads only the content and the trailer of a log page, and
+  covers the zeros between them in the CRC-32C without reading them, so a
+  change confined to those zeros is not detected. Nothing reads those bytes.
+- If DRAM answers every write-back of a map entry after an error response
+  with an error, that map operation never retires and every map operation
+  behind it waits. A running dump then ends at the next write-back error
+  (interface document, section Errors). The bounded map proof (depth 19)
+  does not reach a write-back, whose first cover is at step 20, so the
+  write-back is checked in simulation only (`make test T=map`, the
+  `top_map_error_*` chains).
 - A format or mount stopped by a fatal fault or a power-fail reports
   `MOUNT_FAILED` once nothing is owed, which the top decides from counts of
   the DRAM bursts and flash operations outstanding and from 64 cycles with
@@ -278,13 +288,24 @@ does a listed run that passes.
   debt until reset, which can only make phase 4 skip a summary it would
   otherwise write.
 - A program queued to a die that then fails in the same superblock is still
-  issued, and one that succeeds leaves units on a die marked bad there. GC
-  reads only a victim's good dies, so such units are never relocated, and
-  the superblock frees only when the host rewrites or trims them. The NAND
-  model fails every program to a failed block, so this is never exercised.
-  Several such programs failing in a dump use retries beyond the one per
-  phase that the debt and the dump superblock's spare stripes reserve (found
-  by reading, not run).
+  issued. Several such programs failing in a dump use retries beyond the one
+  per phase that the debt and the dump superblock's spare stripes reserve
+  (found by reading, not run).
+- GC reads every die of its victim, and an uncorrectable unit on a die that
+  is bad in the victim is taken as a failed program's page and retires
+  nothing. A live unit on an earlier page of such a die that reads back
+  uncorrectable cannot be told apart from it, so it is never relocated, the
+  victim never frees, and while it ranks first GC frees no other superblock
+  (found by reading, not run). A program failure reported before GC's verify
+  read whose mark has not yet reached the block table is not seen, and the
+  failed page then retires the victim (found by reading, not run). The sweep
+  counts capacity on good dies only, while the valid count includes units
+  written to a die before it failed, so such a superblock scores fuller than
+  it is.
+- `top_gc_failed_die` runs 19,000 writes on a pool of 19 data superblocks
+  and `top_gc_failed_die_long` 34,000 on every superblock, because the flash
+  model fails a block for good, so at 4% program failures the pool wears out
+  after about 24,000 and 39,000 writes even with GC relocating every unit.
 - `LOG_RESERVE` is not limited in the RTL. A value above its reset value is
   outside the design's sizing, and one near the size of the log holds WRITE
   and TRIM for good (register map, `LOG_RESERVE`).
