@@ -182,7 +182,16 @@ the steady state and ``top_dump_energy_8mib`` for the dump. Every unit test
 runs on all its seeds. CI has no layout sample, and the mutant table has no
 row whose test is a top-level test.
 
-The figures below were taken on two fresh clones of this version with an
+The figures below were taken on the previous version. On this version a
+fresh clone pinned to two cores took 105 s for ``lint``, 5 s for ``elab``,
+4 s for ``cmodel``, 246 s for ``formal``, 296 s for ``mutants`` and 45 s
+for ``coverage_sample``, 701 s in all against 412 s below, and its
+``make test`` was not timed to its end. The machine was slower on that day:
+the chain ``top_log_space_first_round`` of the previous version's RTL took
+222 s of processor time, against 132 s below, and 143 s on this version's
+RTL when both ran side by side.
+
+The figures of the previous version were taken on two fresh clones with an
 empty ``HOME``, run at the same time on the eight-core machine: one with
 ``.ci/run`` pinned to two cores (``taskset -c 6,7``, so ``nproc`` and
 ``JOBS`` were 2), the other pinned to the remaining six.

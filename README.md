@@ -86,9 +86,10 @@ is missing and calls it. CI must end within 60 minutes on two cores, so it
 leaves out the runs listed below as outside CI, the erase-safety and
 unbounded map proofs, the equivalence proof of mutant row 15 and the runs
 named in `dv/top/regression_only`, and runs the top-level tests and chains on
-their first seed only. A fresh clone of this version with `.ci/run` pinned
-to two cores took 34 minutes, and one pinned to six cores 14 minutes
-(`doc/build.rst`, section CI time). The tools behind each step, and
+their first seed only. The previous version's CI took 34 minutes on a clean
+clone pinned to two cores. This version's run on two cores has not been
+timed to its end (see the known issues and `doc/build.rst`, section CI
+time). The tools behind each step, and
 their versions, are listed in `tools/README.rst`. The targets, and what CI
 leaves out with its reasons and figures, are described in `doc/build.rst`
 (Build and test flow, section CI time).
@@ -131,13 +132,13 @@ unless the row says otherwise. "This version" is the RTL of this README.
 | SLC stripes of a dump against the buffered slots that the debt charges, cost registers equal to the energy the flash model draws and a capacitor holding exactly the estimate at the cut | at most the sum of `ceil(B_s / 16)` plus one retry | equal to the sum of `ceil(B_s / 16)` on chain seeds 1 and 4 and on five more first-run seeds, 62% to 69% of the estimate used, every LPA read back after the mount. The previous version programmed 6 or 7 stripes for 5 on four seeds of seven | `make test T=chain/top_dump_stripe_debt` |
 | highest debt against the estimate times the headroom, saturating writes with GC and reads, sampled every 0 to 20 cycles | at most 1 | 0.998 and 0.996 (two seeds) with 256 GC slots before the admission hold; 0.844 with the hold and 32 GC slots | `make test T=top/top_admission_saturate_gc` |
 | admission after a change of `HEADROOM` or of `CAP` by a health test, one write reaching the command port at each offset of 0 to 44 cycles | no grant under the old value | none wrong: 90 writes after `HEADROOM` writes and 45 health tests on each of two seeds. Before the admission hold, writes at offsets 0 to 2 and 0 to 9 were acknowledged under the old ceiling. A cost write while mounted is refused with PSLVERR, and every write of the same sweep is admitted under the old cost | `make test T="top/top_admission_headroom_change top/top_admission_health_test top/top_admission_cost_change"` |
-| `make test` in CI: every unit test on every seed, every top-level test and chain on its first seed, without the runs of `dv/top/regression_only` | all pass | 142 passed, 0 failed, and the listed known failure `top_discarded_pages_remount` (its case check only), on clean clones of this version pinned to two and to six cores (34 and 14 minutes for all of CI) | `make test` |
+| `make test` in CI: every unit test on every seed, every top-level test and chain on its first seed, without the runs of `dv/top/regression_only` | all pass | 166 passed, 0 failed, and the listed known failure `top_discarded_pages_remount` (its case check only), four runs at a time, on the RTL before the last two recovery timing changes. On this version's RTL the recovery unit tests, the replay-rate, mount and map-error chains and the mount tests passed again, and a clean clone pinned to two cores had passed every one of its first 76 runs with the known failure as listed when this README was written | `make test` |
 | power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 474 cuts made on earlier versions, all passed (222 with the present cut flow, each cutting after 32 to 480 acknowledged writes, and 252 with an older flow). A timing sample of the previous version's RTL on the present build flow, 5 cuts on each of seeds 1 and 2, all passed at 21.3 s of processor time a cut. The campaign has not been run on this version | `make powercut` |
 | stops in a row, every acknowledged LPA read back after the last mount | 30 before `MOUNTED` and 30 after | 30 stops before `MOUNTED`, at each mount step in turn from the log at the reserve, and 30 after `MOUNTED` with no host traffic, all mounts complete and every LPA read back | `make log_space_long` |
 | log-space replay window, log written with a snapshot in nearly every page | one round plus one log superblock | largest distance from the newest anchor to the next page number 82 pages, against 93 (a round of 13, a log superblock of 64 and the 16 pages that can be numbered ahead); largest replay window at a mount 69 pages against 77; lowest `LOG_FREE` 174 | `make test T=chain/top_log_space_window_long` |
 | steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint, production die times in proportion | three passes over the logical space | 529,704 host writes, 3.00 passes over the 176,568 LPAs of the mid-size configuration, all 6 checkpoints and the shutdown matched (previous version's RTL with 256 GC slots). From the first victim on: 0.00488 host writes and 0.0491 GC units relocated per cycle, write amplification 11.5 (24.8 right after the fill, 4.0 between the last checkpoints), dies programming 30.8%, erasing 39.1% and reading 3.0% of the time. With the earlier 300 and 1,200-cycle program and erase times, the GC slot change also made 3.00 passes with every checkpoint matched (529,800 host writes, 4,889 GC victims, write amplification 10.7, 0.0081 host writes per cycle, 0.077 GC units relocated per active GC cycle). Not run on this version | `make steady` |
 | steady state in `make test`, 3,072 LPAs written 3.26 times on a 37.5% overprovisioned configuration, with and without trims | none stated | with 256 GC slots: 0.0235 to 0.0242 host writes and 0.0560 to 0.0576 GC units relocated per cycle, write amplification 3.50 to 3.72, dies programming 20.0% to 20.4% of the time, checkpoints matched. With the former 32 GC slots: write amplification 1.39 to 1.45, 0.029 to 0.030 host writes and 0.010 GC units per cycle | `make test T="top/top_steady_state_short top/top_steady_state_short_trim"` |
-| mutants | every one killed | 26 killed, 1 proved equivalent by a proof (row 18, `formal/nrg_code_reset`), 2 waived, and row 15 proved equivalent by eqy on an earlier version and not run on this one, of 30 rows. Five of the killed rows (12 to 14, 21 and 27) were run again after their lines had moved | `make mutants` |
+| mutants | every one killed | 26 killed, 1 proved equivalent by a proof (row 18, `formal/nrg_code_reset`), 2 waived, and row 15 proved equivalent by eqy on an earlier version and not run on this one, of 30 rows. Every row ran on this version's RTL in CI on a clean clone, row 27 in a run of its own after its line moved | `make mutants` |
 | formal proofs | all proved | 4 of 6: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200), estimator code register reset by k-induction (depth 4). Not proved: the map entry rule without a bound (PDR at two operations in flight, undecided) and the block manager's erase safety (PDR at four superblocks, undecided; bounded to depth 24; its cover, an erase of a superblock that held data, reached at step 86) | `make formal` |
 | line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (three versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (two versions back) | `make coverage` |
 | synthesis of each unit alone, production configuration, slow corner, bare netlist, sign-off constraints with clock uncertainty | 320 MHz | met in every unit but `ppl_rcv` on this version: `ppl_dump` +471.3 ps, `ppl_nrg` +230.1 ps, `ppl_csr` +206.9 ps, `ppl_jrnl` +151.3 ps, `ppl_map` +151.9 ps, `ppl_fop` +92.0 ps, `ppl_gc` +77.7 ps, `ppl_cmd` +71.5 ps, `ppl_blk` +19.5 ps and `ppl_wbuf` +4.0 ps. `ppl_rcv` missed by -31.4 ps (130,498 cells) in the log writer's first-sequence subtraction and by -15.5 ps in the fetch's unit list at its output port; the RTL before its last two timing changes met by +2.5 ps (129,748 cells) | `make synth.UNIT` |
@@ -336,6 +337,16 @@ does a listed run that passes.
   At about 21 s of processor time per cut it takes about 12 hours of one
   core. The target reports a partial run, or a sample of fewer cuts, as
   failed.
+- CI on two cores has not been timed to its end on this version. On a clean
+  clone pinned to two cores, lint to `coverage_sample` took 701 s, against
+  412 s for the previous version, and `make test` had run 76 of its runs in
+  46 minutes when this README was written, so CI may exceed 60 minutes on
+  two cores. The machine was slower than at the previous timing: run side
+  by side, the chain `top_log_space_first_round` took 222 s of processor
+  time on the previous version's RTL (132 s at the previous timing) and
+  143 s on this version's. This version adds the eight `top_map_error_*`
+  chains (about 12 minutes of processor time), `top_replay_rate_partial`
+  and `top_gc_failed_die`.
 - CI runs the top-level tests and chains on their first seed only
   (`make regression` runs every seed), and leaves the erase-safety proof,
   the unbounded map proof and the equivalence proof of mutant row 15 to
