@@ -360,6 +360,8 @@ SYN_DIR ?= $(BUILD)/syn/$(SYN_CFG)
 SYN_UNITS := $(patsubst rtl/%/,%,$(sort $(dir $(wildcard rtl/*/ppl_*.f))))
 SYN_TOPS ?= $(if $(shell grep -ls '^module ppl_top\b' rtl/*.sv rtl/*/*.sv),ppl_top,$(addprefix ppl_,$(SYN_UNITS)))
 SYN_DEFINES := PPL_SRAM_MACROS
+# a run fails when the bare netlist misses the clock; the gate-level test checks function only and turns it off
+SYN_SLACK_CHECK ?= 1
 SYN_PARAMETERS = Cfg=ppl_pkg::$(SYN_CFG)
 syn_lists = $(if $(filter ppl_top,$(1)),rtl/ppl_top.f,rtl/ppl_prim.f rtl/$(patsubst ppl_%,%,$(1))/$(1).f)
 # the units and the DRAM arbiter keep their borders in ppl_top, so that each gets its own figures
@@ -376,6 +378,10 @@ synth.%:
 	@$(call SYNTH_RUN,$(call syn_lists,$*),$*,$(call layout_var,WC_LIB_FILES),syn/ppl_synth.sdc,$(SYN_DIR)/$*,$(SYN_DEFINES),$(SYN_PARAMETERS),$(call \
 	  layout_var,DONT_USE_CELLS),$(call syn_keep,$*)) > $(SYN_DIR)/$*/synth.log 2>&1 || \
 	  { tail -20 $(SYN_DIR)/$*/synth.log; exit 1; }
+	@[ "$(SYN_SLACK_CHECK)" != 1 ] || awk '/^summary / { seen++; slack = $$10 } \
+	  END { exit !(seen == 1 && slack ~ /^-?[0-9]+(\.[0-9]+)?$$/ && slack + 0 >= 0) }' $(SYN_DIR)/$*/synth.log || \
+	  { echo "synth $*: negative slack in the bare netlist or no summary line"; grep '^summary ' $(SYN_DIR)/$*/synth.log; \
+	  exit 1; }
 
 # one unit through the layout flow, then the routed netlist against its RTL
 PNR_UNIT ?= ppl_map
@@ -422,7 +428,7 @@ gates_sim = $(call SIM_GATES_$(SIM),$(abspath $(GATES_DIR)/files.f),tb,$(GATES_S
   test_define,top/$(GATES_TEST)),$(call c_sources,dv/top),$(CELL_MODELS))
 
 gates:
-	@$(MAKE) --no-print-directory synth.ppl_top SYN_CFG=$(GATES_CFG)
+	@$(MAKE) --no-print-directory synth.ppl_top SYN_CFG=$(GATES_CFG) SYN_SLACK_CHECK=0
 	@mkdir -p $(GATES_DIR)
 	@sed 's/^module ppl_top(/module ppl_top #(parameter Cfg = 0) (/' $(GATES_NETLIST) > $(GATES_DIR)/ppl_top.v
 	@grep -q '^module ppl_top #(parameter Cfg' $(GATES_DIR)/ppl_top.v || { echo "gates: no ppl_top in $(GATES_NETLIST)"; exit 1; }

@@ -83,9 +83,10 @@ Targets
    * - ``make synth``
      - Synthesis of ``ppl_top`` at ``PPL_CFG_PROD`` and the ASAP7 slow
        corner. Prints cells, macros, area, both slacks and the latest path,
-       then one line per unit and the ten worst paths. ``SYN_CFG`` names
-       another configuration of ``ppl_pkg`` and ``SYN_TOPS`` other tops,
-       such as units. Outside CI
+       then one line per unit and the ten worst paths. A top whose bare
+       netlist has negative slack, or whose log has no summary line, fails
+       the target. ``SYN_CFG`` names another configuration of ``ppl_pkg``
+       and ``SYN_TOPS`` other tops, such as units. Outside CI
    * - ``make pnr PNR_UNIT=ppl_map``
      - Synthesis of one unit at its layout size, the layout flow with the
        router, a report of unrouted nets, router violations, ports without
@@ -581,4 +582,5 @@ starts unknown, with no random start value, and the testbench assertion on
 the control outputs checks that each one is known in every cycle after
 reset. The netlist gets an unread parameter ``Cfg`` so that the
 testbench's instance can set it. The run passes by the same rule as any
-test.
+test. Its synthesis does not fail on negative slack, because the test
+checks function only.
