@@ -188,6 +188,8 @@ module ppl_top
   logic read_skip_valid;
   logic gc_drop_valid;
   logic map_fatal;
+  logic map_op_write_error;
+  logic map_entry_lost;
   logic [HZ_W:0] map_inflight;
   logic replay_written;
 
@@ -510,9 +512,11 @@ module ppl_top
   assign dram_rsp.r.last = m_axi_rlast;
   assign dram_rsp.r_valid = m_axi_rvalid;
 
-  // any error response, whichever client it belongs to
-  assign dram_error = (m_axi_bvalid && m_axi_bready && (m_axi_bresp != AXI_RESP_OKAY)) ||
-      (m_axi_rvalid && m_axi_rready && (m_axi_rresp != AXI_RESP_OKAY));
+  // Error responses for the dump. A write-back of the map repeats the error already seen at its
+  // entry, so the map's write responses are taken from the map, which leaves its write-backs out.
+  assign dram_error = (m_axi_bvalid && m_axi_bready && (m_axi_bresp != AXI_RESP_OKAY) &&
+      (m_axi_bid[AXI_CLIENT_ID_W-1:0] != DRAM_MAP)) ||
+      (m_axi_rvalid && m_axi_rready && (m_axi_rresp != AXI_RESP_OKAY)) || map_op_write_error;
 
   assign fatal = map_fatal || jrnl_fatal || rcv_dram_error;
 
@@ -848,6 +852,8 @@ module ppl_top
       .rec_drop_count(map_rec_drop_count),
       .read_skip_valid(read_skip_valid),
       .fatal(map_fatal),
+      .op_write_error(map_op_write_error),
+      .entry_lost(map_entry_lost),
       .inflight_count(map_inflight),
       .replay_written(replay_written)
   );
@@ -1148,6 +1154,7 @@ module ppl_top
       .lock_req_seg(lock_req_seg),
       .lock_granted(lock_granted),
       .lock_release(lock_release),
+      .snap_stop(map_entry_lost),
       .snap_dur_rd_valid(snap_dur_rd_valid),
       .snap_dur_rd_slot(snap_dur_rd_slot),
       .snap_dur_rd_data(snap_dur_rd_data),
@@ -1468,6 +1475,11 @@ module ppl_top
   );
 
   // verilog_format: off
+  // A lock granted once the map has lost an entry is handed back unread. The lost entry's segment
+  // can only be granted after its op has retired, and the map reports the loss with that retire.
+  a_lost_entry_unread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(lock_granted) && map_entry_lost |-> !jrnl_dram_req.ar_valid until !lock_granted);
   a_dram_answer_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
       OwedW'(dram_answered) <= dram_owed_q + OwedW'(dram_issued));

@@ -89,6 +89,7 @@ module ppl_jrnl
     output logic [ppl_pkg::SEG_W-1:0] lock_req_seg,
     input logic lock_granted,
     output logic lock_release,
+    input logic snap_stop,
 
     // durable values of slots for snapshots
     output logic snap_dur_rd_valid,
@@ -405,6 +406,19 @@ module ppl_jrnl
     end
   end
 
+  // The map has lost an entry, so no snapshot may read the map again before reset. The log keeps
+  // running for the dump.
+  logic snap_stop_q;
+  logic snap_withdraw;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_stop_q <= 1'b0;
+    end else if (snap_stop) begin
+      snap_stop_q <= 1'b1;
+    end
+  end
+
   ppl_jrnl_pager #(
       .Cfg(Cfg),
       .IDLE_CLOSE(IDLE_CLOSE)
@@ -447,6 +461,7 @@ module ppl_jrnl
       .snap_start_seg(snap_start_seg),
       .snap_start_lane(snap_start_lane),
       .snap_busy(snap_busy),
+      .snap_stop(snap_stop_q),
       .page_limit(page_limit),
       .durable_page(durable_page),
       .next_page_no(next_page_no),
@@ -482,7 +497,9 @@ module ppl_jrnl
       .start_valid(snap_start_valid),
       .start_seg(snap_start_seg),
       .start_lane(snap_start_lane),
+      .stop(snap_stop_q),
       .busy(snap_busy),
+      .withdraw(snap_withdraw),
       .evt_snapshot(evt_snapshot),
       .lock_req_valid(lock_req_valid),
       .lock_req_seg(lock_req_seg),
@@ -566,6 +583,7 @@ module ppl_jrnl
         .seg_data(snap_data),
         .seg_seq(snap_seq),
         .seg_error(snap_error),
+        .seg_withdraw(STAGED && snap_withdraw && (snap_lane == 1'(l))),
         .stage_rd_en(lane_stage_rd_en[l]),
         .stage_rd_addr(lane_stage_rd_addr[l]),
         .stage_rd_data(bank_rd_data[l%BANKS]),

@@ -20,6 +20,7 @@ module ppl_jrnl_lane
     input beat_t seg_data,
     input ppl_pkg::seq_t seg_seq,
     input logic seg_error,
+    input logic seg_withdraw,
 
     output logic stage_rd_en,
     output logic [STAGE_ADDR_W-1:0] stage_rd_addr,
@@ -68,6 +69,8 @@ module ppl_jrnl_lane
   lane_e state_q;
   logic job_seen_q;
   page_info_t info_q;
+  logic withdrawn_q;
+  page_info_t page_info;
   ppl_pkg::seq_t snap_seq_q;
   logic [ppl_pkg::AXI_ADDR_W-1:0] base_q;
   logic [BEATS_W-1:0] beat_q;
@@ -125,22 +128,28 @@ module ppl_jrnl_lane
       .out_crc(crc_out)
   );
 
+  // a page whose snapshot was withdrawn is written as a page without a segment
+  always_comb begin
+    page_info = info_q;
+    page_info.has_segment = info_q.has_segment && !withdrawn_q;
+  end
+
   // trailer
   ppl_pkg::page_trailer_t trailer;
 
   always_comb begin
     trailer = '0;
     trailer.magic = ppl_pkg::PAGE_MAGIC;
-    trailer.ptype = info_q.ptype;
-    trailer.flags[ppl_pkg::TRAILER_FLAG_SEGMENT] = info_q.has_segment;
-    trailer.flags[ppl_pkg::TRAILER_FLAG_LAST_OF_DUMP] = info_q.last_of_dump;
+    trailer.ptype = page_info.ptype;
+    trailer.flags[ppl_pkg::TRAILER_FLAG_SEGMENT] = page_info.has_segment;
+    trailer.flags[ppl_pkg::TRAILER_FLAG_LAST_OF_DUMP] = page_info.last_of_dump;
     trailer.version = ppl_pkg::VERSION_W'(PAGE_VERSION);
     trailer.mount = mount;
-    trailer.page_no = info_q.page_no;
-    trailer.first_seq = info_q.first_seq;
-    trailer.record_count = ppl_pkg::TRAILER_COUNT_W'(info_q.record_count);
-    if (info_q.has_segment) begin
-      trailer.segment = ppl_pkg::PAGE_SEGMENT_W'(info_q.segment);
+    trailer.page_no = page_info.page_no;
+    trailer.first_seq = page_info.first_seq;
+    trailer.record_count = ppl_pkg::TRAILER_COUNT_W'(page_info.record_count);
+    if (page_info.has_segment) begin
+      trailer.segment = ppl_pkg::PAGE_SEGMENT_W'(page_info.segment);
       trailer.snapshot_seq = snap_seq_q;
     end
     trailer.crc = crc_q;
@@ -276,6 +285,7 @@ module ppl_jrnl_lane
       state_q <= LANE_IDLE;
       job_seen_q <= 1'b0;
       info_q <= '0;
+      withdrawn_q <= 1'b0;
       snap_seq_q <= '0;
       base_q <= '0;
       beat_q <= '0;
@@ -325,6 +335,11 @@ module ppl_jrnl_lane
           if (emit && beat_q == BEATS_W'(SEG_BEATS - 1)) begin
             state_q <= (job_seen_q || job_valid) ? LANE_BODY : LANE_WAIT_JOB;
           end
+          // no segment beat has come, so the records start at offset 0
+          if (seg_withdraw) begin
+            state_q <= (job_seen_q || job_valid) ? LANE_BODY : LANE_WAIT_JOB;
+            withdrawn_q <= 1'b1;
+          end
         end
         LANE_WAIT_JOB: begin
           if (job_valid) begin
@@ -349,6 +364,7 @@ module ppl_jrnl_lane
           if (written_q == BURSTS_W'(PAGE_BURSTS)) begin
             state_q <= LANE_IDLE;
             job_seen_q <= 1'b0;
+            withdrawn_q <= 1'b0;
             done <= 1'b1;
           end
         end
@@ -358,7 +374,7 @@ module ppl_jrnl_lane
     end
   end
 
-  assign done_info = info_q;
+  assign done_info = page_info;
 
   a_fifo_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) s1_push |-> fifo_in_ready && !crc_ready_q);
@@ -384,6 +400,9 @@ module ppl_jrnl_lane
   assert property (@(posedge clk) disable iff (!rst_n) seg_valid && seg_error |-> !emit);
   a_halt_final :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == LANE_HALT |=> state_q == LANE_HALT && !done && !emit);
+  a_withdraw_before_segment :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seg_withdraw |-> state_q == LANE_SEGMENT && beat_q == '0 && !seg_valid);
   a_seg_taken_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) seg_valid && !seg_ready |=> seg_valid && $stable(
       seg_data

@@ -50,6 +50,7 @@ module ppl_jrnl_pager
     output logic [ppl_pkg::SEG_W-1:0] snap_start_seg,
     output logic snap_start_lane,
     input logic snap_busy,
+    input logic snap_stop,
 
     // program side
     input  page_no_t page_limit,
@@ -156,8 +157,8 @@ module ppl_jrnl_pager
 
   assign do_extra = running_q && !do_switch && extra_wanted && !numbered_q && !lane2_busy_q && room;
 
-  assign attach_wanted = running_q && snap_due && !dump_active && !snap_busy && !snap_hold && count_settled &&
-      round_summary_done_q && !round_pending_q;
+  assign attach_wanted = running_q && snap_due && !dump_active && !snap_busy && !snap_stop && !snap_hold &&
+      count_settled && round_summary_done_q && !round_pending_q;
   assign attach_blocked = has_seg_q || !seg_fits;
   assign do_attach = attach_wanted && !do_switch && !do_extra && !attach_blocked && (numbered_q || room);
 
@@ -513,6 +514,8 @@ module ppl_jrnl_pager
   assert property (@(posedge clk) disable iff (!rst_n) closed_valid |-> $past(do_switch));
   a_extra_lane_free :
   assert property (@(posedge clk) disable iff (!rst_n) do_extra |-> !lane2_busy_q);
+  a_no_snapshot_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_stop |-> !do_attach);
   a_snapshot_held :
   assert property (@(posedge clk) disable iff (!rst_n) do_attach |-> !snap_hold);
   a_round_summary_held :

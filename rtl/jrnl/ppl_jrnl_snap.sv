@@ -15,7 +15,9 @@ module ppl_jrnl_snap
     input logic start_valid,
     input logic [ppl_pkg::SEG_W-1:0] start_seg,
     input logic start_lane,
+    input logic stop,
     output logic busy,
+    output logic withdraw,
     output logic evt_snapshot,
 
     output logic lock_req_valid,
@@ -260,11 +262,13 @@ module ppl_jrnl_snap
       received_q <= '0;
       reserved_q <= '0;
       lock_release <= 1'b0;
+      withdraw <= 1'b0;
       evt_snapshot <= 1'b0;
       error_seen_q <= 1'b0;
     end else begin
       granted_q <= lock_granted;
       lock_release <= 1'b0;
+      withdraw <= 1'b0;
       evt_snapshot <= 1'b0;
       reserved_q <= reserved_q + (ar_fire ? READ_COUNT_W'(burst_len) : '0) - READ_COUNT_W'(fifo_out_ready);
       if (ar_fire) begin
@@ -290,10 +294,18 @@ module ppl_jrnl_snap
           end
         end
         SNAP_LOCK: begin
-          // the snapshot sequence is the next one numbered once the segment is quiet
+          // The snapshot sequence is the next one numbered once the segment is quiet. A stopped
+          // snapshot still waits for the grant, since the hazard tracker cannot take back a request,
+          // and then releases the lock without reading, so its page is written without a segment.
           if (granted_q && lock_granted) begin
-            state_q <= SNAP_READ;
-            seq_q   <= next_seq;
+            if (stop) begin
+              state_q <= SNAP_IDLE;
+              lock_release <= 1'b1;
+              withdraw <= 1'b1;
+            end else begin
+              state_q <= SNAP_READ;
+              seq_q   <= next_seq;
+            end
           end
         end
         SNAP_READ: begin
@@ -360,6 +372,10 @@ module ppl_jrnl_snap
   assert property (@(posedge clk) disable iff (!rst_n) error_seen_q |-> !ar_valid);
   a_failed_final :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == SNAP_FAILED |=> state_q == SNAP_FAILED && !out_valid);
+  a_stopped_unread :
+  assert property (@(posedge clk) disable iff (!rst_n) stop && state_q == SNAP_LOCK |=> state_q != SNAP_READ);
+  a_withdraw_unread :
+  assert property (@(posedge clk) disable iff (!rst_n) withdraw |-> issued_q == '0 && received_q == '0);
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> state_q == SNAP_IDLE);
 

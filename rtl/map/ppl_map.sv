@@ -58,6 +58,8 @@ module ppl_map #(
     output logic read_skip_valid,
 
     output logic fatal,
+    output logic op_write_error,
+    output logic entry_lost,
     output logic [COUNT_W-1:0] inflight_count,
     output logic replay_written
 );
@@ -326,6 +328,8 @@ module ppl_map #(
   logic restore_answered;
   logic restore_error;
   logic restore_done_q;
+  logic restore_lost_q;
+  logic op_write_fault;
 
   ppl_map_write #(
       .Cfg(Cfg)
@@ -356,7 +360,8 @@ module ppl_map #(
       .replay_retire(retire && head.early),
       .replay_written(replay_answered),
       .early_full(early_full),
-      .fault(write_fault)
+      .fault(write_fault),
+      .op_fault(op_write_fault)
   );
 
   always_comb begin
@@ -401,8 +406,8 @@ module ppl_map #(
 
   // Write-back of the entry that the op at the head read, once its own write was answered with an
   // error. DRAM may have performed that write, and the op must leave the map as it found it.
-  // The op keeps its hazard entry until the write-back is answered OKAY, so nothing reads the
-  // entry before then. An error answer sends the write-back again.
+  // The op keeps its hazard entry until a write-back is answered OKAY, so nothing reads the entry
+  // before then. After RESTORE_TRIES refused write-backs the entry is lost and the op retires.
   typedef enum logic [2:0] {
     RESTORE_IDLE,
     RESTORE_ADDR,
@@ -412,6 +417,7 @@ module ppl_map #(
   } restore_state_e;
 
   restore_state_e restore_state_q;
+  logic [RESTORE_TRY_W-1:0] restore_sent_q;
   logic restore_start;
   logic [LPA_W-WORD_W-1:0] restore_row_q;
   beat_t restore_base_q;
@@ -423,10 +429,13 @@ module ppl_map #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restore_state_q <= RESTORE_IDLE;
+      restore_sent_q  <= '0;
       restore_done_q  <= 1'b0;
+      restore_lost_q  <= 1'b0;
     end else begin
       case (restore_state_q)
         RESTORE_IDLE: begin
+          restore_sent_q <= '0;
           if (restore_start) begin
             restore_state_q <= RESTORE_ADDR;
           end
@@ -437,23 +446,34 @@ module ppl_map #(
         RESTORE_SEND: begin
           if (restore_taken) begin
             restore_state_q <= RESTORE_WAIT;
+            restore_sent_q  <= restore_sent_q + 1'b1;
           end
         end
         RESTORE_WAIT: begin
           if (restore_answered) begin
-            restore_state_q <= restore_error ? RESTORE_SEND : RESTORE_DONE;
-            restore_done_q  <= !restore_error;
+            if (!restore_error) begin
+              restore_state_q <= RESTORE_DONE;
+              restore_done_q  <= 1'b1;
+            end else if (restore_sent_q == RESTORE_TRY_W'(RESTORE_TRIES)) begin
+              restore_state_q <= RESTORE_DONE;
+              restore_done_q  <= 1'b1;
+              restore_lost_q  <= 1'b1;
+            end else begin
+              restore_state_q <= RESTORE_SEND;
+            end
           end
         end
         RESTORE_DONE: begin
           if (retire) begin
             restore_state_q <= RESTORE_IDLE;
             restore_done_q  <= 1'b0;
+            restore_lost_q  <= 1'b0;
           end
         end
         default: begin
           restore_state_q <= RESTORE_IDLE;
           restore_done_q  <= 1'b0;
+          restore_lost_q  <= 1'b0;
         end
       endcase
     end
@@ -510,6 +530,8 @@ module ppl_map #(
       read_skip_valid <= 1'b0;
       retire_order_q <= '0;
       fatal_q <= 1'b0;
+      op_write_error <= 1'b0;
+      entry_lost <= 1'b0;
       rd_lookup_count <= '0;
       rd_queued_count <= '0;
     end else begin
@@ -523,6 +545,12 @@ module ppl_map #(
       end
       if ((r_take && dram_rsp.r.resp != AXI_RESP_OKAY) || write_fault) begin
         fatal_q <= 1'b1;
+      end
+      // A refused write-back repeats the error already seen at its entry, so only the answers to
+      // op writes are reported. A lost entry stays lost until reset, because no snapshot may read it.
+      op_write_error <= op_write_fault;
+      if (retire && restore_lost_q) begin
+        entry_lost <= 1'b1;
       end
       rd_lookup_count <= rd_lookup_count + RD_COUNT_W'(frd_push);
       rd_queued_count <= rd_queued_count + RD_COUNT_W'(frd_queued);
@@ -661,6 +689,14 @@ module ppl_map #(
   a_restore_before_retire :
   assert property (@(posedge clk) disable iff (!rst_n)
       retire && head.write && !head.early && b_error |-> restore_done_q);
+  a_restore_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restore_taken |-> restore_sent_q < RESTORE_TRY_W'(RESTORE_TRIES));
+  a_restore_lost_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire && restore_lost_q |-> retire_error && !delta_out && !frd_push);
+  a_lost_with_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(entry_lost) |-> map_rsp_valid);
 
   // order
   a_retire_in_order :

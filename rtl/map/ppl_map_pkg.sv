@@ -18,6 +18,10 @@ package ppl_map_pkg;
   localparam int unsigned AXI_RESP_W = $bits(AXI_RESP_OKAY);
   localparam int unsigned UNIT_COUNT_W = UNIT_W + 1;
 
+  // write-backs of an entry after an error answer to its op's own map write
+  localparam int unsigned RESTORE_TRIES = 4;
+  localparam int unsigned RESTORE_TRY_W = $clog2(RESTORE_TRIES + 1);
+
   // event counts towards the block manager and the energy unit
   localparam int unsigned RD_COUNT_W = 16;
   localparam int unsigned DROP_COUNT_W = 16;

@@ -35,7 +35,8 @@ module ppl_map_write #(
     input  logic replay_retire,
     output logic replay_written,
     output logic early_full,
-    output logic fault
+    output logic fault,
+    output logic op_fault
 );
 
   import ppl_pkg::*;
@@ -242,6 +243,7 @@ module ppl_map_write #(
   );
 
   assign fault = b_take && (b_resp != AXI_RESP_OKAY);
+  assign op_fault = fault && !restore_answer;
 
   // write-back response, registered towards the retire stage
   always_ff @(posedge clk or negedge rst_n) begin

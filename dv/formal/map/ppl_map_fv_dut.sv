@@ -57,6 +57,8 @@ module ppl_map_fv_dut
       .rec_drop_count(),
       .read_skip_valid(),
       .fatal(),
+      .op_write_error(),
+      .entry_lost(),
       .inflight_count(),
       .replay_written(replay_written)
   );

@@ -108,6 +108,7 @@ module tb_jrnl;
   logic lock_req_valid;
   logic [SEG_W-1:0] lock_req_seg;
   logic lock_granted = 1'b0;
+  logic snap_stop = 1'b0;
   logic lock_release;
   logic snap_dur_rd_valid;
   slot_t snap_dur_rd_slot;
@@ -220,6 +221,7 @@ module tb_jrnl;
       .lock_req_valid(lock_req_valid),
       .lock_req_seg(lock_req_seg),
       .lock_granted(lock_granted),
+      .snap_stop(snap_stop),
       .lock_release(lock_release),
       .snap_dur_rd_valid(snap_dur_rd_valid),
       .snap_dur_rd_slot(snap_dur_rd_slot),
@@ -374,6 +376,14 @@ module tb_jrnl;
   int read_error_beat = 0;
   int unsigned read_errors = 0;
   bit read_error_pending = 0;
+
+  // a snapshot stopped before its grant hands the lock back with no read and no slot lookup
+  int unsigned snap_reads = 0;
+  int unsigned snap_lookups = 0;
+  int unsigned reads_at_grant;
+  int unsigned lookups_at_grant;
+  bit stopped_at_grant;
+  int unsigned withdrawals = 0;
   int unsigned lock_requests = 0;
   int unsigned w_beat = 0;
   bit inflight_buffer[int];
@@ -460,6 +470,7 @@ module tb_jrnl;
           r_q.push_back(beat);
         end
       end
+      if (dram_req.ar_valid && dram_rsp.ar_ready) snap_reads++;
       if (dram_req.ar_valid && dram_rsp.ar_ready && read_error_armed) begin
         read_error_armed = 0;
         read_errors++;
@@ -508,6 +519,7 @@ module tb_jrnl;
   lock_e lock_state = LOCK_FREE;
   int lock_seg = -1;
   int unsigned lock_delay = 0;
+
   snap_expect_t snap_expect[$];
   snap_expect_t snap_current;
 
@@ -720,6 +732,9 @@ module tb_jrnl;
             end
             lock_state = LOCK_HELD;
             lock_granted <= 1'b1;
+            reads_at_grant = snap_reads;
+            lookups_at_grant = snap_lookups;
+            stopped_at_grant = snap_stop;
           end else begin
             lock_delay--;
           end
@@ -733,13 +748,22 @@ module tb_jrnl;
             snap_current.released = 1;
             snap_current.errored = read_error_pending;
             read_error_pending = 0;
-            snap_expect.push_back(snap_current);
+            if (stopped_at_grant) begin
+              if (snap_reads != reads_at_grant || snap_lookups != lookups_at_grant) begin
+                fail($sformatf("a stopped snapshot made %0d reads and %0d slot lookups in its lock",
+                               snap_reads - reads_at_grant, snap_lookups - lookups_at_grant));
+              end
+              withdrawals++;
+            end else begin
+              snap_expect.push_back(snap_current);
+            end
             lock_seg = -1;
           end
         end
       endcase
       // durable values, two cycles after the request
       if (snap_dur_rd_valid && lock_state != LOCK_HELD) fail("slot lookup outside the lock");
+      if (snap_dur_rd_valid) snap_lookups++;
       dur_valid_q <= snap_dur_rd_valid;
       dur_slot_q  <= SEG_W'(snap_dur_rd_slot);
       if (dur_valid_q) begin
@@ -2147,6 +2171,89 @@ module tb_jrnl;
       fail($sformatf("dump wrote %0d commit and %0d summary pages", commit_pages, dump_summaries));
     end
     dump_active <= 1'b0;
+
+    // The map loses an entry while a snapshot waits for its lock. The snapshot hands the lock back
+    // unread, no snapshot starts again, and its page, the later pages and a whole dump are written.
+    apply_reset(4);
+    read_errors = 0;
+    first_cycle_after_reset(1'b0);
+    traffic_on = 1'b1;
+    wait_cycles($urandom_range(20_000, 5_000));
+    waited = 0;
+    while (!(lock_state == LOCK_WAIT && lock_delay > 4) && waited < 100_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (lock_state != LOCK_WAIT) fail("case not reached: no snapshot waiting for its lock");
+    lock_delay = 200;
+    snap_stop <= 1'b1;
+    $display("tb_jrnl: snapshot stop at cycle %0d, segment %0d waiting, next page %0d", cycle,
+             lock_seg, next_page_no);
+    waited = 0;
+    while (lock_state != LOCK_FREE && waited < 20_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (lock_state != LOCK_FREE) fail("segment lock kept by a stopped snapshot");
+    if (withdrawals != 1) fail($sformatf("%0d snapshots withdrawn, one expected", withdrawals));
+    phase1 = lock_requests;
+    phase2 = pages_checked;
+    wait_cycles(40_000);
+    if (lock_requests != phase1) fail("snapshot started after the stop");
+    if (pages_checked < phase2 + 4) begin
+      fail($sformatf("%0d log pages in 40,000 cycles after the stop", pages_checked - phase2));
+    end
+    drain_traffic();
+    commit_pages = 0;
+    dump_summaries = 0;
+    dump_active <= 1'b1;
+    @(posedge clk);
+    flush_req <= 1'b1;
+    waited = 0;
+    while (!flush_done && waited < 200_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!flush_done) fail("no flush_done after the stop");
+    flush_req <= 1'b0;
+    @(posedge clk);
+    if (tb_durable_seq != delivered + seq_base - 1 || durable_seq != tb_durable_seq) begin
+      fail($sformatf("after the flush the log is durable to %0d of %0d", tb_durable_seq,
+                     delivered + seq_base - 1));
+    end
+    summary_req <= 1'b1;
+    dump_summary_asked = 1;
+    dump_summary_from = next_page_no;
+    waited = 0;
+    while (!summary_done && waited < 100_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!summary_done) fail("no summary_done after the stop");
+    summary_req <= 1'b0;
+    @(posedge clk);
+    commit_summary_sent = 1;
+    commit_reason_sent  = 8'd2;
+    commit_summary <= 1'b1;
+    commit_reason <= 8'd2;
+    commit_req <= 1'b1;
+    waited = 0;
+    while (!commit_done && waited < 100_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!commit_done) fail("no commit_done after the stop");
+    commit_req <= 1'b0;
+    wait_cycles(5_000);
+    if (commit_pages != 1 || dump_summaries != 1) begin
+      fail($sformatf("dump after the stop wrote %0d commit and %0d summary pages", commit_pages,
+                     dump_summaries));
+    end
+    if (lock_requests != phase1) fail("snapshot started after the stop");
+    dump_active <= 1'b0;
+    snap_stop <= 1'b0;
+
+    $display("tb_jrnl: dump after the stop done at cycle %0d", cycle);
 
     // a full log: erases never complete and intake has no reserve of its own, so only the writer's
     // own limits keep room for the dump, which must still write every page

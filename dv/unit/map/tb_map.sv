@@ -67,6 +67,8 @@ module tb_map;
   logic hrd_sts_ok;
   logic fatal;
   logic replay_written;
+  logic op_write_error;
+  logic entry_lost;
 
   // map unit ports
   axi_req_t dram_req;
@@ -185,6 +187,8 @@ module tb_map;
       .rec_drop_count(rec_drop_count),
       .read_skip_valid(read_skip_valid),
       .fatal(fatal),
+      .op_write_error(op_write_error),
+      .entry_lost(entry_lost),
       .inflight_count(map_in_flight),
       .replay_written(replay_written)
   );
@@ -304,11 +308,13 @@ module tb_map;
 
   err_mode_e err_mode = ERR_NONE;
   bit err_injected = 1'b0;
+  bit op_error_taken_q = 1'b0;
+  int unsigned op_errors_taken = 0;
 
   // Write errors go to the first err_left writes of ops of kind err_op (and source err_src unless
   // err_any_src) on LPAs from err_lpa_min up. err_performed says whether DRAM still takes such a
   // write. The first restore_err_left write-backs are answered with an error too, and every
-  // other one of them is taken.
+  // other one of them is taken. With restore_refuse_all every write-back is refused and not taken.
   map_op_e err_op = MOP_COMMIT;
   map_src_e err_src = MSRC_COMMIT;
   bit err_any_src = 1'b1;
@@ -316,6 +322,7 @@ module tb_map;
   bit err_performed = 1'b1;
   int unsigned err_left = 0;
   int unsigned restore_err_left = 0;
+  bit restore_refuse_all = 1'b0;
   int unsigned write_errors = 0;
   int unsigned restore_errors = 0;
   int unsigned restores_seen = 0;
@@ -424,7 +431,12 @@ module tb_map;
           restores_seen++;
           model.dram_write(lpa, w.data[k*32+:32]);
           taken = 1'b1;
-          if (restore_err_left != 0) begin
+          if (restore_refuse_all) begin
+            b.resp = 2'b10;
+            taken = 1'b0;
+            restore_errors++;
+            $display("  write-back refused at lpa %0d, cycle %0d", lpa, cycle);
+          end else if (restore_err_left != 0) begin
             b.resp = 2'b10;
             taken = restore_err_left % 2 == 0;
             restore_err_left--;
@@ -456,6 +468,14 @@ module tb_map;
       b_pend.push_back(b);
     end
 
+    // the map reports an error answer to an op's own write a cycle after taking it, and never
+    // one to a write-back
+    if (op_write_error != op_error_taken_q) begin
+      fail($sformatf("op write error reported %0d, an op write error answer taken %0d",
+                     op_write_error, op_error_taken_q));
+    end
+    op_error_taken_q = 1'b0;
+
     // responses taken
     if (r_valid_q && dram_req.r_ready) begin
       void'(r_pend.pop_front());
@@ -464,6 +484,9 @@ module tb_map;
       b_beat_t b;
       b = b_pend.pop_front();
       if (b.restore && b.resp == AXI_RESP_OKAY) b.op.restore_ok = 1'b1;
+      if (b.restore && b.resp != AXI_RESP_OKAY) b.op.restores_refused++;
+      op_error_taken_q = !b.restore && b.resp != AXI_RESP_OKAY;
+      if (op_error_taken_q) op_errors_taken++;
     end
   endtask
 
@@ -861,6 +884,10 @@ module tb_map;
       model.retire(map_rsp);
       if (measuring) measure_rsp++;
     end
+    // the loss of an entry shows with the result of its op and holds until reset
+    if (entry_lost != model.entry_lost) begin
+      fail($sformatf("entry lost %0d, expected %0d", entry_lost, model.entry_lost));
+    end
     if (sevt_valid) begin
       model.slot_event(sevt);
       wbuf_event(sevt);
@@ -1244,6 +1271,8 @@ module tb_map;
     err_injected = 1'b0;
     err_left = 0;
     restore_err_left = 0;
+    restore_refuse_all = 1'b0;
+    op_error_taken_q = 1'b0;
   endfunction
 
   // Reset lands at a random point inside a cycle. The map is then recovered the way a
@@ -1788,20 +1817,24 @@ module tb_map;
   endtask
 
   // An error answer to the map writes of count ops of one kind, each taken by DRAM or not, then
-  // a later op of each LPA, a reset and a read. The earlier values come from the model.
+  // a later op of each LPA, a reset and a read. The earlier values come from the model. With
+  // refuse_all DRAM refuses every write-back, so each op must give up after RESTORE_TRIES of them.
   int unsigned write_error_cases = 0;
 
   task automatic write_error_case(map_op_e op, bit dump_src, bit performed, int unsigned count,
-                                  int unsigned restore_fails);
+                                  int unsigned restore_fails, bit refuse_all = 1'b0);
     int unsigned base;
     int unsigned lpas[$];
     entry_t earlier[$];
     int unsigned hits;
     int unsigned errors_before;
     int unsigned restores_before;
+    int unsigned answers_before;
+    int unsigned lost_before;
+    int unsigned restores_wanted;
     map_req_t r;
-    phase = $sformatf("write error on %s%s, %s", op.name(), dump_src ? " of the dump" : "",
-                      performed ? "taken" : "not taken");
+    phase = $sformatf("write error on %s%s, %s%s", op.name(), dump_src ? " of the dump" : "",
+                      performed ? "taken" : "not taken", refuse_all ? ", write-backs refused" : "");
     calm();
     commit_delay_min = 1_000_000;
     commit_delay_max = 1_000_000;
@@ -1829,6 +1862,8 @@ module tb_map;
     // the ops whose writes are answered with an error
     errors_before = write_errors;
     restores_before = restores_seen;
+    answers_before = op_errors_taken;
+    lost_before = model.lost_ops;
     err_op = op;
     err_src = dump_src ? MSRC_DUMP : MSRC_COMMIT;
     err_any_src = op != MOP_COMMIT;
@@ -1836,6 +1871,7 @@ module tb_map;
     err_performed = performed;
     err_left = count;
     restore_err_left = restore_fails;
+    restore_refuse_all = refuse_all;
     err_mode = ERR_WRITE;
     foreach (lpas[i]) begin
       case (op)
@@ -1861,28 +1897,44 @@ module tb_map;
         end
       endcase
     end
+    // ops behind the failed ones still retire
+    if (refuse_all) begin
+      foreach (lpas[i]) push_read(lpas[i] + 1);
+    end
     drain(1'b0);
     if (!fatal) fail("no fatal after a write error");
     if (write_errors - errors_before != count) begin
       fail($sformatf("%0d write errors injected, %0d wanted", write_errors - errors_before, count));
     end
-    if (restores_seen - restores_before != count + restore_fails) begin
+    if (op_errors_taken - answers_before != count) begin
+      fail($sformatf("%0d error answers to op writes, %0d wanted", op_errors_taken - answers_before,
+                     count));
+    end
+    restores_wanted = refuse_all ? count * RESTORE_TRIES : count + restore_fails;
+    if (restores_seen - restores_before != restores_wanted) begin
       fail($sformatf(
-           "%0d write-backs for %0d write errors and %0d failed write-backs",
+           "%0d write-backs for %0d write errors and %0d failed write-backs, %0d wanted",
            restores_seen - restores_before,
            count,
-           restore_fails
+           restore_fails,
+           restores_wanted
            ));
     end
+    if (model.lost_ops - lost_before != (refuse_all ? count : 0)) begin
+      fail($sformatf("%0d ops retired with their entry lost", model.lost_ops - lost_before));
+    end
+    if (entry_lost != refuse_all) fail($sformatf("entry lost %0d after the case", entry_lost));
     foreach (lpas[i]) begin
-      if (dram[lpas[i]] != earlier[i]) begin
-        fail($sformatf("lpa %0d holds %h after its failed op, not the earlier %h", lpas[i],
+      // a refused write-back is not taken, so the entry keeps whatever the op's own write left
+      if (refuse_all ? ((dram[lpas[i]] == earlier[i]) == performed) : (dram[lpas[i]] != earlier[i])) begin
+        fail($sformatf("lpa %0d holds %h after its failed op, the earlier value %h", lpas[i],
                        dram[lpas[i]], earlier[i]));
       end
     end
+    restore_refuse_all = 1'b0;
 
     // the dump commits every earlier slot, and each commit must find its own tag
-    if (op != MOP_REMAP) begin
+    if (op != MOP_REMAP && !refuse_all) begin
       hits = model.commit_hits;
       foreach (lpas[i]) begin
         for (int s = 0; s < SLOTS; s++) begin
@@ -1990,6 +2042,11 @@ module tb_map;
     write_error_case(MOP_TRIM, 1'b0, 1'b0, 1, 1);
     write_error_case(MOP_REMAP, 1'b0, 1'b1, 1, 2);
     write_error_case(MOP_REMAP, 1'b0, 1'b0, 2, 0);
+    write_error_case(MOP_INSTALL, 1'b0, 1'b1, 1, RESTORE_TRIES - 1);
+    write_error_case(MOP_INSTALL, 1'b0, 1'b1, 2, 0, 1'b1);
+    write_error_case(MOP_INSTALL, 1'b0, 1'b0, 1, 0, 1'b1);
+    write_error_case(MOP_COMMIT, 1'b1, 1'b1, 1, 0, 1'b1);
+    write_error_case(MOP_TRIM, 1'b0, 1'b0, 1, 0, 1'b1);
     reset_test();
     phase = "end";
     drain();

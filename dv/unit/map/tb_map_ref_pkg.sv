@@ -2,6 +2,9 @@ package tb_map_ref_pkg;
 
   import ppl_pkg::*;
 
+  // write-backs of one entry after an error answer to its op's own map write
+  localparam int unsigned RESTORE_TRIES = 4;
+
   // one map operation as the model sees it, from its pick to its result
   class op_rec;
     int unsigned seq;
@@ -21,6 +24,8 @@ package tb_map_ref_pkg;
     entry_t ledger_before;
     bit write_error;
     bit restore_ok;
+    int unsigned restores_sent;
+    int unsigned restores_refused;
 
     function bit emits_sevt();
       if (error) begin
@@ -112,6 +117,12 @@ package tb_map_ref_pkg;
     int unsigned written_after_fatal;
     int unsigned dump_in_range;
     int unsigned restores;
+
+    // entries whose every write-back was refused, with the two values they can hold
+    entry_t lost_pre[int unsigned];
+    entry_t lost_post[int unsigned];
+    bit entry_lost;
+    int unsigned lost_ops;
 
     function new(ppl_cfg_t c);
       cfg = c;
@@ -532,6 +543,10 @@ package tb_map_ref_pkg;
       if (o.written && o.write_error) begin
         check(value == o.pre, $sformatf(
               "write-back of lpa %0d value %h, the op found %h", lpa, value, o.pre));
+        o.restores_sent++;
+        check(o.restores_sent <= RESTORE_TRIES && !o.restore_ok, $sformatf(
+              "write-back %0d of lpa %0d, %0d refused before it, answered OKAY before it %0d",
+              o.restores_sent, lpa, o.restores_refused, o.restore_ok));
         restores++;
         return;
       end
@@ -575,11 +590,19 @@ package tb_map_ref_pkg;
         // an op whose write landed has changed its entry, so only its own error may drop it
         check(!o.written || o.write_error, $sformatf(
               "op %0d on lpa %0d dropped after its map write landed", o.req.op, r.lpa));
-        check(!o.write_error || o.restore_ok, $sformatf(
-              "op %0d on lpa %0d retired before a write-back was answered OKAY", o.req.op, r.lpa));
+        check(!o.write_error || o.restore_ok || o.restores_refused == RESTORE_TRIES, $sformatf(
+              "op %0d on lpa %0d retired after %0d refused write-backs, none answered OKAY",
+              o.req.op, r.lpa, o.restores_refused));
         error_seen = 1'b1;
         // an errored op leaves the entry as it found it, whether or not DRAM took its write
         map[o.req.lpa] = o.pre;
+        // unless every write-back was refused, when it holds either value
+        if (o.write_error && !o.restore_ok) begin
+          lost_pre[o.req.lpa] = o.pre;
+          lost_post[o.req.lpa] = o.post;
+          entry_lost = 1'b1;
+          lost_ops++;
+        end
         if (o.req.op == MOP_INSTALL) ledger[o.req.slot] = o.ledger_before;
       end else begin
         check(!error_seen || r.src == MSRC_DUMP || o.written, $sformatf(
@@ -843,6 +866,8 @@ package tb_map_ref_pkg;
         bit good;
         if (by_lpa.exists(l)) begin
           good = dram[l] == by_lpa[l].pre || dram[l] == by_lpa[l].post;
+        end else if (lost_pre.exists(l)) begin
+          good = dram[l] == lost_pre[l] || dram[l] == lost_post[l];
         end else begin
           good = dram[l] == map[l];
         end
@@ -875,12 +900,16 @@ package tb_map_ref_pkg;
       err_lpa = -1;
       err_seq = -1;
       lock_held = 1'b0;
+      lost_pre.delete();
+      lost_post.delete();
+      entry_lost = 1'b0;
     endfunction
 
     function void compare_dram(ref entry_t dram[]);
       int unsigned mismatches;
       mismatches = 0;
       for (int unsigned l = 0; l < cfg.lpas; l++) begin
+        if (lost_pre.exists(l) && (dram[l] == lost_pre[l] || dram[l] == lost_post[l])) continue;
         if (dram[l] != map[l]) begin
           mismatches++;
           if (mismatches <= 5)
