@@ -230,6 +230,16 @@ top-level ports are in :doc:`interface`.
      - out
      - all
      - Set by a DRAM error, cleared by reset
+   * - ``op_write_error``
+     - out, push
+     - ``ppl_dump``
+     - Error answer to an operation's own map write, a cycle after the map
+       takes it. A write-back's answer gives none
+   * - ``entry_lost``
+     - out
+     - ``ppl_jrnl``
+     - An entry whose every write-back was refused. Set with its operation's
+       result, cleared by reset
    * - ``map_base``, ``inflight_count``
      - in, out
      - ``ppl_csr``
@@ -491,6 +501,10 @@ top-level ports are in :doc:`interface`.
      - in, out
      - ``ppl_dump``
      - Dump phases 3 and 5
+   * - ``snap_stop``
+     - in
+     - ``ppl_map``
+     - ``entry_lost``. No snapshot reads the map again before reset
 
 .. list-table:: ``ppl_nrg``
    :header-rows: 1
@@ -629,6 +643,12 @@ top-level ports are in :doc:`interface`.
      - in
      - ``ppl_nrg``
      - Phase 4 decision
+   * - ``dram_error``
+     - in
+     - ``ppl_top``, ``ppl_map``
+     - Error responses at the DRAM port, except those of the map's write
+       responses, which come as ``op_write_error`` without the write-backs.
+       A second one ends a running dump
 
 .. list-table:: ``ppl_rcv``
    :header-rows: 1
@@ -779,9 +799,13 @@ retire head, ``ppl_map`` writes the value the operation read back to the same
 entry, with the same beat address and strobe. The write-back enters the map's
 write channel ahead of the queued writes, which belong to later operations
 and therefore to other LPAs. The operation retires once a write-back is
-answered OKAY, and a write-back answered with an error is issued again. The
-operation keeps its hazard entry until then, so no later operation of the LPA
-and no snapshot of its segment reads the entry before it is restored.
+answered OKAY, and a write-back answered with an error is issued again, up to
+``RESTORE_TRIES`` (4) write-backs in all. The operation keeps its hazard entry
+until then, so no later operation of the LPA and no snapshot of its segment
+reads the entry before it is restored. When the fourth write-back is refused
+too, the operation retires dropped all the same, and ``ppl_map`` raises
+``entry_lost`` with its result and holds it until reset. ``ppl_jrnl``
+registers it as a snapshot stop (see section Errors and reset).
 Operations behind it whose own writes also got an error restore their entries
 in turn as each reaches the head. At most one write-back is outstanding. It
 takes no place in the FIFO that tells operations' writes from replays', but
@@ -2052,10 +2076,12 @@ A DRAM error response on any client sets ``fatal``. The map operation that saw
 it writes nothing, emits ``SEV_ERROR`` and no delta, and releases no slot.
 If the error answered its own map write, it first writes back the value it
 read (section Map pipeline and hazards). A write-back answered with an error
-is a DRAM error like any other, and it always follows the error that caused
-the write-back, so it ends a dump that is running. If DRAM answers every
-write-back with an error, the operation never retires, and every operation
-behind it waits. Every later map operation except those of the dump source
+sets ``fatal`` like any other DRAM error, but it repeats the error already
+seen at its entry, so it does not end a running dump. ``ppl_dump`` therefore
+takes the write responses of the map's ID from ``ppl_map`` (``op_write_error``,
+one cycle after the map takes the response, write-backs left out) and every
+other error response at the DRAM port.
+Every later map operation except those of the dump source
 is dropped with ``error`` set, so the hazard entries still free. An operation whose map write
 was issued before ``fatal`` set retires by its own write response instead,
 with its slot event, delta and completion as usual. Its entry has changed, and
@@ -2067,6 +2093,34 @@ response, so that recovery's count of replays issued and answered meets and
 the mount can end. A slot whose commit was
 dropped stays live and is written again by the dump. A log page that exceeds
 the rewrite limit also sets ``fatal``.
+
+After ``entry_lost`` the page scheduler attaches no further snapshot. A
+snapshot that waits for its segment lock when the stop arrives still takes
+the grant, because the hazard tracker has no way to take back a request, and
+releases the lock in the cycle after, with no read and no slot lookup. The
+lane of its page then writes the records from offset 0 and clears the
+segment flag in the trailer and in the page information handed on, so the
+replay-start tracker counts no snapshot for it. The stop reaches the snapshot
+two cycles after the lost operation's result (one register in ``ppl_map``,
+one in ``ppl_jrnl``), while the lock of that segment can be granted only after
+the hazard tracker has freed the entry and let its busy flag settle, which
+takes longer. ``ppl_top`` checks this with an assertion that a lock granted
+once ``entry_lost`` is high sees no snapshot read before it is released.
+
+Stopping snapshots cannot block a dump (section Log space). A dump needs
+only the pages counted in the dump's pages, and intake and the snapshot hold
+keep the free pages above that count without any help from snapshots, which
+only spend pages. ``hold_log`` holds intake and the page timer but nothing
+that the dump waits for, since the dump closes its pages by its flush and
+drops the descriptors still waiting at intake. The back-to-back snapshots at
+the reserve only move the replay start, so that space returns for further
+host writes, and those stop at the fatal error in any case. A WRITE or TRIM
+that passed its checks before the fatal error and waits at the head of intake
+for ``hold_log`` therefore waits until the dump and completes with
+``ST_POWER_FAIL``. The stop that follows is covered like any other, because
+the pages that ``LOG_RESERVE`` keeps for snapshots are not spent. Snapshots
+resume after reset, and a mount that finds the log at the reserve takes them
+before ``MOUNTED`` as usual.
 
 An error beat of a snapshot read travels through the snapshot's read FIFO with
 its flag. The snapshot looks up no tag of it, issues no further read, drops

@@ -1448,21 +1448,31 @@ releases no slot, and every later map operation is dropped except those of a
 dump. An operation whose map write was already issued when the error arrived
 is not dropped. It completes by its own write response, because its entry has
 changed. When the error answers an operation's own map write, DRAM may or may
-not have taken that write. The block then writes the entry's earlier value
-back to it, with the same address and strobe on the map's ID, and the
-operation completes only once such a write-back is answered OKAY. A write-back
-answered with an error is issued again. No later operation of the LPA, and no
-snapshot of its segment, reads the entry before that. If DRAM answers every
-write-back with an error, the operation never completes, no later map
-operation completes, and a dump ends at the next write-back error. The block
-stops acknowledging writes. Descriptors in flight whose map operation is
-dropped, and every later descriptor, complete with ``ST_FATAL``.
+not have taken that write. The block then writes the value that the operation
+read back to the same entry, with the same beat address and strobe on the
+map's ID, and issues this write-back at most 4 times. The operation completes
+once a write-back is answered OKAY, or once the fourth write-back is answered
+with an error, and in both cases it is dropped. No later operation of the LPA,
+and no snapshot of its segment, reads the entry before that. If the fourth
+write-back is refused, the entry's value is unknown, and the block starts no
+further snapshot until reset. A snapshot that is waiting for its segment lock
+at that moment releases the lock without reading the map, and the log page it
+was attached to is written without a segment. The log itself keeps running.
+A WRITE or TRIM that passed its checks before the fatal error and waits at
+intake while the log is short then waits for the dump and completes with
+``ST_POWER_FAIL``, because the snapshots that would free log space no longer
+run. The block stops acknowledging writes. Descriptors in flight whose map
+operation is dropped, and every later descriptor, complete with ``ST_FATAL``.
 Reads whose flash read was already issued complete normally. The block then
 waits for firmware to request a shutdown. The dump that follows runs all five
 phases and writes every acknowledged slot that is not durable to the dump
 superblock, including slots whose commit was dropped. A second DRAM error
 during that dump ends it without a commit page (``DUMP_STATUS.PHASE`` = 7).
-An error response to a write-back counts as such an error.
+An error response to a write-back is not a second error, because it repeats
+the error already seen at that entry, and it does not end the dump. Every
+other error response does, including one to the map write of a dump commit.
+An acknowledged slot whose map entry lies in a beat that DRAM refuses to write
+therefore cannot be committed by the dump.
 
 A DRAM error on an access of the log writer itself (a snapshot read of the
 map or a write to a log page buffer) stops the log instead. No log page or

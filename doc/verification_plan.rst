@@ -159,10 +159,16 @@ Only the primitives and the hardest units have testbenches of their own.
        lock and trim range, checked against the model's map after every retire.
        Error responses to a commit's read and to the map writes of installs,
        commits, dump commits, trims and remaps, with DRAM taking the errored
-       write or not, one to eight failing operations in flight and up to two
-       failed write-backs. Each entry must hold the model's value from before
-       the failed operation, a later dump commit or read of the LPA must find
-       it, and the map must equal the model's after a reset
+       write or not, one to eight failing operations in flight and up to three
+       failed write-backs before one is answered OKAY. Each entry must hold the
+       model's value from before the failed operation, a later dump commit or
+       read of the LPA must find it, and the map must equal the model's after a
+       reset. Installs, a dump commit and a trim whose every write-back is
+       refused must issue exactly 4 write-backs each, retire dropped with
+       ``entry_lost`` raised in the cycle of their result, and let the
+       operations behind them retire. ``op_write_error`` must pulse the cycle
+       after each error answer to an operation's own write and never for a
+       write-back
    * - ``wbuf_ledger``
      - ``ppl_wbuf`` alone: supersede and drop, pins, release gate, idle
        padding, program failure requeue, pending-commit accounting, dump mode
