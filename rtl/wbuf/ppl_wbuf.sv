@@ -177,6 +177,7 @@ module ppl_wbuf
   logic commit_sent;
   logic dropped;
   logic install_error;
+  logic install_event;
   logic lost_valid;
   queue_t lost_queue;
   logic returning;
@@ -185,6 +186,7 @@ module ppl_wbuf
   assign commit_sent = cq_valid && cq_ready;
   assign dropped = pop_done_valid && !pop_done_live;
   assign install_error = map_rsp_valid && (map_rsp.op == MOP_INSTALL) && map_rsp.error;
+  assign install_event = sevt_valid && (sevt.kind == SEV_INSTALL);
 
   ppl_wbuf_ledger #(
       .Cfg(Cfg),
@@ -454,6 +456,8 @@ module ppl_wbuf
       .gc_sb_wr_sb(gc_sb_wr_sb),
       .installed(push_valid),
       .dropped(dropped),
+      .install_valid(install_event),
+      .install_slot(sevt.slot),
       .commit_sent(commit_sent),
       .pend_dec_valid(pend_dec_valid),
       .pend_dec_sb(pend_dec_sb),

@@ -60,7 +60,7 @@ module ppl_wbuf_ram #(
         .wr_en(wr_en),
         .wr_addr(ROW_W'(wr_addr >> LANE_W)),
         .wr_data({LANES{wr_data}}),
-        .wr_mask(LANES'(1) << wr_addr[LANE_W-1:0])
+        .wr_mask(LANES'(1'b1) << wr_addr[LANE_W-1:0])
     );
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -88,7 +88,7 @@ module ppl_wbuf_ram #(
 
     assign rd_bank  = bank_t'(rd_addr >> (LANE_W + BANK_ROW_W));
     assign wr_bank  = bank_t'(wr_addr >> (LANE_W + BANK_ROW_W));
-    assign wr_lanes = LANES'(1) << wr_addr[LANE_W-1:0];
+    assign wr_lanes = LANES'(1'b1) << wr_addr[LANE_W-1:0];
 
     for (genvar b = 0; b < BANKS; b++) begin : g_bank
       logic rd_here;

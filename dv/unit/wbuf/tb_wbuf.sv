@@ -13,6 +13,8 @@ module tb_wbuf;
   localparam unit_addr_t PAD_ADDR = 28'h0fff000;
   localparam int DUMP = int'(STREAM_DUMP);
   localparam int GC = int'(STREAM_GC);
+  // a slot's commit that meets a DRAM error is sent once more by the dump, and no more
+  localparam int COMMIT_TRIES = 2;
 
   typedef enum int {
     P_FREE,
@@ -21,7 +23,8 @@ module tb_wbuf;
     P_STRIPED,
     P_COMMIT_PENDING,
     P_COMMIT_SENT,
-    P_COMMITTED
+    P_COMMITTED,
+    P_KEPT
   } phase_e;
 
   typedef enum int {
@@ -279,6 +282,7 @@ module tb_wbuf;
   entry_t expect_ppa[SLOTS];
   bit expect_dump[SLOTS];
   int expect_sb[SLOTS];
+  int commit_tries[SLOTS];
   entry_t lpa_map[LPAS];
   int pool[$];
   int buffered[8];
@@ -305,6 +309,7 @@ module tb_wbuf;
   bit random_trims;
   bit gc_on;
   bit commit_errors;
+  bit failing_lpa[LPAS];
   int write_pct;
   int read_pct;
   int trim_pct;
@@ -373,6 +378,7 @@ module tb_wbuf;
   int n_hits;
   int n_misses;
   int n_errors;
+  int n_kept;
   int n_remaps;
   int n_pads;
   int n_dur_checks;
@@ -410,6 +416,7 @@ module tb_wbuf;
       phase[s] = P_FREE;
       superseded[s] = 1'b0;
       pins[s] = 0;
+      commit_tries[s] = 0;
     end
     pool.delete();
     for (int s = 0; s < SLOTS; s++) begin
@@ -493,6 +500,7 @@ module tb_wbuf;
     lpa_map[item.lpa] = entry_from_tag(slot_t'(n));
     lpa_of[n] = item.lpa;
     phase[n] = P_QUEUED;
+    commit_tries[n] = 0;
     installed_at[n] = cycle;
     last_installed = n;
     n_installs++;
@@ -551,7 +559,8 @@ module tb_wbuf;
     return 1'b1;
   endfunction
 
-  // a commit answered with a DRAM error leaves its slot live for the dump
+  // A commit answered with a DRAM error leaves its slot live for the dump. After its last try the
+  // slot stays in the buffer until reset.
   function automatic void map_commit(output slot_evt_t event_out, output map_rsp_t rsp,
                                      input map_req_t req);
     int n;
@@ -566,15 +575,21 @@ module tb_wbuf;
     if (phase[n] != P_COMMIT_SENT) begin
       fail($sformatf("commit answered for slot %0d in phase %s", n, phase[n].name()));
     end
-    if (commit_errors && req.src != MSRC_DUMP) begin
+    commit_tries[n]++;
+    if ((commit_errors && req.src != MSRC_DUMP) || failing_lpa[int'(req.lpa)]) begin
       event_out.kind = SEV_ERROR;
       rsp.error = 1'b1;
-      phase[n] = P_QUEUED;
-      queue_stream[n] = DUMP;
-      expect_return.push_back((DUMP << 8) | 1);
       // a commit that saw an error is neither a hit nor a miss, so its superblock stays pending
       count_change(error_pending, expect_sb[n], 1);
       n_errors++;
+      if (commit_tries[n] >= COMMIT_TRIES) begin
+        phase[n] = P_KEPT;
+        n_kept++;
+        return;
+      end
+      phase[n] = P_QUEUED;
+      queue_stream[n] = DUMP;
+      expect_return.push_back((DUMP << 8) | 1);
       return;
     end
     if (lpa_map[int'(req.lpa)] == entry_from_tag(req.slot)) begin
@@ -1393,6 +1408,9 @@ module tb_wbuf;
     traffic(1'b0);
     gc_on = 1'b0;
     commit_errors = 1'b0;
+    for (int l = 0; l < LPAS; l++) begin
+      failing_lpa[l] = 1'b0;
+    end
     write_pct = 30;
     read_pct = 15;
     trim_pct = 3;
@@ -1958,6 +1976,94 @@ module tb_wbuf;
       $display("dump after a dropped write: every slot back at cycle %0d", cycle);
     end
 
+    // Commits of two LPAs whose map entries refuse every access, one of a stripe programmed before
+    // the dump and one still buffered at its start. Each slot is committed COMMIT_TRIES times and
+    // then kept, and nothing of it is programmed or committed after that.
+    begin
+      int kept_slots[$];
+      int stripes_at;
+      longint quiet_since;
+      rst_n   = 1'b0;
+      running = 1'b0;
+      dump_mode = 1'b0;
+      wait_cycles(3);
+      model_reset();
+      defaults();
+      start_after_reset();
+      failing_lpa[21] = 1'b1;
+      failing_lpa[31] = 1'b1;
+      cq_ready_pct = 100;
+      commit_pct = 100;
+      for (int i = 0; i < 3; i++) begin
+        write_lpa(20 + i, 1);
+        if (20 + i == 21) begin
+          kept_slots.push_back(last_write_slot);
+        end
+      end
+      flush_req = 1'b1;
+      flush_stream = '1;
+      started = cycle;
+      while (cycle < started + 5000 && commit_tries[kept_slots[0]] == 0) begin
+        @(negedge clk);
+      end
+      wait_cycles(300);
+      flush_req = 1'b0;
+      flush_stream = '0;
+      if (commit_tries[kept_slots[0]] != 1 || phase[kept_slots[0]] != P_QUEUED) begin
+        fail($sformatf("the commit of LPA 21 before the dump: %0d tries, slot in phase %s",
+                       commit_tries[kept_slots[0]], phase[kept_slots[0]].name()));
+      end
+      for (int i = 0; i < 2; i++) begin
+        write_lpa(30 + i, 2);
+        if (30 + i == 31) begin
+          kept_slots.push_back(last_write_slot);
+        end
+      end
+      wait_cycles(200);
+      start_dump();
+      flush_req = 1'b1;
+      flush_stream = '1;
+
+      // the run ends once the stripe count has stood still for 3000 cycles, or after 30000
+      started = cycle;
+      stripes_at = n_stripes;
+      quiet_since = cycle;
+      while (cycle < started + 30000 && cycle < quiet_since + 3000) begin
+        @(negedge clk);
+        if (n_stripes != stripes_at) begin
+          stripes_at = n_stripes;
+          quiet_since = cycle;
+        end
+      end
+      flush_req = 1'b0;
+      flush_stream = '0;
+      foreach (kept_slots[k]) begin
+        int n;
+        n = kept_slots[k];
+        if (commit_tries[n] != COMMIT_TRIES || phase[n] != P_KEPT) begin
+          fail($sformatf("slot %0d of LPA %0d: %0d commits, phase %s, expected %0d commits and kept",
+                         n, lpa_of[n], commit_tries[n], phase[n].name(), COMMIT_TRIES));
+        end
+      end
+      if (cycle >= started + 30000) begin
+        fail($sformatf("programs still went on %0d cycles into the dump (%0d stripes)",
+                       cycle - started, n_stripes));
+      end
+      if (live_slots != (SLOT_W + 1)'(kept_slots.size()) || pending_commits != '0
+          || pool.size() != SLOTS - kept_slots.size()) begin
+        fail($sformatf(
+             "after the failing commits: live %0d, pending %0d, %0d slots back, expected %0d live",
+             live_slots, pending_commits, pool.size(), kept_slots.size()));
+      end
+      if (commits.size() != 0 || at_flash.size() != 0 || placing.size() != 0
+          || expect_return.size() != 0) begin
+        fail($sformatf("after the failing commits: %0d commits, %0d programs, %0d placements, %0d returns left",
+                       commits.size(), at_flash.size(), placing.size(), expect_return.size()));
+      end
+      $display("failing map entries: slots %0d and %0d kept after %0d commits each, %0d stripes",
+               kept_slots[0], kept_slots[1], COMMIT_TRIES, n_stripes);
+    end
+
     wait_cycles(20);
     $display("corner cases: joint %0d, two releases %0d, drops %0d, requeues %0d", c_joint,
              c_two_releases, c_drops, c_requeues);
@@ -1966,7 +2072,7 @@ module tb_wbuf;
     $display("corner cases: partial closes checked in a dump %0d, installs dropped %0d",
              n_dump_closes, n_lost);
     if (n_dur_checks == 0 || n_hits == 0 || n_fails == 0 || n_pads == 0 || n_errors == 0
-        || n_lost == 0 || n_dump_closes == 0
+        || n_lost == 0 || n_dump_closes == 0 || n_kept == 0
         || n_remaps == 0 || n_gc_stripes == 0 || n_gc_dropped == 0 || n_close_grants == 0
         || c_joint == 0
         || c_two_releases == 0
