@@ -853,6 +853,15 @@ charged for the stream. An install that the map pipeline answers with an error
 after a DRAM error (``map_rsp.error`` on ``MOP_INSTALL``) leaves the count of
 writes on their way, so a write that will never arrive does not hold phase 2.
 
+A slot whose commit is answered with ``map_rsp.error`` goes back to the dump
+queue, and the dump programs and commits it again. The write buffer counts
+the failed commits of each slot from its install, and a slot is committed at
+most ``COMMIT_TRIES`` (2) times. After its last failed commit the slot is
+neither queued again nor released, and it stays live until reset. The second
+failure of a slot is always a DRAM error in a dump that has already seen one,
+so the dump has ended by then, and a map entry that refuses every access
+cannot keep the dump stream programming the same slot.
+
 No GC stripe is handed to the scheduler in dump mode. A GC group still closes
 when its last unit arrives, and every GC stripe that has not reached the
 scheduler (closed, placed, or failed and waiting to be placed again) is let go

@@ -165,7 +165,10 @@ Only the primitives and the hardest units have testbenches of their own.
        it, and the map must equal the model's after a reset
    * - ``wbuf_ledger``
      - ``ppl_wbuf`` alone: supersede and drop, pins, release gate, idle
-       padding, program failure requeue, pending-commit accounting, dump mode
+       padding, program failure requeue, pending-commit accounting, dump mode,
+       and commits of two LPAs that fail on every try. Each of those slots
+       must be committed exactly ``COMMIT_TRIES`` times and then stay live,
+       with nothing of it programmed or committed after that
    * - ``nrg_estimator_every_code``
      - Every ADC code from 0 to 4,095 with 64 random ``CAP``, ``ADC_LSB`` and
        ``VMIN`` sets, against the double-precision model
