@@ -577,6 +577,39 @@ initial state and with assertions on. Random tests run on fixed seeds.
        that the snapshot of segment 0 waits for it. A snapshot read of the
        entry of LPA 900 must follow the error. ``DUMP_UNITS`` and the mount
        are checked as above
+   * - ``top_map_error_refused``
+     - Chain of a shutdown and a mount, on seeds 1 to 4, with
+       ``SNAP_INTERVAL`` 0xFFFF. WRITEs of LPAs 104, 112, 121, 131, 139 and
+       146 on stream 2 become durable and their slots return, then the same
+       six are written again with ``IDLE_TIMEOUT`` 0 and stay in a partial
+       stripe. From then on DRAM answers every write burst of ID 0 over the
+       map beat of LPAs 5,512 to 5,519 with SLVERR or DECERR (drawn by seed)
+       and performs none of them. A WRITE of LPA 5,516, never written
+       before, follows, and the first refused write must be its install's
+       single-beat write of the tag. The WRITE must end ``ST_FATAL`` only
+       after its fourth write-back is refused, each write-back must carry the
+       unmapped entry with the install's address and strobe, at most five
+       writes may reach the beat, and ``STATUS.FATAL`` must set.
+       ``CTRL.SHUTDOWN`` follows 100,000 cycles after the WRITE. The dump must
+       end in phase 6 with ``DUMP_UNITS`` 6 and one commit page programmed,
+       and after the mount every LPA is read, the six must return exactly
+       their buffered rewrites and LPA 5,516 must read unmapped
+   * - ``top_map_error_refused_written``
+     - The same, but DRAM stores the first refused write, so the entry holds
+       the tag after the give-up. ``SNAP_INTERVAL`` is 1 while WRITEs of LPAs
+       6,144 onward on streams 0, 1 and 3 keep snapshots running, and the
+       WRITE of LPA 5,516 is sent as the snapshot of segment 4 is read, with
+       each refused write answered 3,000 cycles late. The run fails with
+       ``case not reached`` unless the snapshots seen before it went segment
+       3, then 4, no snapshot of segment 5 was read before the install's
+       write was taken, and at least one commit was answered OKAY between
+       the snapshot of segment 4 and 1,000 cycles before the install's
+       answer, so that the snapshot of segment 5 was due while the install
+       was in flight. No snapshot read of segment 5 may follow the install,
+       and no snapshot of any segment may begin more than 1,000 cycles after
+       the fourth write-back is refused. ``DUMP_UNITS`` must equal the
+       acknowledged slots held at the shutdown, and the mount is checked as
+       above
    * - ``top_shutdown_remount``
      - Shutdown, reset, mount with valid counts from the summary
    * - ``top_powercut``
@@ -745,6 +778,13 @@ the error went to a single-beat map write (ID 0) with the strobes of exactly
 the chosen LPA's entry, and DRAM holds the written entry or not as the chain
 requires. The stale-overwrite checker bound into the map watches the
 faulted LPA in every chain, since it is the LPA of the first install.
+
+The two ``top_map_error_refused`` chains cover a location that refuses every
+write, as a DRAM controller may do for a word with an uncorrectable error
+under the read-modify-write of a strobed write. The DRAM model counts every
+write burst over the refused beat, so a block that keeps writing the entry
+back, or that issues fewer than four write-backs before the WRITE completes,
+fails the run.
 
 Log-space chains
 ~~~~~~~~~~~~~~~~

@@ -6,6 +6,8 @@ class ppl_dram_burst;
   bit error;
   bit performed;
   bit [1:0] resp;
+  bit refused;
+  bit kept;
   int beat;
   bit [AXI_DATA_W-1:0] data[$];
   bit [AXI_STRB_W-1:0] strb[$];
@@ -45,6 +47,21 @@ class ppl_dram_model;
 
   // write bursts answered with an error, with the data and strobes they carried
   ppl_dram_burst error_bursts[$];
+
+  // a location that refuses every write burst of one ID, for good, apart from inject_write_error
+  int refuse_id = -1;
+  longint signed refuse_address = -1;
+  bit [1:0] refuse_resp = RESP_SLVERR;
+  bit refuse_stores_first;
+  int refused_taken;
+  ppl_dram_burst refused_bursts[$];
+
+  // every write burst over the refused address, refused or not
+  int refuse_covering;
+
+  // single-beat writes of one ID kept with their data and answer, while keep_id is set
+  int keep_id = -1;
+  ppl_dram_burst kept_writes[$];
   int reads;
   int writes;
 
@@ -177,6 +194,20 @@ class ppl_dram_model;
     error_resp = resp;
     error_performs = perform;
     error_address = address;
+  endfunction
+
+  // every later write burst of the ID whose beats cover the address is answered resp and not
+  // performed, except the first one when store_first is set
+  function void refuse_writes(int id, longint unsigned address, bit [1:0] resp, bit store_first);
+    refuse_id = id;
+    refuse_address = longint'(address);
+    refuse_resp = resp;
+    refuse_stores_first = store_first;
+  endfunction
+
+  function bit covers(longint unsigned addr, int beats, longint signed address);
+    return address >= 0 && longint'(address) >= longint'(addr) &&
+        longint'(address) < longint'(addr) + 32 * beats;
   endfunction
 
   function bit take_error(int id, longint unsigned addr = 0, int beats = 1);
@@ -319,7 +350,16 @@ class ppl_dram_model;
       burst.id = vif.awid;
       burst.addr = vif.awaddr;
       burst.beats = int'(vif.awlen) + 1;
-      if (error_writes > 0 && take_error(int'(vif.awid), burst.addr, burst.beats)) begin
+      burst.kept = keep_id >= 0 && int'(vif.awid) == keep_id && burst.beats == 1;
+      refuse_covering += covers(burst.addr, burst.beats, refuse_address);
+      if (refuse_id >= 0 && int'(vif.awid) == refuse_id &&
+          covers(burst.addr, burst.beats, refuse_address)) begin
+        burst.error = 1;
+        burst.refused = 1;
+        burst.performed = refuse_stores_first && refused_taken == 0;
+        burst.resp = refuse_resp;
+        refused_taken++;
+      end else if (error_writes > 0 && take_error(int'(vif.awid), burst.addr, burst.beats)) begin
         burst.error = 1;
         burst.performed = error_performs;
         burst.resp = error_resp;
@@ -355,6 +395,8 @@ class ppl_dram_model;
       end
       if (b_now.error) begin
         error_cycles.push_back(sys.cycle);
+      end
+      if (b_now.error || b_now.kept) begin
         b_now.answered = sys.cycle;
       end
       b_now = null;
@@ -423,13 +465,18 @@ class ppl_dram_model;
         if (!burst.error || burst.performed) begin
           write_beat(addr, data, strb);
         end
-        if (burst.error) begin
+        if (burst.error || burst.kept) begin
           burst.data.push_back(data);
           burst.strb.push_back(strb);
         end
       end
-      if (burst.error) begin
+      if (burst.refused) begin
+        refused_bursts.push_back(burst);
+      end else if (burst.error) begin
         error_bursts.push_back(burst);
+      end
+      if (burst.kept && keep_id >= 0) begin
+        kept_writes.push_back(burst);
       end
       burst.due = sys.cycle + cfg.dram_latency + (burst.error ? error_delay : 0);
       b_wait[burst.id].push_back(burst);

@@ -332,3 +332,386 @@ class ppl_test_map_error_snapshot extends ppl_test_map_error;
                          status_of(rewrite)));
   endtask
 endclass
+
+// a map beat that refuses every write of the map's ID for good, met by the install of a WRITE of an
+// LPA never written while six acknowledged rewrites wait in a partial stripe; 100,000 cycles later a
+// shutdown, and the next run mounts and reads every LPA back
+class ppl_test_map_error_refused extends ppl_test_map_error;
+  localparam int LPA = 5516;
+  localparam int STREAM = 2;
+  localparam int WRITE_BACKS = 4;
+  localparam longint SHUTDOWN_AFTER = 100_000;
+  int lpas[$] = '{104, 112, 121, 131, 139, 146};
+  bit [1:0] resp;
+  int slot;
+  int rewrite = -1;
+  longint sent_at;
+  longint install_taken = -1;
+  longint gave_up = -1;
+  int commit_pages_at_shutdown;
+
+  function new(ppl_env env);
+    string name = "";
+    super.new(env);
+    void'($value$plusargs("refuse_resp=%s", name));
+    if (name == "slverr" || name == "decerr") begin
+      resp = name == "slverr" ? ppl_dram_model::RESP_SLVERR : ppl_dram_model::RESP_DECERR;
+    end else begin
+      resp = ppl_tb_random::chance(50) ? ppl_dram_model::RESP_SLVERR : ppl_dram_model::RESP_DECERR;
+    end
+  endfunction
+
+  function longint beat_addr(int lpa);
+    return map_entry_addr(lpa) & ~longint'(31);
+  endfunction
+
+  function string resp_name(bit [1:0] value);
+    return value == ppl_dram_model::RESP_SLVERR ? "SLVERR" : "DECERR";
+  endfunction
+
+  task body();
+    if (cfg.nand_load != "") begin
+      start_run();
+      check_read_back();
+      env.finish();
+    end
+    cfg.snap_interval = 16'hffff;
+    cfg.idle_timeout = 400;
+    start_run();
+    host.keep_status = 1;
+    error_run();
+    refused_shutdown();
+  endtask
+
+  // the written variant makes a snapshot of the LPA's segment due here
+  virtual task before_install();
+  endtask
+
+  virtual task after_install();
+  endtask
+
+  // AW of the install's own write, seen at the port
+  task watch_install();
+    forever begin
+      @(posedge env.sys.clk);
+      if (install_taken < 0 && env.dram.vif.awvalid && env.dram.vif.awready &&
+          env.dram.vif.awid == DRAM_MAP && longint'(env.dram.vif.awaddr) == beat_addr(LPA)) begin
+        install_taken = env.sys.cycle;
+      end
+    end
+  endtask
+
+  task error_run();
+    int ids[$];
+    longint tokens[$];
+    durable_writes(lpas, STREAM);
+    buffered_writes(lpas, STREAM, ids, tokens);
+    foreach (lpas[i]) begin
+      ppl_model_note_set($sformatf("refused_lpa%0d", i), lpas[i] + 1);
+      ppl_model_note_set($sformatf("refused_token%0d", i), tokens[i]);
+    end
+    ppl_model_note_set("refused_unwritten", LPA + 1);
+    ppl_tb_report::check(ppl_model_candidate_count(LPA) == 1 && ppl_model_candidate(LPA, 0) == 0,
+                         $sformatf("case not reached: LPA %0d has been written before", LPA));
+
+    before_install();
+    fork
+      watch_install();
+    join_none
+    env.dram.refuse_writes(DRAM_MAP, map_entry_addr(LPA), resp, written);
+    host.write(LPA, STREAM, slot);
+    rewrite = host.last_id;
+    sent_at = env.sys.cycle;
+    wait_install_refused();
+    after_install();
+
+    while (!host.status_of.exists(rewrite) && env.sys.cycle - sent_at < SHUTDOWN_AFTER) begin
+      env.cycles(1);
+    end
+    if (env.dram.refused_bursts.size() > WRITE_BACKS) begin
+      gave_up = env.dram.refused_bursts[WRITE_BACKS].answered;
+    end
+    check_write_backs();
+    env.cycles(int'(SHUTDOWN_AFTER - (env.sys.cycle - sent_at)));
+  endtask
+
+  // the first refused write must be the install's own single-beat write of the tag
+  task wait_install_refused();
+    ppl_dram_burst burst;
+    int entry = LPA % 8;
+    int unsigned sent;
+    int unsigned held;
+    bit [31:0] status;
+    while ((env.dram.refused_bursts.size() == 0 || env.dram.refused_bursts[0].answered < 0) &&
+           env.sys.cycle - sent_at < 400_000) begin
+      env.cycles(1);
+    end
+    if (env.dram.refused_bursts.size() == 0 || env.dram.refused_bursts[0].answered < 0) begin
+      ppl_tb_report::error($sformatf("case not reached: no write of the map beat of LPA %0d in %0d cycles",
+                                     LPA, env.sys.cycle - sent_at));
+      return;
+    end
+    burst = env.dram.refused_bursts[0];
+    sent = burst.data[0][32*entry+:32];
+    held = env.dram.read32(map_entry_addr(LPA));
+    ppl_tb_report::info($sformatf("%s at cycle %0d on the install of LPA %0d, entry %h, %s",
+                                  resp_name(resp), burst.answered, LPA, sent,
+                                  written ? "written" : "not written"));
+    ppl_tb_report::check(burst.id == DRAM_MAP && burst.beats == 1 && burst.addr == beat_addr(LPA) &&
+                         burst.strb[0] == (32'hf << (4 * entry)) && sent == entry_from_tag(SLOT_W'(slot)),
+                         $sformatf(
+                         "case not reached: the first refused write was a %0d-beat burst at %h, ID %0d, strobes %h, entry %h, not the install of slot %0d",
+                         burst.beats, burst.addr, burst.id, burst.strb[0], sent, slot));
+    ppl_tb_report::check((held == sent) == written, $sformatf(
+                         "case not reached: entry of LPA %0d holds %h after the refusal, the write carried %h",
+                         LPA, held, sent));
+    env.cycles(8);
+    env.reg_read(STATUS, status);
+    ppl_tb_report::check((status & STATUS_FATAL_MASK) != 0, $sformatf(
+                         "STATUS %h after the refused map write, FATAL not set", status));
+  endtask
+
+  // each write-back repeats the install's address and strobe with the entry's earlier value, and
+  // the WRITE completes ST_FATAL only once the fourth is refused
+  virtual task check_write_backs();
+    int entry = LPA % 8;
+    int refused = env.dram.refused_bursts.size();
+    longint done = host.done_at.exists(rewrite) ? host.done_at[rewrite] : -1;
+    ppl_tb_report::info($sformatf(
+                        "%0d writes refused on the map beat of LPA %0d (%0d seen over it), the WRITE ended %0d at cycle %0d",
+                        env.dram.refused_taken, LPA, env.dram.refuse_covering, status_of(rewrite), done));
+    for (int i = 1; i < refused; i++) begin
+      ppl_dram_burst burst = env.dram.refused_bursts[i];
+      int unsigned carried = burst.data[0][32*entry+:32];
+      ppl_tb_report::check(burst.id == DRAM_MAP && burst.beats == 1 && burst.addr == beat_addr(LPA) &&
+                           burst.strb[0] == (32'hf << (4 * entry)) && carried == ENTRY_UNMAPPED,
+                           $sformatf(
+                           "write-back %0d of LPA %0d: %0d beats at %h, ID %0d, strobes %h, entry %h, expected the unmapped entry it held",
+                           i, LPA, burst.beats, burst.addr, burst.id, burst.strb[0], carried));
+    end
+    ppl_tb_report::check(status_of(rewrite) == ST_FATAL, $sformatf(
+                         "the WRITE whose install was refused ended %0d (-1: no completion in %0d cycles), expected ST_FATAL",
+                         status_of(rewrite), SHUTDOWN_AFTER));
+    ppl_tb_report::check(env.dram.refuse_covering <= 1 + WRITE_BACKS, $sformatf(
+                         "%0d writes reached the map beat of LPA %0d, at most %0d expected",
+                         env.dram.refuse_covering, LPA, 1 + WRITE_BACKS));
+    if (done >= 0) begin
+      ppl_tb_report::check(gave_up >= 0 && gave_up < done, $sformatf(
+                           "the WRITE completed at cycle %0d, before its fourth write-back was refused (%0d refused)",
+                           done, refused));
+    end
+  endtask
+
+  task refused_shutdown();
+    held_at_shutdown = ppl_model_block_slots();
+    ppl_tb_report::info($sformatf("%0d acknowledged slots held by the block at the shutdown",
+                                  held_at_shutdown));
+    before_shutdown();
+    commit_pages_at_shutdown = tally.commit_pages;
+    ppl_model_note_set("last_end", END_SHUTDOWN);
+    env.shutdown();
+    env.cycles(int'(cfg.watchdog_cycles));
+  endtask
+
+  virtual function void before_shutdown();
+    ppl_tb_report::check(held_at_shutdown == lpas.size(), $sformatf(
+                         "the block holds %0d acknowledged slots at the shutdown, %0d rewrites expected",
+                         held_at_shutdown, lpas.size()));
+  endfunction
+
+  task dump_ended();
+    super.dump_ended();
+    ppl_tb_report::check(tally.commit_pages == commit_pages_at_shutdown + 1, $sformatf(
+                         "%0d commit pages programmed by the dump, one expected",
+                         tally.commit_pages - commit_pages_at_shutdown));
+    ppl_tb_report::check(env.dram.refuse_covering <= 1 + WRITE_BACKS, $sformatf(
+                         "%0d writes reached the map beat of LPA %0d by the end of the dump, at most %0d expected",
+                         env.dram.refuse_covering, LPA, 1 + WRITE_BACKS));
+  endtask
+
+  // after the readback each rewrite has exactly its token left, and the LPA refused reads unmapped
+  task check_read_back();
+    int unwritten = int'(ppl_model_note("refused_unwritten")) - 1;
+    for (int i = 0; i < 6; i++) begin
+      int lpa = int'(ppl_model_note($sformatf("refused_lpa%0d", i))) - 1;
+      longint token = ppl_model_note($sformatf("refused_token%0d", i));
+      if (lpa < 0) begin
+        ppl_tb_report::error($sformatf("no note of rewrite %0d from the run before", i));
+        continue;
+      end
+      ppl_tb_report::check(ppl_model_candidate_count(lpa) == 1 && ppl_model_candidate(lpa, 0) == token,
+                           $sformatf("LPA %0d after the mount: %0d values left by the readback, the first %h, expected only %h",
+                                     lpa, ppl_model_candidate_count(lpa), ppl_model_candidate(lpa, 0), token));
+    end
+    ppl_tb_report::check(unwritten >= 0 && ppl_model_candidate_count(unwritten) == 1 &&
+                         ppl_model_candidate(unwritten, 0) == 0, $sformatf(
+                         "LPA %0d after the mount: %0d values left by the readback, the first %h, expected only unmapped",
+                         unwritten, ppl_model_candidate_count(unwritten), ppl_model_candidate(unwritten, 0)));
+  endtask
+endclass
+
+// the same with the first refused write stored, and the snapshot of the LPA's segment made due
+// while the install waits for its answer, so that a snapshot after the give-up would read the tag
+class ppl_test_map_error_refused_written extends ppl_test_map_error_refused;
+  localparam int ERROR_DELAY = 3000;
+  localparam int TRAFFIC_FIRST = 6144;
+  localparam int TRAFFIC_LPAS = 4096;
+  localparam int SNAPSHOT_EVERY = 1;
+  localparam int TRAFFIC_OUTSTANDING = 8;
+
+  // records need time from a commit's write response to the log writer, so only commits answered
+  // this long before the install's answer are counted towards the snapshot that falls due
+  localparam int RECORD_MARGIN = 1000;
+
+  // a snapshot that had started before the give-up may still issue its first read a little later
+  localparam int START_MARGIN = 1000;
+
+  int segment;
+  int segments;
+  int order[$];
+  longint started[$];
+  longint before_read = -1;
+  bit traffic_on;
+  bit traffic_held;
+
+  function new(ppl_env env);
+    super.new(env);
+    segment = LPA / int'(cfg.geometry.segment_entries);
+    segments = int'(cfg.geometry.lpas / cfg.geometry.segment_entries);
+  endfunction
+
+  function int segment_of(longint unsigned addr);
+    return int'((addr - cfg.map_base) / (4 * longint'(cfg.geometry.segment_entries)));
+  endfunction
+
+  // segments in the order their snapshot reads begin
+  task watch_snapshots();
+    forever begin
+      @(posedge env.sys.clk);
+      if (env.dram.vif.arvalid && env.dram.vif.arready && env.dram.vif.arid == DRAM_JRNL &&
+          env.dram.vif.araddr >= cfg.map_base &&
+          env.dram.vif.araddr < map_entry_addr(int'(cfg.geometry.lpas))) begin
+        int read_segment = segment_of(env.dram.vif.araddr);
+        if (order.size() == 0 || order[$] != read_segment) begin
+          order.push_back(read_segment);
+          started.push_back(env.sys.cycle);
+        end
+      end
+    end
+  endtask
+
+  // writes outside the refused segment on the other streams, each LPA once, a few at a time and
+  // held from the trigger until the install is taken, so that the install is not queued behind them
+  task traffic();
+    int streams[3] = '{0, 1, 3};
+    for (int n = 0; n < TRAFFIC_LPAS && traffic_on; n++) begin
+      while (host.in_flight >= TRAFFIC_OUTSTANDING || (traffic_held && install_taken < 0)) begin
+        env.cycles(1);
+      end
+      if (traffic_on) begin
+        write(TRAFFIC_FIRST + n, streams[n%3]);
+      end
+    end
+  endtask
+
+  // the install is sent as the snapshot of the segment before the LPA's is read
+  task before_install();
+    int prior = (segment + segments - 1) % segments;
+    longint start;
+    fork
+      watch_snapshots();
+    join_none
+    env.reg_write(SNAP_INTERVAL, SNAPSHOT_EVERY);
+    traffic_on = 1;
+    fork
+      traffic();
+    join_none
+    start = env.sys.cycle;
+    while (!(order.size() > 0 && order[$] == prior) && env.sys.cycle - start < 400_000) begin
+      env.cycles(1);
+    end
+    if (!(order.size() > 0 && order[$] == prior)) begin
+      ppl_tb_report::error($sformatf("case not reached: no snapshot of segment %0d in %0d cycles",
+                                     prior, env.sys.cycle - start));
+      return;
+    end
+    before_read = started[$];
+    traffic_held = 1;
+    env.dram.kept_writes.delete();
+    env.dram.keep_id = DRAM_MAP;
+    env.dram.error_delay = ERROR_DELAY;
+  endtask
+
+  task after_install();
+    traffic_on = 0;
+  endtask
+
+  function int commits_between(longint first, longint last);
+    int count = 0;
+    foreach (env.dram.kept_writes[i]) begin
+      ppl_dram_burst burst = env.dram.kept_writes[i];
+      for (int e = 0; e < 8; e++) begin
+        bit [31:0] carried = burst.data[0][32*e+:32];
+        if (!burst.error && burst.strb[0] == (32'hf << (4 * e)) && !carried[ENTRY_TAG_BIT] &&
+            burst.answered >= first && burst.answered <= last) begin
+          count++;
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  task check_write_backs();
+    int prior = (segment + segments - 1) % segments;
+    int ahead = (prior + segments - 1) % segments;
+    int at = -1;
+    int commits;
+    longint answered = env.dram.refused_bursts.size() > 0 ? env.dram.refused_bursts[0].answered : -1;
+    string seen = "";
+    super.check_write_backs();
+    env.dram.keep_id = -1;
+    foreach (started[i]) begin
+      if (started[i] == before_read) begin
+        at = i;
+      end
+    end
+
+    // case reached: the snapshot of the segment before the LPA's was read just ahead of the install,
+    // in round-robin order, and enough records followed it before the install's answer
+    commits = commits_between(before_read, answered - RECORD_MARGIN);
+    foreach (order[i]) begin
+      if (i + 4 >= at) begin
+        seen = {seen, $sformatf(" %0d@%0d", order[i], started[i])};
+      end
+    end
+    ppl_tb_report::info($sformatf(
+                        "snapshot reads (segment@cycle):%s; install taken at %0d, answered at %0d, fifth refused write answered at %0d; %0d commits answered from the snapshot of segment %0d to %0d cycles before the answer",
+                        seen, install_taken, answered, gave_up, commits, prior, RECORD_MARGIN));
+    ppl_tb_report::check(at >= 1 && order[at-1] == ahead && install_taken > before_read, $sformatf(
+                         "case not reached: the snapshot of segment %0d at %0d did not follow segment %0d ahead of the install at %0d",
+                         prior, before_read, ahead, install_taken));
+    ppl_tb_report::check(commits >= SNAPSHOT_EVERY, $sformatf(
+                         "case not reached: %0d commits answered between the snapshot of segment %0d and %0d cycles before the install's answer, so the snapshot of segment %0d was not due",
+                         commits, prior, RECORD_MARGIN, segment));
+  endtask
+
+  // no read of the refused segment after the install, and no snapshot started after the give-up
+  function void before_shutdown();
+    ppl_tb_report::check(held_at_shutdown >= lpas.size(), $sformatf(
+                         "the block holds %0d acknowledged slots at the shutdown, at least the %0d rewrites expected",
+                         held_at_shutdown, lpas.size()));
+    foreach (order[i]) begin
+      if (started[i] > before_read && order[i] == segment) begin
+        ppl_tb_report::error($sformatf(
+                             "%ssnapshot of segment %0d read at cycle %0d, the install of LPA %0d was taken at %0d",
+                             install_taken < 0 || started[i] < install_taken ? "case not reached: " : "",
+                             segment, started[i], LPA, install_taken));
+      end
+      if (gave_up >= 0 && started[i] > gave_up + START_MARGIN) begin
+        ppl_tb_report::error($sformatf(
+                             "snapshot of segment %0d read at cycle %0d, after the write-backs were given up at %0d",
+                             order[i], started[i], gave_up));
+      end
+    end
+  endfunction
+endclass

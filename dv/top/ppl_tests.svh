@@ -96,6 +96,8 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_map_error_commit map_error_commit;
   ppl_test_map_error_trim map_error_trim;
   ppl_test_map_error_snapshot map_error_snapshot;
+  ppl_test_map_error_refused map_error_refused;
+  ppl_test_map_error_refused_written map_error_refused_written;
 
   case (name)
     "top_smoke": begin
@@ -461,6 +463,14 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_map_error_snapshot": begin
       map_error_snapshot = new(env);
       return map_error_snapshot;
+    end
+    "top_map_error_refused": begin
+      map_error_refused = new(env);
+      return map_error_refused;
+    end
+    "top_map_error_refused_written": begin
+      map_error_refused_written = new(env);
+      return map_error_refused_written;
     end
     "top_gc_failed_die", "top_gc_failed_die_long": begin
       gc_failed_die = new(env);
