@@ -189,7 +189,6 @@ module ppl_top
   logic gc_drop_valid;
   logic map_fatal;
   logic map_op_write_error;
-  logic map_entry_lost;
   logic [HZ_W:0] map_inflight;
   logic replay_written;
 
@@ -853,7 +852,6 @@ module ppl_top
       .read_skip_valid(read_skip_valid),
       .fatal(map_fatal),
       .op_write_error(map_op_write_error),
-      .entry_lost(map_entry_lost),
       .inflight_count(map_inflight),
       .replay_written(replay_written)
   );
@@ -1154,7 +1152,7 @@ module ppl_top
       .lock_req_seg(lock_req_seg),
       .lock_granted(lock_granted),
       .lock_release(lock_release),
-      .snap_stop(map_entry_lost),
+      .snap_stop(fatal),
       .snap_dur_rd_valid(snap_dur_rd_valid),
       .snap_dur_rd_slot(snap_dur_rd_slot),
       .snap_dur_rd_data(snap_dur_rd_data),
@@ -1475,11 +1473,13 @@ module ppl_top
   );
 
   // verilog_format: off
-  // A lock granted once the map has lost an entry is handed back unread. The lost entry's segment
-  // can only be granted after its op has retired, and the map reports the loss with that retire.
-  a_lost_entry_unread :
+  // A lock granted while the block is fatal is handed back unread. The op that failed keeps its
+  // hazard entry until it retires, and it retires only once the map's fatal flag is up, so its
+  // segment is first granted with fatal already high. The log writer registers the stop and acts
+  // on the second cycle of a grant, which the stop always reaches.
+  a_fatal_lock_unread :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(lock_granted) && map_entry_lost |-> !jrnl_dram_req.ar_valid until !lock_granted);
+      $rose(lock_granted) && fatal |-> !jrnl_dram_req.ar_valid until !lock_granted);
   a_dram_answer_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
       OwedW'(dram_answered) <= dram_owed_q + OwedW'(dram_issued));

@@ -406,8 +406,8 @@ module ppl_jrnl
     end
   end
 
-  // The map has lost an entry, so no snapshot may read the map again before reset. The log keeps
-  // running for the dump.
+  // After a fatal error no snapshot reads the map again before reset. A read of the entry that
+  // failed would be the log writer's own DRAM error and stop the log, which the dump still needs.
   logic snap_stop_q;
   logic snap_withdraw;
 

@@ -59,7 +59,6 @@ module ppl_map #(
 
     output logic fatal,
     output logic op_write_error,
-    output logic entry_lost,
     output logic [COUNT_W-1:0] inflight_count,
     output logic replay_written
 );
@@ -531,7 +530,6 @@ module ppl_map #(
       retire_order_q <= '0;
       fatal_q <= 1'b0;
       op_write_error <= 1'b0;
-      entry_lost <= 1'b0;
       rd_lookup_count <= '0;
       rd_queued_count <= '0;
     end else begin
@@ -547,11 +545,8 @@ module ppl_map #(
         fatal_q <= 1'b1;
       end
       // A refused write-back repeats the error already seen at its entry, so only the answers to
-      // op writes are reported. A lost entry stays lost until reset, because no snapshot may read it.
-      op_write_error <= op_write_fault;
-      if (retire && restore_lost_q) begin
-        entry_lost <= 1'b1;
-      end
+      // op writes are reported.
+      op_write_error  <= op_write_fault;
       rd_lookup_count <= rd_lookup_count + RD_COUNT_W'(frd_push);
       rd_queued_count <= rd_queued_count + RD_COUNT_W'(frd_queued);
     end
@@ -692,11 +687,11 @@ module ppl_map #(
   a_restore_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       restore_taken |-> restore_sent_q < RESTORE_TRY_W'(RESTORE_TRIES));
+  a_error_retire_fatal :
+  assert property (@(posedge clk) disable iff (!rst_n) retire && retire_error |-> fatal_q);
   a_restore_lost_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
       retire && restore_lost_q |-> retire_error && !delta_out && !frd_push);
-  a_lost_with_rsp :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(entry_lost) |-> map_rsp_valid);
 
   // order
   a_retire_in_order :

@@ -58,7 +58,6 @@ module ppl_map_fv_dut
       .read_skip_valid(),
       .fatal(),
       .op_write_error(),
-      .entry_lost(),
       .inflight_count(),
       .replay_written(replay_written)
   );

@@ -68,7 +68,6 @@ module tb_map;
   logic fatal;
   logic replay_written;
   logic op_write_error;
-  logic entry_lost;
 
   // map unit ports
   axi_req_t dram_req;
@@ -188,7 +187,6 @@ module tb_map;
       .read_skip_valid(read_skip_valid),
       .fatal(fatal),
       .op_write_error(op_write_error),
-      .entry_lost(entry_lost),
       .inflight_count(map_in_flight),
       .replay_written(replay_written)
   );
@@ -883,10 +881,6 @@ module tb_map;
     if (map_rsp_valid) begin
       model.retire(map_rsp);
       if (measuring) measure_rsp++;
-    end
-    // the loss of an entry shows with the result of its op and holds until reset
-    if (entry_lost != model.entry_lost) begin
-      fail($sformatf("entry lost %0d, expected %0d", entry_lost, model.entry_lost));
     end
     if (sevt_valid) begin
       model.slot_event(sevt);
@@ -1923,7 +1917,6 @@ module tb_map;
     if (model.lost_ops - lost_before != (refuse_all ? count : 0)) begin
       fail($sformatf("%0d ops retired with their entry lost", model.lost_ops - lost_before));
     end
-    if (entry_lost != refuse_all) fail($sformatf("entry lost %0d after the case", entry_lost));
     foreach (lpas[i]) begin
       // a refused write-back is not taken, so the entry keeps whatever the op's own write left
       if (refuse_all ? ((dram[lpas[i]] == earlier[i]) == performed) : (dram[lpas[i]] != earlier[i])) begin

@@ -121,7 +121,6 @@ package tb_map_ref_pkg;
     // entries whose every write-back was refused, with the two values they can hold
     entry_t lost_pre[int unsigned];
     entry_t lost_post[int unsigned];
-    bit entry_lost;
     int unsigned lost_ops;
 
     function new(ppl_cfg_t c);
@@ -600,7 +599,6 @@ package tb_map_ref_pkg;
         if (o.write_error && !o.restore_ok) begin
           lost_pre[o.req.lpa] = o.pre;
           lost_post[o.req.lpa] = o.post;
-          entry_lost = 1'b1;
           lost_ops++;
         end
         if (o.req.op == MOP_INSTALL) ledger[o.req.slot] = o.ledger_before;
@@ -902,7 +900,6 @@ package tb_map_ref_pkg;
       lock_held = 1'b0;
       lost_pre.delete();
       lost_post.delete();
-      entry_lost = 1'b0;
     endfunction
 
     function void compare_dram(ref entry_t dram[]);
