@@ -235,11 +235,6 @@ top-level ports are in :doc:`interface`.
      - ``ppl_dump``
      - Error answer to an operation's own map write, a cycle after the map
        takes it. A write-back's answer gives none
-   * - ``entry_lost``
-     - out
-     - ``ppl_jrnl``
-     - An entry whose every write-back was refused. Set with its operation's
-       result, cleared by reset
    * - ``map_base``, ``inflight_count``
      - in, out
      - ``ppl_csr``
@@ -503,8 +498,8 @@ top-level ports are in :doc:`interface`.
      - Dump phases 3 and 5
    * - ``snap_stop``
      - in
-     - ``ppl_map``
-     - ``entry_lost``. No snapshot reads the map again before reset
+     - top
+     - ``fatal`` of the block. No snapshot reads the map again before reset
 
 .. list-table:: ``ppl_nrg``
    :header-rows: 1
@@ -803,9 +798,9 @@ answered OKAY, and a write-back answered with an error is issued again, up to
 ``RESTORE_TRIES`` (4) write-backs in all. The operation keeps its hazard entry
 until then, so no later operation of the LPA and no snapshot of its segment
 reads the entry before it is restored. When the fourth write-back is refused
-too, the operation retires dropped all the same, and ``ppl_map`` raises
-``entry_lost`` with its result and holds it until reset. ``ppl_jrnl``
-registers it as a snapshot stop (see section Errors and reset).
+too, the operation retires dropped all the same, and the entry's value is
+unknown. No snapshot reads it, because the first error set ``fatal``, which
+stops snapshots for good (section Errors and reset).
 Operations behind it whose own writes also got an error restore their entries
 in turn as each reaches the head. At most one write-back is outstanding. It
 takes no place in the FIFO that tells operations' writes from replays', but
@@ -1135,6 +1130,10 @@ and of later pages, in order. Records are absolute assignments, so a record
 older than the snapshot that is applied again after it leaves the same value,
 and every record newer than the snapshot lies after it.
 
+Snapshots stop at a fatal error and start again only after reset. A snapshot
+that is still waiting for its lock then gives the lock back without reading,
+and its page is written without a segment (section Errors and reset).
+
 The round robin runs over stops. A format starts it at segment 0, and a mount
 resumes it at the segment after the last snapshot that replay applied, so a
 snapshot that a stop tore is simply taken again. Snapshots therefore lie in
@@ -1315,6 +1314,24 @@ mount set ``MOUNTED`` only with ``hold_log`` low, so any number of such stops
 in a row is covered. A stop before ``MOUNTED`` can cost a stop's pages
 without any snapshot of its mount becoming durable, and ``LOG_RESERVE``
 covers ``k`` of those in a row.
+
+A fatal error stops snapshots until reset (section Errors and reset), and
+this cannot block a dump. After the error, records come only from the map
+operations already in flight, from block events and from the dump, and the
+dump's pages count all of them. Intake and the snapshot hold keep the free
+pages above that count without any help from snapshots, which only spend
+pages. Summaries still start, but only above the snapshot hold. ``hold_log``
+holds intake and the page timer but nothing that the dump waits for, since
+the dump closes its pages by its flush and drops the descriptors still
+waiting at intake. The back-to-back snapshots at the reserve only move the
+replay start, so that space returns for further host writes, and those stop
+at the fatal error in any case. A WRITE or TRIM that waits at the head of
+intake for ``hold_log`` when the error arrives therefore waits until the dump
+and completes with ``ST_POWER_FAIL``, unless a snapshot that was already
+reading, or a summary, lets the space return first. The stop that ends the
+dump is covered like any other, because the pages that ``LOG_RESERVE`` keeps
+for snapshots are not spent. Snapshots resume after reset, and a mount that
+finds the log at the reserve takes them before ``MOUNTED`` as usual.
 
 Anchors
 ~~~~~~~
@@ -1661,6 +1678,13 @@ programs already at a sequencer. Phase 1 does not wait for an erase at a
 sequencer either, because it has nothing to commit. The dump's programs on
 its die run after it in the sequencer's order, and its cost is already in the
 debt.
+
+Phase 1 also waits for the write-backs of map operations whose own map write
+was answered with an error (section Map pipeline and hazards). Such an
+operation issues up to 4 write-backs, one at a time, each after the answer to
+the one before, and the write-backs of different operations do not overlap.
+The write-backs therefore add at most ``map_inflight`` × 4 DRAM write round
+trips to phase 1 (256 in production).
 
 A log writer that stops (a page past the rewrite limit) or a second DRAM
 error ends the dump in phase 7 without a commit page. A dump that starts
@@ -2103,33 +2127,28 @@ the mount can end. A slot whose commit was
 dropped stays live and is written again by the dump. A log page that exceeds
 the rewrite limit also sets ``fatal``.
 
-After ``entry_lost`` the page scheduler attaches no further snapshot. A
-snapshot that waits for its segment lock when the stop arrives still takes
-the grant, because the hazard tracker has no way to take back a request, and
-releases the lock in the cycle after, with no read and no slot lookup. The
-lane of its page then writes the records from offset 0 and clears the
-segment flag in the trailer and in the page information handed on, so the
-replay-start tracker counts no snapshot for it. The stop reaches the snapshot
-two cycles after the lost operation's result (one register in ``ppl_map``,
-one in ``ppl_jrnl``), while the lock of that segment can be granted only after
-the hazard tracker has freed the entry and let its busy flag settle, which
-takes longer. ``ppl_top`` checks this with an assertion that a lock granted
-once ``entry_lost`` is high sees no snapshot read before it is released.
+Once ``fatal`` is high, ``ppl_jrnl`` registers it as a snapshot stop that
+holds until reset, and the page scheduler attaches no further snapshot. After
+a fatal error no host record reaches the log, because every later map
+operation except the dump's is dropped, so the log needs no further snapshot,
+and the dump does not depend on one (section Log space). A snapshot that is
+already reading finishes as before. A snapshot that waits for its segment
+lock when the stop arrives still takes the grant, because the hazard tracker
+has no way to take back a request, and releases the lock in the cycle after,
+with no read and no slot lookup. The lane of its page then writes the records
+from offset 0 and clears the segment flag in the trailer and in the page
+information handed on, so the replay-start tracker counts no snapshot for it.
 
-Stopping snapshots cannot block a dump (section Log space). A dump needs
-only the pages counted in the dump's pages, and intake and the snapshot hold
-keep the free pages above that count without any help from snapshots, which
-only spend pages. ``hold_log`` holds intake and the page timer but nothing
-that the dump waits for, since the dump closes its pages by its flush and
-drops the descriptors still waiting at intake. The back-to-back snapshots at
-the reserve only move the replay start, so that space returns for further
-host writes, and those stop at the fatal error in any case. A WRITE or TRIM
-that passed its checks before the fatal error and waits at the head of intake
-for ``hold_log`` therefore waits until the dump and completes with
-``ST_POWER_FAIL``. The stop that follows is covered like any other, because
-the pages that ``LOG_RESERVE`` keeps for snapshots are not spent. Snapshots
-resume after reset, and a mount that finds the log at the reserve takes them
-before ``MOUNTED`` as usual.
+The stop must reach a snapshot before it can read the entry that failed. The
+operation that saw the error keeps its hazard entry until it retires, and it
+retires only after ``fatal`` is high (``ppl_map`` asserts this for every
+retire in error). The lock of its segment can be granted only after the
+hazard tracker has freed that entry and let its busy flag settle. The stop
+register in ``ppl_jrnl`` follows ``fatal`` by one cycle, and a snapshot acts
+on the second cycle of its grant, so a grant that rises while ``fatal`` is
+high is always handed back unread. ``ppl_top`` checks this with an assertion
+that a lock granted while ``fatal`` is high sees no snapshot read before it
+is released.
 
 An error beat of a snapshot read travels through the snapshot's read FIFO with
 its flag. The snapshot looks up no tag of it, issues no further read, drops

@@ -1454,14 +1454,22 @@ map's ID, and issues this write-back at most 4 times. The operation completes
 once a write-back is answered OKAY, or once the fourth write-back is answered
 with an error, and in both cases it is dropped. No later operation of the LPA,
 and no snapshot of its segment, reads the entry before that. If the fourth
-write-back is refused, the entry's value is unknown, and the block starts no
-further snapshot until reset. A snapshot that is waiting for its segment lock
-at that moment releases the lock without reading the map, and the log page it
-was attached to is written without a segment. The log itself keeps running.
-A WRITE or TRIM that passed its checks before the fatal error and waits at
-intake while the log is short then waits for the dump and completes with
+write-back is refused, the entry's value is unknown. No snapshot reads it,
+because snapshots stop at the first fatal error. Once ``STATUS.FATAL`` is
+set, whatever its cause, the block starts no further snapshot until reset.
+A snapshot that is waiting for its segment lock releases the lock without
+reading the map, and the log page it was attached to is written without a
+segment. A snapshot that was already reading the map when the error arrived
+completes as usual. No snapshot reads the segment of the operation that saw
+the error after the error, because that operation holds the segment until it
+completes, which is after the fatal state is set. The log itself keeps running. A WRITE
+or TRIM that passed its checks before the fatal error and waits at intake
+while the log is short then waits for the dump and completes with
 ``ST_POWER_FAIL``, because the snapshots that would free log space no longer
-run. The block stops acknowledging writes. Descriptors in flight whose map
+run. It completes with ``ST_FATAL`` instead if log space returns before the
+dump starts, which a snapshot that was already reading or a summary can
+bring about.
+The block stops acknowledging writes. Descriptors in flight whose map
 operation is dropped, and every later descriptor, complete with ``ST_FATAL``.
 Reads whose flash read was already issued complete normally. The block then
 waits for firmware to request a shutdown. The dump that follows runs all five
