@@ -164,9 +164,8 @@ Only the primitives and the hardest units have testbenches of their own.
        model's value from before the failed operation, a later dump commit or
        read of the LPA must find it, and the map must equal the model's after a
        reset. Installs, a dump commit and a trim whose every write-back is
-       refused must issue exactly 4 write-backs each, retire dropped with
-       ``entry_lost`` raised in the cycle of their result, and let the
-       operations behind them retire. ``op_write_error`` must pulse the cycle
+       refused must issue exactly 4 write-backs each, retire dropped, and
+       let the operations behind them retire. ``op_write_error`` must pulse the cycle
        after each error answer to an operation's own write and never for a
        write-back
    * - ``wbuf_ledger``
