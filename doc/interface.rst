@@ -1474,13 +1474,19 @@ operation is dropped, and every later descriptor, complete with ``ST_FATAL``.
 Reads whose flash read was already issued complete normally. The block then
 waits for firmware to request a shutdown. The dump that follows runs all five
 phases and writes every acknowledged slot that is not durable to the dump
-superblock, including slots whose commit was dropped. A second DRAM error
-during that dump ends it without a commit page (``DUMP_STATUS.PHASE`` = 7).
-An error response to a write-back is not a second error, because it repeats
-the error already seen at that entry, and it does not end the dump. Every
-other error response does, including one to the map write of a dump commit.
-An acknowledged slot whose map entry lies in a beat that DRAM refuses to write
-therefore cannot be committed by the dump.
+superblock, including slots whose commit was dropped. A slot is committed at
+most twice. One whose second commit also meets a DRAM error is not written
+again and stays in the block until reset. The first DRAM error that a dump
+meets, when none came before it, leaves the dump running. A second DRAM error
+ends it without a commit page (``DUMP_STATUS.PHASE`` = 7). An error response
+to a write-back is not a second error, because it repeats the error already
+seen at that entry, and it does not end the dump. Every other error response
+does, including one to the map write of a dump commit. An acknowledged slot
+whose map entry lies in a beat that DRAM refuses to write therefore cannot be
+committed by the dump. Nor can one whose LPA's entry DRAM changed with a
+write that it answered with an error and then refused all 4 write-backs,
+because the dump commit finds the failed operation's value in the entry and
+commits nothing.
 
 A DRAM error on an access of the log writer itself (a snapshot read of the
 map or a write to a log page buffer) stops the log instead. No log page or
