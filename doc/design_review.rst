@@ -9,7 +9,8 @@ test that covers it. Rows 15 to 20 come from a second reading of the fixed
 plan. Rows 21 to 26 come from a review of the log-space rule after a
 top-level run showed that a replay start moved only at the end of a
 checkpoint round needs a reserve of a whole round, which production cannot
-hold.
+hold. Rows 27 to 35 come from a review of the bounded write-back of a map
+entry after a DRAM write error and of the snapshot stop that goes with it.
 
 .. list-table::
    :header-rows: 1
@@ -337,3 +338,102 @@ hold.
        (a summary in the last row of a log superblock, the next summary held
        at its channel while the round after it completes, the durable log
        checked, then a cut)
+   * - 27
+     - A DRAM word that holds a map entry becomes uncorrectable. A READ of an
+       LPA in that beat looks it up while the snapshot of the segment waits
+       for the lock behind it. The lookup's read is answered SLVERR and the
+       block becomes fatal, but nothing is written back, so a stop keyed to
+       refused write-backs never comes. The snapshot then reads the beat,
+       its own DRAM error stops the log, and the shutdown dump ends in its
+       first cycle with every acknowledged slot not yet durable lost
+     - critical
+     - Snapshots stop at the first fatal error, whatever its cause. A
+       snapshot waiting for its lock hands the lock back without reading,
+       and its page is written without a segment. After a fatal error no
+       host record reaches the log, so the log needs no further snapshot
+     - ``top_map_error_read_refused``, ``jrnl`` (a stop while a snapshot
+       waits for its lock)
+   * - 28
+     - The stop and the grant of the failed operation's segment lock have no
+       stated order, so a stop that arrives a cycle after the grant lets the
+       snapshot read an entry whose value is unknown
+     - minor
+     - The failed operation holds its hazard entry until it retires, which
+       is after the map's fatal flag is set, and the log writer registers
+       the stop one cycle after ``fatal`` and acts on the second cycle of a
+       grant. An assertion in ``ppl_top`` checks that a lock granted while
+       the block is fatal sees no snapshot read
+     - The assertion in every top-level test, ``top_map_error_refused_written``
+       (a snapshot of the segment due while the install's write-backs are
+       refused, and no read of it after the error)
+   * - 29
+     - DRAM takes an install's write of tag 6 over tag 5 and answers SLVERR,
+       then refuses all 4 write-backs without taking them. Slot 5 is still
+       acknowledged and live. The dump commit of slot 5 finds tag 6, commits
+       nothing and releases the slot, the dump ends normally, and the LPA
+       returns older content after the mount. A commit or a trim in the same
+       position leaves a PPA or unmapped and does the same
+     - critical
+     - None in this version. The dump would have to commit a slot by the
+       write buffer's record of its owner instead of the value it reads from
+       the map, which changes the dump commit rule. The interface document
+       states the loss, and the README lists it
+     - None
+   * - 30
+     - DRAM refuses every read or write of one map beat, and an acknowledged
+       slot's LPA lies in it. The dump commit of that slot meets the error,
+       which is the dump's second, so the dump ends in phase 7 and every
+       acknowledged slot not yet programmed to the dump superblock is lost
+     - critical
+     - None in this version, for the same reason as row 29. The interface
+       document states that such a slot cannot be committed by the dump, and
+       the README lists the loss of the rest
+     - None
+   * - 31
+     - A power-fail starts a dump with the block healthy, and the map write
+       of a phase 1 commit is answered SLVERR. If that ended the dump, the
+       cycles around the cut would decide whether the buffer survives
+     - none
+     - No fault. The first DRAM error that a dump meets leaves it running,
+       and only a second ends it. The interface document now says so for
+       every dump, not only for a shutdown after a fatal error
+     - ``dump`` (dump failure only at an error with an earlier error seen)
+   * - 32
+     - After a fatal error every commit is dropped, and each slot leaves the
+       buffered count when its stripe closes, and its program cost when the
+       program's status returns, while the slot stays live for the dump. GC
+       reads and erases are still admitted against the lowered debt, and a
+       cut long after the error must program up to 128 SLC stripes that the
+       debt no longer reserves
+     - major
+     - None in this version. The README lists it beside the known issue of
+       dropped installs, which leave the debt too high
+     - None
+   * - 33
+     - Phase 1 of a dump waits for every map operation in flight, and each
+       whose own write was refused adds up to 4 write-back round trips, one
+       write-back at a time, so up to 256 round trips in production. The
+       fixed cost of the longest dump does not say it covers them
+     - minor
+     - The design document, section Dump, states the bound. Whether
+       ``COST_FIXED`` covers it is left to the firmware that programs it,
+       and the README lists the gap
+     - None
+   * - 34
+     - DRAM refuses every write of one map beat for good. After a dump that
+       recorded a delta of an LPA in that beat, every mount writes that
+       entry in replay, meets the error and fails, so the durable data can
+       never be reached while the map stays at that address
+     - major
+     - None in the block. Firmware can move ``MAP_BASE``, which is writable
+       while unmounted, away from the failing row. The README lists it
+     - None
+
+   * - 35
+     - A TRIM whose chunk meets a DRAM error ends with ``ST_FATAL``. The
+       documents state neither what becomes of the rest of its range (a READ
+       inside it could wait at the head of intake until a dump) nor which of
+       its LPAs end up unmapped
+     - minor
+     - None in this version. The README lists it
+     - None
