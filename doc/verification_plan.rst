@@ -580,12 +580,18 @@ initial state and with assertions on. Random tests run on fixed seeds.
        because the operation that saw the error writes nothing
    * - ``top_map_error_snapshot``
      - LPA 900 is written and durable, then ``SNAP_INTERVAL`` is 1 while
-       WRITEs of LPAs 1,024 to 3,071 (each once) keep snapshots running. As
-       the snapshot of segment 11 is read, LPA 900 is written again, and
-       its install's map write is answered SLVERR 3,000 cycles late, so
-       that the snapshot of segment 0 waits for it. A snapshot read of the
-       entry of LPA 900 must follow the error. ``DUMP_UNITS`` and the mount
-       are checked as above
+       WRITEs of LPAs 1,024 to 3,071 (each once) keep snapshots running.
+       Once the snapshot of segment 11 is read and a commit has been
+       answered OKAY within 1,200 cycles of its first read (up to eight
+       rounds of snapshots are tried), LPA 900 is written again, and its
+       install's map write is answered SLVERR 3,000 cycles late. The run
+       fails with ``case not reached`` unless the snapshots went segment 10,
+       then 11, ahead of the install's write, at least one commit was
+       answered OKAY between the snapshot of segment 11 and 1,000 cycles
+       before the error, and no snapshot read of segment 0 came before the
+       error, so that the snapshot of segment 0 was due and waited for the
+       install. No snapshot read of the entry of LPA 900 may follow the
+       error. ``DUMP_UNITS`` and the mount are checked as above
    * - ``top_map_error_refused``
      - Chain of a shutdown and a mount, on seeds 1 to 4, with
        ``SNAP_INTERVAL`` 0xFFFF. WRITEs of LPAs 104, 112, 121, 131, 139 and
@@ -616,9 +622,30 @@ initial state and with assertions on. Random tests run on fixed seeds.
        answer, so that the snapshot of segment 5 was due while the install
        was in flight. No snapshot read of segment 5 may follow the install,
        and no snapshot of any segment may begin more than 1,000 cycles after
-       the fourth write-back is refused. ``DUMP_UNITS`` must equal the
-       acknowledged slots held at the shutdown, and the mount is checked as
-       above
+       a read of ``STATUS`` first shows ``FATAL``. ``DUMP_UNITS`` must equal
+       the acknowledged slots held at the shutdown, and the mount is checked
+       as above
+   * - ``top_map_error_read_refused``
+     - Chain of a shutdown and a mount, on seeds 1 to 4. The six rewrites
+       of ``top_map_error_refused`` wait in a partial stripe, then
+       ``SNAP_INTERVAL`` is 1 while the WRITEs of
+       ``top_map_error_refused_written`` keep snapshots running. Once the
+       snapshot of segment 4 is read and a commit has been answered OKAY
+       within 1,200 cycles of its first read (up to eight rounds), DRAM
+       refuses every read and write burst of any ID over the map beat of
+       LPAs 5,512 to 5,519 with SLVERR or DECERR (drawn by seed), each
+       refused read answered 3,000 cycles late, and a READ of LPA 5,516
+       follows. The first refused read must be the READ's single-beat
+       lookup on ID 0. The case checks of ``top_map_error_refused_written``
+       apply to the lookup. The READ must end ``ST_FATAL``,
+       ``STATUS.FATAL`` must set, exactly one read of ID 0 and no write may
+       reach the beat, and no read of ID 1 may reach it up to the end of
+       the dump. ``CTRL.SHUTDOWN`` follows 100,000 cycles after the READ.
+       The dump must end in phase 6 with ``DUMP_UNITS`` equal to the
+       acknowledged slots that the model holds at the shutdown and one
+       commit page, and after the mount every LPA is read, the six must
+       return exactly their buffered rewrites and LPA 5,516 must read
+       unmapped
    * - ``top_shutdown_remount``
      - Shutdown, reset, mount with valid counts from the summary
    * - ``top_powercut``
@@ -793,7 +820,12 @@ write, as a DRAM controller may do for a word with an uncorrectable error
 under the read-modify-write of a strobed write. The DRAM model counts every
 write burst over the refused beat, so a block that keeps writing the entry
 back, or that issues fewer than four write-backs before the WRITE completes,
-fails the run.
+fails the run. ``top_map_error_read_refused`` covers a word whose reads are
+refused too, and the model counts the refused reads by ID, so a snapshot
+that reads the beat after the fatal error fails the run. Because the
+lookup's late answer holds back every later read of ID 0, no commit can
+stage a record while it waits, so that chain and ``top_map_error_snapshot``
+send their request only after a commit has made the next snapshot due.
 
 Log-space chains
 ~~~~~~~~~~~~~~~~

@@ -7,6 +7,7 @@ class ppl_dram_burst;
   bit performed;
   bit [1:0] resp;
   bit refused;
+  longint taken;
   bit kept;
   int beat;
   bit [AXI_DATA_W-1:0] data[$];
@@ -48,7 +49,8 @@ class ppl_dram_model;
   // write bursts answered with an error, with the data and strobes they carried
   ppl_dram_burst error_bursts[$];
 
-  // a location that refuses every write burst of one ID, for good, apart from inject_write_error
+  // a location that refuses every write burst of one ID or of any ID (-1), for good, apart from
+  // inject_write_error
   int refuse_id = -1;
   longint signed refuse_address = -1;
   bit [1:0] refuse_resp = RESP_SLVERR;
@@ -58,6 +60,15 @@ class ppl_dram_model;
 
   // every write burst over the refused address, refused or not
   int refuse_covering;
+
+  // a location that refuses every read burst of one ID or of any ID (-1), for good, apart from
+  // inject_read_error, with refused reads counted by ID
+  int refuse_read_id = -1;
+  longint signed refuse_read_address = -1;
+  bit [1:0] refuse_read_resp = RESP_SLVERR;
+  int refuse_read_delay;
+  int refused_reads[AXI_IDS];
+  ppl_dram_burst refused_read_bursts[$];
 
   // single-beat writes of one ID kept with their data and answer, while keep_id is set
   int keep_id = -1;
@@ -203,6 +214,15 @@ class ppl_dram_model;
     refuse_address = longint'(address);
     refuse_resp = resp;
     refuse_stores_first = store_first;
+  endfunction
+
+  // every later read burst of the ID (any ID for -1) whose beats cover the address is answered resp
+  // on every beat, delay cycles late
+  function void refuse_reads(int id, longint unsigned address, bit [1:0] resp, int delay = 0);
+    refuse_read_id = id;
+    refuse_read_address = longint'(address);
+    refuse_read_resp = resp;
+    refuse_read_delay = delay;
   endfunction
 
   function bit covers(longint unsigned addr, int beats, longint signed address);
@@ -352,7 +372,7 @@ class ppl_dram_model;
       burst.beats = int'(vif.awlen) + 1;
       burst.kept = keep_id >= 0 && int'(vif.awid) == keep_id && burst.beats == 1;
       refuse_covering += covers(burst.addr, burst.beats, refuse_address);
-      if (refuse_id >= 0 && int'(vif.awid) == refuse_id &&
+      if (refuse_address >= 0 && (refuse_id < 0 || int'(vif.awid) == refuse_id) &&
           covers(burst.addr, burst.beats, refuse_address)) begin
         burst.error = 1;
         burst.refused = 1;
@@ -409,7 +429,16 @@ class ppl_dram_model;
       burst.addr = vif.araddr;
       burst.beats = int'(vif.arlen) + 1;
       burst.due = sys.cycle + cfg.dram_latency;
-      if (error_reads > 0 && take_error(int'(vif.arid))) begin
+      burst.taken = sys.cycle;
+      if (refuse_read_address >= 0 && (refuse_read_id < 0 || int'(vif.arid) == refuse_read_id) &&
+          covers(burst.addr, burst.beats, refuse_read_address)) begin
+        burst.error = 1;
+        burst.refused = 1;
+        burst.resp = refuse_read_resp;
+        burst.due += refuse_read_delay;
+        refused_reads[burst.id]++;
+        refused_read_bursts.push_back(burst);
+      end else if (error_reads > 0 && take_error(int'(vif.arid))) begin
         burst.error = 1;
         burst.resp = error_resp;
         error_reads--;
@@ -436,6 +465,7 @@ class ppl_dram_model;
       // the client sees the error with the first beat, so the model hears of it then
       if (r_now.error && r_now.beat == 0) begin
         error_cycles.push_back(sys.cycle);
+        r_now.answered = sys.cycle;
       end
       r_now.beat++;
       if (r_now.beat == r_now.beats) begin

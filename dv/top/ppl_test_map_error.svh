@@ -32,6 +32,10 @@ virtual class ppl_test_map_error extends ppl_test_cut;
     return longint'(cfg.map_base) + 4 * longint'(lpa);
   endfunction
 
+  function longint beat_addr(int lpa);
+    return map_entry_addr(lpa) & ~longint'(31);
+  endfunction
+
   function longint last_token();
     return longint'({host.run_tag, 48'(host.token_count)});
   endfunction
@@ -236,38 +240,160 @@ class ppl_test_map_error_trim extends ppl_test_map_error;
   endtask
 endclass
 
-// the install of a rewrite of a durable LPA meets the error while the snapshot of its segment
-// waits for it, so the snapshot reads the entry after the error
+// segments in the order their snapshot reads begin at the port
+class ppl_snapshot_order;
+  ppl_env env;
+  int order[$];
+  longint started[$];
+
+  function new(ppl_env env);
+    this.env = env;
+  endfunction
+
+  function int segment_of(longint unsigned addr);
+    return int'((addr - env.cfg.map_base) / (4 * longint'(env.cfg.geometry.segment_entries)));
+  endfunction
+
+  function int segments();
+    return int'(env.cfg.geometry.lpas / env.cfg.geometry.segment_entries);
+  endfunction
+
+  function bit in_map(longint unsigned addr);
+    return addr >= env.cfg.map_base &&
+        addr < env.cfg.map_base + 4 * longint'(env.cfg.geometry.lpas);
+  endfunction
+
+  task watch();
+    forever begin
+      @(posedge env.sys.clk);
+      if (env.dram.vif.arvalid && env.dram.vif.arready && env.dram.vif.arid == DRAM_JRNL &&
+          in_map(env.dram.vif.araddr)) begin
+        int read_segment = segment_of(env.dram.vif.araddr);
+        if (order.size() == 0 || order[$] != read_segment) begin
+          order.push_back(read_segment);
+          started.push_back(env.sys.cycle);
+        end
+      end
+    end
+  endtask
+
+  // snapshot reads of the segment beginning after the given cycle
+  function bit begun(int segment, longint after);
+    return order.size() > 0 && order[$] == segment && started[$] > after;
+  endfunction
+
+  task wait_for(int segment, longint after, longint timeout, output bit seen);
+    longint start = env.sys.cycle;
+    while (!begun(segment, after) && env.sys.cycle - start < timeout) begin
+      env.cycles(1);
+    end
+    seen = begun(segment, after);
+  endtask
+
+  // commits among the kept single-beat map writes, answered OKAY from first to last
+  function int commits_between(longint first, longint last);
+    int count = 0;
+    foreach (env.dram.kept_writes[i]) begin
+      ppl_dram_burst burst = env.dram.kept_writes[i];
+      for (int e = 0; e < 8; e++) begin
+        bit [31:0] carried = burst.data[0][32*e+:32];
+        if (!burst.error && burst.strb[0] == (32'hf << (4 * e)) && !carried[ENTRY_TAG_BIT] &&
+            burst.answered >= first && burst.answered <= last) begin
+          count++;
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  // The snapshot of the segment begins and enough commits are answered soon after it, tried over
+  // several rounds. Once a request of the next segment blocks the map's ID, no commit can stage a
+  // record, so the request must wait for these to make the snapshot of the next segment due.
+  task wait_due(int segment, int records, int window, int rounds, output longint begun_at);
+    bit seen;
+    longint after = -1;
+    begun_at = -1;
+    env.dram.keep_id = DRAM_MAP;
+    for (int round = 0; round < rounds; round++) begin
+      wait_for(segment, after, 400_000, seen);
+      if (!seen) begin
+        return;
+      end
+      after = started[$];
+      env.dram.kept_writes.delete();
+      while (commits_between(after, env.sys.cycle) < records &&
+             env.sys.cycle - after < window) begin
+        env.cycles(1);
+      end
+      if (commits_between(after, env.sys.cycle) >= records) begin
+        begun_at = after;
+        return;
+      end
+    end
+  endtask
+
+  function int index_of(longint cycle);
+    foreach (started[i]) begin
+      if (started[i] == cycle) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // segment@cycle from four snapshots before the one given on
+  function string listed(int from);
+    string text = "";
+    foreach (order[i]) begin
+      if (i + 4 >= from) begin
+        text = {text, $sformatf(" %0d@%0d", order[i], started[i])};
+      end
+    end
+    return text;
+  endfunction
+endclass
+
+// the install of a rewrite of a durable LPA meets the error while the snapshot of its segment is
+// due and waits for it, and the fatal error keeps that snapshot from reading the entry
 class ppl_test_map_error_snapshot extends ppl_test_map_error;
   localparam int LPA = 900;
   localparam int ERROR_DELAY = 3000;
   localparam int TRAFFIC_FIRST = 1024;
   localparam int TRAFFIC_LPAS = 2048;
+  localparam int SNAPSHOT_EVERY = 1;
+  localparam int ROUNDS = 8;
+
+  // records need time from a commit's write response to the log writer, so only commits answered
+  // this long before the install's answer are counted towards the snapshot that falls due
+  localparam int RECORD_MARGIN = 1000;
+
+  // a commit answered this soon after the snapshot of the segment before the LPA's begins leaves
+  // time to take the install before that snapshot ends and the next one locks the segment
+  localparam int COMMIT_WAIT = 1200;
+
+  ppl_snapshot_order snapshots;
   longint entry_reads[$];
-  int last_segment = -1;
+  longint install_taken = -1;
+  bit install_sent;
   bit traffic_on;
 
   function new(ppl_env env);
     super.new(env);
+    snapshots = new(env);
   endfunction
 
-  function int segment_of(longint unsigned addr);
-    return int'((addr - cfg.map_base) / (4 * longint'(cfg.geometry.segment_entries)));
-  endfunction
-
-  // snapshot reads of the log writer, by segment and over the entry of the LPA
-  task watch_snapshots();
+  // snapshot reads over the entry of the LPA, and the AW of the install
+  task watch_entry();
     forever begin
       @(posedge env.sys.clk);
       if (env.dram.vif.arvalid && env.dram.vif.arready && env.dram.vif.arid == DRAM_JRNL &&
-          env.dram.vif.araddr >= cfg.map_base &&
-          env.dram.vif.araddr < map_entry_addr(int'(cfg.geometry.lpas))) begin
-        longint unsigned first = env.dram.vif.araddr;
-        longint unsigned last = first + 32 * longint'(env.dram.vif.arlen) + 31;
-        last_segment = segment_of(first);
-        if (map_entry_addr(LPA) >= first && map_entry_addr(LPA) <= last) begin
-          entry_reads.push_back(env.sys.cycle);
-        end
+          map_entry_addr(LPA) >= env.dram.vif.araddr &&
+          map_entry_addr(LPA) <= env.dram.vif.araddr + 32 * longint'(env.dram.vif.arlen) + 31) begin
+        entry_reads.push_back(env.sys.cycle);
+      end
+      if (install_sent && install_taken < 0 && env.dram.vif.awvalid && env.dram.vif.awready &&
+          env.dram.vif.awid == DRAM_MAP && longint'(env.dram.vif.awaddr) == beat_addr(LPA)) begin
+        install_taken = env.sys.cycle;
       end
     end
   endtask
@@ -281,37 +407,41 @@ class ppl_test_map_error_snapshot extends ppl_test_map_error;
 
   task error_run();
     int segment = LPA / int'(cfg.geometry.segment_entries);
-    int segments = int'(cfg.geometry.lpas / cfg.geometry.segment_entries);
+    int segments = snapshots.segments();
+    int prior = (segment + segments - 1) % segments;
+    int ahead = (prior + segments - 1) % segments;
     int slot;
     int rewrite;
-    longint start;
-    longint error_cycle;
+    int at;
+    int commits;
     int after = 0;
+    longint before_read;
+    longint error_cycle;
     fork
-      watch_snapshots();
+      snapshots.watch();
+      watch_entry();
     join_none
     durable_writes('{LPA}, 1);
     slot = host.alloc_slot();
 
-    // snapshots back to back, and the rewrite sent as the segment before the LPA's is read
-    env.reg_write(SNAP_INTERVAL, 1);
+    // snapshots back to back, and the rewrite sent as the segment before the LPA's is read, once a
+    // commit has made the next snapshot due
+    env.reg_write(SNAP_INTERVAL, SNAPSHOT_EVERY);
     traffic_on = 1;
     fork
       traffic();
     join_none
-    start = env.sys.cycle;
-    while (last_segment != (segment + segments - 1) % segments && env.sys.cycle - start < 200_000) begin
-      env.cycles(1);
-    end
-    ppl_tb_report::check(last_segment == (segment + segments - 1) % segments, $sformatf(
-                         "case not reached: no snapshot of segment %0d in %0d cycles",
-                         (segment + segments - 1) % segments, env.sys.cycle - start));
+    snapshots.wait_due(prior, SNAPSHOT_EVERY, COMMIT_WAIT, ROUNDS, before_read);
+    ppl_tb_report::check(before_read >= 0, $sformatf(
+                         "case not reached: no commit answered within %0d cycles of a snapshot of segment %0d in %0d rounds",
+                         COMMIT_WAIT, prior, ROUNDS));
     entry_reads.delete();
 
-    // Snapshots stop once map operations are dropped, so the error is answered late enough for the
-    // snapshot that is due next to lock the segment and wait for the install.
+    // the error is answered late, so that the snapshot that falls due next locks the segment and
+    // waits for the install
     env.dram.error_delay = ERROR_DELAY;
     arm(LPA);
+    install_sent = 1;
     host.write_slot(LPA, 1, slot);
     rewrite = host.last_id;
     wait_error(LPA, "install");
@@ -319,14 +449,41 @@ class ppl_test_map_error_snapshot extends ppl_test_map_error;
     traffic_on = 0;
     host.wait_idle(200_000);
     env.cycles(20_000);
+    env.dram.keep_id = -1;
+
+    // case reached: the snapshot of the segment before the LPA's was read just ahead of the install,
+    // in round-robin order, and enough records followed it before the install's answer, while no
+    // snapshot read of the LPA's segment came before the answer
+    at = snapshots.index_of(before_read);
+    commits = snapshots.commits_between(before_read, error_cycle - RECORD_MARGIN);
+    ppl_tb_report::info($sformatf(
+                        "snapshot reads (segment@cycle):%s; install taken at %0d, answered at %0d; %0d commits answered from the snapshot of segment %0d to %0d cycles before the answer",
+                        snapshots.listed(at), install_taken, error_cycle, commits, prior, RECORD_MARGIN));
+    ppl_tb_report::check(at >= 1 && snapshots.order[at-1] == ahead && install_taken > before_read,
+                         $sformatf(
+                         "case not reached: the snapshot of segment %0d at %0d did not follow segment %0d ahead of the install at %0d",
+                         prior, before_read, ahead, install_taken));
+    ppl_tb_report::check(commits >= SNAPSHOT_EVERY, $sformatf(
+                         "case not reached: %0d commits answered between the snapshot of segment %0d and %0d cycles before the install's answer, so the snapshot of segment %0d was not due",
+                         commits, prior, RECORD_MARGIN, segment));
+    foreach (snapshots.order[i]) begin
+      if (snapshots.order[i] == segment && snapshots.started[i] > before_read &&
+          snapshots.started[i] <= error_cycle) begin
+        ppl_tb_report::error($sformatf(
+                             "case not reached: snapshot of segment %0d read at cycle %0d, before the install's answer at %0d",
+                             segment, snapshots.started[i], error_cycle));
+      end
+    end
+
+    // a snapshot waiting for its segment lock at the fatal error hands it back unread
     foreach (entry_reads[i]) begin
       after += entry_reads[i] > error_cycle;
     end
     ppl_tb_report::info($sformatf("%0d snapshot reads of the entry of LPA %0d since the rewrite, %0d after the error",
                                   entry_reads.size(), LPA, after));
-    ppl_tb_report::check(after > 0, $sformatf(
-                         "case not reached: no snapshot read of LPA %0d after the error at %0d",
-                         LPA, error_cycle));
+    ppl_tb_report::check(after == 0, $sformatf(
+                         "%0d snapshot reads of the entry of LPA %0d after the error at %0d, none expected once the block is fatal",
+                         after, LPA, error_cycle));
     ppl_tb_report::check(status_of(rewrite) == ST_FATAL, $sformatf(
                          "the rewrite whose install met the error ended %0d, expected ST_FATAL",
                          status_of(rewrite)));
@@ -346,8 +503,9 @@ class ppl_test_map_error_refused extends ppl_test_map_error;
   int slot;
   int rewrite = -1;
   longint sent_at;
-  longint install_taken = -1;
+  longint request_taken = -1;
   longint gave_up = -1;
+  longint fatal_seen = -1;
   int commit_pages_at_shutdown;
 
   function new(ppl_env env);
@@ -359,10 +517,6 @@ class ppl_test_map_error_refused extends ppl_test_map_error;
     end else begin
       resp = ppl_tb_random::chance(50) ? ppl_dram_model::RESP_SLVERR : ppl_dram_model::RESP_DECERR;
     end
-  endfunction
-
-  function longint beat_addr(int lpa);
-    return map_entry_addr(lpa) & ~longint'(31);
   endfunction
 
   function string resp_name(bit [1:0] value);
@@ -394,9 +548,9 @@ class ppl_test_map_error_refused extends ppl_test_map_error;
   task watch_install();
     forever begin
       @(posedge env.sys.clk);
-      if (install_taken < 0 && env.dram.vif.awvalid && env.dram.vif.awready &&
+      if (request_taken < 0 && env.dram.vif.awvalid && env.dram.vif.awready &&
           env.dram.vif.awid == DRAM_MAP && longint'(env.dram.vif.awaddr) == beat_addr(LPA)) begin
-        install_taken = env.sys.cycle;
+        request_taken = env.sys.cycle;
       end
     end
   endtask
@@ -406,13 +560,7 @@ class ppl_test_map_error_refused extends ppl_test_map_error;
     longint tokens[$];
     durable_writes(lpas, STREAM);
     buffered_writes(lpas, STREAM, ids, tokens);
-    foreach (lpas[i]) begin
-      ppl_model_note_set($sformatf("refused_lpa%0d", i), lpas[i] + 1);
-      ppl_model_note_set($sformatf("refused_token%0d", i), tokens[i]);
-    end
-    ppl_model_note_set("refused_unwritten", LPA + 1);
-    ppl_tb_report::check(ppl_model_candidate_count(LPA) == 1 && ppl_model_candidate(LPA, 0) == 0,
-                         $sformatf("case not reached: LPA %0d has been written before", LPA));
+    note_rewrites(tokens);
 
     before_install();
     fork
@@ -434,6 +582,17 @@ class ppl_test_map_error_refused extends ppl_test_map_error;
     check_write_backs();
     env.cycles(int'(SHUTDOWN_AFTER - (env.sys.cycle - sent_at)));
   endtask
+
+  // notes for the next run: the buffered rewrites, and the LPA of the refused beat, never written
+  function void note_rewrites(longint tokens[$]);
+    foreach (lpas[i]) begin
+      ppl_model_note_set($sformatf("refused_lpa%0d", i), lpas[i] + 1);
+      ppl_model_note_set($sformatf("refused_token%0d", i), tokens[i]);
+    end
+    ppl_model_note_set("refused_unwritten", LPA + 1);
+    ppl_tb_report::check(ppl_model_candidate_count(LPA) == 1 && ppl_model_candidate(LPA, 0) == 0,
+                         $sformatf("case not reached: LPA %0d has been written before", LPA));
+  endfunction
 
   // the first refused write must be the install's own single-beat write of the tag
   task wait_install_refused();
@@ -467,6 +626,9 @@ class ppl_test_map_error_refused extends ppl_test_map_error;
                          LPA, held, sent));
     env.cycles(8);
     env.reg_read(STATUS, status);
+    if ((status & STATUS_FATAL_MASK) != 0) begin
+      fatal_seen = env.sys.cycle;
+    end
     ppl_tb_report::check((status & STATUS_FATAL_MASK) != 0, $sformatf(
                          "STATUS %h after the refused map write, FATAL not set", status));
   endtask
@@ -551,7 +713,8 @@ class ppl_test_map_error_refused extends ppl_test_map_error;
 endclass
 
 // the same with the first refused write stored, and the snapshot of the LPA's segment made due
-// while the install waits for its answer, so that a snapshot after the give-up would read the tag
+// while the install waits for its answer, so that a snapshot started after the error would read
+// the tag
 class ppl_test_map_error_refused_written extends ppl_test_map_error_refused;
   localparam int ERROR_DELAY = 3000;
   localparam int TRAFFIC_FIRST = 6144;
@@ -560,52 +723,32 @@ class ppl_test_map_error_refused_written extends ppl_test_map_error_refused;
   localparam int TRAFFIC_OUTSTANDING = 8;
 
   // records need time from a commit's write response to the log writer, so only commits answered
-  // this long before the install's answer are counted towards the snapshot that falls due
+  // this long before the request's answer are counted towards the snapshot that falls due
   localparam int RECORD_MARGIN = 1000;
 
-  // a snapshot that had started before the give-up may still issue its first read a little later
+  // a snapshot that had started before the fatal error may still issue its first read a little later
   localparam int START_MARGIN = 1000;
 
+  ppl_snapshot_order snapshots;
   int segment;
   int segments;
-  int order[$];
-  longint started[$];
   longint before_read = -1;
   bit traffic_on;
   bit traffic_held;
 
   function new(ppl_env env);
     super.new(env);
+    snapshots = new(env);
     segment = LPA / int'(cfg.geometry.segment_entries);
-    segments = int'(cfg.geometry.lpas / cfg.geometry.segment_entries);
+    segments = snapshots.segments();
   endfunction
-
-  function int segment_of(longint unsigned addr);
-    return int'((addr - cfg.map_base) / (4 * longint'(cfg.geometry.segment_entries)));
-  endfunction
-
-  // segments in the order their snapshot reads begin
-  task watch_snapshots();
-    forever begin
-      @(posedge env.sys.clk);
-      if (env.dram.vif.arvalid && env.dram.vif.arready && env.dram.vif.arid == DRAM_JRNL &&
-          env.dram.vif.araddr >= cfg.map_base &&
-          env.dram.vif.araddr < map_entry_addr(int'(cfg.geometry.lpas))) begin
-        int read_segment = segment_of(env.dram.vif.araddr);
-        if (order.size() == 0 || order[$] != read_segment) begin
-          order.push_back(read_segment);
-          started.push_back(env.sys.cycle);
-        end
-      end
-    end
-  endtask
 
   // writes outside the refused segment on the other streams, each LPA once, a few at a time and
-  // held from the trigger until the install is taken, so that the install is not queued behind them
+  // held from the trigger until the request is taken, so that the request is not queued behind them
   task traffic();
     int streams[3] = '{0, 1, 3};
     for (int n = 0; n < TRAFFIC_LPAS && traffic_on; n++) begin
-      while (host.in_flight >= TRAFFIC_OUTSTANDING || (traffic_held && install_taken < 0)) begin
+      while (host.in_flight >= TRAFFIC_OUTSTANDING || (traffic_held && request_taken < 0)) begin
         env.cycles(1);
       end
       if (traffic_on) begin
@@ -614,28 +757,25 @@ class ppl_test_map_error_refused_written extends ppl_test_map_error_refused;
     end
   endtask
 
-  // the install is sent as the snapshot of the segment before the LPA's is read
+  // the request is sent as the snapshot of the segment before the LPA's is read
   task before_install();
     int prior = (segment + segments - 1) % segments;
-    longint start;
+    bit reached;
     fork
-      watch_snapshots();
+      snapshots.watch();
     join_none
     env.reg_write(SNAP_INTERVAL, SNAPSHOT_EVERY);
     traffic_on = 1;
     fork
       traffic();
     join_none
-    start = env.sys.cycle;
-    while (!(order.size() > 0 && order[$] == prior) && env.sys.cycle - start < 400_000) begin
-      env.cycles(1);
-    end
-    if (!(order.size() > 0 && order[$] == prior)) begin
+    snapshots.wait_for(prior, -1, 400_000, reached);
+    if (!reached) begin
       ppl_tb_report::error($sformatf("case not reached: no snapshot of segment %0d in %0d cycles",
-                                     prior, env.sys.cycle - start));
+                                     prior, 400_000));
       return;
     end
-    before_read = started[$];
+    before_read = snapshots.started[$];
     traffic_held = 1;
     env.dram.kept_writes.delete();
     env.dram.keep_id = DRAM_MAP;
@@ -646,72 +786,202 @@ class ppl_test_map_error_refused_written extends ppl_test_map_error_refused;
     traffic_on = 0;
   endtask
 
-  function int commits_between(longint first, longint last);
-    int count = 0;
-    foreach (env.dram.kept_writes[i]) begin
-      ppl_dram_burst burst = env.dram.kept_writes[i];
-      for (int e = 0; e < 8; e++) begin
-        bit [31:0] carried = burst.data[0][32*e+:32];
-        if (!burst.error && burst.strb[0] == (32'hf << (4 * e)) && !carried[ENTRY_TAG_BIT] &&
-            burst.answered >= first && burst.answered <= last) begin
-          count++;
-        end
-      end
-    end
-    return count;
-  endfunction
-
   task check_write_backs();
-    int prior = (segment + segments - 1) % segments;
-    int ahead = (prior + segments - 1) % segments;
-    int at = -1;
-    int commits;
     longint answered = env.dram.refused_bursts.size() > 0 ? env.dram.refused_bursts[0].answered : -1;
-    string seen = "";
     super.check_write_backs();
-    env.dram.keep_id = -1;
-    foreach (started[i]) begin
-      if (started[i] == before_read) begin
-        at = i;
-      end
-    end
-
-    // case reached: the snapshot of the segment before the LPA's was read just ahead of the install,
-    // in round-robin order, and enough records followed it before the install's answer
-    commits = commits_between(before_read, answered - RECORD_MARGIN);
-    foreach (order[i]) begin
-      if (i + 4 >= at) begin
-        seen = {seen, $sformatf(" %0d@%0d", order[i], started[i])};
-      end
-    end
-    ppl_tb_report::info($sformatf(
-                        "snapshot reads (segment@cycle):%s; install taken at %0d, answered at %0d, fifth refused write answered at %0d; %0d commits answered from the snapshot of segment %0d to %0d cycles before the answer",
-                        seen, install_taken, answered, gave_up, commits, prior, RECORD_MARGIN));
-    ppl_tb_report::check(at >= 1 && order[at-1] == ahead && install_taken > before_read, $sformatf(
-                         "case not reached: the snapshot of segment %0d at %0d did not follow segment %0d ahead of the install at %0d",
-                         prior, before_read, ahead, install_taken));
-    ppl_tb_report::check(commits >= SNAPSHOT_EVERY, $sformatf(
-                         "case not reached: %0d commits answered between the snapshot of segment %0d and %0d cycles before the install's answer, so the snapshot of segment %0d was not due",
-                         commits, prior, RECORD_MARGIN, segment));
+    check_snapshot_due("install", answered);
   endtask
 
-  // no read of the refused segment after the install, and no snapshot started after the give-up
+  // case reached: the snapshot of the segment before the LPA's was read just ahead of the request,
+  // in round-robin order, and enough records followed it before the request's answer
+  task check_snapshot_due(string what, longint answered);
+    int prior = (segment + segments - 1) % segments;
+    int ahead = (prior + segments - 1) % segments;
+    int at = snapshots.index_of(before_read);
+    int commits = snapshots.commits_between(before_read, answered - RECORD_MARGIN);
+    string given_up = gave_up >= 0 ? $sformatf(", fifth refused write answered at %0d", gave_up) : "";
+    env.dram.keep_id = -1;
+    ppl_tb_report::info($sformatf(
+                        "snapshot reads (segment@cycle):%s; %s taken at %0d, answered at %0d%s; %0d commits answered from the snapshot of segment %0d to %0d cycles before the answer",
+                        snapshots.listed(at), what, request_taken, answered, given_up, commits, prior,
+                        RECORD_MARGIN));
+    ppl_tb_report::check(at >= 1 && snapshots.order[at-1] == ahead && request_taken > before_read,
+                         $sformatf(
+                         "case not reached: the snapshot of segment %0d at %0d did not follow segment %0d ahead of the %s at %0d",
+                         prior, before_read, ahead, what, request_taken));
+    ppl_tb_report::check(commits >= SNAPSHOT_EVERY, $sformatf(
+                         "case not reached: %0d commits answered between the snapshot of segment %0d and %0d cycles before the %s's answer, so the snapshot of segment %0d was not due",
+                         commits, prior, RECORD_MARGIN, what, segment));
+  endtask
+
+  // no read of the refused segment after the request, and no snapshot started once the block is fatal
   function void before_shutdown();
     ppl_tb_report::check(held_at_shutdown >= lpas.size(), $sformatf(
                          "the block holds %0d acknowledged slots at the shutdown, at least the %0d rewrites expected",
                          held_at_shutdown, lpas.size()));
-    foreach (order[i]) begin
-      if (started[i] > before_read && order[i] == segment) begin
+    foreach (snapshots.order[i]) begin
+      longint started = snapshots.started[i];
+      if (started > before_read && snapshots.order[i] == segment) begin
         ppl_tb_report::error($sformatf(
-                             "%ssnapshot of segment %0d read at cycle %0d, the install of LPA %0d was taken at %0d",
-                             install_taken < 0 || started[i] < install_taken ? "case not reached: " : "",
-                             segment, started[i], LPA, install_taken));
+                             "%ssnapshot of segment %0d read at cycle %0d, the request of LPA %0d was taken at %0d",
+                             request_taken < 0 || started < request_taken ? "case not reached: " : "",
+                             segment, started, LPA, request_taken));
       end
-      if (gave_up >= 0 && started[i] > gave_up + START_MARGIN) begin
+      if (fatal_seen >= 0 && started > fatal_seen + START_MARGIN) begin
         ppl_tb_report::error($sformatf(
-                             "snapshot of segment %0d read at cycle %0d, after the write-backs were given up at %0d",
-                             order[i], started[i], gave_up));
+                             "snapshot of segment %0d read at cycle %0d, after STATUS.FATAL was seen at %0d",
+                             snapshots.order[i], started, fatal_seen));
       end
     end
   endfunction
+endclass
+
+// a map beat that refuses every read and write of any ID for good, met by the lookup of a READ while
+// the snapshot of its segment is due and waits for it, with the same six rewrites in a partial
+// stripe; the snapshot must not read the beat once the block is fatal, so the shutdown dump commits
+class ppl_test_map_error_read_refused extends ppl_test_map_error_refused_written;
+  localparam int ROUNDS = 8;
+
+  // a commit answered this soon after the snapshot of the segment before the LPA's begins leaves
+  // time to take the lookup before that snapshot ends and the next one locks the segment
+  localparam int COMMIT_WAIT = 1200;
+
+  int read_id = -1;
+  longint lookup_answered = -1;
+  bit read_sent;
+
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  // the READ is sent once a commit has made the snapshot of the LPA's segment due
+  task before_install();
+    int prior = (segment + segments - 1) % segments;
+    fork
+      snapshots.watch();
+    join_none
+    env.reg_write(SNAP_INTERVAL, SNAPSHOT_EVERY);
+    traffic_on = 1;
+    fork
+      traffic();
+    join_none
+    snapshots.wait_due(prior, SNAPSHOT_EVERY, COMMIT_WAIT, ROUNDS, before_read);
+    ppl_tb_report::check(before_read >= 0, $sformatf(
+                         "case not reached: no commit answered within %0d cycles of a snapshot of segment %0d in %0d rounds",
+                         COMMIT_WAIT, prior, ROUNDS));
+    traffic_held = 1;
+  endtask
+
+  // AR of the READ's lookup, seen at the port
+  task watch_lookup();
+    forever begin
+      @(posedge env.sys.clk);
+      if (read_sent && request_taken < 0 && env.dram.vif.arvalid && env.dram.vif.arready &&
+          env.dram.vif.arid == DRAM_MAP && longint'(env.dram.vif.araddr) == beat_addr(LPA)) begin
+        request_taken = env.sys.cycle;
+      end
+    end
+  endtask
+
+  task error_run();
+    int ids[$];
+    longint tokens[$];
+    durable_writes(lpas, STREAM);
+    buffered_writes(lpas, STREAM, ids, tokens);
+    note_rewrites(tokens);
+
+    // the refused read is answered late, so that the snapshot that falls due locks the segment and
+    // waits for the lookup
+    before_install();
+    env.dram.refuse_reads(-1, map_entry_addr(LPA), resp, ERROR_DELAY);
+    env.dram.refuse_writes(-1, map_entry_addr(LPA), resp, 0);
+    fork
+      watch_lookup();
+    join_none
+    read_sent = 1;
+    host.read(LPA);
+    read_id = host.last_id;
+    sent_at = env.sys.cycle;
+    wait_lookup_refused();
+    after_install();
+
+    while (!host.status_of.exists(read_id) && env.sys.cycle - sent_at < SHUTDOWN_AFTER) begin
+      env.cycles(1);
+    end
+    check_lookup();
+    env.cycles(int'(SHUTDOWN_AFTER - (env.sys.cycle - sent_at)));
+  endtask
+
+  // the first refused read must be the READ's own single-beat lookup
+  task wait_lookup_refused();
+    ppl_dram_burst burst;
+    bit [31:0] status;
+    while ((env.dram.refused_read_bursts.size() == 0 ||
+            env.dram.refused_read_bursts[0].answered < 0) && env.sys.cycle - sent_at < 400_000) begin
+      env.cycles(1);
+    end
+    if (env.dram.refused_read_bursts.size() == 0 || env.dram.refused_read_bursts[0].answered < 0) begin
+      ppl_tb_report::error($sformatf("case not reached: no read of the map beat of LPA %0d in %0d cycles",
+                                     LPA, env.sys.cycle - sent_at));
+      return;
+    end
+    burst = env.dram.refused_read_bursts[0];
+    lookup_answered = burst.answered;
+    ppl_tb_report::info($sformatf("%s at cycle %0d on a read of the map beat of LPA %0d taken at %0d, ID %0d",
+                                  resp_name(resp), burst.answered, LPA, burst.taken, burst.id));
+    ppl_tb_report::check(burst.id == DRAM_MAP && burst.beats == 1 && burst.addr == beat_addr(LPA),
+                         $sformatf(
+                         "case not reached: the first refused read was a %0d-beat burst at %h, ID %0d, not the lookup of the READ",
+                         burst.beats, burst.addr, burst.id));
+    env.cycles(8);
+    env.reg_read(STATUS, status);
+    if ((status & STATUS_FATAL_MASK) != 0) begin
+      fatal_seen = env.sys.cycle;
+    end
+    ppl_tb_report::check((status & STATUS_FATAL_MASK) != 0, $sformatf(
+                         "STATUS %h after the refused map read, FATAL not set", status));
+  endtask
+
+  function string reads_by_id();
+    string text = "";
+    for (int id = 0; id < 4; id++) begin
+      text = {text, $sformatf(" ID %0d: %0d", id, env.dram.refused_reads[id])};
+    end
+    return text;
+  endfunction
+
+  // the lookup that saw the error writes nothing, and no later map operation reads the beat
+  task check_lookup();
+    longint done = host.done_at.exists(read_id) ? host.done_at[read_id] : -1;
+    ppl_tb_report::info($sformatf(
+                        "reads refused on the map beat of LPA %0d by ID:%s; %0d writes over it; the READ ended %0d at cycle %0d",
+                        LPA, reads_by_id(), env.dram.refuse_covering, status_of(read_id), done));
+    ppl_tb_report::check(status_of(read_id) == ST_FATAL, $sformatf(
+                         "the READ whose lookup was refused ended %0d (-1: no completion in %0d cycles), expected ST_FATAL",
+                         status_of(read_id), SHUTDOWN_AFTER));
+    ppl_tb_report::check(env.dram.refused_reads[DRAM_MAP] == 1, $sformatf(
+                         "%0d reads of the map's ID reached the beat of LPA %0d, only the READ's lookup expected",
+                         env.dram.refused_reads[DRAM_MAP], LPA));
+    ppl_tb_report::check(env.dram.refuse_covering == 0, $sformatf(
+                         "%0d writes reached the map beat of LPA %0d, none expected", env.dram.refuse_covering,
+                         LPA));
+    check_snapshot_due("lookup", lookup_answered);
+  endtask
+
+  function void before_shutdown();
+    super.before_shutdown();
+    ppl_tb_report::check(env.dram.refused_reads[DRAM_JRNL] == 0, $sformatf(
+                         "%0d snapshot reads of the log writer reached the map beat of LPA %0d, none expected once the block is fatal",
+                         env.dram.refused_reads[DRAM_JRNL], LPA));
+  endfunction
+
+  task dump_ended();
+    super.dump_ended();
+    ppl_tb_report::info($sformatf("at the end of the dump, reads refused on the map beat of LPA %0d by ID:%s",
+                                  LPA, reads_by_id()));
+    ppl_tb_report::check(env.dram.refused_reads[DRAM_JRNL] == 0 && env.dram.refuse_covering == 0,
+                         $sformatf(
+                         "by the end of the dump %0d snapshot reads and %0d writes reached the map beat of LPA %0d, none expected",
+                         env.dram.refused_reads[DRAM_JRNL], env.dram.refuse_covering, LPA));
+  endtask
 endclass

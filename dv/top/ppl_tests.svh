@@ -98,6 +98,7 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_map_error_snapshot map_error_snapshot;
   ppl_test_map_error_refused map_error_refused;
   ppl_test_map_error_refused_written map_error_refused_written;
+  ppl_test_map_error_read_refused map_error_read_refused;
 
   case (name)
     "top_smoke": begin
@@ -471,6 +472,10 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_map_error_refused_written": begin
       map_error_refused_written = new(env);
       return map_error_refused_written;
+    end
+    "top_map_error_read_refused": begin
+      map_error_read_refused = new(env);
+      return map_error_read_refused;
     end
     "top_gc_failed_die", "top_gc_failed_die_long": begin
       gc_failed_die = new(env);
