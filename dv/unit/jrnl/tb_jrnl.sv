@@ -805,10 +805,18 @@ module tb_jrnl;
   } slot_content_t;
 
   slot_content_t content[int];
-  int unsigned recovered_end = 0;
+
+  // each mount numbers its pages on from the durable end of the one before, so a page that a mount
+  // wrote at or after its own end stays out of the log even once a later mount reaches that number
+  int unsigned mount_end[int unsigned];
 
   function automatic bit content_ok(int key);
     return content.exists(key) && content[key].ok;
+  endfunction
+
+  function automatic bit content_left_behind(int key);
+    return content[key].mount < mount && mount_end.exists(content[key].mount) &&
+        content[key].page_no >= mount_end[content[key].mount];
   endfunction
 
   function automatic bit is_programmed(int key);
@@ -825,8 +833,7 @@ module tb_jrnl;
         int key;
         key = flash_key(sb, p, d);
         if (content_ok(key)) begin
-          if (content[key].page_no >= anchor_durable_start &&
-              !(content[key].mount < mount && content[key].page_no >= recovered_end)) begin
+          if (content[key].page_no >= anchor_durable_start && !content_left_behind(key)) begin
             fail($sformatf(
                  "log superblock %0d erased while page %0d in it is at or after the replay start %0d",
                  sb,
@@ -1285,8 +1292,7 @@ module tb_jrnl;
             key = flash_key(LOG_FIRST + s, p, d);
             if (!content_ok(key)) continue;
             if (content[key].ptype != PG_ANCHOR && content[key].page_no >= body.start_page_no &&
-                content[key].page_no < tb_durable_page &&
-                !(content[key].mount < mount && content[key].page_no >= recovered_end)) begin
+                content[key].page_no < tb_durable_page && !content_left_behind(key)) begin
               fail($sformatf(
                    "anchor masks die %0d of log superblock %0d, which holds durable page %0d",
                    d,
@@ -1827,12 +1833,12 @@ module tb_jrnl;
       tb_durable_page = 0;
       tb_durable_seq = 0;
       format_point = 0;
-      recovered_end = 0;
+      mount_end.delete();
     end else begin
       int top;
       int unsigned stale[$];
       // recovery: the durable run, continued after the last position used
-      recovered_end = tb_durable_page;
+      mount_end[mount-1] = tb_durable_page;
       foreach (page_seen[p]) if (p >= tb_durable_page) stale.push_back(p);
       foreach (page_ok[p]) if (p >= tb_durable_page) stale.push_back(p);
       foreach (stale[i]) begin
