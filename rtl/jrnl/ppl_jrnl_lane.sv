@@ -315,6 +315,7 @@ module ppl_jrnl_lane
         LANE_IDLE: begin
           beat_q <= '0;
           body_q <= '0;
+          withdrawn_q <= 1'b0;
           if (seg_open_valid) begin
             state_q <= LANE_SEGMENT;
             base_q  <= base_for;
@@ -364,7 +365,6 @@ module ppl_jrnl_lane
           if (written_q == BURSTS_W'(PAGE_BURSTS)) begin
             state_q <= LANE_IDLE;
             job_seen_q <= 1'b0;
-            withdrawn_q <= 1'b0;
             done <= 1'b1;
           end
         end
@@ -403,6 +403,9 @@ module ppl_jrnl_lane
   a_withdraw_before_segment :
   assert property (@(posedge clk) disable iff (!rst_n)
       seg_withdraw |-> state_q == LANE_SEGMENT && beat_q == '0 && !seg_valid);
+  a_withdrawn_done_without_segment :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == LANE_FLUSH && withdrawn_q |=> !done ||
+      !done_info.has_segment);
   a_seg_taken_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) seg_valid && !seg_ready |=> seg_valid && $stable(
       seg_data
