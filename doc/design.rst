@@ -1132,7 +1132,9 @@ and every record newer than the snapshot lies after it.
 
 Snapshots stop at a fatal error and start again only after reset. A snapshot
 that is still waiting for its lock then gives the lock back without reading,
-and its page is written without a segment (section Errors and reset).
+and its page is written without a segment (section Errors and reset). The
+page reaches the replay start tracker as a page without a segment too, so it
+takes no snapshot ordinal.
 
 The round robin runs over stops. A format starts it at segment 0, and a mount
 resumes it at the segment after the last snapshot that replay applied, so a
