@@ -267,6 +267,12 @@ module ppl_rcv_reader
   ppl_pkg::fl_req_unit_t probe_unit;
   ppl_pkg::fl_req_unit_t fetch_unit;
   flash_pos_t probe_abs;
+  ppl_pkg::unit_addr_t next_probe_addr;
+  ppl_pkg::unit_addr_t probe_addr_q;
+  logic [ppl_pkg::UNIT_W-1:0] next_unit;
+  ppl_pkg::unit_addr_t next_unit_addr;
+  logic [ppl_pkg::UNIT_W-1:0] unit_q;
+  ppl_pkg::unit_addr_t unit_addr_q;
 
   assign probe_abs = absolute(probe_pos_q);
 
@@ -282,8 +288,7 @@ module ppl_rcv_reader
     probe_hdr.unit_count = 5'd1;
     probe_unit = '0;
     probe_unit.unit = ppl_pkg::UNIT_W'(TRAILER_UNIT);
-    probe_unit.addr = stage_base + ppl_pkg::unit_addr_t'(PROBE_BASE_UNIT) +
-        ppl_pkg::unit_addr_t'(PROBE_UNIT_W'(table_index(probe_seq_q)));
+    probe_unit.addr = probe_addr_q;
     fetch_hdr = '0;
     fetch_hdr.op = ppl_pkg::FOP_READ;
     fetch_hdr.die = fetch_pos_q.die;
@@ -292,10 +297,34 @@ module ppl_rcv_reader
     fetch_hdr.op_id = fetch_ctx;
     fetch_hdr.unit_count = fetch_units;
     fetch_unit = '0;
-    fetch_unit.unit = (beat_q <= content_units_q) ?
-        ppl_pkg::UNIT_W'(beat_q - 1'b1) : ppl_pkg::UNIT_W'(TRAILER_UNIT);
-    fetch_unit.addr = stage_base + ppl_pkg::unit_addr_t'({fetch_slot_q, ppl_pkg::UNIT_W'(0)}) +
-        ppl_pkg::unit_addr_t'(fetch_unit.unit);
+    fetch_unit.unit = unit_q;
+    fetch_unit.addr = unit_addr_q;
+  end
+
+  // Unit beats are shown from registers to keep the slot and unit adds off the path to the flash
+  // request port. A fetch's next unit is built as each beat is taken, and a probe's address the
+  // cycle after its sequence is set.
+  always_comb begin
+    next_unit = (beat_q < content_units_q) ?
+        ppl_pkg::UNIT_W'(beat_q) : ppl_pkg::UNIT_W'(TRAILER_UNIT);
+    next_unit_addr = stage_base + ppl_pkg::unit_addr_t'({fetch_slot_q, ppl_pkg::UNIT_W'(0)}) +
+        ppl_pkg::unit_addr_t'(next_unit);
+    next_probe_addr = stage_base + ppl_pkg::unit_addr_t'(PROBE_BASE_UNIT) +
+        ppl_pkg::unit_addr_t'(PROBE_UNIT_W'(table_index(probe_seq_q)));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_addr_q <= '0;
+      unit_q <= '0;
+      unit_addr_q <= '0;
+    end else begin
+      probe_addr_q <= next_probe_addr;
+      if (req_fire) begin
+        unit_q <= next_unit;
+        unit_addr_q <= next_unit_addr;
+      end
+    end
   end
 
   always_comb begin
@@ -1052,6 +1081,16 @@ module ppl_rcv_reader
       scan_seq_q <= scan_high_q);
   a_check_of_head :
   assert property (@(posedge clk) disable iff (!rst_n) check_done |-> fetch_valid);
+  a_fetch_unit_built :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owner_q == OWN_FETCH && beat_q != '0 |->
+      unit_q == ((beat_q <= content_units_q) ?
+          ppl_pkg::UNIT_W'(beat_q - 1'b1) : ppl_pkg::UNIT_W'(TRAILER_UNIT)) &&
+      unit_addr_q == stage_base + ppl_pkg::unit_addr_t'({fetch_slot_q, unit_q}));
+  a_probe_unit_built :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owner_q == OWN_PROBE |-> probe_addr_q == stage_base + ppl_pkg::unit_addr_t'(PROBE_BASE_UNIT) +
+      ppl_pkg::unit_addr_t'(PROBE_UNIT_W'(table_index(probe_seq_q))));
   a_start_walk_good :
   assert property (@(posedge clk) disable iff (!rst_n)
       start |-> !walk_bad[start_position.sb - LOG_FIRST][start_position.die]);
