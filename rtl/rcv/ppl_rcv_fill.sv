@@ -59,6 +59,8 @@ module ppl_rcv_fill
   logic b_fire;
   logic b_error;
   logic finish;
+  burst_t pending_up_q;
+  burst_t pending_down_q;
 
   // addresses run at most AHEAD bursts in front of the data
   assign raise = run_q && !stop_q && !aw_valid_q && (raised_q != TOTAL) &&
@@ -86,6 +88,8 @@ module ppl_rcv_fill
       written_q <= '0;
       w_beat_q <= '0;
       b_pending_q <= '0;
+      pending_up_q <= burst_t'(1);
+      pending_down_q <= '1;
       done <= 1'b0;
       ok <= 1'b0;
     end else begin
@@ -126,7 +130,19 @@ module ppl_rcv_fill
           end
         end
         w_pending_q <= w_pending_q + AHEAD_W'(raise) - AHEAD_W'(w_fire && w_last);
-        b_pending_q <= b_pending_q + burst_t'(aw_fire) - burst_t'(b_fire);
+
+        // The response count also keeps its neighbours one above and one below, each a cycle
+        // ahead. The handshake inputs arrive late in the cycle, so they only pick a neighbour and
+        // never enter a carry chain.
+        if (aw_fire && !b_fire) begin
+          b_pending_q <= pending_up_q;
+          pending_up_q <= pending_up_q + 1'b1;
+          pending_down_q <= b_pending_q;
+        end else if (b_fire && !aw_fire) begin
+          b_pending_q <= pending_down_q;
+          pending_up_q <= b_pending_q;
+          pending_down_q <= pending_down_q - 1'b1;
+        end
       end
     end
   end
@@ -177,6 +193,9 @@ module ppl_rcv_fill
       (14'(aw_addr_q[11:0]) + ((14'(aw_len_q) + 14'd1) << 5) <= 14'd4096));
   a_response_owed :
   assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> b_pending_q != '0);
+  a_pending_neighbours :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pending_up_q == b_pending_q + 1'b1 && pending_down_q == b_pending_q - 1'b1);
   a_data_after_address :
   assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> raised_q > written_q);
   a_no_reads :
