@@ -721,6 +721,8 @@ module ppl_rcv_reader
   logic [FETCH_SLOT_W:0] chosen_later;
   logic [SLOT_COUNT_W-1:0] chosen_count_q;
   fetch_entry_t second;
+  fetch_entry_t head_q;
+  fetch_entry_t head_next;
 
   function automatic logic [FETCH_SLOT_W-1:0] chosen_step(logic [FETCH_SLOT_W-1:0] index);
     return (32'(index) == FETCH_SLOTS - 1) ? '0 : index + 1'b1;
@@ -728,7 +730,7 @@ module ppl_rcv_reader
 
   assign chosen_second = chosen_step(chosen_head_q);
   assign chosen_later = {1'b0, chosen_head_q} + {1'b0, next_offset};
-  assign head = chosen_q[chosen_head_q];
+  assign head = head_q;
   assign second = chosen_q[(32'(chosen_later) >= FETCH_SLOTS) ?
       FETCH_SLOT_W'(32'(chosen_later) - FETCH_SLOTS) : FETCH_SLOT_W'(chosen_later)];
   assign head_valid = chosen_count_q != '0;
@@ -754,6 +756,26 @@ module ppl_rcv_reader
   always_ff @(posedge clk) begin
     if (fetch_push) begin
       chosen_q[chosen_tail_q] <= fetch_in;
+    end
+  end
+
+  // The head entry is a register of its own, a copy of the entry at the head pointer, so that no
+  // read of the chosen pages lies in front of the check.
+  always_comb begin
+    head_next = head_q;
+    if (head_pop) begin
+      head_next = chosen_q[chosen_second];
+    end
+    if (fetch_push && (chosen_tail_q == (head_pop ? chosen_second : chosen_head_q))) begin
+      head_next = fetch_in;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= '0;
+    end else begin
+      head_q <= head_next;
     end
   end
 
@@ -1081,6 +1103,8 @@ module ppl_rcv_reader
       scan_seq_q <= scan_high_q);
   a_check_of_head :
   assert property (@(posedge clk) disable iff (!rst_n) check_done |-> fetch_valid);
+  a_head_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> head_q == chosen_q[chosen_head_q]);
   a_fetch_unit_built :
   assert property (@(posedge clk) disable iff (!rst_n)
       owner_q == OWN_FETCH && beat_q != '0 |->
