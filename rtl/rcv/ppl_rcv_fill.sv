@@ -130,19 +130,20 @@ module ppl_rcv_fill
           end
         end
         w_pending_q <= w_pending_q + AHEAD_W'(raise) - AHEAD_W'(w_fire && w_last);
+      end
 
-        // The response count also keeps its neighbours one above and one below, each a cycle
-        // ahead. The handshake inputs arrive late in the cycle, so they only pick a neighbour and
-        // never enter a carry chain.
-        if (aw_fire && !b_fire) begin
-          b_pending_q <= pending_up_q;
-          pending_up_q <= pending_up_q + 1'b1;
-          pending_down_q <= b_pending_q;
-        end else if (b_fire && !aw_fire) begin
-          b_pending_q <= pending_down_q;
-          pending_up_q <= b_pending_q;
-          pending_down_q <= pending_down_q - 1'b1;
-        end
+      // The response count also keeps its neighbours one above and one below, each a cycle
+      // ahead. The handshake inputs arrive late in the cycle, so they only pick a neighbour and
+      // never enter a carry chain. The count is left out of the start above, because no address
+      // or response can be in flight while the fill is idle.
+      if (aw_fire && !b_fire) begin
+        b_pending_q <= pending_up_q;
+        pending_up_q <= pending_up_q + 1'b1;
+        pending_down_q <= b_pending_q;
+      end else if (b_fire && !aw_fire) begin
+        b_pending_q <= pending_down_q;
+        pending_up_q <= b_pending_q;
+        pending_down_q <= pending_down_q - 1'b1;
       end
     end
   end
@@ -187,6 +188,9 @@ module ppl_rcv_fill
   // verilog_format: off
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !run_q);
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !run_q |-> !aw_valid_q && (w_pending_q == '0) && (b_pending_q == '0));
   a_burst_in_page :
   assert property (@(posedge clk) disable iff (!rst_n)
       aw_valid_q |-> (aw_addr_q[4:0] == '0) &&
