@@ -267,6 +267,12 @@ module ppl_rcv_reader
   ppl_pkg::fl_req_unit_t probe_unit;
   ppl_pkg::fl_req_unit_t fetch_unit;
   flash_pos_t probe_abs;
+  ppl_pkg::unit_addr_t next_probe_addr;
+  ppl_pkg::unit_addr_t probe_addr_q;
+  logic [ppl_pkg::UNIT_W-1:0] next_unit;
+  ppl_pkg::unit_addr_t next_unit_addr;
+  logic [ppl_pkg::UNIT_W-1:0] unit_q;
+  ppl_pkg::unit_addr_t unit_addr_q;
 
   assign probe_abs = absolute(probe_pos_q);
 
@@ -282,8 +288,7 @@ module ppl_rcv_reader
     probe_hdr.unit_count = 5'd1;
     probe_unit = '0;
     probe_unit.unit = ppl_pkg::UNIT_W'(TRAILER_UNIT);
-    probe_unit.addr = stage_base + ppl_pkg::unit_addr_t'(PROBE_BASE_UNIT) +
-        ppl_pkg::unit_addr_t'(PROBE_UNIT_W'(table_index(probe_seq_q)));
+    probe_unit.addr = probe_addr_q;
     fetch_hdr = '0;
     fetch_hdr.op = ppl_pkg::FOP_READ;
     fetch_hdr.die = fetch_pos_q.die;
@@ -292,10 +297,34 @@ module ppl_rcv_reader
     fetch_hdr.op_id = fetch_ctx;
     fetch_hdr.unit_count = fetch_units;
     fetch_unit = '0;
-    fetch_unit.unit = (beat_q <= content_units_q) ?
-        ppl_pkg::UNIT_W'(beat_q - 1'b1) : ppl_pkg::UNIT_W'(TRAILER_UNIT);
-    fetch_unit.addr = stage_base + ppl_pkg::unit_addr_t'({fetch_slot_q, ppl_pkg::UNIT_W'(0)}) +
-        ppl_pkg::unit_addr_t'(fetch_unit.unit);
+    fetch_unit.unit = unit_q;
+    fetch_unit.addr = unit_addr_q;
+  end
+
+  // Unit beats are shown from registers to keep the slot and unit adds off the path to the flash
+  // request port. A fetch's next unit is built as each beat is taken, and a probe's address the
+  // cycle after its sequence is set.
+  always_comb begin
+    next_unit = (beat_q < content_units_q) ?
+        ppl_pkg::UNIT_W'(beat_q) : ppl_pkg::UNIT_W'(TRAILER_UNIT);
+    next_unit_addr = stage_base + ppl_pkg::unit_addr_t'({fetch_slot_q, ppl_pkg::UNIT_W'(0)}) +
+        ppl_pkg::unit_addr_t'(next_unit);
+    next_probe_addr = stage_base + ppl_pkg::unit_addr_t'(PROBE_BASE_UNIT) +
+        ppl_pkg::unit_addr_t'(PROBE_UNIT_W'(table_index(probe_seq_q)));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_addr_q <= '0;
+      unit_q <= '0;
+      unit_addr_q <= '0;
+    end else begin
+      probe_addr_q <= next_probe_addr;
+      if (req_fire) begin
+        unit_q <= next_unit;
+        unit_addr_q <= next_unit_addr;
+      end
+    end
   end
 
   always_comb begin
@@ -692,6 +721,8 @@ module ppl_rcv_reader
   logic [FETCH_SLOT_W:0] chosen_later;
   logic [SLOT_COUNT_W-1:0] chosen_count_q;
   fetch_entry_t second;
+  fetch_entry_t head_q;
+  fetch_entry_t head_next;
 
   function automatic logic [FETCH_SLOT_W-1:0] chosen_step(logic [FETCH_SLOT_W-1:0] index);
     return (32'(index) == FETCH_SLOTS - 1) ? '0 : index + 1'b1;
@@ -699,7 +730,7 @@ module ppl_rcv_reader
 
   assign chosen_second = chosen_step(chosen_head_q);
   assign chosen_later = {1'b0, chosen_head_q} + {1'b0, next_offset};
-  assign head = chosen_q[chosen_head_q];
+  assign head = head_q;
   assign second = chosen_q[(32'(chosen_later) >= FETCH_SLOTS) ?
       FETCH_SLOT_W'(32'(chosen_later) - FETCH_SLOTS) : FETCH_SLOT_W'(chosen_later)];
   assign head_valid = chosen_count_q != '0;
@@ -725,6 +756,26 @@ module ppl_rcv_reader
   always_ff @(posedge clk) begin
     if (fetch_push) begin
       chosen_q[chosen_tail_q] <= fetch_in;
+    end
+  end
+
+  // The head entry is a register of its own, a copy of the entry at the head pointer, so that no
+  // read of the chosen pages lies in front of the check.
+  always_comb begin
+    head_next = head_q;
+    if (head_pop) begin
+      head_next = chosen_q[chosen_second];
+    end
+    if (fetch_push && (chosen_tail_q == (head_pop ? chosen_second : chosen_head_q))) begin
+      head_next = fetch_in;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= '0;
+    end else begin
+      head_q <= head_next;
     end
   end
 
@@ -1052,6 +1103,18 @@ module ppl_rcv_reader
       scan_seq_q <= scan_high_q);
   a_check_of_head :
   assert property (@(posedge clk) disable iff (!rst_n) check_done |-> fetch_valid);
+  a_head_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> head_q == chosen_q[chosen_head_q]);
+  a_fetch_unit_built :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owner_q == OWN_FETCH && beat_q != '0 |->
+      unit_q == ((beat_q <= content_units_q) ?
+          ppl_pkg::UNIT_W'(beat_q - 1'b1) : ppl_pkg::UNIT_W'(TRAILER_UNIT)) &&
+      unit_addr_q == stage_base + ppl_pkg::unit_addr_t'({fetch_slot_q, unit_q}));
+  a_probe_unit_built :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owner_q == OWN_PROBE |-> probe_addr_q == stage_base + ppl_pkg::unit_addr_t'(PROBE_BASE_UNIT) +
+      ppl_pkg::unit_addr_t'(PROBE_UNIT_W'(table_index(probe_seq_q))));
   a_start_walk_good :
   assert property (@(posedge clk) disable iff (!rst_n)
       start |-> !walk_bad[start_position.sb - LOG_FIRST][start_position.die]);
