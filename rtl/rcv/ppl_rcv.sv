@@ -609,16 +609,13 @@ module ppl_rcv
     end
   end
 
-  // Each page as replay takes it, so the log writer finds the replay start again. The header is
-  // registered first, because the sequence subtraction would otherwise follow the page choice, and
-  // the first sequence is registered again, because the log writer's tracker follows it.
+  // each page as replay takes it, so the log writer finds the replay start again
   logic tap_valid;
   logic tap_first;
   logic tap_valid_q;
   logic tap_first_q;
   logic [ppl_pkg::PAGENO_W-1:0] tap_page_no_q;
-  ppl_pkg::seq_t tap_end_seq_q;
-  logic [RECORD_COUNT_W-1:0] tap_count_q;
+  ppl_pkg::seq_t tap_first_seq_q;
   flash_pos_t tap_position_q;
   logic tap_has_segment_q;
   logic [ppl_pkg::SEG_W-1:0] tap_segment_q;
@@ -629,8 +626,7 @@ module ppl_rcv
       tap_valid_q <= 1'b0;
       tap_first_q <= 1'b0;
       tap_page_no_q <= '0;
-      tap_end_seq_q <= '0;
-      tap_count_q <= '0;
+      tap_first_seq_q <= '0;
       tap_position_q <= '0;
       tap_has_segment_q <= 1'b0;
       tap_segment_q <= '0;
@@ -640,8 +636,7 @@ module ppl_rcv
       if (tap_valid) begin
         tap_first_q <= tap_first;
         tap_page_no_q <= page.page_no;
-        tap_end_seq_q <= page.end_seq;
-        tap_count_q <= page.record_count;
+        tap_first_seq_q <= page.first_seq;
         tap_position_q <= page.pos;
         tap_has_segment_q <= page.segment_valid;
         tap_segment_q <= ppl_pkg::SEG_W'(page.segment);
@@ -665,7 +660,7 @@ module ppl_rcv
       if (tap_valid_q) begin
         track_first <= tap_first_q;
         track_page_no <= tap_page_no_q;
-        track_first_seq <= tap_end_seq_q - ppl_pkg::seq_t'(tap_count_q);
+        track_first_seq <= tap_first_seq_q;
         track_position <= tap_position_q;
         track_has_segment <= tap_has_segment_q;
         track_segment <= tap_segment_q;

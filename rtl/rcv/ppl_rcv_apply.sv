@@ -91,6 +91,9 @@ module ppl_rcv_apply
   localparam int unsigned LOG_LAST = Cfg.log_sb_first + Cfg.log_sb_count;
   localparam logic [ppl_pkg::SB_W-1:0] LOG_END = ppl_pkg::SB_W'(LOG_LAST);
   localparam logic [63:0] LPAS = 64'(Cfg.lpas);
+  localparam int unsigned SEQ_LOW_W = 32;
+  localparam int unsigned SEQ_HIGH_W = ppl_pkg::SEQ_W - SEQ_LOW_W;
+  localparam int unsigned SEQ_SUM_W = SEQ_LOW_W + 1;
 
   if ((1 << SEG_SHIFT) != SEG_ENTRIES || GATE_ENTRIES != (1 << GATE_W)) begin : g_shift_check
     $error("segment entries and gate entries must be powers of two");
@@ -467,6 +470,30 @@ module ppl_rcv_apply
 
   assign tap_first = !any_page_q;
 
+  // The sequence after a page is added in two register stages, the low half with its carry
+  // first, since the whole 64-bit add in one cycle missed the clock.
+  logic [SEQ_SUM_W-1:0] next_low_q;
+  logic [SEQ_HIGH_W-1:0] next_high_q;
+  logic next_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_low_q <= '0;
+      next_high_q <= '0;
+      next_owed_q <= 1'b0;
+      next_seq <= '0;
+    end else begin
+      next_owed_q <= page_start;
+      if (page_start) begin
+        next_low_q  <= SEQ_SUM_W'(page.first_seq[SEQ_LOW_W-1:0]) + SEQ_SUM_W'(page.record_count);
+        next_high_q <= page.first_seq[ppl_pkg::SEQ_W-1:SEQ_LOW_W];
+      end
+      if (next_owed_q) begin
+        next_seq <= {next_high_q + SEQ_HIGH_W'(next_low_q[SEQ_LOW_W]), next_low_q[SEQ_LOW_W-1:0]};
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= AP_IDLE;
@@ -511,7 +538,6 @@ module ppl_rcv_apply
       pages <= '0;
       records <= '0;
       cycles <= '0;
-      next_seq <= '0;
       sb0_bad <= '0;
       log_bad <= '0;
     end else begin
@@ -629,7 +655,6 @@ module ppl_rcv_apply
             read_pos_q <= page.base + ring_pos_t'(body_first);
             item_q <= '0;
             half_q <= 1'b0;
-            next_seq <= page.end_seq;
             if (!any_page_q) begin
               first_cycle_q <= cycle;
             end
@@ -716,9 +741,9 @@ module ppl_rcv_apply
   assign summary_counts = last_commit_q && (commit_q.summary_written != '0) && summary_seen_q &&
       (commit_q.summary_page_no == summary_page_q) && (commit_mount_q == summary_mount_q);
   assign dram_error = b_error_q;
-  assign idle = (state_q == AP_IDLE) && (copy_q == CP_IDLE) && !side_valid && !direct_valid &&
-      !out_valid_q && !blk_valid && !w_fifo_valid && (b_owed_q == '0) && (issued_q == retired_q) &&
-      (issued_q == landed_q);
+  assign idle = (state_q == AP_IDLE) && !next_owed_q && (copy_q == CP_IDLE) && !side_valid &&
+      !direct_valid && !out_valid_q && !blk_valid && !w_fifo_valid && (b_owed_q == '0) &&
+      (issued_q == retired_q) && (issued_q == landed_q);
 
   ppl_handshake_check #(
       .payload_t(map_req_t)
@@ -771,6 +796,9 @@ module ppl_rcv_apply
       side_pop |-> (32'(side_head.lpa) >> SEG_SHIFT) == side_segment_q);
   a_copy_behind_older_writes :
   assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> gate_open);
+  a_next_seq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_owed_q |=> next_seq == page_q.first_seq + ppl_pkg::seq_t'(page_q.record_count));
   a_owed_segment_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
       rq_fire && seg_owed_q |-> (32'(out_q.lpa) >> SEG_SHIFT) != side_segment_q);

@@ -379,7 +379,6 @@ module ppl_rcv_check
   logic finish;
   logic accept;
   logic ahead_pop;
-  ppl_pkg::seq_t end_seq_q;
 
   assign trailer_ok = (trailer_q.magic == ppl_pkg::PAGE_MAGIC) &&
       (trailer_q.version == PAGE_VERSION) && (trailer_q.ptype[7:2] == '0) &&
@@ -662,11 +661,6 @@ module ppl_rcv_check
     end
   end
 
-  // the end sequence is added a cycle ahead, since the trailer is complete cycles before the crc
-  always_ff @(posedge clk) begin
-    end_seq_q <= trailer_q.first_seq + ppl_pkg::seq_t'(trailer_q.record_count);
-  end
-
   always_ff @(posedge clk) begin
     if (accept) begin
       info_q[held_tail] <= '{
@@ -675,7 +669,7 @@ module ppl_rcv_check
           segment_valid: trailer_q.flags[ppl_pkg::TRAILER_FLAG_SEGMENT],
           segment: trailer_q.segment,
           record_count: trailer_q.record_count,
-          end_seq: end_seq_q,
+          first_seq: trailer_q.first_seq,
           page_no: trailer_q.page_no,
           mount: trailer_q.mount,
           pos: entry_q.pos

@@ -125,7 +125,7 @@ package ppl_rcv_pkg;
     logic segment_valid;
     logic [31:0] segment;
     logic [RECORD_COUNT_W-1:0] record_count;
-    ppl_pkg::seq_t end_seq;
+    ppl_pkg::seq_t first_seq;
     logic [ppl_pkg::PAGENO_W-1:0] page_no;
     logic [31:0] mount;
     flash_pos_t pos;
