@@ -36,7 +36,7 @@ module ppl_gc_sweep
   localparam logic [PAGES_W-1:0] TLC_PAGES = PAGES_W'(Cfg.tlc_pages);
   localparam logic [PAGES_W-1:0] SLC_PAGES = PAGES_W'(Cfg.slc_pages);
   localparam logic [SB_W:0] LAST_SB = (SB_W + 1)'(SUPERBLOCKS);
-  localparam int unsigned CMP_STAGES = MUL_STAGES + 1;
+  localparam int unsigned CMP_STAGES = MUL_STAGES + 2;
 
   sweep_state_e state_q;
   sweep_state_e state_d;
@@ -108,6 +108,7 @@ module ppl_gc_sweep
   logic [CMP_STAGES-1:0] cmp_best_valid_q;
   logic [SB_W-1:0] cmp_best_sb_q[CMP_STAGES];
   logic cmp_wins;
+  logic cross_wins_q;
 
   // walk requests
   assign req_accept = req_valid_q && sweep_req_ready;
@@ -407,9 +408,14 @@ module ppl_gc_sweep
     end
   end
 
-  assign cmp_wins = cmp_valid_q[CMP_STAGES-1] && (!cmp_best_valid_q[CMP_STAGES-1] || score_wins(
-      cand_cross, best_cross, cmp_cand_q[CMP_STAGES-1].sb, cmp_best_sb_q[CMP_STAGES-1]
-  ));
+  // The product compare is registered a stage ahead of the lane write, because the compare
+  // and the write enable of every lane field did not fit one cycle.
+  always_ff @(posedge clk) begin
+    cross_wins_q <=
+        score_wins(cand_cross, best_cross, cmp_cand_q[MUL_STAGES].sb, cmp_best_sb_q[MUL_STAGES]);
+  end
+
+  assign cmp_wins = cmp_valid_q[CMP_STAGES-1] && (!cmp_best_valid_q[CMP_STAGES-1] || cross_wins_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
