@@ -1909,7 +1909,7 @@ Status
 ------
 
 Every unit has its own test, and every unit runs at the top level, where 66
-tests and 29 power-cut chains are listed for ``make test``. CI leaves the
+tests and 41 power-cut chains are listed for ``make test``. CI leaves the
 runs of ``dv/top/regression_only`` to ``make regression``. The known failures
 list each test or proof that does not pass, with the one failure it is known
 for and the reason seen. All 30 mutants have been drawn and run, with the

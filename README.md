@@ -86,10 +86,7 @@ is missing and calls it. CI must end within 60 minutes on two cores, so it
 leaves out the runs listed below as outside CI, the erase-safety and
 unbounded map proofs, the equivalence proof of mutant row 15 and the runs
 named in `dv/top/regression_only`, and runs the top-level tests and chains on
-their first seed only. The previous version's CI took 34 minutes on a clean
-clone pinned to two cores. This version's run on two cores has not been
-timed to its end (see the known issues and `doc/build.rst`, section CI
-time). The tools behind each step, and
+their first seed only. The previous version's CI passed in 1,717 s. This version's `.ci/run` took 34 minutes on a clean clone on eight cores shared with other work, and was not timed on two cores. The tools behind each step, and
 their versions, are listed in `tools/README.rst`. The targets, and what CI
 leaves out with its reasons and figures, are described in `doc/build.rst`
 (Build and test flow, section CI time).
@@ -132,25 +129,27 @@ unless the row says otherwise. "This version" is the RTL of this README.
 | SLC stripes of a dump against the buffered slots that the debt charges, cost registers equal to the energy the flash model draws and a capacitor holding exactly the estimate at the cut | at most the sum of `ceil(B_s / 16)` plus one retry | equal to the sum of `ceil(B_s / 16)` on chain seeds 1 and 4 and on five more first-run seeds, 62% to 69% of the estimate used, every LPA read back after the mount. The previous version programmed 6 or 7 stripes for 5 on four seeds of seven | `make test T=chain/top_dump_stripe_debt` |
 | highest debt against the estimate times the headroom, saturating writes with GC and reads, sampled every 0 to 20 cycles | at most 1 | 0.998 and 0.996 (two seeds) with 256 GC slots before the admission hold; 0.844 with the hold and 32 GC slots | `make test T=top/top_admission_saturate_gc` |
 | admission after a change of `HEADROOM` or of `CAP` by a health test, one write reaching the command port at each offset of 0 to 44 cycles | no grant under the old value | none wrong: 90 writes after `HEADROOM` writes and 45 health tests on each of two seeds. Before the admission hold, writes at offsets 0 to 2 and 0 to 9 were acknowledged under the old ceiling. A cost write while mounted is refused with PSLVERR, and every write of the same sweep is admitted under the old cost | `make test T="top/top_admission_headroom_change top/top_admission_health_test top/top_admission_cost_change"` |
-| `make test` in CI: every unit test on every seed, every top-level test and chain on its first seed, without the runs of `dv/top/regression_only` | all pass | 166 passed, 0 failed, and the listed known failure `top_discarded_pages_remount` (its case check only), four runs at a time, on the RTL before the last two recovery timing changes. On this version's RTL the recovery unit tests, the replay-rate, mount and map-error chains and the mount tests passed again, and a clean clone pinned to two cores had passed every one of its first 76 runs with the known failure as listed when this README was written | `make test` |
+| `make test` in CI: every unit test on every seed, every top-level test and chain on its first seed, without the runs of `dv/top/regression_only` | all pass | 155 passed, 0 failed, and the listed known failure `top_discarded_pages_remount` (its case check only), in `.ci/run` on a clean clone with an empty `HOME` on eight cores, 34 minutes for the whole of `make ci` | `make test` |
 | power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 474 cuts made on earlier versions, all passed (222 with the present cut flow, each cutting after 32 to 480 acknowledged writes, and 252 with an older flow). A timing sample of the previous version's RTL on the present build flow, 5 cuts on each of seeds 1 and 2, all passed at 21.3 s of processor time a cut. The campaign has not been run on this version | `make powercut` |
 | stops in a row, every acknowledged LPA read back after the last mount | 30 before `MOUNTED` and 30 after | 30 stops before `MOUNTED`, at each mount step in turn from the log at the reserve, and 30 after `MOUNTED` with no host traffic, all mounts complete and every LPA read back | `make log_space_long` |
 | log-space replay window, log written with a snapshot in nearly every page | one round plus one log superblock | largest distance from the newest anchor to the next page number 82 pages, against 93 (a round of 13, a log superblock of 64 and the 16 pages that can be numbered ahead); largest replay window at a mount 69 pages against 77; lowest `LOG_FREE` 174 | `make test T=chain/top_log_space_window_long` |
 | steady state at 7% overprovisioning, map and superblock states rebuilt from flash at every checkpoint, production die times in proportion | three passes over the logical space | 529,704 host writes, 3.00 passes over the 176,568 LPAs of the mid-size configuration, all 6 checkpoints and the shutdown matched (previous version's RTL with 256 GC slots). From the first victim on: 0.00488 host writes and 0.0491 GC units relocated per cycle, write amplification 11.5 (24.8 right after the fill, 4.0 between the last checkpoints), dies programming 30.8%, erasing 39.1% and reading 3.0% of the time. With the earlier 300 and 1,200-cycle program and erase times, the GC slot change also made 3.00 passes with every checkpoint matched (529,800 host writes, 4,889 GC victims, write amplification 10.7, 0.0081 host writes per cycle, 0.077 GC units relocated per active GC cycle). Not run on this version | `make steady` |
 | steady state in `make test`, 3,072 LPAs written 3.26 times on a 37.5% overprovisioned configuration, with and without trims | none stated | with 256 GC slots: 0.0235 to 0.0242 host writes and 0.0560 to 0.0576 GC units relocated per cycle, write amplification 3.50 to 3.72, dies programming 20.0% to 20.4% of the time, checkpoints matched. With the former 32 GC slots: write amplification 1.39 to 1.45, 0.029 to 0.030 host writes and 0.010 GC units per cycle | `make test T="top/top_steady_state_short top/top_steady_state_short_trim"` |
-| mutants | every one killed | 26 killed, 1 proved equivalent by a proof (row 18, `formal/nrg_code_reset`), 2 waived, and row 15 proved equivalent by eqy on an earlier version and not run on this one, of 30 rows. Every row ran on this version's RTL in CI on a clean clone, row 27 in a run of its own after its line moved | `make mutants` |
+| mutants | every one killed | 26 killed, 1 proved equivalent by a proof (row 18, `formal/nrg_code_reset`), 2 waived, and row 15 proved equivalent by eqy on an earlier version and not run on this one, of 30 rows, in CI on a clean clone of this version | `make mutants` |
 | formal proofs | all proved | 4 of 6: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200), estimator code register reset by k-induction (depth 4). Not proved: the map entry rule without a bound (PDR at two operations in flight, undecided) and the block manager's erase safety (PDR at four superblocks, undecided; bounded to depth 24; its cover, an erase of a superblock that held data, reached at step 86) | `make formal` |
 | line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (three versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (two versions back) | `make coverage` |
-| synthesis of each unit alone, production configuration, slow corner, bare netlist, sign-off constraints with clock uncertainty | 320 MHz | met in every unit but `ppl_rcv` on this version: `ppl_dump` +471.3 ps, `ppl_nrg` +230.1 ps, `ppl_csr` +206.9 ps, `ppl_jrnl` +151.3 ps, `ppl_map` +151.9 ps, `ppl_fop` +92.0 ps, `ppl_gc` +77.7 ps, `ppl_cmd` +71.5 ps, `ppl_blk` +19.5 ps and `ppl_wbuf` +4.0 ps. `ppl_rcv` missed by -31.4 ps (130,498 cells) in the log writer's first-sequence subtraction and by -15.5 ps in the fetch's unit list at its output port; the RTL before its last two timing changes met by +2.5 ps (129,748 cells) | `make synth.UNIT` |
-| synthesis of `ppl_top`, production configuration, slow corner, bare netlist, sign-off constraints with clock uncertainty | 320 MHz | 663,906 cells, 378 macros, 240,313 um2, layout estimate +4 ps, bare netlist missed by -34.0 ps in `ppl_rcv` (the end sequence of a checked page, a 64-bit add); every other path at +5.3 ps or more. The run before the last two recovery timing changes missed by -112.8 ps in `ppl_rcv` (the new mount number) | `make synth` |
+| synthesis of each unit alone, production configuration, slow corner, bare netlist, sign-off constraints with clock uncertainty | 320 MHz | met in every unit. This version's runs: `ppl_jrnl` +151.4 ps, `ppl_map` +94.0 ps, `ppl_gc` +54.7 ps, `ppl_rcv` +28.0 ps (131,185 cells, the anchor's unit list to the flash request port; it missed by -31.4 ps on the previous version) and `ppl_wbuf` +3.4 ps. Units whose RTL did not change, from the previous version: `ppl_dump` +471.3 ps, `ppl_nrg` +230.1 ps, `ppl_csr` +206.9 ps, `ppl_fop` +92.0 ps, `ppl_cmd` +71.5 ps and `ppl_blk` +19.5 ps. `ppl_gc` met by +77.7 ps before, and its worst path is a port path (`gc_base` into the read request) that this version did not change | `make synth.UNIT` |
+| synthesis of `ppl_top`, production configuration, slow corner, bare netlist, sign-off constraints with clock uncertainty | 320 MHz | 672,389 cells, 378 macros, 241,713 um2, layout estimate +4 ps, bare netlist missed by -46.9 ps in `ppl_nrg` (the debt's record room, see the known issues); every path outside it at +86.9 ps or more, `u_rcv` at +94.7 ps. The previous version missed by -34.0 ps in `ppl_rcv` | `make synth` |
 
 Layout of each unit alone (`make pnr PNR_UNIT=ppl_<unit>`) on this version's
 RTL, against the sign-off constraints with clock uncertainty and early and
 late port latencies (`doc/build.rst`, section Synthesis and layout). Every
 unit routed with no router violation, met setup and hold at both corners, and
 its routed netlist was proved equal to its RTL. Slacks are in ps at the slow
-(WC) and fast (BC) corners. Units over 40,000 cells are laid out at the
-reduced size described in `doc/build.rst`.
+(WC) and fast (BC) corners. The units marked reduced are laid out at the
+reduced size described in `doc/build.rst`. `ppl_gc`, `ppl_jrnl`, `ppl_map`,
+`ppl_rcv` and `ppl_wbuf` were laid out again on this version's RTL, and the
+other units' RTL did not change.
 
 | unit | size | cells | macros | setup WC / BC | hold WC / BC |
 |---|---|---|---|---|---|
@@ -159,12 +158,12 @@ reduced size described in `doc/build.rst`.
 | `ppl_csr` | production | 6,764 | 0 | +299 / +922 | +36 / +11 |
 | `ppl_dump` | production | 461 | 0 | +349 / +925 | +52 / +18 |
 | `ppl_fop` | reduced | 46,148 | 24 | +756 / +1,134 | +19 / +7 |
-| `ppl_gc` | production | 52,984 | 81 | +205 / +891 | +50 / +14 |
-| `ppl_jrnl` | reduced | 89,643 | 33 | +31 / +165 | +10 / +12 |
-| `ppl_map` | production | 29,374 | 9 | +37 / +164 | +78 / +16 |
+| `ppl_gc` | production | 52,522 | 81 | +138 / +893 | +48 / +7 |
+| `ppl_jrnl` | reduced | 89,360 | 33 | +11 / +137 | +6 / +8 |
+| `ppl_map` | production | 29,378 | 9 | +74 / +178 | +77 / +14 |
 | `ppl_nrg` | production | 66,173 | 0 | +836 / +1,166 | +50 / +2 |
-| `ppl_rcv` | reduced | 113,694 | 12 | +198 / +862 | +51 / +13 |
-| `ppl_wbuf` | production | 33,768 | 89 | +35 / +166 | +10 / +2 |
+| `ppl_rcv` | reduced | 114,533 | 12 | +309 / +907 | +51 / +8 |
+| `ppl_wbuf` | production | 44,687 | 89 | +143 / +216 | +15 / +5 |
 
 ## Known issues
 
@@ -173,18 +172,22 @@ the one failure it is known for (the message of its failing check, or
 `undecided` for a proof), so any other failure of it still fails CI, and so
 does a listed run that passes.
 
-- The whole top at full size misses 320 MHz in the bare netlist by -34.0 ps
-  in `ppl_rcv`, in the 64-bit add of a checked page's end sequence
-  (`make synth`), while the layout estimate meets it by +4 ps and every
-  other path meets it by +5.3 ps or more. `ppl_rcv` alone at production
-  size misses by -31.4 ps in the log writer's first-sequence subtraction and
-  by -15.5 ps in the fetch's unit list (`make synth.ppl_rcv`), while its
-  layout at the reduced size meets setup by +198 ps. Synthesis sizes every
-  operator that it builds to its own layout estimate, so unrelated changes
-  move the worst path by tens of ps, and up to about 300 ps, from one run to
-  the next. Not every signal between units leaves a flop yet, so the top's
-  timing is not yet the units' timing. `ppl_wbuf` alone meets the clock by
-  only +4.0 ps and `ppl_blk` by +19.5 ps.
+- The whole top at full size misses 320 MHz in the bare netlist by -46.9 ps
+  in `ppl_nrg`, from the last stage of its event pipeline through the
+  debt's record room (`u_events.rec5_q` to `u_debt.record_room_q`, 46 cells
+  deep), so `make synth` fails, while the layout estimate meets the clock by
+  +4 ps and every path outside that one meets it by +86.9 ps or more.
+  `ppl_nrg` met by +35.9 ps on the same path in the run before the last
+  change, which was to GC alone. Synthesis sizes every operator to its own
+  layout estimate, so a change in one unit moves the worst path of another
+  by 100 ps or more: on this version's RTL and the versions just before it
+  the top's worst path moved between the recovery page check (-34.0 ps),
+  the intake's slot ownership check in `ppl_cmd` (-103.3 ps), the GC sweep's
+  score compare (-12.5 ps, now registered) and this one. The figure stated
+  before this version was -10.7 ps, and two attempts this version did not
+  reach it. `ppl_rcv` meets the clock alone and in the top. `ppl_wbuf` alone
+  meets the clock by only +3.4 ps (+4.0 ps before) on a register-to-port path
+  (`cq_req`) that this version did not change.
 - One set of constraints serves both corners, because the layout reads one
   constraints file, so the port clock's early latency (75 ps, below the
   shallowest fast-corner tree) also applies at the slow corner, where input
@@ -268,13 +271,45 @@ does a listed run that passes.
 - The page check reads only the content and the trailer of a log page, and
   covers the zeros between them in the CRC-32C without reading them, so a
   change confined to those zeros is not detected. Nothing reads those bytes.
-- If DRAM answers every write-back of a map entry after an error response
-  with an error, that map operation never retires and every map operation
-  behind it waits. A running dump then ends at the next write-back error
-  (interface document, section Errors). The bounded map proof (depth 19)
-  does not reach a write-back, whose first cover is at step 20, so the
-  write-back is checked in simulation only (`make test T=map`, the
-  `top_map_error_*` chains).
+- A map entry whose write DRAM answered with an error is written back at
+  most 4 times. If DRAM took the failed write and refused all 4 write-backs,
+  the entry keeps the failed operation's value, and a dump commit of an
+  earlier acknowledged slot of that LPA finds it, commits nothing, and that
+  write is lost although the dump ends normally. A dump commit whose own map
+  access DRAM refuses is the dump's second DRAM error and ends the dump, so
+  every acknowledged slot not yet in the dump superblock is lost (interface
+  document, section Errors; design review rows 29 and 30). Both need a dump
+  commit decided by the write buffer's record of the slot's owner rather
+  than by the map. The bounded map proof (depth 19) does not reach a
+  write-back, so the write-back and its bound are checked in simulation only
+  (`make test T=map`, the `top_map_error_*` chains).
+- After a fatal error every commit is dropped, and each slot leaves the
+  debt's buffered count when its stripe closes while it stays live for the
+  dump, so a cut long after the error can find dump stripes that the debt no
+  longer reserves (design review row 32). Phase 1 of a dump waits for up to
+  `map_inflight` x 4 write-back round trips, and the documents do not say
+  that `COST_FIXED` covers them (row 33).
+- A DRAM row that refuses every write of a map beat makes every later mount
+  fail in replay once a durable delta of an LPA in that beat exists. Firmware
+  must move `MAP_BASE` (row 34). What a TRIM that ends `ST_FATAL` leaves
+  unmapped, and what becomes of the rest of its range, is not specified
+  (row 35).
+- A slot whose commit meets a DRAM error is committed again by the dump at
+  most once. One whose second commit also fails stays in the block until
+  reset, and its acknowledged write is lost, which follows from the dump
+  having ended at that second error.
+- Once the block is fatal no snapshot starts. A WRITE or TRIM that passed
+  its checks before the error and waits at intake for log space then
+  completes with `ST_POWER_FAIL` at the dump instead of `ST_FATAL`, unless
+  log space returns first. The chains show that no snapshot reads the
+  failed entry's segment after the error, not that a waiting snapshot
+  withdrew, which cannot be seen at the ports.
+- The recovery's page-to-page sequence add is split at bit 32, and no test
+  carries a log's sequence across a multiple of 2^32 (a copy with the carry
+  dropped passed `rcv_mount`). No test compares recovery's replay-start
+  tracker outputs (`track_*`) with the reference model. The reader's copy of
+  the head of the chosen pages has a case (a pop and a push in one cycle on
+  a one-entry queue) that no test reaches, checked only by its assertion.
 - A format or mount stopped by a fatal fault or a power-fail reports
   `MOUNT_FAILED` once nothing is owed, which the top decides from counts of
   the DRAM bursts and flash operations outstanding and from 64 cycles with
