@@ -383,8 +383,9 @@ synth.%:
 	  { echo "synth $*: negative slack in the bare netlist or no summary line"; grep '^summary ' $(SYN_DIR)/$*/synth.log; \
 	  exit 1; }
 
-# one unit through the layout flow, then the routed netlist against its RTL
-PNR_UNIT ?= ppl_map
+# every unit through the layout flow, then the routed netlist against its RTL; one unit's failure does not stop
+# the others, and the target fails if any unit fails. PNR_UNIT names one unit alone
+PNR_UNITS ?= $(or $(PNR_UNIT),$(addprefix ppl_,$(SYN_UNITS)))
 # units of more than 40,000 cells at production size that are laid out at the smaller layout configuration
 PNR_REDUCED := ppl_blk ppl_cmd ppl_fop ppl_jrnl ppl_rcv
 PNR_CFG ?= $(if $(filter $(PNR_UNIT),$(PNR_REDUCED)),PPL_CFG_LAYOUT,PPL_CFG_PROD)
@@ -397,8 +398,20 @@ PNR_FLOW = cd $(PNR_DIR) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefil
   PNR_UNIT=$(PNR_UNIT) PPL_NETLIST=$(abspath $(SYN_DIR)/$(PNR_UNIT)/$(PNR_UNIT).v) OPENROAD_EXE=$(ROUTER_EXE) \
   NUM_CORES=$(JOBS) PPL_LEF_DIR=$(abspath $(PNR_LEF_DIR))
 
-pnr: SYN_CFG = $(PNR_CFG)
-pnr: synth.$(PNR_UNIT)
+PNR_SUMMARY = $(BUILD)/pnr/$(1).summary
+
+.PHONY: pnr-unit
+pnr:
+	@rc=0; for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || rc=1; done; \
+	  echo "layouts"; for unit in $(PNR_UNITS); do summary=$(call PNR_SUMMARY,$$unit); \
+	  if [ -f $$summary ]; then cat $$summary; else echo "pnr $$unit failed"; fi; done; \
+	  exit $$rc
+
+pnr.%:
+	@$(MAKE) --no-print-directory pnr PNR_UNIT=$*
+
+pnr-unit: SYN_CFG = $(PNR_CFG)
+pnr-unit: pnr-start synth.$(PNR_UNIT)
 	@mkdir -p $(PNR_DIR) $(PNR_LEF_DIR)
 	@for macro in $(call layout_var,PPL_REGFILES); do awk -f syn/macro_lef.awk $(call \
 	  layout_var,PLATFORM_DIR)/lef/$$macro.lef > $(PNR_LEF_DIR)/$$macro.lef || exit 1; done
@@ -414,6 +427,12 @@ pnr: synth.$(PNR_UNIT)
 	  /^pnr .* without both delays/ { bad += $$NF; seen++ } END { exit bad > 0 || seen != 4 }' \
 	  $(PNR_DIR)/report.log || { echo "pnr $(PNR_UNIT): unrouted nets, router violations, negative slack or ports without delays"; \
 	  exit 1; }
+	@{ grep '^pnr ' $(PNR_DIR)/report.log; echo "pnr $(PNR_UNIT) passed at $(PNR_CFG)"; } > $(call PNR_SUMMARY,$(PNR_UNIT))
+
+# a unit's summary is written only when every check of its layout has passed
+.PHONY: pnr-start
+pnr-start:
+	@mkdir -p $(BUILD)/pnr && rm -f $(call PNR_SUMMARY,$(PNR_UNIT)) $(PNR_DIR)/report.log
 
 # the synthesized top at the test configuration in one top-level test, from unknown state with the kit's cell models;
 # the testbench sets Cfg on its instance, so the netlist gets a parameter of that name that nothing reads
