@@ -87,12 +87,15 @@ Targets
        netlist has negative slack, or whose log has no summary line, fails
        the target. ``SYN_CFG`` names another configuration of ``ppl_pkg``
        and ``SYN_TOPS`` other tops, such as units. Outside CI
-   * - ``make pnr PNR_UNIT=ppl_map``
-     - Synthesis of one unit at its layout size, the layout flow with the
-       router, a report of unrouted nets, router violations, ports without
-       both a minimum and a maximum delay, and setup and hold slack at both
-       corners, and the equivalence check of the routed netlist. A missing
-       router violation report fails the target. Outside CI
+   * - ``make pnr``
+     - Every unit in turn through synthesis at its layout size, the layout
+       flow with the router, a report of unrouted nets, router violations,
+       ports without both a minimum and a maximum delay, and setup and hold
+       slack at both corners, and the equivalence check of the routed
+       netlist. A unit's failure does not stop the others. Prints the
+       figures of every unit that passed and fails if any unit failed. A
+       missing router violation report fails the unit. ``PNR_UNIT`` (or
+       ``make pnr.ppl_<unit>``) lays out one unit alone. Outside CI
    * - ``make gates``
      - Synthesis of ``ppl_top`` at the configuration of one top-level test
        (``GATES_TEST``, ``top_smoke`` by default, at ``PPL_CFG_TEST`` unless
@@ -568,8 +571,8 @@ production size too.
      - production
 
 The cells in ``ppl_top`` are those of the unit table of ``make synth``. The
-cells as laid out are those of the synthesis that ``make pnr
-PNR_UNIT=ppl_<unit>`` runs, with the unit as its own top at the size it is
+cells as laid out are those of the synthesis that ``make pnr`` runs for
+each unit, with the unit as its own top at the size it is
 laid out at.
 
 Gate-level test
