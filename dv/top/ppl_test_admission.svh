@@ -464,3 +464,220 @@ class ppl_test_admission_change extends ppl_holdup_test;
     env.read_back(0, next_lpa);
   endtask
 endclass
+
+// DEBT against the formula at quiet points, with buffered writes that stay in partial stripes,
+// and the admission of single trim chunks that take R to either side of a multiple of RPP
+class ppl_test_debt_log_page extends ppl_gc_test;
+  localparam int RPP = 4092;
+  localparam int SETTLE_LIMIT = 400_000;
+  localparam int STABLE_CYCLES = 20_000;
+  localparam int WINDOW = 100;
+  localparam int TRIM_BASE = 4096;
+
+  int unsigned tlc_cost;
+  int unsigned slc_cost;
+  int unsigned log_cost;
+  int unsigned fixed_cost;
+
+  // admitted writes of each stream left in its partial stripe
+  int buffered[];
+  int next_lpa;
+
+  function new(ppl_env env);
+    super.new(env);
+    buffered = new[cfg.geometry.host_streams];
+    cfg.idle_timeout = 0;
+    cfg.snap_interval = -1;
+    cfg.trim_chunk = RPP;
+
+    // distinct costs, so that each term shows in DEBT on its own
+    cfg.cost_tlc_prog = 61.7e-6;
+    cfg.cost_slc_prog = 19.3e-6;
+    cfg.cost_read = 5.3e-6;
+    cfg.cost_erase = 31.1e-6;
+    cfg.cost_log_page = 27.9e-6;
+    cfg.cost_fixed = 0.2;
+    tlc_cost = cfg.cost_units(cfg.cost_tlc_prog);
+    slc_cost = cfg.cost_units(cfg.cost_slc_prog);
+    log_cost = cfg.cost_units(cfg.cost_log_page);
+    fixed_cost = cfg.cost_units(cfg.cost_fixed);
+  endfunction
+
+  static function longint unsigned pages(longint unsigned count, longint unsigned size);
+    return (count + size - 1) / size;
+  endfunction
+
+  // the debt formula with no flash operation, closed stripe or GC work outstanding
+  function longint unsigned formula(longint unsigned records);
+    longint unsigned stripe = tlc_cost > slc_cost ? tlc_cost : slc_cost;
+    longint unsigned units = longint'(fixed_cost) + 2 * stripe + longint'(log_cost);
+    foreach (buffered[s]) begin
+      units += pages(buffered[s], UNITS_PER_PAGE) * stripe;
+    end
+    units += pages(records, RPP) * longint'(log_cost);
+    return 256 * units;
+  endfunction
+
+  function int buffered_total();
+    int total = 0;
+    foreach (buffered[s]) begin
+      total += buffered[s];
+    end
+    return total;
+  endfunction
+
+  function bit flash_idle();
+    foreach (tally.outstanding[kind]) begin
+      if (tally.outstanding[kind] != 0) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  function longint log_units(longint unsigned value, longint unsigned expected);
+    return (longint'(value) - longint'(expected)) / (256 * longint'(log_cost));
+  endfunction
+
+  // at a quiet point the only records are the expected ones of the buffered writes, so DEBT must
+  // reach the formula once the open log page has been written, and stay there
+  task quiet(string what);
+    longint unsigned expected = formula(buffered_total());
+    longint unsigned value;
+    longint start;
+    bit reached = 0;
+    host.wait_idle(SETTLE_LIMIT);
+    start = env.sys.cycle;
+    while (!reached && env.sys.cycle - start < SETTLE_LIMIT) begin
+      env.cycles(256);
+      env.reg_read64(DEBT_LO, value);
+      reached = value == expected && flash_idle();
+    end
+    if (reached) begin
+      env.cycles(STABLE_CYCLES);
+      env.reg_read64(DEBT_LO, value);
+    end
+    ppl_tb_report::check(reached && value == expected && flash_idle(), $sformatf(
+                         "%s: DEBT %0d, the formula gives %0d for %0d buffered writes (%0d log page units off)",
+                         what,
+                         value,
+                         expected,
+                         buffered_total(),
+                         log_units(value, expected)
+                         ));
+  endtask
+
+  task buffered_write(int stream);
+    write(next_lpa, stream);
+    next_lpa++;
+    buffered[stream]++;
+  endtask
+
+  // in the WINDOW cycles after the descriptor DEBT holds the quiet value until the chunk is
+  // admitted, and the value after it from then on; no map operation retires that soon
+  task trim_chunk(int count);
+    longint unsigned records = buffered_total();
+    longint unsigned quiet_debt = formula(records);
+    longint unsigned admitted_debt = formula(records + count);
+    longint unsigned value;
+    ppl_cmd_item item;
+    bit [31:0] inflight;
+    int samples = 0;
+    int wrong = 0;
+    bit admitted = 0;
+    bit raised = 0;
+    longint last_sample;
+
+    host.trim(TRIM_BASE, count);
+    item = env.cmd.pending[$];
+    while (item.sent_cycle == 0) begin
+      @(posedge env.sys.clk);
+    end
+    while (env.sys.cycle - item.sent_cycle < WINDOW) begin
+      env.reg_read(MAP_INFLIGHT, inflight);
+      env.reg_read64(DEBT_LO, value);
+      last_sample = env.sys.cycle;
+      samples++;
+      if (raised && value != admitted_debt || value != quiet_debt && value != admitted_debt) begin
+        wrong++;
+        if (wrong <= 5) begin
+          ppl_tb_report::error($sformatf(
+                               "trim of %0d, R %0d: DEBT %0d at %0d cycles, the formula gives %0d before and %0d after",
+                               count,
+                               records + count,
+                               value,
+                               last_sample - item.sent_cycle,
+                               quiet_debt,
+                               admitted_debt
+                               ));
+        end
+      end
+      raised |= value == admitted_debt && admitted_debt != quiet_debt;
+      admitted |= inflight != 0 || raised;
+    end
+    ppl_tb_report::check(admitted && value == admitted_debt, $sformatf(
+                         "trim of %0d, R %0d: DEBT %0d %0d cycles after the descriptor, admitted %0d, expected %0d",
+                         count,
+                         records + count,
+                         value,
+                         last_sample - item.sent_cycle,
+                         admitted,
+                         admitted_debt
+                         ));
+    ppl_tb_report::checks += samples;
+    ppl_tb_report::info($sformatf(
+                        "trim of %0d LPAs: R %0d, DEBT %0d to %0d (%0d log page units), %0d samples",
+                        count,
+                        records + count,
+                        quiet_debt,
+                        value,
+                        log_units(value, quiet_debt),
+                        samples
+                        ));
+    host.wait_idle(SETTLE_LIMIT);
+    quiet($sformatf("after the trim of %0d", count));
+  endtask
+
+  task body();
+    int crossings[3] = '{RPP - 1, RPP, RPP + 1};
+    host.keep_status = 1;
+    bring_up_quiet();
+    quiet("after format");
+
+    // the first write adds one stripe and one log page, the next ones nothing
+    for (int k = 0; k < 3; k++) begin
+      buffered_write(0);
+      quiet($sformatf("%0d writes on stream 0", k + 1));
+    end
+    foreach (crossings[i]) begin
+      trim_chunk(crossings[i] - buffered_total());
+    end
+
+    // a write on another stream moves the stripe term only
+    buffered_write(1);
+    quiet("a write on stream 1");
+    foreach (crossings[i]) begin
+      trim_chunk(crossings[i] - buffered_total());
+    end
+
+    // pad the partial stripes, then single chunks from no records at all
+    env.reg_write(IDLE_TIMEOUT, 1500);
+    env.drain(SETTLE_LIMIT);
+    foreach (buffered[s]) begin
+      buffered[s] = 0;
+    end
+    quiet("after the partial stripes were padded");
+    trim_chunk(RPP);
+    trim_chunk(1);
+
+    // every LPA used reads back
+    env.read_back(0, next_lpa);
+    env.read_back(TRIM_BASE, 64);
+    env.read_back(TRIM_BASE + RPP - 64, 64);
+    env.scan_map();
+    foreach (host.status_of[id]) begin
+      ppl_tb_report::check(host.status_of[id] == ST_OK, $sformatf(
+                           "command %0d ended %0d", id, host.status_of[id]));
+    end
+  endtask
+endclass

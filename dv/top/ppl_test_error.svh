@@ -219,3 +219,197 @@ class ppl_test_error_status extends ppl_test;
     env.scan_map();
   endtask
 endclass
+
+// slot ownership at the command port: a second WRITE on a slot in the cycle after the first, a
+// slot named again as soon as its release is seen, and a slot the block holds for a long time
+class ppl_test_slot_take extends ppl_test;
+  localparam int PAIRS = 48;
+  localparam int REUSES = 24;
+  localparam int HOLD_CYCLES = 150_000;
+  localparam int HELD_STREAM = 3;
+  localparam int SLOT_HOST = 0;
+  localparam int SLOT_BLOCK = 1;
+
+  int expected_of[int];
+  int writes_ok;
+  int writes_refused;
+  int used_lpas[$];
+
+  function new(ppl_env env);
+    super.new(env);
+  endfunction
+
+  // a write the host may make, with its data in the slot
+  task owned_write(int lpa, int stream, int slot, output ppl_cmd_item item);
+    host.write_slot(lpa, stream, slot);
+    item = env.cmd.pending[$];
+    expected_of[item.cmd_id] = ST_OK;
+    used_lpas.push_back(lpa);
+  endtask
+
+  // a write naming a slot the block holds; its data is left alone
+  task refused_write(int lpa, int stream, int slot, output ppl_cmd_item item);
+    int cmd_id;
+    host.raw(ppl_host::descriptor(HOP_WRITE, 0, stream, lpa, slot), host.next_token(), cmd_id);
+    item = env.cmd.pending[$];
+    expected_of[cmd_id] = ST_BAD_SLOT;
+  endtask
+
+  task wait_sent(ppl_cmd_item item, longint timeout = 100_000);
+    longint start = env.sys.cycle;
+    while (item.sent_cycle == 0 && env.sys.cycle - start < timeout) begin
+      @(posedge env.sys.clk);
+    end
+    ppl_tb_report::check(item.sent_cycle != 0, $sformatf(
+                         "command %0d not taken within %0d cycles", item.cmd_id, timeout));
+  endtask
+
+  function int free_slot();
+    int slot = host.alloc_slot();
+    ppl_tb_report::check(slot >= 0, "no slot with the host");
+    return slot;
+  endfunction
+
+  task wait_released(int slot, longint timeout);
+    longint start = env.sys.cycle;
+    while (ppl_model_slot_owner(slot) != SLOT_HOST && env.sys.cycle - start < timeout) begin
+      @(posedge env.sys.clk);
+    end
+    ppl_tb_report::check(ppl_model_slot_owner(slot) == SLOT_HOST, $sformatf(
+                         "slot %0d not released within %0d cycles", slot, timeout));
+  endtask
+
+  // same slot in back-to-back beats, the pairs queued in bursts so that they also follow each other
+  task back_to_back();
+    ppl_cmd_item first[PAIRS];
+    ppl_cmd_item second[PAIRS];
+    int adjacent = 0;
+    int streams = int'(cfg.geometry.host_streams);
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      int slot = free_slot();
+      owned_write(200 + pair, pair % streams, slot, first[pair]);
+      refused_write(300 + pair, (pair + 1) % streams, slot, second[pair]);
+      if (pair % 4 == 3) begin
+        env.cycles(ppl_tb_random::range(0, 3000));
+      end
+    end
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      wait_sent(second[pair]);
+      if (second[pair].sent_cycle == first[pair].sent_cycle + 1) begin
+        adjacent++;
+      end
+    end
+    ppl_tb_report::info($sformatf("%0d of %0d pairs taken in consecutive cycles", adjacent, PAIRS));
+    ppl_tb_report::check(adjacent >= PAIRS / 2, $sformatf(
+                         "only %0d of %0d pairs taken in consecutive cycles", adjacent, PAIRS));
+    host.wait_idle(400_000);
+  endtask
+
+  // named again once the release beat has transferred, with a refused write right behind
+  task reuse_on_release();
+    int prompt = 0;
+    int streams = int'(cfg.geometry.host_streams);
+    for (int round = 0; round < REUSES; round++) begin
+      ppl_cmd_item item;
+      int slot = free_slot();
+      owned_write(400 + round, round % streams, slot, item);
+      wait_sent(item);
+      wait_released(slot, 200_000);
+      if (ppl_model_slot_owner(slot) == SLOT_HOST && !host.slot_reserved[slot]) begin
+        ppl_cmd_item again;
+        ppl_cmd_item behind;
+        longint released = env.sys.cycle;
+        host.slot_reserved[slot] = 1;
+        owned_write(440 + round, (round + 1) % streams, slot, again);
+        refused_write(480 + round, (round + 2) % streams, slot, behind);
+        wait_sent(behind);
+        if (again.sent_cycle - released <= 4) begin
+          prompt++;
+        end
+      end
+    end
+    ppl_tb_report::info($sformatf("%0d of %0d reused slots taken within 4 cycles of the release",
+                                  prompt, REUSES));
+    ppl_tb_report::check(prompt >= REUSES / 2, $sformatf(
+                         "only %0d of %0d reused slots taken within 4 cycles of the release", prompt, REUSES));
+    host.wait_idle(400_000);
+  endtask
+
+  // one write left alone in a partial stripe keeps its slot while the other streams run
+  task long_hold();
+    ppl_cmd_item held_item;
+    ppl_cmd_item item;
+    int held_slot;
+    int named = 0;
+    longint start;
+    env.reg_write(IDLE_TIMEOUT, 0);
+    held_slot = free_slot();
+    owned_write(900, HELD_STREAM, held_slot, held_item);
+    wait_sent(held_item);
+    start = env.sys.cycle;
+    while (env.sys.cycle - start < HOLD_CYCLES) begin
+      int slot;
+      int lpa = 1000 + int'(ppl_tb_random::below(256));
+      host.write(lpa, int'(ppl_tb_random::below(HELD_STREAM)), slot);
+      used_lpas.push_back(lpa);
+      if (ppl_tb_random::chance(20)) begin
+        host.read(lpa);
+      end
+      if (ppl_tb_random::chance(5)) begin
+        ppl_tb_report::check(ppl_model_slot_owner(held_slot) == SLOT_BLOCK, $sformatf(
+                             "slot %0d left the block while its stripe was open", held_slot));
+        refused_write(920 + named % 16, int'(ppl_tb_random::below(4)), held_slot, item);
+        named++;
+      end
+      env.cycles(ppl_tb_random::range(20, 400));
+    end
+    ppl_tb_report::info($sformatf("slot %0d named %0d times while held for %0d cycles",
+                                  held_slot, named, env.sys.cycle - start));
+    ppl_tb_report::check(named >= 10, $sformatf("the held slot was named only %0d times", named));
+    host.wait_idle(400_000);
+
+    // fill the held stripe, then take the slot back
+    for (int unit = 1; unit < UNITS_PER_PAGE; unit++) begin
+      write(940 + unit, HELD_STREAM);
+      used_lpas.push_back(940 + unit);
+    end
+    env.reg_write(IDLE_TIMEOUT, cfg.idle_timeout);
+    wait_released(held_slot, 400_000);
+    if (ppl_model_slot_owner(held_slot) == SLOT_HOST && !host.slot_reserved[held_slot]) begin
+      host.slot_reserved[held_slot] = 1;
+      owned_write(901, HELD_STREAM, held_slot, item);
+    end
+    host.wait_idle(400_000);
+  endtask
+
+  task body();
+    int checked = 0;
+    cfg.cmd_gap = 0;
+    env.cmd.gap = 0;
+    host.keep_status = 1;
+    env.bring_up();
+
+    back_to_back();
+    reuse_on_release();
+    long_hold();
+
+    env.drain();
+    foreach (expected_of[id]) begin
+      ppl_tb_report::check(host.status_of.exists(id) && host.status_of[id] == expected_of[id],
+                           $sformatf(
+                           "command %0d ended %0d, expected %0d",
+                           id,
+                           host.status_of.exists(
+                               id
+                           ) ? host.status_of[id] : -1,
+                           expected_of[id]
+                           ));
+      checked++;
+    end
+    ppl_tb_report::info($sformatf("%0d write statuses checked", checked));
+
+    used_lpas.sort();
+    env.read_back(used_lpas[0], used_lpas[$] - used_lpas[0] + 1);
+    env.scan_map();
+  endtask
+endclass

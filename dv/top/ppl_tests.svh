@@ -14,6 +14,8 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_freed_superblock_reuse freed_superblock_reuse;
   ppl_test_dram_error dram_error;
   ppl_test_error_status error_status;
+  ppl_test_slot_take slot_take;
+  ppl_test_debt_log_page debt_log_page;
   ppl_test_reset_mid_traffic reset_mid_traffic;
   ppl_test_first_cycle_after_reset first_cycle_after_reset;
   ppl_test_energy_estimate energy_estimate;
@@ -148,6 +150,14 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_error_status": begin
       error_status = new(env);
       return error_status;
+    end
+    "top_slot_take": begin
+      slot_take = new(env);
+      return slot_take;
+    end
+    "top_debt_log_page": begin
+      debt_log_page = new(env);
+      return debt_log_page;
     end
     "top_reset_mid_traffic": begin
       reset_mid_traffic = new(env);
