@@ -256,6 +256,18 @@ initial state and with assertions on. Random tests run on fixed seeds.
        refused before admission keeps its slot
    * - ``top_error_status``
      - Every check and its status, and that nothing changes
+   * - ``top_slot_take``
+     - With no command gap, 48 pairs of WRITEs naming one free slot, at
+       least half of them taken in consecutive cycles: the first must end
+       ``ST_OK`` and the second ``ST_BAD_SLOT``. In 24 rounds a slot is
+       named again within 4 cycles of its release beat (in at least half of
+       them) and must end ``ST_OK``, with a WRITE on the same slot right
+       behind it that must end ``ST_BAD_SLOT``. A WRITE left alone in a
+       partial stripe (``IDLE_TIMEOUT`` 0) keeps its slot for 150,000
+       cycles of traffic on the other streams, and every WRITE naming it in
+       that time must end ``ST_BAD_SLOT``. Once its stripe is filled and the
+       slot released, a WRITE on it must end ``ST_OK``. Every LPA used reads
+       back
    * - ``top_trim_buffered``
      - TRIM of LPAs that are buffered, queued, in a stripe and committing
    * - ``top_trim_long``
@@ -498,6 +510,22 @@ initial state and with assertions on. Random tests run on fixed seeds.
        the old value, and the write at every offset must be admitted under
        the old cost, with ``DEBT`` back at the old fixed terms before the
        next trial
+   * - ``top_debt_log_page``
+     - With distinct cost registers, ``IDLE_TIMEOUT`` 0, GC off and no
+       periodic snapshot, ``DEBT`` is compared with the debt formula at
+       quiet points, where no command or flash operation is outstanding and
+       the only records are the expected ones of the writes left in partial
+       stripes. It must reach the formula within 400,000 cycles and still
+       hold it 20,000 cycles later, after format, after each of three writes
+       on one stream and one on another, after every trim and after the
+       stripes are padded. Single trim chunks then take R to 4,091, 4,092
+       and 4,093 from 3 and from 4 buffered writes, and to 4,092 and to 1
+       from none. Every ``DEBT`` sample in the 100 cycles after the TRIM is
+       taken must be the quiet value until the chunk is admitted and the
+       formula with the chunk's LPAs added to R from then on, so the debt
+       steps by 256 × ``COST_LOG_PAGE`` exactly when R passes a multiple of
+       4,092. R of 8,184 is not reached, because the records staged in an
+       open page are not fixed by the interface at any quiet point
    * - ``top_admission_health_test``
      - A health test on a capacitor aged to 75% of ``CAP``, with
        ``HT_MARGIN`` set so that the write does not fit the test's lowered
@@ -1908,7 +1936,7 @@ and the points of dumps, mounts and power-fail (25 to 31) need them.
 Status
 ------
 
-Every unit has its own test, and every unit runs at the top level, where 66
+Every unit has its own test, and every unit runs at the top level, where 68
 tests and 41 power-cut chains are listed for ``make test``. CI leaves the
 runs of ``dv/top/regression_only`` to ``make regression``. The known failures
 list each test or proof that does not pass, with the one failure it is known
