@@ -1539,6 +1539,16 @@ them remains. The table entry that each candidate step would give is looked up
 before the decision, and the one-hot decision only picks among them, so a
 granted step adds its cost before the next comparison.
 
+The record remainder after the events of a cycle and a candidate step is
+computed once for each page step from −1 to +2, each by its own adder from the
+remainder register, the applied events and the registered request. The lowest
+page step whose result is not negative gives the new remainder and the page
+index of the table lookup. The events alone, for a cycle without a grant or
+with a close, are one more candidate of no records. Wrapping the remainder for
+the events first and for the step after them put two adders and two compares
+in a row ahead of the grant, and that path missed the clock in the bare
+netlist of ``ppl_top``.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 22 44

@@ -33,10 +33,11 @@ module ppl_nrg_debt
     output logic [ENERGY_W-1:0] debt
 );
 
-  localparam int unsigned ROOM_SUM_W = ROOM_W + 2;
+  localparam int unsigned ROOM_SUM_W = AMOUNT_W + 2;
   localparam int unsigned BUF_SUM_W = LIVE_W + 2;
   localparam int unsigned STEP_W = 4;
-  localparam logic [ROOM_SUM_W-1:0] PAGE = ROOM_SUM_W'(RECORDS_PER_PAGE);
+  localparam int unsigned SLOTS = REQUESTERS + 1;
+  localparam int unsigned SLOT_EVENTS = REQUESTERS;
 
   // debt in units of 2^-32 J, as base plus pending parts plus fixed part
   // the pending parts are picked late in a cycle, so they join the base one cycle later
@@ -50,29 +51,68 @@ module ppl_nrg_debt
   logic [BUF_STRIPES_W-1:0] closed_q;
   logic [COST_CLASSES-1:0][OP_COUNT_W-1:0] op_count_q;
 
-  // records after the events of this cycle
-  logic signed [ROOM_SUM_W-1:0] record_sum;
-  logic [ROOM_W-1:0] event_room;
-  logic signed [1:0] event_page_step;
+  // records after the events of this cycle and each requester's step
+  // Every page step from -1 to +2 has its own candidate room, summed from registers, and the
+  // lowest step whose room is not negative is taken. Wrapping the events first and the step after
+  // them put two adders and two compares in a row ahead of the grant.
+  logic [SLOTS-1:0][AMOUNT_W-1:0] slot_records;
+  logic [SLOTS-1:0][PAGE_STEPS-1:0][ROOM_SUM_W-1:0] candidate_room;
+  logic [SLOTS-1:0][ROOM_W-1:0] slot_room;
+  logic [SLOTS-1:0][1:0] slot_page_index;
 
-  assign record_sum = $signed(
-      ROOM_SUM_W'(record_room_q)
-  ) + $signed(
-      ROOM_SUM_W'(applied_record_remainder)
-  ) - $signed(
-      ROOM_SUM_W'(applied_record_add)
-  );
+  for (genvar j = 0; j < SLOTS; j++) begin : g_slot
+    logic [ROOM_SUM_W-1:0] room;
+    logic [ROOM_SUM_W-1:0] remainder;
+    logic [ROOM_SUM_W-1:0] records_inverted;
+    logic [ROOM_SUM_W-1:0] partial_sum;
+    logic [ROOM_SUM_W-1:0] partial_carry;
+
+    if (j == SLOT_EVENTS) begin : g_events
+      assign slot_records[j] = '0;
+    end else begin : g_step
+      assign slot_records[j] = step[j].records;
+    end
+
+    // room + remainder - records - add, with the add taken as the carry in of ~records + 1
+    assign room = ROOM_SUM_W'(record_room_q);
+    assign remainder = ROOM_SUM_W'(applied_record_remainder);
+    assign records_inverted = ~ROOM_SUM_W'(slot_records[j]);
+    assign partial_sum = room ^ remainder ^ records_inverted;
+    assign partial_carry = ((room & remainder) | (room & records_inverted)
+        | (remainder & records_inverted)) << 1;
+
+    for (genvar p = 0; p < PAGE_STEPS; p++) begin : g_page_step
+      localparam logic [ROOM_SUM_W-1:0] OFFSET = ROOM_SUM_W'(p * RECORDS_PER_PAGE)
+          - ROOM_SUM_W'(PAGE_STEP_MIN * RECORDS_PER_PAGE);
+
+      logic [ROOM_SUM_W-1:0] reduced_sum;
+      logic [ROOM_SUM_W-1:0] reduced_carry;
+
+      assign reduced_sum = partial_sum ^ partial_carry ^ OFFSET;
+      assign reduced_carry = ((partial_sum & partial_carry) | (partial_sum & OFFSET)
+          | (partial_carry & OFFSET)) << 1;
+
+      ppl_nrg_fast_add #(
+          .W(ROOM_SUM_W)
+      ) u_room_add (
+          .a(reduced_sum),
+          .b(reduced_carry),
+          .carry_in(!applied_record_add),
+          .sum(candidate_room[j][p])
+      );
+    end
+  end
 
   always_comb begin
-    if (record_sum >= $signed(PAGE)) begin
-      event_room = ROOM_W'(record_sum - $signed(PAGE));
-      event_page_step = -2'sd1;
-    end else if (record_sum < 0) begin
-      event_room = ROOM_W'(record_sum + $signed(PAGE));
-      event_page_step = 2'sd1;
-    end else begin
-      event_room = ROOM_W'(record_sum);
-      event_page_step = '0;
+    for (int j = 0; j < SLOTS; j++) begin
+      slot_page_index[j] = 2'(PAGE_STEPS - 1);
+      slot_room[j] = ROOM_W'(candidate_room[j][PAGE_STEPS-1]);
+      for (int p = PAGE_STEPS - 2; p >= 0; p--) begin
+        if (!candidate_room[j][p][ROOM_SUM_W-1]) begin
+          slot_page_index[j] = 2'(p);
+          slot_room[j] = ROOM_W'(candidate_room[j][p]);
+        end
+      end
     end
   end
 
@@ -106,27 +146,20 @@ module ppl_nrg_debt
 
   // each requester's step on top of the events, and the table indices it would give, all before
   // the grant is known
-  logic [REQUESTERS-1:0] page_inc;
   logic [REQUESTERS-1:0] stripe_inc;
-  logic [REQUESTERS-1:0][ROOM_W-1:0] step_room;
-  logic [REQUESTERS-1:0][1:0] step_page_index;
   logic [REQUESTERS-1:0][2:0] step_stripe_index;
   logic [REQUESTERS-1:0][COST_W-1:0] step_cost;
   logic [1:0] event_page_index;
   logic [2:0] event_stripe_index;
   logic [2:0] close_stripe_index;
 
-  assign event_page_index = 2'(STEP_W'(event_page_step) + STEP_W'(PAGE_STEP_MIN));
+  assign event_page_index = slot_page_index[SLOT_EVENTS];
   assign event_stripe_index = 3'(event_stripe_total + STEP_W'(STRIPE_STEP_MIN));
   assign close_stripe_index = 3'(event_stripe_total + STEP_W'(!close_drop) + STEP_W'(STRIPE_STEP_MIN));
 
   always_comb begin
     for (int r = 0; r < REQUESTERS; r++) begin
-      page_inc[r] = step[r].records > AMOUNT_W'(event_room);
-      step_room[r] = page_inc[r] ? ROOM_W'(AMOUNT_W'(event_room) + AMOUNT_W'(RECORDS_PER_PAGE) - step[r].records)
-          : ROOM_W'(AMOUNT_W'(event_room) - step[r].records);
       stripe_inc[r] = step[r].buffered && event_buffer_room[step[r].stream] == '0;
-      step_page_index[r] = event_page_index + 2'(page_inc[r]);
       step_stripe_index[r] = event_stripe_index + 3'(stripe_inc[r]);
       step_cost[r] = '0;
       for (int k = 0; k < COST_CLASSES; k++) begin
@@ -151,7 +184,7 @@ module ppl_nrg_debt
   assign close_entry = table_entry(event_page_index, close_stripe_index);
 
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_entry
-    assign step_entry[r] = table_entry(step_page_index[r], step_stripe_index[r]);
+    assign step_entry[r] = table_entry(slot_page_index[r], step_stripe_index[r]);
   end
 
   // the granted step, picked late by the one-hot grant
@@ -168,7 +201,7 @@ module ppl_nrg_debt
     granted = 1'b0;
     granted_step = '0;
     granted_stripe_inc = 1'b0;
-    granted_room = event_room;
+    granted_room = slot_room[SLOT_EVENTS];
     page_index = event_page_index;
     granted_entry = close_grant ? close_entry : event_entry;
     granted_cost = '0;
@@ -177,8 +210,8 @@ module ppl_nrg_debt
         granted = 1'b1;
         granted_step = step[r];
         granted_stripe_inc = stripe_inc[r];
-        granted_room = step_room[r];
-        page_index = step_page_index[r];
+        granted_room = slot_room[r];
+        page_index = slot_page_index[r];
         granted_entry = step_entry[r];
         granted_cost = step_cost[r];
       end
@@ -297,6 +330,11 @@ module ppl_nrg_debt
 
   a_records_in_page :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(record_room_q) < RECORDS_PER_PAGE);
+  a_room_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(granted_room) < RECORDS_PER_PAGE && int'(granted_room) == int'(record_room_q)
+      + int'(applied_record_remainder) - int'(applied_record_add)
+      - (granted ? int'(granted_step.records) : 0) + int'(page_step) * int'(RECORDS_PER_PAGE));
   a_records_not_negative :
   assert property (@(posedge clk) disable iff (!rst_n)
       !pages_q[PAGES_W-1] && (pages_q != '0 || record_room_q == '0));

@@ -125,12 +125,23 @@ module ppl_nrg_health
   logic [TIME_W-1:0] timed_interval;
   logic [TIME_W-1:0] sample_gap;
   logic [TIME_W-1:0] longest_gap;
+  logic [  TIME_W:0] gap_difference;
   logic [TIME_W-1:0] elapsed_next;
 
   assign sample_gap = (gap_q == '1) ? gap_q : gap_q + 1'b1;
+
   // gap + 1 > longest is gap >= longest, which leaves the increment out of the compare; at a
   // saturated gap both choices give the same value
-  assign longest_gap = (gap_q >= longest_gap_q) ? sample_gap : longest_gap_q;
+  ppl_nrg_fast_add #(
+      .W(TIME_W + 1)
+  ) u_gap_compare (
+      .a((TIME_W + 1)'(gap_q)),
+      .b(~(TIME_W + 1)'(longest_gap_q)),
+      .carry_in(1'b1),
+      .sum(gap_difference)
+  );
+
+  assign longest_gap = gap_difference[TIME_W] ? longest_gap_q : sample_gap;
   assign elapsed_next = (elapsed_q == '1) ? elapsed_q : elapsed_q + 1'b1;
   assign timed_interval = timed_q ? elapsed_q - longest_gap_q : '0;
 
@@ -260,7 +271,7 @@ module ppl_nrg_health
   logic [DENOMINATOR_W+1:0] remainder_difference;
   /* verilator lint_on UNUSEDSIGNAL */
   logic remainder_fits;
-  logic [NUMERATOR_W-1:0] divisor_scaled;
+  logic overflow;
   logic calc_start;
 
   assign calc_start = phase_q != HT_DIVIDE && phase_next == HT_DIVIDE;
@@ -330,9 +341,24 @@ module ppl_nrg_health
 
   assign remainder_difference = difference_q;
   assign remainder_fits = !difference_q[DENOMINATOR_W+1];
-  assign divisor_scaled = NUMERATOR_W'({divisor_q, {(FRACTION_SHIFT) {1'b0}}});
+
+  // product >= divisor << 16 compares as product >> 16 >= divisor
+  localparam int unsigned OVERFLOW_W = NUMERATOR_W - FRACTION_SHIFT + 1;
+
+  logic [OVERFLOW_W-1:0] overflow_difference;
+
+  ppl_nrg_fast_add #(
+      .W(OVERFLOW_W)
+  ) u_overflow_compare (
+      .a(OVERFLOW_W'(product_q >> FRACTION_SHIFT)),
+      .b(~OVERFLOW_W'(divisor_q)),
+      .carry_in(1'b1),
+      .sum(overflow_difference)
+  );
+
+  assign overflow = !overflow_difference[OVERFLOW_W-1];
   assign calc_finish = phase_q == HT_DIVIDE && ((calc_q == CALC_DIVIDE && calc_count_q == COUNT_W'(QUOTIENT_W - 1))
-      || (calc_q == CALC_CHECK && (divisor_q == '0 || product_q >= divisor_scaled)));
+      || (calc_q == CALC_CHECK && (divisor_q == '0 || overflow)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
