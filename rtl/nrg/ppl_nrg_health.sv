@@ -89,8 +89,31 @@ module ppl_nrg_health
   assign busy = phase_q != HT_IDLE;
   assign load_phase = phase_q == HT_LOAD_ON || phase_q == HT_TIMING;
   assign margin_debt = (ENERGY_W + 1)'(debt) + (ENERGY_W + 1)'({margin, {(CEILING_UNIT_SHIFT) {1'b0}}});
-  assign sample_high = adc_valid && adc_code <= thresh_high;
-  assign sample_low = adc_valid && adc_code <= thresh_low;
+
+  // the sample compares as signs of threshold less code, since the code arrives late from its port
+  logic [CODE_W:0] high_difference;
+  logic [CODE_W:0] low_difference;
+
+  ppl_nrg_fast_add #(
+      .W(CODE_W + 1)
+  ) u_high_compare (
+      .a((CODE_W + 1)'(thresh_high)),
+      .b(~(CODE_W + 1)'(adc_code)),
+      .carry_in(1'b1),
+      .sum(high_difference)
+  );
+
+  ppl_nrg_fast_add #(
+      .W(CODE_W + 1)
+  ) u_low_compare (
+      .a((CODE_W + 1)'(thresh_low)),
+      .b(~(CODE_W + 1)'(adc_code)),
+      .carry_in(1'b1),
+      .sum(low_difference)
+  );
+
+  assign sample_high = adc_valid && !high_difference[CODE_W];
+  assign sample_low  = adc_valid && !low_difference[CODE_W];
 
   // The margin sum and its compare take a register stage each, so the abort follows a fall below
   // the margin two cycles later.
