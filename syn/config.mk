@@ -34,8 +34,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # took 10 to 20 ps of hold slack back at the fast corner. In the log writer, whose register-file macros clock some
 # 270 ps ahead of the flops they feed, a repair to zero also left one read path 1 ps short at the slow corner.
 export HOLD_SLACK_MARGIN = 20
-# the map pipeline's routed tree reached an output register 20 ps sooner than the estimate, which used up that margin
-ifeq ($(PNR_UNIT),ppl_map)
+# the map pipeline's routed tree reached an output register 20 ps sooner than the estimate, which used up that margin,
+# and in the energy unit it left the fast-corner hold of an output port (ceiling) 5.6 ps short after routing
+ifneq ($(filter $(PNR_UNIT),ppl_map ppl_nrg),)
 export HOLD_SLACK_MARGIN = 40
 endif
 
