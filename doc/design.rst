@@ -718,6 +718,18 @@ retires after its write response, and intake queues the ``ST_OK`` completion.
 The slot holds one pin from the install until that completion has
 transferred, so its release beat can never overtake it.
 
+Intake keeps one ownership bit per slot. A WRITE that passes its checks takes
+its slot as it leaves the check stage, and a drop at a dump gives the slot
+back. The take is decided from the checks that apply to a WRITE, without the
+trim end sum, and is registered, so the slot's bit clears one cycle later. To
+cover that cycle, the check stage also compares the slot of its descriptor
+with the slot taken in the cycle before, and a second WRITE naming the same
+slot right behind the first completes with ``ST_BAD_SLOT``. Intake treats the
+admission grant alone as the take of its head, without its own request in
+the term, because ``ppl_top`` passes the grant pulse only while the request
+is raised. The hold inputs therefore do not lie on the path from the grant to
+``wq_valid`` and the host request.
+
 ``ppl_wbuf`` queues the slot on its stream. Sixteen live slots form a stripe.
 A superseded slot is dropped when it is popped. The block manager places the
 stripe at the next (die, page) of the stream's open superblock, and the

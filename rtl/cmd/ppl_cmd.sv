@@ -219,8 +219,10 @@ module ppl_cmd #(
   assign adm_req_kind = (owner == OWNER_TRIM) ? ADM_TRIM_CHUNK : host_adm_kind;
   assign adm_req_amount = (owner == OWNER_TRIM) ? trim_adm_amount : host_adm_amount;
   assign adm_req_stream = (owner == OWNER_TRIM) ? '0 : wq_stream;
-  assign trim_adm_gnt = adm_gnt && (owner == OWNER_TRIM) && trim_adm_valid;
-  assign host_adm_gnt = adm_gnt && (owner == OWNER_HOST) && host_adm_valid;
+  // A grant only ever answers a raised request, so it goes to the host unless the trim
+  // holds or takes the port. That keeps the holds and the host's checks off the grant's path.
+  assign trim_adm_gnt = adm_gnt && (owner_q == OWNER_TRIM || owner_q == OWNER_NONE) && trim_adm_valid;
+  assign host_adm_gnt = adm_gnt && !trim_adm_gnt;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

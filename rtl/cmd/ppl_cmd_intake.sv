@@ -66,6 +66,8 @@ module ppl_cmd_intake #(
 
   // slot ownership
   logic [Cfg.slots-1:0] owned_q;
+  logic take_valid_q;
+  logic [SLOT_INDEX_W-1:0] take_slot_q;
   logic [Cfg.slots-1:0] clear_mask;
   logic [Cfg.slots-1:0] set_mask;
   logic [Cfg.slots-1:0] restore_mask;
@@ -82,7 +84,12 @@ module ppl_cmd_intake #(
   logic s0_read;
   logic s0_trim;
   logic [LPA_W+1:0] s0_trim_end;
+  logic [SLOT_INDEX_W-1:0] s0_slot;
   logic s0_slot_owned;
+  logic s0_lpa_bad;
+  logic s0_stream_bad;
+  logic s0_slot_bad;
+  logic s0_take;
 
   // route stage
   logic s1_valid_q;
@@ -148,7 +155,14 @@ module ppl_cmd_intake #(
   assign s0_read = s0_desc_q.opcode == HOP_READ;
   assign s0_trim = s0_desc_q.opcode == HOP_TRIM;
   assign s0_trim_end = (LPA_W + 2)'(s0_desc_q.lpa) + (LPA_W + 2)'(s0_desc_q.operand);
-  assign s0_slot_owned = owned_q[s0_desc_q.operand[SLOT_INDEX_W-1:0]];
+  assign s0_slot = s0_desc_q.operand[SLOT_INDEX_W-1:0];
+  assign s0_lpa_bad = (LPA_W + 2)'(s0_desc_q.lpa) >= (LPA_W + 2)'(Cfg.lpas);
+  assign s0_stream_bad = s0_desc_q.stream >= STREAM_W'(Cfg.host_streams);
+
+  // The take of the write checked in the cycle before reaches owned_q only at the next
+  // edge, so its slot is compared here to fail a second write to it right behind.
+  assign s0_slot_owned = owned_q[s0_slot] && !(take_valid_q && take_slot_q == s0_slot);
+  assign s0_slot_bad = s0_desc_q.operand >= Cfg.slots || !s0_slot_owned;
 
   always_comb begin
     s0_status = ST_OK;
@@ -160,14 +174,13 @@ module ppl_cmd_intake #(
       s0_status = ST_POWER_FAIL;
     end else if (fatal) begin
       s0_status = ST_FATAL;
-    end else if ((LPA_W + 2)'(s0_desc_q.lpa) >= (LPA_W + 2)'(Cfg.lpas) ||
-                 (s0_trim && s0_trim_end > (LPA_W + 2)'(Cfg.lpas))) begin
+    end else if (s0_lpa_bad || (s0_trim && s0_trim_end > (LPA_W + 2)'(Cfg.lpas))) begin
       s0_status = ST_LPA_RANGE;
-    end else if ((s0_write && s0_desc_q.stream >= STREAM_W'(Cfg.host_streams)) ||
+    end else if ((s0_write && s0_stream_bad) ||
                  (s0_trim && s0_desc_q.operand == '0) ||
                  (s0_read && s0_desc_q.operand[31:UNIT_ADDR_W] != '0)) begin
       s0_status = ST_BAD_FIELD;
-    end else if (s0_write && (s0_desc_q.operand >= Cfg.slots || !s0_slot_owned)) begin
+    end else if (s0_write && s0_slot_bad) begin
       s0_status = ST_BAD_SLOT;
     end
   end
@@ -228,7 +241,8 @@ module ppl_cmd_intake #(
       (adm_pending_q || (!head_held && host_ready));
   assign adm_req_kind = head_write ? ADM_HOST_WRITE : ADM_HOST_READ;
   assign adm_req_amount = ADM_AMOUNT_W'(1);
-  assign adm_take = adm_req_valid && adm_gnt;
+  // the grant only answers a raised request, so it alone admits the head
+  assign adm_take = adm_gnt;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -295,10 +309,27 @@ module ppl_cmd_intake #(
       .count()
   );
 
-  // A write that passes its checks takes the slot from the host at once, so a second
-  // write to the same slot right behind it fails. A drop at a dump gives it back.
-  assign clear_mask = (s0_advance && s0_write && s0_status == ST_OK) ?
-      Cfg.slots'(1) << s0_desc_q.operand[SLOT_INDEX_W-1:0] : '0;
+  // A write that passes its checks takes the slot from the host as it leaves the check
+  // stage. The take is decided from the write's own checks, without the trim end, and
+  // owned_q drops a cycle later. A drop at a dump gives the slot back.
+  assign s0_take = s0_advance && s0_write && mounted && !dump_active && !fatal && !s0_lpa_bad &&
+      !s0_stream_bad && !s0_slot_bad;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_valid_q <= 1'b0;
+    end else begin
+      take_valid_q <= s0_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s0_take) begin
+      take_slot_q <= s0_slot;
+    end
+  end
+
+  assign clear_mask = take_valid_q ? Cfg.slots'(1) << take_slot_q : '0;
   assign set_mask = own_set_valid ? Cfg.slots'(1) << own_set_slot[SLOT_INDEX_W-1:0] : '0;
   assign restore_mask = (pf_drop && head_write) ?
       Cfg.slots'(1) << head.operand[SLOT_INDEX_W-1:0] : '0;
@@ -327,12 +358,17 @@ module ppl_cmd_intake #(
   ) && $stable(
       adm_req_amount
   )));
+  a_gnt_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) adm_gnt |-> adm_req_valid);
   a_host_room :
   assert property (@(posedge clk) disable iff (!rst_n) host_valid |-> host_ready);
   a_cpl_room :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_in_valid |-> cpl_in_ready);
   a_one_pop_reason :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({adm_take, trim_go, pf_drop}));
+  a_take_checked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s0_take == (s0_advance && s0_write && s0_status == ST_OK));
   a_clear_owned :
   assert property (@(posedge clk) disable iff (!rst_n) (clear_mask & ~owned_q) == '0);
   a_set_not_owned :
