@@ -767,6 +767,13 @@ operations and replay have their own queues, so a blocked head of one source
 never blocks another. Eligible heads are served round robin, one issue per
 cycle. An entry frees when its operation retires.
 
+The trim range test of each source's head is registered, so that no
+magnitude compare lies on the path to the grant. A cycle ahead, both
+operations that can be the head in the next cycle are tested against the
+bounds of that cycle, which are those of a trim that starts or the present
+ones. A trim operation issued in the same cycle raises the lower bound by one,
+and only an equality compare with the present lower bound is needed to see it.
+
 ``ppl_map`` reads the 32-byte beat holding the entry, evaluates, writes the
 entry with a 4-byte strobe if it changes, and retires the operation after the
 write response, or at evaluate when nothing is written. A waiting operation
