@@ -718,6 +718,18 @@ retires after its write response, and intake queues the ``ST_OK`` completion.
 The slot holds one pin from the install until that completion has
 transferred, so its release beat can never overtake it.
 
+Intake keeps one ownership bit per slot. A WRITE that passes its checks takes
+its slot as it leaves the check stage, and a drop at a dump gives the slot
+back. The take is decided from the checks that apply to a WRITE, without the
+trim end sum, and is registered, so the slot's bit clears one cycle later. To
+cover that cycle, the check stage also compares the slot of its descriptor
+with the slot taken in the cycle before, and a second WRITE naming the same
+slot right behind the first completes with ``ST_BAD_SLOT``. Intake treats the
+admission grant alone as the take of its head, without its own request in
+the term, because ``ppl_top`` passes the grant pulse only while the request
+is raised. The hold inputs therefore do not lie on the path from the grant to
+``wq_valid`` and the host request.
+
 ``ppl_wbuf`` queues the slot on its stream. Sixteen live slots form a stripe.
 A superseded slot is dropped when it is popped. The block manager places the
 stripe at the next (die, page) of the stream's open superblock, and the
@@ -754,6 +766,13 @@ trim's own operation). Host descriptors issue in arrival order. Commits, GC
 operations and replay have their own queues, so a blocked head of one source
 never blocks another. Eligible heads are served round robin, one issue per
 cycle. An entry frees when its operation retires.
+
+The trim range test of each source's head is registered, so that no
+magnitude compare lies on the path to the grant. A cycle ahead, both
+operations that can be the head in the next cycle are tested against the
+bounds of that cycle, which are those of a trim that starts or the present
+ones. A trim operation issued in the same cycle raises the lower bound by one,
+and only an equality compare with the present lower bound is needed to see it.
 
 ``ppl_map`` reads the 32-byte beat holding the entry, evaluates, writes the
 entry with a 4-byte strobe if it changes, and retires the operation after the

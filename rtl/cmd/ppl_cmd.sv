@@ -219,8 +219,10 @@ module ppl_cmd #(
   assign adm_req_kind = (owner == OWNER_TRIM) ? ADM_TRIM_CHUNK : host_adm_kind;
   assign adm_req_amount = (owner == OWNER_TRIM) ? trim_adm_amount : host_adm_amount;
   assign adm_req_stream = (owner == OWNER_TRIM) ? '0 : wq_stream;
-  assign trim_adm_gnt = adm_gnt && (owner == OWNER_TRIM) && trim_adm_valid;
-  assign host_adm_gnt = adm_gnt && (owner == OWNER_HOST) && host_adm_valid;
+  // A grant only ever answers a raised request, so it goes to the host unless the trim
+  // holds or takes the port. That keeps the holds and the host's checks off the grant's path.
+  assign trim_adm_gnt = adm_gnt && (owner_q == OWNER_TRIM || owner_q == OWNER_NONE) && trim_adm_valid;
+  assign host_adm_gnt = adm_gnt && !trim_adm_gnt;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -257,6 +259,9 @@ module ppl_cmd #(
       .range_active(range_active),
       .range_next(range_next),
       .range_end(range_end),
+      .range_load(trim_idle),
+      .range_load_next(trim_lpa),
+      .range_load_end(trim_end),
       .lock_req_valid(lock_req_valid),
       .lock_req_seg(lock_req_seg),
       .lock_granted(lock_granted),
