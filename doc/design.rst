@@ -1996,7 +1996,18 @@ programs, and the slots do not set the relocation rate. Up to
 ``gc_slots / 16`` page reads are in flight, as many as two for every die, and
 a read starts only when 16 slots are free beyond those already reserved. The
 slot search looks at the free map of the cycle before, so a slot freed in one
-cycle can be handed out from the second cycle after.
+cycle can be handed out from the second cycle after. The slot on offer is
+always the lowest such slot. The search leaves it out, so an allocation only
+has to take the search result as the next offer. Without an allocation the
+offer is kept unless a slot below it was freed in the cycle before. The offer
+is also held decoded in two halves of its number, which mask it out of the
+search without a decoder in front of the tree.
+
+Each unit beat of a read carries its slot's DRAM address, ``GC_BASE`` plus
+4 KiB times the slot. ``ppl_gc`` adds the slot to a registered copy of
+``GC_BASE``, so the base register never reaches the request port in the same
+cycle. The copy is always current in a pass, because ``GC_BASE`` is locked
+while the block is mounted and GC runs only mounted.
 
 Every unit read still takes a GC check and every relocated unit a remap. Both
 pass the hazard tracker and the map pipeline together with host operations,

@@ -102,6 +102,7 @@ module ppl_gc_reads
   beat_t out_beat;
   req_hdr_t header;
   req_unit_t unit_entry;
+  unit_addr_t gc_base_q;
   logic map_write;
   logic [MAP_ADDR_W-1:0] map_write_addr;
 
@@ -235,6 +236,12 @@ module ppl_gc_reads
       .count()
   );
 
+  // GC_BASE is locked while the block is mounted, and no pass runs unmounted, so the copy a
+  // cycle old always holds the register's value when a read is issued
+  always_ff @(posedge clk) begin
+    gc_base_q <= gc_base;
+  end
+
   // header beat, then one unit beat per GC slot taken
   always_comb begin
     header = '0;
@@ -246,7 +253,7 @@ module ppl_gc_reads
     header.op_id = OP_ID_W'(job_tag);
     header.unit_count = UNIT_COUNT_W'(READ_UNITS);
     unit_entry = '0;
-    unit_entry.addr = gc_base + unit_addr_t'(alloc_slot);
+    unit_entry.addr = gc_base_q + unit_addr_t'(alloc_slot);
     unit_entry.unit = UNIT_W'(beat_q - 1'b1);
     unit_entry.spare_lpa = '0;
     unit_entry.spare_valid = 1'b0;
