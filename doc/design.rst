@@ -1784,7 +1784,9 @@ Recovery runs in these steps. ``RCV_STATUS.STATE`` names the one running.
    page that held them. Later pages are therefore checked while a long page
    is applied, and a short page needs almost no room. A bank takes one
    access per cycle, so the check's writes wait in a four-beat queue while
-   the apply stage reads the same bank.
+   the apply stage reads the same bank. Each burst is sized, and its room
+   in the ring checked, in the cycle before it is requested, so the bursts
+   of a page go out at most one every three cycles.
 
    The check does not wait for the end of a page before it reads the next
    one. Once every burst of a page has been issued, it takes the next chosen

@@ -142,6 +142,24 @@ module ppl_rcv
   assign format_start = accept && format_req;
   assign mount_start = accept && mount_req && !format_req;
 
+  // staging and map bases
+  // The bases are registered here so that no path runs from these ports to the flash request port
+  // or to the DRAM port. Their registers are locked while a format or mount runs, and a write to
+  // one lands at least one register transfer ahead of the command, so the accesses built from them
+  // never see the delay.
+  ppl_pkg::unit_addr_t stage_base_q;
+  ppl_pkg::unit_addr_t map_base_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_base_q <= '0;
+      map_base_q   <= '0;
+    end else begin
+      stage_base_q <= stage_base;
+      map_base_q   <= map_base;
+    end
+  end
+
   // map fill, shared by format and mount
   logic fill_start;
   logic fill_stop;
@@ -174,7 +192,7 @@ module ppl_rcv
       .rst_n(rst_n),
       .start(fill_start),
       .stop(fill_stop),
-      .map_base(map_base),
+      .map_base(map_base_q),
       .busy(fill_busy),
       .done(fill_done),
       .ok(fill_ok),
@@ -395,20 +413,6 @@ module ppl_rcv
       .cur_seq(cur_seq),
       .hold_log(hold_log)
   );
-
-  // staging base
-  // The base is registered here so that no path runs from this port to the flash request port.
-  // Its register is locked while a format or mount runs, and a write to it lands at least one
-  // register transfer ahead of the command, so the accesses built from it never see the delay.
-  ppl_pkg::unit_addr_t stage_base_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_base_q <= '0;
-    end else begin
-      stage_base_q <= stage_base;
-    end
-  end
 
   // anchor search
   logic anchor_req_valid;
@@ -680,7 +684,7 @@ module ppl_rcv
       .rst_n(rst_n),
       .clear(replay_start),
       .stop(replay_stop),
-      .map_base(map_base),
+      .map_base(map_base_q),
       .cycle(cycle_q),
       .page_valid(page_valid),
       .page(page),
@@ -741,7 +745,7 @@ module ppl_rcv
       .rst_n(rst_n),
       .start(scan_start),
       .stop(scan_stop),
-      .map_base(map_base),
+      .map_base(map_base_q),
       .ar_valid(rd_ar_valid[RD_SCAN]),
       .ar_ready(rd_ar_ready[RD_SCAN]),
       .ar_addr(rd_ar_addr[RD_SCAN]),

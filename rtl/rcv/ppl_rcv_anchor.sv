@@ -100,11 +100,26 @@ module ppl_rcv_anchor
   ppl_pkg::fl_req_hdr_t issue_hdr;
   ppl_pkg::fl_req_unit_t issue_unit;
   logic [PROBE_UNIT_W-1:0] issue_landing;
+  ppl_pkg::unit_addr_t issue_addr;
+  ppl_pkg::unit_addr_t issue_addr_q;
   logic req_fire;
   logic issue_done;
 
   assign issue_landing = (issue_tag_q == TAG_PAGE0) ? PROBE_UNIT_W'(issue_slot_q) :
       PROBE_UNIT_W'(MIRROR_UNIT) + PROBE_UNIT_W'(issue_slot_q);
+  assign issue_addr = stage_base + ppl_pkg::unit_addr_t'(PROBE_BASE_UNIT) +
+      ppl_pkg::unit_addr_t'(issue_landing);
+
+  // The landing address is registered while the header beat waits, so that the sum stays off the
+  // path to the flash request port. The read's die, page and slot hold from the header beat until
+  // its unit beat is taken.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_addr_q <= '0;
+    end else begin
+      issue_addr_q <= issue_addr;
+    end
+  end
 
   always_comb begin
     issue_ctx = '0;
@@ -118,8 +133,7 @@ module ppl_rcv_anchor
     issue_hdr.op_id = issue_ctx;
     issue_hdr.unit_count = 5'd1;
     issue_unit = '0;
-    issue_unit.addr = stage_base + ppl_pkg::unit_addr_t'(PROBE_BASE_UNIT) +
-        ppl_pkg::unit_addr_t'(issue_landing);
+    issue_unit.addr = issue_addr_q;
   end
 
   assign req_valid  = issue_valid_q;
@@ -402,16 +416,23 @@ module ppl_rcv_anchor
   assign scan_pair_full = PAIR_W'(scan_q);
 
   // The anchor numbers are compared a cycle before the result, since the body, the slot and the
-  // pair table stay unchanged from the last data beat until the result.
+  // pair table stay unchanged from the last data beat until the result. The pair's entry is read
+  // out a cycle before that, as the read and the compare in series missed the clock in the top.
+  logic checked_valid_q;
+  ppl_pkg::seq_t checked_number_q;
   logic newer_pair_q;
   logic newer_best_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      checked_valid_q <= 1'b0;
+      checked_number_q <= '0;
       newer_pair_q <= 1'b0;
       newer_best_q <= 1'b0;
     end else begin
-      newer_pair_q <= !pair_valid_q[checked_pair] || body.anchor_no > pair_number_q[checked_pair];
+      checked_valid_q <= pair_valid_q[checked_pair];
+      checked_number_q <= pair_number_q[checked_pair];
+      newer_pair_q <= !checked_valid_q || body.anchor_no > checked_number_q;
       newer_best_q <= !best_valid_q || body.anchor_no > best_q.anchor_no;
     end
   end
@@ -682,6 +703,9 @@ module ppl_rcv_anchor
   assert property (@(posedge clk) disable iff (!rst_n)
       result_valid && current_q.tag == TAG_PAGE0 |->
       newer_pair_q == (!pair_valid_q[checked_pair] || body.anchor_no > pair_number_q[checked_pair]));
+  a_unit_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && req_last |-> issue_addr_q == issue_addr);
   a_newer_best_current :
   assert property (@(posedge clk) disable iff (!rst_n)
       result_valid && current_q.tag == TAG_LAST |->

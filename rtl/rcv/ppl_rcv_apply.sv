@@ -215,12 +215,15 @@ module ppl_rcv_apply
   assign stage_rd_addr = read_segment ? copy_pos_q[PAGE_BEAT_W-1:0] : read_pos_q[PAGE_BEAT_W-1:0];
 
   // segment writes: addresses run ahead of the data
+  // The address and length of the next burst are kept in registers, so that no sum runs to the
+  // DRAM port.
   logic aw_valid_q;
   beat_count_t aw_beat_q;
   beat_count_t w_beat_q;
   logic [15:0] b_owed_q;
-  logic [ppl_pkg::AXI_ADDR_W-1:0] seg_base_q;
-  beat_count_t aw_left;
+  logic [ppl_pkg::AXI_ADDR_W-1:0] aw_addr_q;
+  logic [7:0] aw_len_q;
+  beat_count_t aw_beat_next;
   logic aw_fire;
   logic w_fire;
   logic w_fifo_valid;
@@ -229,11 +232,14 @@ module ppl_rcv_apply
   logic [31:0] side_segment_q;
   logic copy_end;
 
-  assign aw_left = copy_beats_q - aw_beat_q;
+  function automatic logic [7:0] burst_len(beat_count_t left);
+    return (left >= BEAT_COUNT_W'(BURST_BEATS)) ? 8'(BURST_BEATS - 1) : 8'(left - 1'b1);
+  endfunction
+
+  assign aw_beat_next = aw_beat_q + BEAT_COUNT_W'(aw_len_q) + 1'b1;
   assign aw_valid = aw_valid_q;
-  assign aw_addr = seg_base_q + ppl_pkg::AXI_ADDR_W'({aw_beat_q, 5'b0});
-  assign aw_len = (aw_left >= BEAT_COUNT_W'(BURST_BEATS)) ? 8'(BURST_BEATS - 1) :
-      8'(aw_left - 1'b1);
+  assign aw_addr = aw_addr_q;
+  assign aw_len = aw_len_q;
   assign aw_fire = aw_valid_q && aw_ready;
   assign copy_end = (copy_q == CP_RUN) && !aw_valid_q && (aw_beat_q == copy_beats_q) &&
       (w_beat_q == copy_beats_q) && (b_owed_q == '0);
@@ -515,7 +521,8 @@ module ppl_rcv_apply
       aw_beat_q <= '0;
       w_beat_q <= '0;
       b_owed_q <= '0;
-      seg_base_q <= '0;
+      aw_addr_q <= '0;
+      aw_len_q <= burst_len('0);
       seg_owed_q <= 1'b0;
       side_segment_q <= '0;
       half_q <= 1'b0;
@@ -555,8 +562,10 @@ module ppl_rcv_apply
 
       // segment copy: it waits for older replay writes of its class, then runs beside the records
       if (aw_fire) begin
-        aw_beat_q  <= aw_beat_q + BEAT_COUNT_W'(aw_len) + 1'b1;
-        aw_valid_q <= aw_beat_q + BEAT_COUNT_W'(aw_len) + 1'b1 != copy_beats_q;
+        aw_beat_q  <= aw_beat_next;
+        aw_valid_q <= aw_beat_next != copy_beats_q;
+        aw_addr_q  <= aw_addr_q + ppl_pkg::AXI_ADDR_W'({BEAT_COUNT_W'(aw_len_q) + 1'b1, 5'b0});
+        aw_len_q   <= burst_len(copy_beats_q - aw_beat_next);
       end
       if (w_fire) begin
         w_beat_q <= w_beat_q + 1'b1;
@@ -680,10 +689,11 @@ module ppl_rcv_apply
             side_segment_q <= page_q.segment;
             gate_need_valid_q <= gate_valid_q[page_class];
             gate_need_q <= gate_issue_q[page_class];
-            seg_base_q <= {map_base, 12'b0} +
+            aw_addr_q <= {map_base, 12'b0} +
                 ppl_pkg::AXI_ADDR_W'(64'(page_q.segment) * 64'(segment_bytes(
                 Cfg
             )));
+            aw_len_q <= burst_len(page_seg_beats_q);
           end
         end
 
@@ -791,6 +801,9 @@ module ppl_rcv_apply
   assert property (@(posedge clk) disable iff (!rst_n)
       aw_valid |-> (aw_addr[4:0] == '0) &&
       (14'(aw_addr[11:0]) + ((14'(aw_len) + 14'd1) << 5) <= 14'd4096));
+  a_burst_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid |-> aw_len == burst_len(copy_beats_q - aw_beat_q));
   a_side_in_segment :
   assert property (@(posedge clk) disable iff (!rst_n)
       side_pop |-> (32'(side_head.lpa) >> SEG_SHIFT) == side_segment_q);

@@ -165,6 +165,14 @@ module ppl_rcv_check
   ring_pos_t burst_room;
   logic burst_free;
 
+  // The next burst is planned a cycle ahead of its request, so that its size and the ring room stay
+  // off the request's enable. A plan made in a cycle that changed the issue state is not used, and
+  // the apply stage only frees beats, so the room at the request is never smaller than planned.
+  logic plan_stale_q;
+  logic plan_free_q;
+  logic [ppl_pkg::AXI_ADDR_W-1:0] plan_addr_q;
+  logic [7:0] plan_len_q;
+
   assign take = (state_q == CK_IDLE) && fetch_valid && !check_done && !stop && !clear &&
       (32'(held_count_q) < PAGES_HELD);
   assign issue_done = issued_q > issue_bursts_q;
@@ -423,6 +431,10 @@ module ppl_rcv_check
       ar_valid_q <= 1'b0;
       ar_addr_q <= '0;
       ar_len_q <= '0;
+      plan_stale_q <= 1'b1;
+      plan_free_q <= 1'b0;
+      plan_addr_q <= '0;
+      plan_len_q <= '0;
       beat_q <= '0;
       record_q <= '0;
       expect_q <= '0;
@@ -449,14 +461,17 @@ module ppl_rcv_check
         ar_valid_q <= 1'b0;
         issued_q   <= issued_q + 1'b1;
       end else if (issue_open_q && (state_q != CK_FLUSH) && !ar_valid_q && !stop && !stopped_q &&
-                   !issue_done && (32'(flight_q) < BURSTS_IN_FLIGHT) && burst_free) begin
+                   !issue_done && (32'(flight_q) < BURSTS_IN_FLIGHT) && !plan_stale_q &&
+                   plan_free_q) begin
         ar_valid_q <= 1'b1;
-        ar_addr_q  <= issue_addr_q + ppl_pkg::AXI_ADDR_W'({burst_first, 5'b0});
-        ar_len_q   <= 8'(burst_end - burst_first - 1'b1);
-        if (trailer_burst) begin
-          ar_len_q <= 8'(PAGE_BEATS - TRAILER_BEAT - 1);
-        end
+        ar_addr_q  <= plan_addr_q;
+        ar_len_q   <= plan_len_q;
       end
+      plan_stale_q <= ar_fire || ahead_size_q || ((state_q == CK_SIZE) && !from_ahead_q);
+      plan_free_q <= burst_free;
+      plan_addr_q <= issue_addr_q + ppl_pkg::AXI_ADDR_W'({burst_first, 5'b0});
+      plan_len_q <= trailer_burst ? 8'(PAGE_BEATS - TRAILER_BEAT - 1) :
+          8'(burst_end - burst_first - 1'b1);
       flight_q <= flight_q + FLIGHT_W'(ar_fire) - FLIGHT_W'(r_fire && r_last);
 
       // a page taken ahead is sized in the next cycle and placed after the last one in the ring
@@ -711,6 +726,12 @@ module ppl_rcv_check
       issue_base_q == tail_q && issue_used_q == used_q);
   a_accept_held :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> 32'(held_count_q) < PAGES_HELD);
+  a_burst_planned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid && !$past(ar_valid) |->
+      (ar_addr == $past(issue_addr_q + ppl_pkg::AXI_ADDR_W'({burst_first, 5'b0}))) &&
+      (ar_len == $past(trailer_burst ? 8'(PAGE_BEATS - TRAILER_BEAT - 1) :
+                                       8'(burst_end - burst_first - 1'b1))) && $past(burst_free));
   a_write_beside_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_wr_en && stage_rd_en |-> stage_wr_bank != stage_rd_bank);

@@ -182,13 +182,20 @@ module ppl_rcv_reader
   pos_seq_t probe_seq_q;
   walk_pos_t probe_pos_q;
   logic probe_room;
+  logic probe_room_q;
+  logic room_stale_q;
   logic probe_take;
   logic [FLIGHT_W-1:0] probes_owed_q;
 
   assign probe_room = (next_seq_q - done_ptr_q < POS_SEQ_W'(PROBES_IN_FLIGHT)) &&
       (next_seq_q < floor_seq + POS_SEQ_W'(TABLE)) &&
       (next_seq_q <= prev_seq_q + SEQ_WINDOW + POS_SEQ_W'(2 + PROBE_LEAD));
-  assign probe_take = (state_q == RD_RUN) && !stop && walk_good && !probe_pending_q && probe_room;
+
+  // The room is registered, so that its compares stay off the walk's enable. Room found in a cycle
+  // that moved the next probe, the page chosen last or the page accepted last is not used, and
+  // statuses that arrive meanwhile only add room.
+  assign probe_take = (state_q == RD_RUN) && !stop && walk_good && !probe_pending_q &&
+      probe_room_q && !room_stale_q;
 
   // The writer cannot come back into the superblock of the replay start before that one has been
   // erased, so a position there after a full turn of the log is taken as empty without a read.
@@ -793,6 +800,7 @@ module ppl_rcv_reader
 
   // end of the log: the last programmed position of the final window, then the position after it
   pos_seq_t last_low;
+  pos_seq_t last_low_q;
   logic last_found;
   index_t last_index;
   flash_pos_t end_pos_q;
@@ -808,9 +816,19 @@ module ppl_rcv_reader
   assign last_found = done_q[last_index] && programmed_q[last_index] &&
       entered_q[probe_sb_q[last_index]] &&
       !resume_bad[probe_sb_q[last_index]][probe_die_q[last_index]];
-  assign last_stop = applied && (last_found || (last_seq_q == last_low));
+  assign last_stop = applied && (last_found || (last_seq_q == last_low_q));
   assign end_index = LOG_INDEX_W'(end_pos_q.sb - LOG_FIRST);
   assign end_pos_good = !resume_bad[end_index][end_pos_q.die];
+
+  // The low end of the search is registered, as its compares and the stop in series missed the
+  // clock in the top. The page accepted last no longer moves once the chain has ended.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_low_q <= '0;
+    end else begin
+      last_low_q <= last_low;
+    end
+  end
 
   // superblock and die of each probed position, read only for positions whose probe is done
   always_ff @(posedge clk) begin
@@ -846,6 +864,8 @@ module ppl_rcv_reader
       accepted_mount_q <= '0;
       epoch_q <= '0;
       probe_pending_q <= 1'b0;
+      probe_room_q <= 1'b0;
+      room_stale_q <= 1'b1;
       probe_seq_q <= '0;
       probe_pos_q <= '0;
       probes_owed_q <= '0;
@@ -910,6 +930,8 @@ module ppl_rcv_reader
       if ((done_ptr_q != next_seq_q) && done_q[table_index(done_ptr_q)]) begin
         done_ptr_q <= done_ptr_q + 1'b1;
       end
+      probe_room_q <= probe_room;
+      room_stale_q <= probe_take || fetch_push || check_done || start;
 
       // probe issue
       if (probe_take) begin
@@ -1093,6 +1115,11 @@ module ppl_rcv_reader
   assert property (@(posedge clk) disable iff (!rst_n) fetch_push |-> free_found && fetch_in_ready);
   a_pop_chosen :
   assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid);
+  a_last_low_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == RD_LAST |-> last_low_q == last_low);
+  a_probe_room :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_take |-> probe_room);
   a_done_behind_issue :
   assert property (@(posedge clk) disable iff (!rst_n) done_ptr_q <= next_seq_q);
   a_table_holds_window :
