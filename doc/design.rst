@@ -988,7 +988,11 @@ A bank counts the valid units and the pending count of its open superblock in
 flops. Every new PPA of a delta points into an open superblock, so the count
 memories see only the old side of a delta. When a full superblock's pending
 count reaches zero, its bank writes the superblock's count into the count
-memories and is free again.
+memories and is free again. The count memories hold a closed superblock's
+count as an added count less a removed count. A bank keeps the added count
+(the removal count at the last release plus the valid count) in a register of
+its own, stepped with the valid count, so the close writes it, and a table
+read of a closing superblock takes it, with no adder behind the bank select.
 
 Free superblocks wait in a FIFO, the free pool, in the order they were freed.
 Format and mount fill it by a walk in superblock order, and releases append to
@@ -1011,7 +1015,9 @@ free when ``durable_seq`` reaches its release sequence, and it is erased only
 after its read drain. The block manager captures ``rd_lookup_count`` at
 release and starts the erase only after ``rd_queued_count`` has passed that
 value, so every host read that found a PPA in it is already queued to its
-die. Each die erase is admitted on its own. When every good die's erase has
+die. The compare is registered, so the superblock returns to the free pool at
+the earliest one cycle after ``rd_queued_count`` has passed the captured
+value. Each die erase is admitted on its own. When every good die's erase has
 succeeded, the block manager logs ``REC_SB_ERASED``, and only then may the
 superblock open. An erase failure marks the die bad and logs
 ``REC_DIE_BAD``. A superblock with no good die left is retired.

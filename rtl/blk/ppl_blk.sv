@@ -225,7 +225,7 @@ module ppl_blk
   logic query_hit_now;
   logic query_bank_closing;
   vcount_t query_bank_count;
-  vcount_t query_bank_base;
+  vcount_t query_bank_added;
   logic query_valid_q;
   sb_t query_sb_q;
   sb_t query_stage_sb_q;
@@ -267,7 +267,7 @@ module ppl_blk
       .query_bank_hit(query_hit_now),
       .query_bank_closing(query_bank_closing),
       .query_bank_count(query_bank_count),
-      .query_bank_base(query_bank_base),
+      .query_bank_added(query_bank_added),
       .query_rsp_valid(query_rsp_valid),
       .query_count(query_count),
       .empty_valid(empty_valid),
@@ -449,7 +449,7 @@ module ppl_blk
       .query_hit(query_hit_now),
       .query_closing(query_bank_closing),
       .query_count(query_bank_count),
-      .query_base(query_bank_base),
+      .query_added(query_bank_added),
       .opened(opened),
       .opened_sb(opened_sb),
       .dump_open(dump_open),

@@ -43,6 +43,7 @@ module ppl_blk_bank
     output logic drained,
     output vcount_t valid_count,
     output vcount_t base,
+    output vcount_t added,
     output logic position_valid,
     output page_t position_page,
     output die_t position_die
@@ -63,6 +64,7 @@ module ppl_blk_bank
   vcount_t pend_q;
   adds_t adds_q;
   vcount_t base_q;
+  vcount_t added_q;
 
   // matches against the registered updates
   logic member;
@@ -190,6 +192,15 @@ module ppl_blk_bank
   assign valid_up   = valid_q + 1'b1;
   assign valid_down = valid_q - 1'b1;
 
+  // The added count of the count memories (base plus valid count) has a register of its own,
+  // so the close writes it and a query of a closing bank reads it with no adder behind the bank select.
+  vcount_t added_up;
+  vcount_t added_down;
+  vcount_t added_next;
+
+  assign added_up   = added_q + 1'b1;
+  assign added_down = added_q - 1'b1;
+
   logic valid_rise;
   logic valid_fall;
   logic valid_hold;
@@ -200,6 +211,8 @@ module ppl_blk_bank
   assign valid_hold = !valid_rise && !valid_fall;
   assign valid_next = (valid_up & {ppl_pkg::VCOUNT_W{valid_rise}}) |
       (valid_down & {ppl_pkg::VCOUNT_W{valid_fall}}) | (valid_q & {ppl_pkg::VCOUNT_W{valid_hold}});
+  assign added_next = (added_up & {ppl_pkg::VCOUNT_W{valid_rise}}) |
+      (added_down & {ppl_pkg::VCOUNT_W{valid_fall}}) | (added_q & {ppl_pkg::VCOUNT_W{valid_hold}});
 
   assign add_amount = add_hit ? vcount_t'(add_count) : '0;
   assign sub_amount = sub_hit ? vcount_t'(sub_count) : '0;
@@ -207,14 +220,17 @@ module ppl_blk_bank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
+      added_q <= '0;
       pend_q  <= '0;
       adds_q  <= '0;
     end else if (open_start) begin
       valid_q <= '0;
+      added_q <= '0;
       pend_q  <= '0;
       adds_q  <= '0;
     end else begin
       valid_q <= valid_next;
+      added_q <= open_load ? open_base : added_next;
       pend_q  <= pend_q + add_amount - sub_amount - vcount_t'(done_hit);
       adds_q  <= adds_q + adds_t'(place) - adds_t'(add_hit);
     end
@@ -226,6 +242,7 @@ module ppl_blk_bank
   assign drained = (state_q == BANK_DRAINING) && (pend_q == '0) && (adds_q == '0);
   assign valid_count = valid_q;
   assign base = base_q;
+  assign added = added_q;
 
   a_open_from_idle :
   assert property (@(posedge clk) disable iff (!rst_n) open_start |-> state_q == BANK_IDLE);
@@ -239,6 +256,8 @@ module ppl_blk_bank
   assert property (@(posedge clk) disable iff (!rst_n) close_start |-> drained);
   a_close_done_while_closing :
   assert property (@(posedge clk) disable iff (!rst_n) close_done |-> state_q == BANK_CLOSING);
+  a_added_is_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) added_q == base_q + valid_q);
   a_valid_not_below_zero :
   assert property (@(posedge clk) disable iff (!rst_n) old_hit && !new_hit |-> valid_q != '0);
   a_valid_within_capacity :

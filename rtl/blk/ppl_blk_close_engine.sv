@@ -16,6 +16,7 @@ module ppl_blk_close_engine
     input sb_t bank_sb[BANKS],
     input vcount_t bank_count[BANKS],
     input vcount_t bank_base[BANKS],
+    input vcount_t bank_added[BANKS],
     output logic [BANKS-1:0] close_start,
     output logic [BANKS-1:0] close_done,
 
@@ -55,6 +56,7 @@ module ppl_blk_close_engine
   sb_t close_sb;
   vcount_t close_count;
   vcount_t close_base;
+  vcount_t close_added;
   logic close_closing;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_need
@@ -66,12 +68,14 @@ module ppl_blk_close_engine
     close_sb = '0;
     close_count = '0;
     close_base = '0;
+    close_added = '0;
     close_closing = 1'b0;
     for (int b = 0; b < BANKS; b++) begin
       if (close_bank_q == bank_t'(b)) begin
         close_sb = bank_sb[b];
         close_count = bank_count[b];
         close_base = bank_base[b];
+        close_added = bank_added[b];
         close_closing = bank_closing[b];
       end
     end
@@ -157,7 +161,7 @@ module ppl_blk_close_engine
   // follows reads it from the count memories with the write forwarded.
   assign set_valid = close_phase_q == CLOSE_WRITE;
   assign set_sb = close_sb;
-  assign set_added = close_base + close_count;
+  assign set_added = close_added;
 
   // a superblock that is empty when its last commit resolves is released at the newest sequence
   assign release_valid = close_phase_q == CLOSE_RELEASE;

@@ -18,7 +18,7 @@ module ppl_blk_count
     input logic query_bank_hit,
     input logic query_bank_closing,
     input vcount_t query_bank_count,
-    input vcount_t query_bank_base,
+    input vcount_t query_bank_added,
     output logic query_rsp_valid,
     output vcount_t query_count,
     output logic empty_valid,
@@ -169,7 +169,7 @@ module ppl_blk_count
   vcount_t query_added;
   vcount_t query_now;
 
-  assign query_added = query_bank_closing ? query_bank_base + query_bank_count : query_added_now;
+  assign query_added = query_bank_closing ? query_bank_added : query_added_now;
   assign query_now = (query_bank_hit && !query_bank_closing) ? query_bank_count : query_added - query_removed;
 
   assign added_wr = set_valid || clear_valid;

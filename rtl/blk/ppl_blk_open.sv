@@ -66,7 +66,7 @@ module ppl_blk_open
     output logic query_hit,
     output logic query_closing,
     output vcount_t query_count,
-    output vcount_t query_base,
+    output vcount_t query_added,
     output logic opened,
     output sb_t opened_sb,
     output logic dump_open,
@@ -141,6 +141,7 @@ module ppl_blk_open
   sb_t sbs[BANKS];
   vcount_t valid_counts[BANKS];
   vcount_t bases[BANKS];
+  vcount_t addeds[BANKS];
   page_t position_pages[BANKS];
   die_t position_dies[BANKS];
   sb_t open_sb;
@@ -194,6 +195,7 @@ module ppl_blk_open
         .drained(drained[b]),
         .valid_count(valid_counts[b]),
         .base(bases[b]),
+        .added(addeds[b]),
         .position_valid(position_valid[b]),
         .position_page(position_pages[b]),
         .position_die(position_dies[b])
@@ -222,8 +224,6 @@ module ppl_blk_open
   logic request_known;
   logic request_current;
   bank_t request_bank;
-  bank_state_e request_state;
-  logic request_position;
   sb_t request_sb;
   page_t request_page;
   die_t request_die;
@@ -243,25 +243,33 @@ module ppl_blk_open
   assign request_bank = bank_of(request_slot, request_current);
 
   always_comb begin
-    request_state = BANK_IDLE;
-    request_position = 1'b0;
-    request_sb = '0;
+    request_sb   = '0;
     request_page = '0;
-    request_die = '0;
-    request_slc = 1'b0;
+    request_die  = '0;
+    request_slc  = 1'b0;
     for (int b = 0; b < BANKS; b++) begin
       if (request_bank == bank_t'(b)) begin
-        request_state = states[b];
-        request_position = position_valid[b];
-        request_sb = sbs[b];
+        request_sb   = sbs[b];
         request_page = position_pages[b];
-        request_die = position_dies[b];
-        request_slc = slcs[b];
+        request_die  = position_dies[b];
+        request_slc  = slcs[b];
       end
     end
   end
 
-  assign place_req_ready = mounted && request_known && request_state == BANK_OPEN && request_position;
+  // ready as an and-or of each stream's readiness, so the request's stream only selects
+  logic [SLOTS-1:0] slot_open;
+  logic [SLOTS-1:0] slot_match;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_ready
+    bank_t bank;
+
+    assign bank = bank_of(slot_t'(s), current_q[s]);
+    assign slot_open[s] = states[bank] == BANK_OPEN && position_valid[bank];
+    assign slot_match[s] = place_req.stream == slot_stream(slot_t'(s));
+  end
+
+  assign place_req_ready = mounted && (slot_open & slot_match) != '0;
   assign place_fire = place_req_valid && place_req_ready;
 
   always_comb begin
@@ -381,6 +389,7 @@ module ppl_blk_open
       .bank_sb(sbs),
       .bank_count(valid_counts),
       .bank_base(bases),
+      .bank_added(addeds),
       .close_start(close_start),
       .close_done(close_done),
       .close_op_valid(close_op_valid),
@@ -396,12 +405,12 @@ module ppl_blk_open
 
   // table read
   always_comb begin
-    query_count = '0;
-    query_base = '0;
+    query_count   = '0;
+    query_added   = '0;
     query_closing = 1'b0;
     for (int b = 0; b < BANKS; b++) begin
       query_count |= query_hits[b] ? valid_counts[b] : '0;
-      query_base |= query_hits[b] ? bases[b] : '0;
+      query_added |= query_hits[b] ? addeds[b] : '0;
       query_closing |= query_hits[b] && states[b] == BANK_CLOSING;
     end
   end

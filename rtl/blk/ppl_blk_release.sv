@@ -192,8 +192,20 @@ module ppl_blk_release
 
   // every read that looked up a ppa before the release has been queued to its die
   assign drain_gap = rd_queued_count - drain_head.lookups;
+
+  // the drain compare is registered and is void for one cycle after a pop
+  logic drain_passed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_passed_q <= 1'b0;
+    end else begin
+      drain_passed_q <= drain_out_valid && !drain_pop && !drain_gap[RD_COUNT_W-1];
+    end
+  end
+
   // the free pool holds every superblock at once, so it always takes the push
-  assign free_op_valid = drain_out_valid && !drain_gap[RD_COUNT_W-1];
+  assign free_op_valid = drain_out_valid && drain_passed_q;
   assign drain_pop = free_op_valid && free_op_ready;
   assign free_valid = drain_pop;
   assign free_sb = drain_head.sb;
