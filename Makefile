@@ -424,17 +424,22 @@ GATES_TIMEOUT ?= 3600
 GATES_DIR ?= $(BUILD)/gates
 GATES_NETLIST = $(BUILD)/syn/$(GATES_CFG)/ppl_top/ppl_top.v
 CELL_MODELS = $(wildcard $(call layout_var,PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*.v)
+# the checkers bound to unit ports, which the netlist keeps; those of the block manager and the energy
+# unit name a parameter, a struct field or a submodule that the netlist does not have
+GATES_BINDS := map dump
 gates_sim = $(call SIM_GATES_$(SIM),$(abspath $(GATES_DIR)/files.f),tb,$(GATES_SEED),$(1) $(call \
-  test_define,top/$(GATES_TEST)),$(call c_sources,dv/top),$(CELL_MODELS))
+  SIM_DEFINE,PPL_TB_GATES) $(call test_define,top/$(GATES_TEST)),$(call c_sources,dv/top),$(CELL_MODELS))
 
 gates:
 	@$(MAKE) --no-print-directory synth.ppl_top SYN_CFG=$(GATES_CFG) SYN_SLACK_CHECK=0
 	@mkdir -p $(GATES_DIR)
 	@sed 's/^module ppl_top(/module ppl_top #(parameter Cfg = 0) (/' $(GATES_NETLIST) > $(GATES_DIR)/ppl_top.v
 	@grep -q '^module ppl_top #(parameter Cfg' $(GATES_DIR)/ppl_top.v || { echo "gates: no ppl_top in $(GATES_NETLIST)"; exit 1; }
-	@{ echo $(abspath rtl/ppl_pkg.sv); echo $(abspath $(GATES_DIR)/ppl_top.v); sed 's|^|$(abspath rtl)/|' \
-	  rtl/ppl_sram_models.f; sed -e '/^-F .*ppl_top\.f/d' -e 's|^+incdir+|+incdir+$(abspath dv/top)/|' \
-	  -e '/^[-+]/!s|^|$(abspath dv/top)/|' dv/top/files.f; } > $(GATES_DIR)/files.f
+	@{ echo $(abspath rtl/ppl_pkg.sv); $(foreach b,$(GATES_BINDS),echo $(abspath rtl/$(b)/ppl_$(b)_pkg.sv);) \
+	  echo $(abspath $(GATES_DIR)/ppl_top.v); sed 's|^|$(abspath rtl)/|' \
+	  rtl/ppl_sram_models.f; sed -e '/^-F .*ppl_top\.f/d' -e '/^-F .*formal\/sim\.f/d' \
+	  -e 's|^+incdir+|+incdir+$(abspath dv/top)/|' -e '/^[-+]/!s|^|$(abspath dv/top)/|' dv/top/files.f; \
+	  $(foreach b,$(GATES_BINDS),echo -F $(abspath dv/formal/$(b)/bind.f);) } > $(GATES_DIR)/files.f
 	@if $(call gates_sim,--lint-only) > $(GATES_DIR)/build.log 2>&1; then echo ok; else echo failed; fi > $(GATES_DIR)/status
 	@dv/scripts/run_test.sh $(GATES_DIR)/$(GATES_TEST)@$(GATES_SEED) $(GATES_TIMEOUT) $(abspath $(GATES_DIR)/status) -- \
 	  $(call gates_sim,+test=$(GATES_TEST) +seed=$(GATES_SEED))

@@ -584,3 +584,31 @@ reset. The netlist gets an unread parameter ``Cfg`` so that the
 testbench's instance can set it. The run passes by the same rule as any
 test. Its synthesis does not fail on negative slack, because the test
 checks function only.
+
+The netlist keeps the module and the ports of each unit, but the signals
+inside the units, and those between the units in ``ppl_top``, become
+numbered nets. The target therefore builds a file list of its own from
+``dv/top/files.f`` and defines ``PPL_TB_GATES`` for the testbench, and the
+run leaves out what names such signals:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Left out
+     - Reason
+   * - Cover points of ``ppl_tb_cover.sv`` other than 21, 33 and 34
+     - They read signals inside ``ppl_top`` and its units
+   * - Block manager checker (``dv/formal/blk``)
+     - It takes the unit's ``Cfg`` parameter and a field of a struct port,
+       and the netlist module has neither
+   * - Energy unit checker (``dv/formal/nrg``)
+     - It is bound into ``ppl_nrg_estimate``, which the netlist does not
+       keep as a module
+
+Every check on the ports still runs: the reference model, the read-back,
+the protocol, reset and known-value assertions of ``tb.sv``, and the map
+and dump checkers, which are bound to the ports of ``ppl_map`` and
+``ppl_dump`` (``GATES_BINDS``). The packages of those two units are read
+for the checkers' types. The RTL runs of ``make test`` are built as before,
+without the define.

@@ -1,6 +1,8 @@
 // Cover points of the verification plan, numbered as in its table. A point is hit when every
 // cover property whose label starts with its number is hit. Points stated on the ports are taken
-// from the ports; the others name the unit signals that show the event.
+// from the ports; the others name the unit signals that show the event. The gate-level run
+// defines PPL_TB_GATES and keeps only the points on the ports, because the netlist has none of the
+// unit signals.
 `define PPL_DUT tb.dut
 
 module ppl_tb_cover #(
@@ -14,6 +16,7 @@ module ppl_tb_cover #(
   localparam int unsigned Entries = Cfg.map_inflight;
   localparam int unsigned Banks = 2 * (Cfg.host_streams + 2);
 
+`ifndef PPL_TB_GATES
   // 1: map operations in flight
   cp01_map_ops_full :
   cover property (@(posedge clk) disable iff (!rst_n) `PPL_DUT.map_ops_in_flight == (ppl_pkg::HZ_W + 1)'(Entries));
@@ -271,11 +274,13 @@ module ppl_tb_cover #(
   cover property (@(posedge clk) disable iff (!rst_n) program_behind_erase != '0);
   cp20_log_takes_third_place :
   cover property (@(posedge clk) disable iff (!rst_n) log_third_place != '0);
+`endif
 
   // 21: statuses on every channel at once
   cp21_status_all_channels :
   cover property (@(posedge clk) disable iff (!rst_n) `PPL_DUT.s_fl_sts_tvalid == '1);
 
+`ifndef PPL_TB_GATES
   // 22: admission
   logic [ppl_nrg_pkg::REQUESTERS-1:0] adm_valid;
   logic [ppl_nrg_pkg::REQUESTERS-1:0] adm_gnt;
@@ -490,6 +495,7 @@ module ppl_tb_cover #(
 
   cp32_reset_all_busy :
   cover property (@(posedge clk) !rst_n && all_busy_q);
+`endif
 
   // 33: transfers in the first cycle in which they are allowed after reset
   logic reset_seen_q;
@@ -531,6 +537,7 @@ module ppl_tb_cover #(
   cp34f_b_error_recovery :
   cover property (@(posedge clk) disable iff (!rst_n) b_error && `PPL_DUT.m_axi_bid[1:0] == DRAM_RCV);
 
+`ifndef PPL_TB_GATES
   // 35: each cause of PSLVERR, as the register block decodes it
   logic refused;
 
@@ -644,6 +651,7 @@ module ppl_tb_cover #(
   // 40: health test, GC and a snapshot at once
   cp40_health_gc_snapshot :
   cover property (@(posedge clk) disable iff (!rst_n) ht.busy && `PPL_DUT.gc_active && `PPL_DUT.u_jrnl.u_snap.busy);
+`endif
 
 endmodule
 
