@@ -383,8 +383,9 @@ synth.%:
 	  { echo "synth $*: negative slack in the bare netlist or no summary line"; grep '^summary ' $(SYN_DIR)/$*/synth.log; \
 	  exit 1; }
 
-# every unit through the layout flow, then the routed netlist against its RTL; one unit's failure does not stop
-# the others, and the target fails if any unit fails. PNR_UNIT names one unit alone
+# every unit through the layout flow, then the routed netlist against its RTL, and last the gate-level test; one
+# unit's failure does not stop the others, and the target fails if any step fails. PNR_UNIT names one unit alone,
+# without the gate-level test
 PNR_UNITS ?= $(or $(PNR_UNIT),$(addprefix ppl_,$(SYN_UNITS)))
 # units of more than 40,000 cells at production size that are laid out at the smaller layout configuration
 PNR_REDUCED := ppl_blk ppl_cmd ppl_fop ppl_jrnl ppl_rcv
@@ -405,6 +406,7 @@ pnr:
 	@rc=0; for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || rc=1; done; \
 	  echo "layouts"; for unit in $(PNR_UNITS); do summary=$(call PNR_SUMMARY,$$unit); \
 	  if [ -f $$summary ]; then cat $$summary; else echo "pnr $$unit failed"; fi; done; \
+	  [ -n "$(PNR_UNIT)" ] || $(MAKE) --no-print-directory gates || rc=1; \
 	  exit $$rc
 
 pnr.%:

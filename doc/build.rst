@@ -94,8 +94,10 @@ Targets
        slack at both corners, and the equivalence check of the routed
        netlist. A unit's failure does not stop the others. Prints the
        figures of every unit that passed and fails if any unit failed. A
-       missing router violation report fails the unit. ``PNR_UNIT`` (or
-       ``make pnr.ppl_<unit>``) lays out one unit alone. Outside CI
+       missing router violation report fails the unit. Then runs ``make
+       gates``, whose failure also fails the target. ``PNR_UNIT`` (or
+       ``make pnr.ppl_<unit>``) lays out one unit alone, without the
+       gate-level test. Outside CI
    * - ``make gates``
      - Synthesis of ``ppl_top`` at the configuration of one top-level test
        (``GATES_TEST``, ``top_smoke`` by default, at ``PPL_CFG_TEST`` unless
