@@ -107,7 +107,8 @@ leaves out with its reasons and figures, are described in `doc/build.rst`
 | `make log_space_long` | 30 stops in a row before `MOUNTED` and 30 after it, and the replay window over 6,000,000 cycles of writes (outside CI) |
 | `make model` | the Murphi protocol models (outside CI) |
 | `make synth` | synthesis at the ASAP7 slow corner (outside CI) |
-| `make pnr PNR_UNIT=u` | layout and equivalence of one unit (outside CI) |
+| `make pnr` | layout and equivalence of every unit, then `make gates` (outside CI); `PNR_UNIT=u` lays out one unit alone |
+| `make gates` | the synthesized top in `top_smoke` from unknown state with the kit's cell models (outside CI) |
 
 ## Measured results
 
@@ -138,31 +139,34 @@ unless the row says otherwise. "This version" is the RTL of this README.
 | mutants | every one killed | 26 killed, 1 proved equivalent by a proof (row 18, `formal/nrg_code_reset`), 2 waived, and row 15 proved equivalent by eqy on an earlier version and not run on this one, of 30 rows, in CI on a clean clone of this version | `make mutants` |
 | formal proofs | all proved | 4 of 6: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200), estimator code register reset by k-induction (depth 4). Not proved: the map entry rule without a bound (PDR at two operations in flight, undecided) and the block manager's erase safety (PDR at four superblocks, undecided; bounded to depth 24; its cover, an erase of a superblock that held data, reached at step 86) | `make formal` |
 | line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (three versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (two versions back) | `make coverage` |
-| synthesis of each unit alone, production configuration, slow corner, bare netlist, sign-off constraints with clock uncertainty | 320 MHz | met in every unit. This version's runs: `ppl_jrnl` +151.4 ps, `ppl_map` +94.0 ps, `ppl_gc` +54.7 ps, `ppl_rcv` +28.0 ps (131,185 cells, the anchor's unit list to the flash request port; it missed by -31.4 ps on the previous version) and `ppl_wbuf` +3.4 ps. Units whose RTL did not change, from the previous version: `ppl_dump` +471.3 ps, `ppl_nrg` +230.1 ps, `ppl_csr` +206.9 ps, `ppl_fop` +92.0 ps, `ppl_cmd` +71.5 ps and `ppl_blk` +19.5 ps. `ppl_gc` met by +77.7 ps before, and its worst path is a port path (`gc_base` into the read request) that this version did not change | `make synth.UNIT` |
-| synthesis of `ppl_top`, production configuration, slow corner, bare netlist, sign-off constraints with clock uncertainty | 320 MHz | 672,389 cells, 378 macros, 241,713 um2, layout estimate +4 ps, bare netlist missed by -46.9 ps in `ppl_nrg` (the debt's record room, see the known issues); every path outside it at +86.9 ps or more, `u_rcv` at +94.7 ps. The previous version missed by -34.0 ps in `ppl_rcv` | `make synth` |
+| synthesis of each unit alone, production configuration, slow corner, bare netlist, sign-off constraints with clock uncertainty | 320 MHz | met in every unit. This version's runs: `ppl_nrg` +437.0 ps, `ppl_gc` +309.7 ps, `ppl_rcv` +295.2 ps, `ppl_cmd` +141.7 ps and `ppl_blk` +124.1 ps (port to port, `bevt_apply` to `sum_wr_ready`; every path between registers +198 ps or more). Units whose RTL did not change, from the previous version: `ppl_dump` +471.3 ps, `ppl_csr` +206.9 ps, `ppl_jrnl` +151.4 ps, `ppl_map` +94.0 ps, `ppl_fop` +92.0 ps and `ppl_wbuf` +3.4 ps (a register-to-port path, `cq_req`) | `make synth.UNIT` |
+| synthesis of `ppl_top`, production configuration, slow corner, bare netlist, sign-off constraints with clock uncertainty | 320 MHz | met: 681,070 cells, 378 macros, 242,823 um2, bare netlist +100.6 ps (the GC sweep's candidate compare), layout estimate +26 ps. Lowest units: `u_gc` +100.6, `u_cmd` +167.8, `u_rcv` +223.0, `u_nrg` +227.0 ps; every other unit +278.9 ps or more. The previous version missed by -46.9 ps in `ppl_nrg` | `make synth` |
+| gate-level test: the synthesized top at the test configuration in `top_smoke`, from unknown state | passes, every control output known after reset | passed on seed 1 (89,212 cycles, 95 checks, 543 s), with the summary of the RTL run | `make gates` |
 
-Layout of each unit alone (`make pnr PNR_UNIT=ppl_<unit>`) on this version's
-RTL, against the sign-off constraints with clock uncertainty and early and
-late port latencies (`doc/build.rst`, section Synthesis and layout). Every
-unit routed with no router violation, met setup and hold at both corners, and
+`make pnr` lays out each unit alone, one after another, against the sign-off
+constraints with clock uncertainty and early and late port latencies
+(`doc/build.rst`, section Synthesis and layout), and ends with the gate-level
+test. Units of more than 40,000 cells at production size are laid out at the
+reduced size described in `doc/build.rst` (section Layout sizes), except GC
+and the energy unit, which are laid out at production size. Every unit below
+was laid out on this version's RTL with `make pnr PNR_UNIT=ppl_<unit>`,
+routed with no router violation, met setup and hold at both corners, and
 its routed netlist was proved equal to its RTL. Slacks are in ps at the slow
-(WC) and fast (BC) corners. The units marked reduced are laid out at the
-reduced size described in `doc/build.rst`. `ppl_gc`, `ppl_jrnl`, `ppl_map`,
-`ppl_rcv` and `ppl_wbuf` were laid out again on this version's RTL, and the
-other units' RTL did not change.
+(WC) and fast (BC) corners. Plain `make pnr` over all units has not yet been
+run in one call on this version.
 
 | unit | size | cells | macros | setup WC / BC | hold WC / BC |
 |---|---|---|---|---|---|
-| `ppl_blk` | reduced | 34,076 | 20 | +7 / +149 | +44 / +11 |
-| `ppl_cmd` | reduced | 37,557 | 8 | +95 / +194 | +41 / +2 |
+| `ppl_blk` | reduced | 36,180 | 20 | +90 / +191 | +58 / +15 |
+| `ppl_cmd` | reduced | 38,693 | 8 | +58 / +177 | +56 / +14 |
 | `ppl_csr` | production | 6,764 | 0 | +299 / +922 | +36 / +11 |
 | `ppl_dump` | production | 461 | 0 | +349 / +925 | +52 / +18 |
 | `ppl_fop` | reduced | 46,148 | 24 | +756 / +1,134 | +19 / +7 |
-| `ppl_gc` | production | 52,522 | 81 | +138 / +893 | +48 / +7 |
+| `ppl_gc` | production | 54,879 | 81 | +130 / +871 | +49 / +11 |
 | `ppl_jrnl` | reduced | 89,360 | 33 | +11 / +137 | +6 / +8 |
 | `ppl_map` | production | 29,378 | 9 | +74 / +178 | +77 / +14 |
-| `ppl_nrg` | production | 66,173 | 0 | +836 / +1,166 | +50 / +2 |
-| `ppl_rcv` | reduced | 114,533 | 12 | +309 / +907 | +51 / +8 |
+| `ppl_nrg` | production | 68,869 | 0 | +885 / +1,212 | +76 / +11 |
+| `ppl_rcv` | reduced | 114,013 | 12 | +619 / +1,064 | +42 / +8 |
 | `ppl_wbuf` | production | 44,687 | 89 | +143 / +216 | +15 / +5 |
 
 ## Known issues
@@ -172,22 +176,23 @@ the one failure it is known for (the message of its failing check, or
 `undecided` for a proof), so any other failure of it still fails CI, and so
 does a listed run that passes.
 
-- The whole top at full size misses 320 MHz in the bare netlist by -46.9 ps
-  in `ppl_nrg`, from the last stage of its event pipeline through the
-  debt's record room (`u_events.rec5_q` to `u_debt.record_room_q`, 46 cells
-  deep), so `make synth` fails, while the layout estimate meets the clock by
-  +4 ps and every path outside that one meets it by +86.9 ps or more.
-  `ppl_nrg` met by +35.9 ps on the same path in the run before the last
-  change, which was to GC alone. Synthesis sizes every operator to its own
-  layout estimate, so a change in one unit moves the worst path of another
-  by 100 ps or more: on this version's RTL and the versions just before it
-  the top's worst path moved between the recovery page check (-34.0 ps),
-  the intake's slot ownership check in `ppl_cmd` (-103.3 ps), the GC sweep's
-  score compare (-12.5 ps, now registered) and this one. The figure stated
-  before this version was -10.7 ps, and two attempts this version did not
-  reach it. `ppl_rcv` meets the clock alone and in the top. `ppl_wbuf` alone
-  meets the clock by only +3.4 ps (+4.0 ps before) on a register-to-port path
-  (`cq_req`) that this version did not change.
+- The top's worst path in synthesis moves by 100 ps or more between runs of
+  unrelated changes, because synthesis sizes every operator to its own layout
+  estimate. This version meets the clock by +100.6 ps in the bare netlist,
+  and on the RTL of the branches that led to it single units fell to between
+  -76 and -7 ps in runs before their own changes. A later change can
+  therefore make `make synth` fail without touching the failing unit.
+  `ppl_wbuf` alone meets the clock by only +3.4 ps on a register-to-port path
+  (`cq_req`), and `ppl_blk` alone by +124.1 ps on two port-to-port paths of
+  four and five cells (`bevt_apply` to `sum_wr_ready`, `place_req` to
+  `place_req_ready`).
+- The energy unit's routed outputs have little hold margin at the fast
+  corner (+0.6 to +11.4 ps over its last layouts, and -5.6 ps with the
+  default repair margin on the `ceiling` output), so its layout repairs hold
+  to 40 ps above zero as the map pipeline does. The command intake admits
+  its head on the admission grant alone, which is exact only because the
+  grant never answers a request that is not raised. An assertion checks
+  this in every simulation.
 - One set of constraints serves both corners, because the layout reads one
   constraints file, so the port clock's early latency (75 ps, below the
   shallowest fast-corner tree) also applies at the slow corner, where input
@@ -198,7 +203,10 @@ does a listed run that passes.
 - A reduced-size layout does not show that the unit meets timing at full
   size, and `ppl_blk` at production size, which had 47 router violations on
   an earlier version, was not laid out again. The top has not been laid out
-  and no gate-level test has run.
+  as one block. The gate-level test runs one test on one seed, and leaves
+  out the block manager's and the energy unit's bound checkers and the cover
+  points on internal signals, which a netlist does not have (`doc/build.rst`,
+  section Gate-level test).
 - The equivalence checks of ten units treat x values of the RTL reference as
   free, so they do not prove behaviour where the RTL reads past an array's
   end. Synthesis lint still warns of such reads in the recovery reader
