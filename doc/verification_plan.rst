@@ -1180,10 +1180,11 @@ Targets
      - ``synth``, ``pnr``
      - Every unit laid out alone routed with no violation, was proved
        equal to its RTL and met setup and hold at both corners, the least
-       being 6.95 ps of setup in ``ppl_blk`` at the slow corner and 1.87 ps
+       being 11.3 ps of setup in ``ppl_jrnl`` at the slow corner and 5.3 ps
        of hold in ``ppl_wbuf`` at the fast one. ``ppl_top`` at production
-       size meets the clock by the layout estimate (+4 ps), and its bare
-       netlist misses by 34.0 ps in ``ppl_rcv``, whose layout meets it
+       size meets the clock in its bare netlist by 100.6 ps, and by the
+       layout estimate by 26 ps. The synthesized top passes ``top_smoke`` on
+       one seed from unknown state (``gates``)
    * - Map operations in flight
      - 64
      - ``map``
