@@ -53,6 +53,11 @@ class ppl_flash_tally extends ppl_flash_observer;
   int gc_reads_of[int];
   longint last_erase_request[int];
 
+  // GC passes, a victim chosen again included
+  int passes;
+  int pass_block = -1;
+  bit pass_pages[int];
+
   // successful programs and erases per (die, block)
   int programs_of[int];
   int erases_of[int];
@@ -141,6 +146,7 @@ class ppl_flash_tally extends ppl_flash_observer;
         victim_started.push_back(sys.cycle);
       end
       gc_reads_of[blk] = gc_reads_of.exists(blk) ? gc_reads_of[blk] + 1 : 1;
+      gc_pass_read(blk, int'(op.hdr.die), int'(op.hdr.page));
     end
     requests[record.kind]++;
     outstanding[record.kind]++;
@@ -188,6 +194,24 @@ class ppl_flash_tally extends ppl_flash_observer;
       uncorrectable_reads++;
     end
     finished(record);
+  endfunction
+
+  // a pass reads each page of each present die once and passes never overlap, so a read of
+  // another superblock or of a page the pass has already read starts the next pass
+  function void gc_pass_read(int blk, int die, int page);
+    int position = page * cfg.dies + die;
+    if (blk != pass_block || pass_pages.exists(position)) begin
+      passes++;
+      pass_block = blk;
+      pass_pages.delete();
+    end
+    pass_pages[position] = 1;
+  endfunction
+
+  // a reset ends the pass in progress
+  function void end_pass();
+    pass_block = -1;
+    pass_pages.delete();
   endfunction
 
   // hooks for tests that react to single operations

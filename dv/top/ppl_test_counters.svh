@@ -15,7 +15,7 @@ class ppl_test_event_counters extends ppl_gc_test;
   int base_pads;
   int base_uncorrectable;
   int base_snapshots;
-  int base_victims;
+  int base_passes;
 
   // values loaded into the counters, and the events the last check counted after them
   bit [31:0] preload[int];
@@ -37,7 +37,7 @@ class ppl_test_event_counters extends ppl_gc_test;
     base_pads = tally.pad_units;
     base_uncorrectable = env.cpl.media_errors;
     base_snapshots = tally.snapshot_pages.size();
-    base_victims = tally.victims.size();
+    base_passes = tally.passes;
   endfunction
 
   function int ok(int opcode);
@@ -105,7 +105,7 @@ class ppl_test_event_counters extends ppl_gc_test;
                          snapshots,
                          loaded(CNT_SNAPSHOTS)
                          ));
-    expect_count(CNT_GC_VICTIMS, {"CNT_GC_VICTIMS ", when}, tally.victims.size() - base_victims);
+    expect_count(CNT_GC_VICTIMS, {"CNT_GC_VICTIMS ", when}, tally.passes - base_passes);
     expect_count(CNT_GC_RELOCATIONS, {"CNT_GC_RELOCATIONS ", when},
                  tally.live_units[ppl_flash_tally::GC_PROGRAM] - base_live[ppl_flash_tally::GC_PROGRAM]);
     expect_count(CNT_ERASES, {"CNT_ERASES ", when},
@@ -245,6 +245,7 @@ class ppl_test_event_counters extends ppl_gc_test;
     // zero after reset, then the mount's own work
     env.reset_dut(8, 1);
     tally.open_ops.delete();
+    tally.end_pass();
     take_base();
     env.cycles(4);
     counters_zero("after reset");

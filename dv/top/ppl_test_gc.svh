@@ -140,7 +140,7 @@ virtual class ppl_gc_test extends ppl_test;
   endfunction
 
   task expect_gc_counters();
-    expect_counter(CNT_GC_VICTIMS, "CNT_GC_VICTIMS", tally.victims.size());
+    expect_counter(CNT_GC_VICTIMS, "CNT_GC_VICTIMS", tally.passes);
     expect_counter(CNT_PROG_FAILS, "CNT_PROG_FAILS", tally.failed[ppl_flash_tally::HOST_PROGRAM] +
                    tally.failed[ppl_flash_tally::GC_PROGRAM] +
                    tally.failed[ppl_flash_tally::DUMP_PROGRAM]);
