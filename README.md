@@ -262,16 +262,6 @@ does a listed run that passes.
   or a dump that starts before the anchor following that erase is durable,
   leaves the newest anchor with an older walk mask. Recovery then reads
   positions without pages and copes.
-- `top_gc_host_reserve` fails its counter check on its first seed
-  (`CNT_GC_VICTIMS` reads 8, the testbench counted 7), the only failure its
-  entry allows. GC chose superblock 10 as its victim twice in a row, because
-  its first pass left units behind, and the testbench counts a victim at the
-  first GC read of a superblock other than the one before, so it counts the
-  two passes once (seen with a probe on a copy). The block manager's
-  registered drain compare, which returns a superblock to the free pool a
-  cycle later, moved GC's passes into this case. Every other check of the
-  test passes, including the read-back of every LPA and the map scan. The
-  testbench cannot yet tell a second pass of one superblock at the ports.
 - `top_discarded_pages_remount`, the test of design review row 20, fails on
   its check that the case arose ("case not reached"), the only failure its
   entry allows. A torn log page leaves at most three later pages, and the
