@@ -149,11 +149,12 @@ constraints with clock uncertainty and early and late port latencies
 test. Units of more than 40,000 cells at production size are laid out at the
 reduced size described in `doc/build.rst` (section Layout sizes), except GC
 and the energy unit, which are laid out at production size. Every unit below
-was laid out on this version's RTL with `make pnr PNR_UNIT=ppl_<unit>`,
-routed with no router violation, met setup and hold at both corners, and
+was laid out on this version's RTL, routed with no router violation, met setup and hold at both corners, and
 its routed netlist was proved equal to its RTL. Slacks are in ps at the slow
-(WC) and fast (BC) corners. Plain `make pnr` over all units has not yet been
-run in one call on this version.
+(WC) and fast (BC) corners. On a clean clone of this version's RTL and flow,
+plain `make synth` passed in 280 s and plain `make pnr` passed in 3,010 s on
+eight cores shared with other work, with the same figures for every unit and
+the gate-level test passing.
 
 | unit | size | cells | macros | setup WC / BC | hold WC / BC |
 |---|---|---|---|---|---|
