@@ -381,16 +381,14 @@ does a listed run that passes.
   At about 21 s of processor time per cut it takes about 12 hours of one
   core. The target reports a partial run, or a sample of fewer cuts, as
   failed.
-- CI on two cores has not been timed to its end on this version. On a clean
-  clone pinned to two cores, lint to `coverage_sample` took 701 s, against
-  412 s for the previous version, and `make test` had run 76 of its runs in
-  46 minutes when this README was written, so CI may exceed 60 minutes on
-  two cores. The machine was slower than at the previous timing: run side
-  by side, the chain `top_log_space_first_round` took 222 s of processor
-  time on the previous version's RTL (132 s at the previous timing) and
-  143 s on this version's. This version adds the eight `top_map_error_*`
-  chains (about 12 minutes of processor time), `top_replay_rate_partial`
-  and `top_gc_failed_die`.
+- CI does not fit 60 minutes on two cores. On a clean clone of this
+  version pinned to two cores with an empty `HOME`, lint to
+  `coverage_sample` took 718 s (lint 108, formal 255, mutants 302), and
+  after 60 minutes in all `make test` had finished 82 of its 158 runs (37 of
+  the 41 chains and 45 of the top-level tests, no unit test yet). On eight
+  cores the whole of `make ci` took 1,431 s, of which `make test` took
+  982 s. The chains and top-level tests are the bulk: the longest top-level
+  test took 150 s, and eleven more took 67 to 111 s each.
 - CI runs the top-level tests and chains on their first seed only
   (`make regression` runs every seed), and leaves the erase-safety proof,
   the unbounded map proof and the equivalence proof of mutant row 15 to
