@@ -86,7 +86,7 @@ is missing and calls it. CI must end within 60 minutes on two cores, so it
 leaves out the runs listed below as outside CI, the erase-safety and
 unbounded map proofs, the equivalence proof of mutant row 15 and the runs
 named in `dv/top/regression_only`, and runs the top-level tests and chains on
-their first seed only. The previous version's CI passed in 1,700 s. This version's `.ci/run` passed in 1,431 s on a clean clone with an empty `HOME` on eight cores shared with other work, and was not timed on two cores. The tools behind each step, and
+their first seed only. The previous version's CI passed in 1,700 s. This version's `.ci/run` passed in 1,431 s on a clean clone with an empty `HOME` on eight cores shared with other work. Pinned to two cores it does not end within 60 minutes (see the known issues). The tools behind each step, and
 their versions, are listed in `tools/README.rst`. The targets, and what CI
 leaves out with its reasons and figures, are described in `doc/build.rst`
 (Build and test flow, section CI time).
