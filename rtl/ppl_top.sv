@@ -176,6 +176,7 @@ module ppl_top
   logic dur_rd_valid;
   slot_t dur_rd_slot;
   entry_t dur_rd_data;
+  logic dur_rd_superseded;
   logic sevt_valid;
   slot_evt_t sevt;
   logic delta_valid;
@@ -188,7 +189,7 @@ module ppl_top
   logic read_skip_valid;
   logic gc_drop_valid;
   logic map_fatal;
-  logic map_op_write_error;
+  logic map_op_error;
   logic [HZ_W:0] map_inflight;
   logic replay_written;
 
@@ -511,11 +512,13 @@ module ppl_top
   assign dram_rsp.r.last = m_axi_rlast;
   assign dram_rsp.r_valid = m_axi_rvalid;
 
-  // Error responses for the dump. A write-back of the map repeats the error already seen at its
-  // entry, so the map's write responses are taken from the map, which leaves its write-backs out.
+  // Error responses for the dump. The map reports its own, because it leaves out the write-backs,
+  // which repeat the error already seen at their entry, and the accesses of dump commits, which
+  // the dump does not need.
   assign dram_error = (m_axi_bvalid && m_axi_bready && (m_axi_bresp != AXI_RESP_OKAY) &&
       (m_axi_bid[AXI_CLIENT_ID_W-1:0] != DRAM_MAP)) ||
-      (m_axi_rvalid && m_axi_rready && (m_axi_rresp != AXI_RESP_OKAY)) || map_op_write_error;
+      (m_axi_rvalid && m_axi_rready && (m_axi_rresp != AXI_RESP_OKAY) &&
+       (m_axi_rid[AXI_CLIENT_ID_W-1:0] != DRAM_MAP)) || map_op_error;
 
   assign fatal = map_fatal || jrnl_fatal || rcv_dram_error;
 
@@ -828,6 +831,7 @@ module ppl_top
       .dur_rd_valid(dur_rd_valid),
       .dur_rd_slot(dur_rd_slot),
       .dur_rd_data(dur_rd_data),
+      .dur_rd_superseded(dur_rd_superseded),
       .frd_req_valid(fop_req_valid[ppl_fop_pkg::FOP_REQ_HRD]),
       .frd_req_ready(fop_req_ready[ppl_fop_pkg::FOP_REQ_HRD]),
       .frd_req_data(fop_req_data[ppl_fop_pkg::FOP_REQ_HRD]),
@@ -851,7 +855,7 @@ module ppl_top
       .rec_drop_count(map_rec_drop_count),
       .read_skip_valid(read_skip_valid),
       .fatal(map_fatal),
-      .op_write_error(map_op_write_error),
+      .op_error(map_op_error),
       .inflight_count(map_inflight),
       .replay_written(replay_written)
   );
@@ -892,6 +896,7 @@ module ppl_top
       .dur_rd_valid(dur_rd_valid),
       .dur_rd_slot(dur_rd_slot),
       .dur_rd_data(dur_rd_data),
+      .dur_rd_superseded(dur_rd_superseded),
       .snap_dur_rd_valid(snap_dur_rd_valid),
       .snap_dur_rd_slot(snap_dur_rd_slot),
       .snap_dur_rd_data(snap_dur_rd_data),

@@ -26,6 +26,7 @@ module ppl_map #(
     output logic dur_rd_valid,
     output ppl_pkg::slot_t dur_rd_slot,
     input ppl_pkg::entry_t dur_rd_data,
+    input logic dur_rd_superseded,
 
     output logic frd_req_valid,
     input logic frd_req_ready,
@@ -58,7 +59,7 @@ module ppl_map #(
     output logic read_skip_valid,
 
     output logic fatal,
-    output logic op_write_error,
+    output logic op_error,
     output logic [COUNT_W-1:0] inflight_count,
     output logic replay_written
 );
@@ -273,6 +274,12 @@ module ppl_map #(
   assign read_data_pop = e0_go && e0_reads;
   assign credit_take = e0_go && e0_needs_credit;
 
+  // read errors of every op but a dump commit, for the dump's count of errors
+  logic e0_read_fault;
+
+  assign e0_read_fault = read_data_pop && read_data_head.error &&
+      !((pend_head.req.op == MOP_COMMIT) && (pend_head.req.src == MSRC_DUMP));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q <= CREDIT_W'(DELTA_CREDITS);
@@ -303,6 +310,7 @@ module ppl_map #(
       .dur_rd_valid(dur_rd_valid),
       .dur_rd_slot(dur_rd_slot),
       .dur_rd_data(dur_rd_data),
+      .dur_rd_superseded(dur_rd_superseded),
       .out_valid(eval_valid),
       .out_result(eval_result),
       .out_write(eval_write)
@@ -407,6 +415,11 @@ module ppl_map #(
   // error. DRAM may have performed that write, and the op must leave the map as it found it.
   // The op keeps its hazard entry until a write-back is answered OKAY, so nothing reads the entry
   // before then. After RESTORE_TRIES refused write-backs the entry is lost and the op retires.
+  // A dump commit needs none, because nothing reads the map after the dump.
+  logic head_dump_commit;
+
+  assign head_dump_commit = (head.op == MOP_COMMIT) && (head.src == MSRC_DUMP);
+
   typedef enum logic [2:0] {
     RESTORE_IDLE,
     RESTORE_ADDR,
@@ -421,8 +434,8 @@ module ppl_map #(
   logic [LPA_W-WORD_W-1:0] restore_row_q;
   beat_t restore_base_q;
 
-  assign restore_start = retire_valid && head.write && !head.early && b_valid && b_error &&
-      (restore_state_q == RESTORE_IDLE);
+  assign restore_start = retire_valid && head.write && !head.early && !head_dump_commit &&
+      b_valid && b_error && (restore_state_q == RESTORE_IDLE);
   assign restore_valid = restore_state_q == RESTORE_SEND;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -502,11 +515,13 @@ module ppl_map #(
   logic [ORDER_W-1:0] retire_order_q;
 
   assign retire = retire_valid && (!head.flash_read || frd_in_ready) &&
-      (head.early ? replay_taken : (!head.write || (b_valid && (!b_error || restore_done_q))));
+      (head.early ? replay_taken :
+       (!head.write || (b_valid && (!b_error || restore_done_q || head_dump_commit))));
   assign b_pop = retire && head.write && !head.early;
   // An op whose write went out before the fatal has changed its entry, so its own response decides.
-  // Dropping it would leave a tag in the map for a slot the write buffer never holds.
-  assign retire_error = head.error || (head.write ? (!head.early && b_error) :
+  // Dropping it would leave a tag in the map for a slot the write buffer never holds. A dump
+  // commit keeps its outcome whatever DRAM answers.
+  assign retire_error = head.error || (head.write ? (!head.early && b_error && !head_dump_commit) :
       (fatal_q && head.src != MSRC_DUMP));
   assign delta_out = !retire_error && head.delta_valid;
   assign sevt_out = retire_error ? (head.op == MOP_INSTALL || head.op == MOP_COMMIT) :
@@ -529,7 +544,7 @@ module ppl_map #(
       read_skip_valid <= 1'b0;
       retire_order_q <= '0;
       fatal_q <= 1'b0;
-      op_write_error <= 1'b0;
+      op_error <= 1'b0;
       rd_lookup_count <= '0;
       rd_queued_count <= '0;
     end else begin
@@ -545,8 +560,8 @@ module ppl_map #(
         fatal_q <= 1'b1;
       end
       // A refused write-back repeats the error already seen at its entry, so only the answers to
-      // op writes are reported.
-      op_write_error  <= op_write_fault;
+      // op reads and writes are reported.
+      op_error <= e0_read_fault || op_write_fault;
       rd_lookup_count <= rd_lookup_count + RD_COUNT_W'(frd_push);
       rd_queued_count <= rd_queued_count + RD_COUNT_W'(frd_queued);
     end
@@ -683,7 +698,12 @@ module ppl_map #(
   assert property (@(posedge clk) disable iff (!rst_n) restore_start |-> fatal_q);
   a_restore_before_retire :
   assert property (@(posedge clk) disable iff (!rst_n)
-      retire && head.write && !head.early && b_error |-> restore_done_q);
+      retire && head.write && !head.early && !head_dump_commit && b_error |-> restore_done_q);
+  a_dump_commit_no_restore :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restore_state_q != RESTORE_IDLE |-> !head_dump_commit);
+  a_dump_commit_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) retire && head_dump_commit |-> !retire_error);
   a_restore_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       restore_taken |-> restore_sent_q < RESTORE_TRY_W'(RESTORE_TRIES));

@@ -16,6 +16,7 @@ module ppl_map_eval #(
     output logic dur_rd_valid,
     output ppl_pkg::slot_t dur_rd_slot,
     input ppl_pkg::entry_t dur_rd_data,
+    input logic dur_rd_superseded,
 
     output logic out_valid,
     output ppl_map_pkg::retire_t out_result,
@@ -87,9 +88,18 @@ module ppl_map_eval #(
   assign e1_class.beat = map_beat + beat_t'(e1_q.req.lpa[LPA_W-1:WORD_W]);
 
   // ledger read for a commit or a trim that found a tag
-  assign dur_rd_valid = e1_valid_q && !e1_q.error &&
-      ((e1_q.req.op == MOP_COMMIT) || (e1_q.req.op == MOP_TRIM && e1_class.found_tag));
+  assign dur_rd_valid = e1_valid_q &&
+      ((e1_q.req.op == MOP_COMMIT) || (e1_q.req.op == MOP_TRIM && !e1_q.error && e1_class.found_tag));
   assign dur_rd_slot = (e1_q.req.op == MOP_COMMIT) ? e1_q.req.slot : entry_slot(e1_q.found);
+
+  // The write buffer decides a dump commit by its own record of the slot, because DRAM may have
+  // taken a failed op's write to the entry, or may refuse the entry itself. The map is discarded
+  // after the dump, so the entry read back is not needed.
+  logic dump_commit;
+  logic commit_hit;
+
+  assign dump_commit = (e3_q.req.op == MOP_COMMIT) && (e3_q.req.src == MSRC_DUMP);
+  assign commit_hit  = dump_commit ? !dur_rd_superseded : e3_class_q.hit_self;
 
   // the rule of each op
   retire_t result;
@@ -112,7 +122,7 @@ module ppl_map_eval #(
     result.dest = e3_q.req.dest;
     result.found = e3_q.found;
     result.credit = e3_q.credit;
-    result.error = e3_q.error || (fatal && e3_q.req.src != MSRC_DUMP);
+    result.error = (e3_q.error && !dump_commit) || (fatal && e3_q.req.src != MSRC_DUMP);
     result.delta_new = ENTRY_UNMAPPED;
     result.delta_old = e3_q.found;
 
@@ -135,7 +145,7 @@ module ppl_map_eval #(
       MOP_COMMIT: begin
         result.sevt_valid = 1'b1;
         result.sevt_slot  = e3_q.req.slot;
-        if (e3_class_q.hit_self) begin
+        if (commit_hit) begin
           write = 1'b1;
           value = e3_q.req.ppa;
           result.applied = 1'b1;
@@ -194,6 +204,7 @@ module ppl_map_eval #(
   assign out_valid = e3_valid_q;
   assign out_result = result;
   assign out_write.early = result.early;
+  assign out_write.dump_commit = dump_commit;
   assign out_write.beat = e3_class_q.beat;
   assign out_write.data.word = e3_q.req.lpa[WORD_W-1:0];
   assign out_write.data.value = value;
@@ -202,7 +213,7 @@ module ppl_map_eval #(
   assert property (@(posedge clk) disable iff (!rst_n) dur_rd_valid |-> ##2 e3_valid_q);
   a_commit_own_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
-      e3_valid_q && result.write && e3_q.req.op == MOP_COMMIT |->
+      e3_valid_q && result.write && e3_q.req.op == MOP_COMMIT && !dump_commit |->
       e3_q.found == entry_from_tag(
       e3_q.req.slot
   ));
@@ -210,7 +221,10 @@ module ppl_map_eval #(
   assert property (@(posedge clk) disable iff (!rst_n)
       e3_valid_q && result.write && e3_q.req.op == MOP_REMAP |-> e3_q.found == e3_q.req.expected);
   a_no_write_after_error :
-  assert property (@(posedge clk) disable iff (!rst_n) e3_valid_q && e3_q.error |-> !result.write);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      e3_valid_q && e3_q.error && !dump_commit |-> !result.write);
+  a_dump_commit_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) e3_valid_q && dump_commit |-> !result.error);
   a_only_dump_after_fatal :
   assert property (@(posedge clk) disable iff (!rst_n)
       e3_valid_q && result.write && fatal |-> e3_q.req.src == MSRC_DUMP);

@@ -34,8 +34,10 @@ package ppl_map_pkg;
     entry_t value;
   } write_data_t;
 
+  // the error answer to a dump commit's write is not reported to the dump
   typedef struct packed {
     logic early;
+    logic dump_commit;
     beat_t beat;
     write_data_t data;
   } write_t;

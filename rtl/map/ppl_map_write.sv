@@ -133,6 +133,7 @@ module ppl_map_write #(
   logic kind_in_ready;
   logic kind_valid;
   logic kind_early;
+  logic kind_dump_commit;
   logic [KIND_COUNT_W-1:0] kind_count;
   logic kind_pop;
   logic [EARLY_W-1:0] taken_q;
@@ -170,21 +171,21 @@ module ppl_map_write #(
 
   ppl_fifo #(
       .DEPTH (UNACKED_DEPTH),
-      .data_t(logic)
+      .data_t(logic [1:0])
   ) u_kind (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(write_pop),
       .in_ready(kind_in_ready),
-      .in_data(write_head.early),
+      .in_data({write_head.early, write_head.dump_commit}),
       .out_valid(kind_valid),
       .out_ready(kind_pop),
-      .out_data(kind_early),
+      .out_data({kind_early, kind_dump_commit}),
       .count(kind_count)
   );
 
   // The write-back takes no place among the kinds. At most one is outstanding, so it counts the
-  // responses owed ahead of it instead, which keeps u_kind one bit wide.
+  // responses owed ahead of it instead, which keeps u_kind two bits wide.
   logic restore_owed_q;
   logic [KIND_COUNT_W-1:0] restore_ahead_q;
   logic restore_answer;
@@ -243,7 +244,7 @@ module ppl_map_write #(
   );
 
   assign fault = b_take && (b_resp != AXI_RESP_OKAY);
-  assign op_fault = fault && !restore_answer;
+  assign op_fault = fault && !restore_answer && !kind_dump_commit;
 
   // write-back response, registered towards the retire stage
   always_ff @(posedge clk or negedge rst_n) begin

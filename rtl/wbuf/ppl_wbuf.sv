@@ -34,6 +34,7 @@ module ppl_wbuf
     input  logic   dur_rd_valid,
     input  slot_t  dur_rd_slot,
     output entry_t dur_rd_data,
+    output logic   dur_rd_superseded,
     input  logic   snap_dur_rd_valid,
     input  slot_t  snap_dur_rd_slot,
     output entry_t snap_dur_rd_data,
@@ -177,7 +178,6 @@ module ppl_wbuf
   logic commit_sent;
   logic dropped;
   logic install_error;
-  logic install_event;
   logic lost_valid;
   queue_t lost_queue;
   logic returning;
@@ -186,7 +186,6 @@ module ppl_wbuf
   assign commit_sent = cq_valid && cq_ready;
   assign dropped = pop_done_valid && !pop_done_live;
   assign install_error = map_rsp_valid && (map_rsp.op == MOP_INSTALL) && map_rsp.error;
-  assign install_event = sevt_valid && (sevt.kind == SEV_INSTALL);
 
   ppl_wbuf_ledger #(
       .Cfg(Cfg),
@@ -206,6 +205,7 @@ module ppl_wbuf
       .dur_rd_valid(dur_rd_valid),
       .dur_rd_slot(dur_rd_slot),
       .dur_rd_data(dur_rd_data),
+      .dur_rd_superseded(dur_rd_superseded),
       .snap_dur_rd_valid(snap_dur_rd_valid),
       .snap_dur_rd_slot(snap_dur_rd_slot),
       .snap_dur_rd_data(snap_dur_rd_data),
@@ -456,8 +456,6 @@ module ppl_wbuf
       .gc_sb_wr_sb(gc_sb_wr_sb),
       .installed(push_valid),
       .dropped(dropped),
-      .install_valid(install_event),
-      .install_slot(sevt.slot),
       .commit_sent(commit_sent),
       .pend_dec_valid(pend_dec_valid),
       .pend_dec_sb(pend_dec_sb),

@@ -23,11 +23,9 @@ module ppl_wbuf_account
     input logic [GC_SLOT_W-1:0] gc_sb_wr_slot,
     input logic [SB_W-1:0] gc_sb_wr_sb,
 
-    input logic  installed,
-    input logic  dropped,
-    input logic  install_valid,
-    input slot_t install_slot,
-    input logic  commit_sent,
+    input logic installed,
+    input logic dropped,
+    input logic commit_sent,
 
     output logic pend_dec_valid,
     output logic [SB_W-1:0] pend_dec_sb,
@@ -37,11 +35,8 @@ module ppl_wbuf_account
     output logic [SLOT_W:0] pending_commits
 );
 
-  localparam int unsigned TRY_W = (COMMIT_TRIES > 1) ? $clog2(COMMIT_TRIES) : 1;
-
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [GC_ADDR_W-1:0] gc_addr_t;
-  typedef logic [TRY_W-1:0] tries_t;
 
   // slot numbers stay below the configured counts
   /* verilator lint_off UNUSEDSIGNAL */
@@ -116,71 +111,22 @@ module ppl_wbuf_account
     end
   end
 
-  // failed commits per slot
-  // An install clears its slot's count and a failed commit that is tried again raises it, both two
-  // cycles after the event, so the single write port takes at most one of them per cycle. The last
-  // failure is not written, which keeps the count below COMMIT_TRIES.
-  logic   commit_failed;
-  logic   install1_q;
-  logic   failed1_q;
-  slot_t  slot1_q;
-  logic   install2_q;
-  logic   failed2_q;
-  slot_t  slot2_q;
-  tries_t tries_rd;
-  tries_t tries_q;
-  tries_t tries_next;
-  logic   try_again;
-  logic   error_valid_q;
-  slot_t  error_slot_q;
+  // Failed commits. Only a commit of a host stream can fail, and its slot goes to the dump queue,
+  // whose commits keep their outcome whatever DRAM answers, so a slot is committed at most twice.
+  logic  commit_failed;
+  logic  error_valid_q;
+  slot_t error_slot_q;
 
   assign commit_failed = commit_retired && map_rsp.error;
 
-  ppl_wbuf_ram #(
-      .WORDS (Cfg.slots),
-      .data_t(tries_t)
-  ) u_tries (
-      .clk(clk),
-      .rst_n(rst_n),
-      .rd_en(commit_failed),
-      .rd_addr(slot_addr(map_rsp.slot)),
-      .rd_data(tries_rd),
-      .wr_en(install2_q || (failed2_q && try_again)),
-      .wr_addr(slot_addr(slot2_q)),
-      .wr_data(install2_q ? '0 : tries_next)
-  );
-
-  assign tries_next = tries_q + 1'b1;
-  assign try_again  = 32'(tries_q) + 32'd1 < COMMIT_TRIES;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      install1_q <= 1'b0;
-      failed1_q <= 1'b0;
-      slot1_q <= '0;
-      install2_q <= 1'b0;
-      failed2_q <= 1'b0;
-      slot2_q <= '0;
-      tries_q <= '0;
       error_valid_q <= 1'b0;
-      error_slot_q <= '0;
+      error_slot_q  <= '0;
     end else begin
-      install1_q <= install_valid;
-      failed1_q  <= commit_failed;
-      if (install_valid) begin
-        slot1_q <= install_slot;
-      end else if (commit_failed) begin
-        slot1_q <= map_rsp.slot;
-      end
-      install2_q <= install1_q;
-      failed2_q <= failed1_q;
-      slot2_q <= slot1_q;
-      if (failed1_q) begin
-        tries_q <= tries_rd;
-      end
-      error_valid_q <= failed2_q && try_again;
-      if (failed2_q) begin
-        error_slot_q <= slot2_q;
+      error_valid_q <= commit_failed;
+      if (commit_failed) begin
+        error_slot_q <= map_rsp.slot;
       end
     end
   end
@@ -208,12 +154,9 @@ module ppl_wbuf_account
   assign live_slots = live_q;
   assign pending_commits = pending_q;
 
-  a_one_slot_event :
-  assert property (@(posedge clk) disable iff (!rst_n) !(install_valid && commit_retired));
-  a_failed_slot_settled :
+  a_dump_commit_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_failed |-> !((install1_q || failed1_q) && (slot1_q == map_rsp.slot))
-      && !((install2_q || failed2_q) && (slot2_q == map_rsp.slot)));
+      commit_retired && (map_rsp.src == MSRC_DUMP) |-> !map_rsp.error);
   a_one_decrement :
   assert property (@(posedge clk) disable iff (!rst_n) !(commit_q && remap_q));
   a_live_bound :
@@ -225,7 +168,7 @@ module ppl_wbuf_account
       commit_retired |-> 32'(map_rsp.slot) < Cfg.slots);
   a_controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {map_rsp_valid, sb_wr_valid, gc_sb_wr_valid, installed, dropped, commit_sent, install_valid}
+      {map_rsp_valid, sb_wr_valid, gc_sb_wr_valid, installed, dropped, commit_sent}
   ));
 
 endmodule

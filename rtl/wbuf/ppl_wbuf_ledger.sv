@@ -23,6 +23,7 @@ module ppl_wbuf_ledger
     input  logic   dur_rd_valid,
     input  slot_t  dur_rd_slot,
     output entry_t dur_rd_data,
+    output logic   dur_rd_superseded,
     input  logic   snap_dur_rd_valid,
     input  slot_t  snap_dur_rd_slot,
     output entry_t snap_dur_rd_data,
@@ -475,10 +476,95 @@ module ppl_wbuf_ledger
     end
   end
 
+  // Superseded flag of a slot for the map, read as a dump commit is decided. One copy of each
+  // half's flag is kept, written with that half, and the newest two writes are bypassed. An event
+  // still in stage 0 is not seen, and none can concern the slot, because the map retires the
+  // earlier ops of its LPA long before the commit reads its entry.
+  logic event_sup_rd;
+  logic unpin_sup_rd;
+  logic sup_read_q;
+  logic sup_event_last_q;
+  logic sup_event_prior_q;
+  logic sup_unpin_last_q;
+  logic sup_unpin_prior_q;
+  logic sup_event;
+  logic sup_unpin;
+  logic superseded_q;
+
+  ppl_wbuf_ram #(
+      .WORDS (Cfg.slots),
+      .data_t(logic)
+  ) u_event_sup (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(dur_rd_valid),
+      .rd_addr(slot_addr(dur_rd_slot)),
+      .rd_data(event_sup_rd),
+      .wr_en(last_event_q),
+      .wr_addr(last_event_addr_q),
+      .wr_data(last_event_data_q.superseded)
+  );
+
+  ppl_wbuf_ram #(
+      .WORDS (Cfg.slots),
+      .data_t(logic)
+  ) u_unpin_sup (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(dur_rd_valid),
+      .rd_addr(slot_addr(dur_rd_slot)),
+      .rd_data(unpin_sup_rd),
+      .wr_en(last_unpin_q),
+      .wr_addr(last_unpin_addr_q),
+      .wr_data(last_unpin_data_q.superseded)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sup_read_q <= 1'b0;
+      sup_event_last_q <= 1'b0;
+      sup_event_prior_q <= 1'b0;
+      sup_unpin_last_q <= 1'b0;
+      sup_unpin_prior_q <= 1'b0;
+    end else begin
+      sup_read_q <= dur_rd_valid;
+      sup_event_last_q <= event_half_wr && (event_half_wr_addr == slot_addr(dur_rd_slot));
+      sup_event_prior_q <= last_event_q && (last_event_addr_q == slot_addr(dur_rd_slot));
+      sup_unpin_last_q <= unpin_half_wr && (unpin_half_wr_addr == slot_addr(dur_rd_slot));
+      sup_unpin_prior_q <= last_unpin_q && (last_unpin_addr_q == slot_addr(dur_rd_slot));
+    end
+  end
+
+  always_comb begin
+    if (sup_event_last_q) begin
+      sup_event = last_event_data_q.superseded;
+    end else if (sup_event_prior_q) begin
+      sup_event = prior_event_data_q.superseded;
+    end else begin
+      sup_event = event_sup_rd;
+    end
+
+    if (sup_unpin_last_q) begin
+      sup_unpin = last_unpin_data_q.superseded;
+    end else if (sup_unpin_prior_q) begin
+      sup_unpin = prior_unpin_data_q.superseded;
+    end else begin
+      sup_unpin = unpin_sup_rd;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sup_read_q) begin
+      superseded_q <= sup_event ^ sup_unpin;
+    end
+  end
+
+  assign dur_rd_superseded = superseded_q;
+
   assign pop_done_valid = u1_pop_q;
-  assign pop_done_live  = !u_drop;
+  assign pop_done_live = !u_drop;
   assign pop_done_queue = u1_queue_q;
-  assign pop_done_slot  = u1_slot_q;
+  assign pop_done_slot = u1_slot_q;
 
   // Stream per slot. The ports' writes into the stream and lpa tables are registered first,
   // so that no port reaches a RAM write pin. An install can follow its stream's write by one
@@ -604,6 +690,9 @@ module ppl_wbuf_ledger
   a_lost_install :
   assert property (@(posedge clk) disable iff (!rst_n)
       install_error |-> sevt_valid && (sevt.kind == SEV_ERROR));
+  a_superseded_read_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dur_rd_valid && (e_inherit || e_trim) |-> e_ctrl_slot != dur_rd_slot);
   a_inherit_other_slot :
   assert property (@(posedge clk) disable iff (!rst_n) e_inherit |-> sevt.superseded != sevt.slot);
   a_host_stream :

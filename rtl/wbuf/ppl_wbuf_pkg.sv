@@ -10,10 +10,6 @@ package ppl_wbuf_pkg;
   localparam int unsigned STREAMS = 2 ** STREAM_W;
   localparam int unsigned STRIPE_UNIT_W = STRIPE_W + UNIT_W;
 
-  // A slot whose commit met a DRAM error is committed once more by the dump, and then kept until
-  // reset, so a map entry that refuses every access cannot hold the dump stream in a loop.
-  localparam int unsigned COMMIT_TRIES = 2;
-
   typedef logic [STRIPE_W-1:0] stripe_t;
   typedef logic [QUEUE_W-1:0] queue_t;
   typedef logic [COUNT_W-1:0] unit_count_t;
