@@ -13,8 +13,7 @@ module tb_wbuf;
   localparam unit_addr_t PAD_ADDR = 28'h0fff000;
   localparam int DUMP = int'(STREAM_DUMP);
   localparam int GC = int'(STREAM_GC);
-  // a slot's commit that meets a DRAM error is sent once more by the dump, and no more
-  localparam int COMMIT_TRIES = 2;
+  localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
 
   typedef enum int {
     P_FREE,
@@ -23,8 +22,7 @@ module tb_wbuf;
     P_STRIPED,
     P_COMMIT_PENDING,
     P_COMMIT_SENT,
-    P_COMMITTED,
-    P_KEPT
+    P_COMMITTED
   } phase_e;
 
   typedef enum int {
@@ -84,7 +82,23 @@ module tb_wbuf;
     entry_t expected;
     bit snap;
     int slot;
+    longint read_at;
   } dur_check_t;
+
+  // a commit or a trim that found a tag, from its ledger read to its retire
+  typedef struct {
+    bit trim;
+    map_req_t req;
+    int lpa;
+    int slot;
+    longint read_at;
+    bit superseded;
+  } map_op_t;
+
+  typedef struct {
+    int slot;
+    longint due;
+  } follow_t;
 
   typedef struct {
     int gc_slot;
@@ -114,6 +128,7 @@ module tb_wbuf;
   logic dur_rd_valid;
   slot_t dur_rd_slot;
   entry_t dur_rd_data;
+  logic dur_rd_superseded;
   logic snap_dur_rd_valid;
   slot_t snap_dur_rd_slot;
   entry_t snap_dur_rd_data;
@@ -198,6 +213,7 @@ module tb_wbuf;
       .dur_rd_valid(dur_rd_valid),
       .dur_rd_slot(dur_rd_slot),
       .dur_rd_data(dur_rd_data),
+      .dur_rd_superseded(dur_rd_superseded),
       .snap_dur_rd_valid(snap_dur_rd_valid),
       .snap_dur_rd_slot(snap_dur_rd_slot),
       .snap_dur_rd_data(snap_dur_rd_data),
@@ -282,13 +298,24 @@ module tb_wbuf;
   entry_t expect_ppa[SLOTS];
   bit expect_dump[SLOTS];
   int expect_sb[SLOTS];
-  int commit_tries[SLOTS];
+  int commit_count[SLOTS];
   entry_t lpa_map[LPAS];
   int pool[$];
   int buffered[8];
   int closed_live[8];
   int lost_units[8];
   int buffered_seen[8];
+
+  // The ledger's superseded flag of each slot, set by an inherit or a trim and cleared by the
+  // commit or the drop, each stamped with the cycle of its event. A read checked after its slot
+  // was written again takes the record of the slot's previous write.
+  longint sup_set_at[SLOTS];
+  longint sup_clear_at[SLOTS];
+  bit sup_dropped[SLOTS];
+  longint fresh_at[SLOTS];
+  longint last_set_at[SLOTS];
+  longint last_clear_at[SLOTS];
+  bit last_dropped[SLOTS];
 
   // reference model of the gc units
   gc_phase_e gc_phase[GC_SLOTS];
@@ -324,6 +351,7 @@ module tb_wbuf;
   int force_fail;
   int hold_slot;
   bit lose_next_write;
+  int commit_gap;
   op_t directed[$];
   int last_write_slot;
 
@@ -335,6 +363,13 @@ module tb_wbuf;
   place_t placing[$];
   stripe_t at_flash[$];
   dur_check_t dur_checks[$];
+  map_op_t in_map[$];
+  follow_t follow_reads[$];
+  int urgent_slot;
+  longint urgent_set_at;
+  longint urgent_from;
+  longint urgent_to;
+  longint urgent_gap;
   int place_stream[int];
   int place_total;
   int pending_sb[int];
@@ -378,14 +413,23 @@ module tb_wbuf;
   int n_hits;
   int n_misses;
   int n_errors;
-  int n_kept;
+  int n_dump_hits;
+  int n_dump_misses;
+  int n_twice;
+  int n_drops_seen;
+  int n_flag_checks;
+  int n_reused_reads;
+  int n_urgent;
+  int n_event_last;
+  int n_event_prior;
+  int n_unpin_last;
+  int n_unpin_prior;
   int n_remaps;
   int n_pads;
   int n_dur_checks;
   int n_lost;
   int n_dump_closes;
   int last_installed;
-  int trim_read;
   longint last_stripe_at;
   int last_stripe_count;
   int last_stripe_stream;
@@ -416,7 +460,14 @@ module tb_wbuf;
       phase[s] = P_FREE;
       superseded[s] = 1'b0;
       pins[s] = 0;
-      commit_tries[s] = 0;
+      commit_count[s] = 0;
+      sup_set_at[s] = NEVER;
+      sup_clear_at[s] = NEVER;
+      sup_dropped[s] = 1'b0;
+      fresh_at[s] = 0;
+      last_set_at[s] = NEVER;
+      last_clear_at[s] = NEVER;
+      last_dropped[s] = 1'b0;
     end
     pool.delete();
     for (int s = 0; s < SLOTS; s++) begin
@@ -445,6 +496,9 @@ module tb_wbuf;
     placing.delete();
     at_flash.delete();
     dur_checks.delete();
+    in_map.delete();
+    follow_reads.delete();
+    urgent_slot = -1;
     place_stream.delete();
     gc_drop_claims.delete();
     pending_sb.delete();
@@ -458,7 +512,6 @@ module tb_wbuf;
       stripe_busy[k] = 1'b0;
     end
     directed.delete();
-    trim_read = -1;
     receiving = 1'b0;
     beat = 0;
   endfunction
@@ -475,6 +528,33 @@ module tb_wbuf;
     prg_sts_valid <= 1'b0;
     prg_sts_last <= 1'b0;
   endtask
+
+  // superseded flag as seen by a ledger read issued in the cycle after the given one
+  function automatic bit flag_at(int n, longint when);
+    return sup_set_at[n] <= when && !(sup_clear_at[n] <= when);
+  endfunction
+
+  function automatic void flag_set(int n);
+    if (sup_set_at[n] == NEVER) begin
+      sup_set_at[n] = cycle;
+    end
+  endfunction
+
+  // only a flag that was set changes when it is cleared
+  function automatic void flag_clear(int n, longint when, bit by_drop);
+    if (sup_set_at[n] != NEVER && sup_clear_at[n] == NEVER) begin
+      sup_clear_at[n] = when;
+      sup_dropped[n]  = by_drop;
+    end
+  endfunction
+
+  function automatic string stamp(longint at);
+    return (at == NEVER) ? "never" : $sformatf("%0d", at);
+  endfunction
+
+  function automatic void follow_read(int n, int low, int high);
+    follow_reads.push_back('{slot: n, due: cycle + longint'(rand_range(low, high))});
+  endfunction
 
   // one install, read, trim or commit per cycle, as the map pipeline would retire them
   function automatic void map_install(output slot_evt_t event_out, input install_t item);
@@ -493,6 +573,15 @@ module tb_wbuf;
       event_out.superseded = slot_t'(s);
       durable_of[n] = durable_of[s];
       superseded[s] = 1'b1;
+      flag_set(s);
+      follow_read(s, 1, 2);
+      // the waiting commit of the slot reads its flag as soon after the install as the map can
+      if (commits.size() != 0 && int'(commits[0].slot) == s && (commit_gap > 0 || chance(70))) begin
+        urgent_slot = s;
+        urgent_set_at = cycle;
+        urgent_from = cycle + longint'((commit_gap > 0) ? commit_gap : rand_range(1, 2));
+        urgent_to = urgent_from + 1;
+      end
     end else begin
       event_out.durable = found;
       durable_of[n] = found;
@@ -500,7 +589,7 @@ module tb_wbuf;
     lpa_map[item.lpa] = entry_from_tag(slot_t'(n));
     lpa_of[n] = item.lpa;
     phase[n] = P_QUEUED;
-    commit_tries[n] = 0;
+    commit_count[n] = 0;
     installed_at[n] = cycle;
     last_installed = n;
     n_installs++;
@@ -544,27 +633,42 @@ module tb_wbuf;
     return 1'b1;
   endfunction
 
-  function automatic bit map_trim(output slot_evt_t event_out, input int lpa);
+  // A trim that finds a tag reads the slot's durable entry first and retires three cycles later.
+  // One that finds none only clears the entry.
+  function automatic bit map_trim_start(output map_op_t op, input int lpa);
     entry_t found;
     found = lpa_map[lpa];
-    lpa_map[lpa] = ENTRY_UNMAPPED;
-    event_out = '0;
+    op = '{trim: 1'b1, req: '0, lpa: lpa, slot: 0, read_at: cycle, superseded: 1'b0};
     if (!entry_is_tag(found)) begin
+      lpa_map[lpa] = ENTRY_UNMAPPED;
       return 1'b0;
     end
-    event_out.kind = SEV_TRIM_TAG;
-    event_out.slot = entry_slot(found);
-    trim_read = int'(entry_slot(found));
-    superseded[int'(entry_slot(found))] = 1'b1;
+    op.slot = int'(entry_slot(found));
     return 1'b1;
   endfunction
 
-  // A commit answered with a DRAM error leaves its slot live for the dump. After its last try the
-  // slot stays in the buffer until reset.
+  function automatic void map_trim_retire(output slot_evt_t event_out, input map_op_t op);
+    lpa_map[op.lpa] = ENTRY_UNMAPPED;
+    event_out = '0;
+    event_out.kind = SEV_TRIM_TAG;
+    event_out.slot = slot_t'(op.slot);
+    superseded[op.slot] = 1'b1;
+    flag_set(op.slot);
+    follow_read(op.slot, 1, 2);
+  endfunction
+
+  // Only a host commit can be answered with a DRAM error, and its slot goes to the dump queue. A
+  // dump commit is decided by the slot's superseded flag, read with its durable entry, and a host
+  // commit by the map entry.
   function automatic void map_commit(output slot_evt_t event_out, output map_rsp_t rsp,
-                                     input map_req_t req);
+                                     input map_op_t op);
+    map_req_t req;
     int n;
+    bit dump;
+    bit hit;
+    req = op.req;
     n = int'(req.slot);
+    dump = req.src == MSRC_DUMP;
     event_out = '0;
     event_out.slot = req.slot;
     rsp = '0;
@@ -575,34 +679,41 @@ module tb_wbuf;
     if (phase[n] != P_COMMIT_SENT) begin
       fail($sformatf("commit answered for slot %0d in phase %s", n, phase[n].name()));
     end
-    commit_tries[n]++;
-    if ((commit_errors && req.src != MSRC_DUMP) || failing_lpa[int'(req.lpa)]) begin
+    commit_count[n]++;
+    if (commit_count[n] > 2) begin
+      fail($sformatf("slot %0d committed %0d times", n, commit_count[n]));
+    end
+    n_twice += int'(commit_count[n] == 2);
+    if (!dump && (commit_errors || failing_lpa[int'(req.lpa)])) begin
       event_out.kind = SEV_ERROR;
       rsp.error = 1'b1;
       // a commit that saw an error is neither a hit nor a miss, so its superblock stays pending
       count_change(error_pending, expect_sb[n], 1);
       n_errors++;
-      if (commit_tries[n] >= COMMIT_TRIES) begin
-        phase[n] = P_KEPT;
-        n_kept++;
-        return;
-      end
       phase[n] = P_QUEUED;
       queue_stream[n] = DUMP;
       expect_return.push_back((DUMP << 8) | 1);
       return;
     end
-    if (lpa_map[int'(req.lpa)] == entry_from_tag(req.slot)) begin
+    if ((lpa_map[int'(req.lpa)] == entry_from_tag(req.slot)) == flag_at(n, op.read_at - 1)) begin
+      fail($sformatf("testbench map and flag record of slot %0d disagree", n));
+    end
+    hit = dump ? !op.superseded : lpa_map[int'(req.lpa)] == entry_from_tag(req.slot);
+    if (hit) begin
       lpa_map[int'(req.lpa)] = req.ppa;
       event_out.kind = SEV_COMMIT_HIT;
       rsp.applied = 1'b1;
       n_hits++;
+      n_dump_hits += int'(dump);
     end else begin
       event_out.kind = SEV_COMMIT_MISS;
       n_misses++;
+      n_dump_misses += int'(dump);
     end
     phase[n] = P_COMMITTED;
     count_change(expect_dec, expect_sb[n], 1);
+    flag_clear(n, cycle, 1'b0);
+    follow_read(n, 1, 2);
   endfunction
 
   // checks of a complete program request against the model
@@ -865,6 +976,31 @@ module tb_wbuf;
     end
   endfunction
 
+  // map port state of the current edge
+  int event_lpa;
+  int event_sup_slot;
+
+  function automatic bit lpa_busy(int lpa);
+    foreach (in_map[i]) begin
+      if (in_map[i].lpa == lpa) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // an installed slot that no event of this edge supersedes
+  function automatic bit readable(int n);
+    return phase[n] != P_FREE && phase[n] != P_WQ && installed_at[n] < cycle && n != event_sup_slot;
+  endfunction
+
+  task automatic map_port_read(int n);
+    dur_rd_valid <= 1'b1;
+    dur_rd_slot  <= slot_t'(n);
+    dur_checks.push_back('{due: cycle + 3, expected: durable_of[n], snap: 1'b0, slot: n,
+                         read_at: cycle});
+  endtask
+
   // all models, sampled and driven on the rising edge
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -899,22 +1035,87 @@ module tb_wbuf;
         buffered_seen[s] = buffered[s] - closed_live[s] - lost_units[s];
       end
 
-      // durable reads due now
+      // drops, whose pop was two cycles ago, and pops, which are followed by reads of their slot
+      if (dut.u_ledger.pop_done_valid && !dut.u_ledger.pop_done_live) begin
+        int n;
+        n = int'(dut.u_ledger.pop_done_slot);
+        n_drops_seen++;
+        if (n >= SLOTS || phase[n] != P_QUEUED || !superseded[n]) begin
+          fail($sformatf("slot %0d dropped at its pop, though not superseded", n));
+        end else begin
+          flag_clear(n, cycle - 2, 1'b1);
+        end
+      end
+      if (dut.u_ledger.u_pop && int'(dut.u_ledger.pop_slot) < SLOTS) begin
+        int n;
+        n = int'(dut.u_ledger.pop_slot);
+        if (superseded[n] || chance(10)) begin
+          follow_read(n, 0, 1);
+        end
+      end
+
+      // durable reads due now, with the superseded flag as the record had it a cycle before
       for (int i = dur_checks.size() - 1; i >= 0; i--) begin
         if (dur_checks[i].due == cycle) begin
           entry_t seen;
+          int n;
+          n = dur_checks[i].slot;
           seen = dur_checks[i].snap ? snap_dur_rd_data : dur_rd_data;
           n_dur_checks++;
           if (seen !== dur_checks[i].expected) begin
             fail($sformatf(
                  "durable of slot %0d read %h, model %h (%s port)",
-                 dur_checks[i].slot,
+                 n,
                  seen,
                  dur_checks[i].expected,
                  dur_checks[i].snap ? "snapshot" : "map"
                  ));
           end
+          if (!dur_checks[i].snap) begin
+            longint prior_cycle;
+            longint set_at;
+            longint clear_at;
+            bit dropped;
+            bit expected;
+            prior_cycle = dur_checks[i].read_at - 1;
+            n_flag_checks++;
+            if (dur_checks[i].read_at <= fresh_at[n]) begin
+              set_at = last_set_at[n];
+              clear_at = last_clear_at[n];
+              dropped = last_dropped[n];
+              n_reused_reads++;
+            end else begin
+              set_at = sup_set_at[n];
+              clear_at = sup_clear_at[n];
+              dropped = sup_dropped[n];
+            end
+            expected = set_at <= prior_cycle && !(clear_at <= prior_cycle);
+            if (dur_rd_superseded !== expected) begin
+              fail($sformatf(
+                   "flag of slot %0d read %b, model %b (set %s, cleared %s, read at %0d)",
+                   n,
+                   dur_rd_superseded,
+                   expected,
+                   stamp(set_at),
+                   stamp(clear_at),
+                   dur_checks[i].read_at
+                   ));
+            end
+            // reads that only a bypass of the newest two writes of a half can answer
+            n_event_last += int'(set_at == prior_cycle || (clear_at == prior_cycle && !dropped));
+            n_event_prior += int'(set_at == prior_cycle - 1
+                || (clear_at == prior_cycle - 1 && !dropped));
+            n_unpin_last += int'(clear_at == prior_cycle && dropped);
+            n_unpin_prior += int'(clear_at == prior_cycle - 1 && dropped);
+          end
           dur_checks.delete(i);
+        end
+      end
+
+      // the flag of each commit read three cycles ago, which decides a dump commit
+      foreach (in_map[i]) begin
+        if (in_map[i].read_at + 3 == cycle) begin
+          in_map[i].superseded = dur_rd_superseded;
         end
       end
 
@@ -1186,35 +1387,47 @@ module tb_wbuf;
         end
       end
 
-      // slot events and retired operations
+      // slot events and retired operations, none on an lpa whose commit or trim is in flight
+      event_lpa = -1;
+      event_sup_slot = -1;
       if (ledger_ready) begin
-        if (installs.size() != 0 && installs[0].due <= cycle && installs[0].lost) begin
-          map_install_lost(event_out, rsp_out, installs.pop_front());
+        if (in_map.size() != 0 && in_map[0].read_at + 3 <= cycle) begin
+          map_op_t op;
+          op = in_map.pop_front();
+          event_lpa = op.lpa;
+          if (op.trim) begin
+            map_trim_retire(event_out, op);
+            event_sup_slot = op.slot;
+          end else begin
+            map_commit(event_out, rsp_out, op);
+            have_rsp = 1'b1;
+          end
           have_event = 1'b1;
-          have_rsp   = 1'b1;
-        end else if (installs.size() != 0 && installs[0].due <= cycle) begin
-          map_install(event_out, installs.pop_front());
+        end else if (installs.size() != 0 && installs[0].due <= cycle && !lpa_busy(installs[0].lpa))
+        begin
+          event_lpa = installs[0].lpa;
+          if (installs[0].lost) begin
+            map_install_lost(event_out, rsp_out, installs.pop_front());
+            have_rsp = 1'b1;
+          end else begin
+            map_install(event_out, installs.pop_front());
+            if (event_out.inherit) begin
+              event_sup_slot = int'(event_out.superseded);
+            end
+          end
           have_event = 1'b1;
-        end else if (directed.size() != 0 && directed[0].kind == OP_READ) begin
+        end else if (directed.size() != 0 && directed[0].kind == OP_READ
+                     && !lpa_busy(directed[0].lpa)) begin
+          event_lpa  = directed[0].lpa;
           have_event = map_read(event_out, directed[0].lpa);
           void'(directed.pop_front());
-        end else if (directed.size() != 0 && directed[0].kind == OP_TRIM) begin
-          have_event = map_trim(event_out, directed[0].lpa);
-          void'(directed.pop_front());
-        end else if (commits.size() != 0 && chance(commit_pct)) begin
-          map_req_t req;
-          req = commits.pop_front();
-          map_commit(event_out, rsp_out, req);
-          have_event = 1'b1;
-          have_rsp   = 1'b1;
-          dur_rd_valid <= 1'b1;
-          dur_rd_slot  <= req.slot;
-          dur_checks.push_back('{due: cycle + 3, expected: durable_of[int'(req.slot)],
-                               snap: 1'b0, slot: int'(req.slot)});
         end else if (random_reads && chance(read_pct)) begin
-          have_event = map_read(event_out, rand_range(0, LPAS - 1));
-        end else if (random_trims && chance(trim_pct)) begin
-          have_event = map_trim(event_out, rand_range(0, LPAS - 1));
+          int lpa;
+          lpa = rand_range(0, LPAS - 1);
+          if (!lpa_busy(lpa)) begin
+            event_lpa  = lpa;
+            have_event = map_read(event_out, lpa);
+          end
         end
         if (!have_rsp && remaps.size() != 0 && remaps[0].due <= cycle) begin
           int g;
@@ -1285,6 +1498,16 @@ module tb_wbuf;
             queue_stream[n] = stream;
             pins[n] = 0;
             superseded[n] = 1'b0;
+            if (flag_at(n, cycle)) begin
+              fail($sformatf("slot %0d written again with its superseded flag still set", n));
+            end
+            last_set_at[n] = sup_set_at[n];
+            last_clear_at[n] = sup_clear_at[n];
+            last_dropped[n] = sup_dropped[n];
+            sup_set_at[n] = NEVER;
+            sup_clear_at[n] = NEVER;
+            sup_dropped[n] = 1'b0;
+            fresh_at[n] = cycle;
             last_write_slot = n;
             buffered_change(stream, 1, "a write");
             wq_valid  <= 1'b1;
@@ -1311,21 +1534,64 @@ module tb_wbuf;
         end
       end
 
-      // map port reads: the old value for a trim delta, or a read of the newest install
-      if (trim_read >= 0) begin
-        dur_rd_valid <= 1'b1;
-        dur_rd_slot  <= slot_t'(trim_read);
-        dur_checks.push_back('{due: cycle + 3, expected: durable_of[trim_read], snap: 1'b0,
-                             slot: trim_read});
-        trim_read = -1;
-      end else if (ledger_ready && !have_event && chance(
-              30
-          ) && phase[last_installed] != P_FREE && phase[last_installed] != P_WQ &&
-              installed_at[last_installed] < cycle) begin
-        dur_rd_valid <= 1'b1;
-        dur_rd_slot  <= slot_t'(last_installed);
-        dur_checks.push_back('{due: cycle + 3, expected: durable_of[last_installed], snap: 1'b0,
-                             slot: last_installed});
+      // map port reads: a commit or a trim starts with its read, then come reads right after a
+      // change of a slot's flag, then reads of the newest install
+      if (urgent_slot >= 0 && (cycle > urgent_to || commits.size() == 0
+                               || int'(commits[0].slot) != urgent_slot)) begin
+        urgent_slot = -1;
+      end
+      if (ledger_ready) begin
+        map_op_t op;
+        bit go;
+        go = 1'b0;
+        if (directed.size() != 0 && directed[0].kind == OP_TRIM && !lpa_busy(directed[0].lpa)
+            && directed[0].lpa != event_lpa) begin
+          go = map_trim_start(op, directed[0].lpa);
+          void'(directed.pop_front());
+        end else if (commits.size() != 0 && !lpa_busy(int'(commits[0].lpa))
+                     && int'(commits[0].lpa) != event_lpa
+                     && (urgent_slot >= 0 ? cycle >= urgent_from : chance(commit_pct))) begin
+          map_req_t req;
+          req = commits.pop_front();
+          if (urgent_slot >= 0) begin
+            n_urgent++;
+            urgent_gap = cycle - urgent_set_at;
+          end
+          urgent_slot = -1;
+          op = '{trim: 1'b0, req: req, lpa: int'(req.lpa), slot: int'(req.slot), read_at: cycle,
+                 superseded: 1'b0};
+          go = 1'b1;
+        end else if (random_trims && chance(trim_pct)) begin
+          int lpa;
+          lpa = rand_range(0, LPAS - 1);
+          if (!lpa_busy(lpa) && lpa != event_lpa) begin
+            go = map_trim_start(op, lpa);
+          end
+        end
+
+        if (go) begin
+          map_port_read(op.slot);
+          in_map.push_back(op);
+        end else begin
+          int pick;
+          pick = -1;
+          for (int i = follow_reads.size() - 1; i >= 0; i--) begin
+            if (follow_reads[i].due < cycle - 1) begin
+              follow_reads.delete(i);
+            end
+          end
+          foreach (follow_reads[i]) begin
+            if (pick < 0 && follow_reads[i].due <= cycle && readable(follow_reads[i].slot)) begin
+              pick = i;
+            end
+          end
+          if (pick >= 0) begin
+            map_port_read(follow_reads[pick].slot);
+            follow_reads.delete(pick);
+          end else if (chance(30) && readable(last_installed)) begin
+            map_port_read(last_installed);
+          end
+        end
       end
 
       // snapshot reads of installed slots
@@ -1335,7 +1601,8 @@ module tb_wbuf;
         if (phase[n] != P_FREE && phase[n] != P_WQ && installed_at[n] < cycle) begin
           snap_dur_rd_valid <= 1'b1;
           snap_dur_rd_slot  <= slot_t'(n);
-          dur_checks.push_back('{due: cycle + 3, expected: durable_of[n], snap: 1'b1, slot: n});
+          dur_checks.push_back('{due: cycle + 3, expected: durable_of[n], snap: 1'b1, slot: n,
+                               read_at: cycle});
         end
       end
     end
@@ -1348,6 +1615,7 @@ module tb_wbuf;
   int c_requeues;
   int c_both_lanes;
   int c_bypass_reads;
+  int c_flag_paths[4];
 
   always @(posedge clk) begin
     if (rst_n && running) begin
@@ -1358,6 +1626,12 @@ module tb_wbuf;
       c_both_lanes <= c_both_lanes + int'(sevt_valid && unpin_valid);
       c_bypass_reads <= c_bypass_reads + int'(snap_dur_rd_valid && dut.u_ledger.e1_install_q
           && (dut.u_ledger.e1_new_slot_q == snap_dur_rd_slot));
+      if (dut.u_ledger.sup_read_q) begin
+        c_flag_paths[0] <= c_flag_paths[0] + int'(dut.u_ledger.sup_event_last_q);
+        c_flag_paths[1] <= c_flag_paths[1] + int'(dut.u_ledger.sup_event_prior_q);
+        c_flag_paths[2] <= c_flag_paths[2] + int'(dut.u_ledger.sup_unpin_last_q);
+        c_flag_paths[3] <= c_flag_paths[3] + int'(dut.u_ledger.sup_unpin_prior_q);
+      end
     end
   end
 
@@ -1422,6 +1696,7 @@ module tb_wbuf;
     force_fail = 0;
     hold_slot = -1;
     lose_next_write = 1'b0;
+    commit_gap = 0;
     idle_timeout = 32'd0;
     flush_req = 1'b0;
     flush_stream = '0;
@@ -1438,7 +1713,7 @@ module tb_wbuf;
         return 1'b0;
       end
     end
-    return installs.size() == 0 && unpins.size() == 0 && commits.size() == 0
+    return installs.size() == 0 && unpins.size() == 0 && commits.size() == 0 && in_map.size() == 0
         && remaps.size() == 0 && at_flash.size() == 0 && placing.size() == 0;
   endfunction
 
@@ -1540,7 +1815,7 @@ module tb_wbuf;
     flush_stream = '1;
     start = cycle;
     while (!(live_slots == '0 && pending_commits == '0 && installs.size() == 0
-             && commits.size() == 0 && pool.size() == SLOTS)) begin
+             && commits.size() == 0 && in_map.size() == 0 && pool.size() == SLOTS)) begin
       if (cycle > start + 40000) begin
         fail($sformatf(
              "%s: slots did not drain (live %0d, pending %0d)", name, live_slots, pending_commits));
@@ -1591,7 +1866,6 @@ module tb_wbuf;
     dump_since = 0;
     first_access = 1'b0;
     last_installed = 0;
-    trim_read = -1;
     gcu_valid = 1'b0;
     defaults();
     model_reset();
@@ -1928,6 +2202,100 @@ module tb_wbuf;
       drain("failed program in a dump, then idle");
     end
 
+    // A host commit, held until its slot is superseded by a rewrite, reads the slot's flag one, two
+    // or three cycles after the install that inherits the slot, so the newest write of the event
+    // half, the one before it and the RAM answer in turn.
+    for (int round = 0; round < 12; round++) begin
+      int n;
+      int lpa;
+      int misses_before;
+      defaults();
+      cq_ready_pct = 100;
+      commit_pct = 0;
+      commit_gap = 1 + round % 3;
+      lpa = 36 + round % 4;
+      write_lpa(lpa, round % HOST_STREAMS);
+      n = last_write_slot;
+      flush_req = 1'b1;
+      flush_stream = '1;
+      started = cycle;
+      while (cycle < started + 3000 && !(commits.size() != 0 && int'(commits[0].slot) == n)) begin
+        @(negedge clk);
+      end
+      flush_req = 1'b0;
+      flush_stream = '0;
+      if (!(commits.size() != 0 && int'(commits[0].slot) == n)) begin
+        fail($sformatf("the commit of slot %0d never reached the map", n));
+        drain("commit read after a supersede");
+        continue;
+      end
+      misses_before = n_misses;
+      urgent_gap = -1;
+      write_lpa(lpa, round % HOST_STREAMS);
+      started = cycle;
+      while (cycle < started + 100 && phase[n] == P_COMMIT_SENT) begin
+        @(negedge clk);
+      end
+      if (urgent_gap != longint'(commit_gap) || n_misses != misses_before + 1) begin
+        fail($sformatf("commit of slot %0d read %0d cycles after its supersede, not %0d, or hit",
+                       n, urgent_gap, commit_gap));
+      end
+      commit_pct = 60;
+      drain("commit read after a supersede");
+    end
+
+    // The same in a dump, where the flag decides the commit. The rewrite is admitted before the
+    // dump, and its install is held until the dump commit of the old slot waits at the map.
+    for (int round = 0; round < 6; round++) begin
+      int n;
+      int lpa;
+      int misses_before;
+      int hits_before;
+      defaults();
+      cq_ready_pct = 100;
+      commit_pct = 0;
+      commit_gap = 1 + round % 3;
+      lpa = 36 + round % 4;
+      write_lpa(lpa, 0);
+      n = last_write_slot;
+      wait_cycles(20);
+      install_hold = 800;
+      directed.push_back('{kind: OP_WRITE, lpa: lpa, stream: 1, slot: -1});
+      while (directed.size() != 0) begin
+        @(negedge clk);
+      end
+      install_hold = 0;
+      start_dump();
+      flush_req = 1'b1;
+      flush_stream = '1;
+      started = cycle;
+      while (cycle < started + 700 && !(commits.size() != 0 && int'(commits[0].slot) == n)) begin
+        @(negedge clk);
+      end
+      if (!(commits.size() != 0 && int'(commits[0].slot) == n && commits[0].src == MSRC_DUMP
+            && superseded[n] == 1'b0)) begin
+        fail($sformatf("dump commit of slot %0d did not wait at the map before the rewrite", n));
+      end
+      misses_before = n_dump_misses;
+      hits_before = n_dump_hits;
+      urgent_gap = -1;
+      started = cycle;
+      while (cycle < started + 1000 && phase[n] == P_COMMIT_SENT) begin
+        @(negedge clk);
+      end
+      if (urgent_gap != longint'(commit_gap) || n_dump_misses != misses_before + 1
+          || n_dump_hits != hits_before) begin
+        fail($sformatf(
+             "dump commit of slot %0d read %0d cycles after its supersede, not %0d, or applied",
+             n, urgent_gap, commit_gap));
+      end
+      commit_pct = 100;
+      drain_slots("dump commit read after a supersede");
+      dump_mode  = 1'b0;
+      dump_ended = cycle;
+      drain("dump commit read after a supersede, then idle");
+    end
+
     // A write whose install was dropped after a fatal error never reaches its queue, and the
     // dump closes its stream's stripe once the drop is seen. The block then waits for reset.
     begin
@@ -1960,7 +2328,8 @@ module tb_wbuf;
         fail("a dump padded a stripe before the write on its way was dropped");
       end
       while (cycle < lost_at + 5000 && !(live_slots == '0 && pending_commits == '0
-             && commits.size() == 0 && at_flash.size() == 0 && placing.size() == 0)) begin
+             && commits.size() == 0 && in_map.size() == 0 && at_flash.size() == 0
+             && placing.size() == 0)) begin
         @(negedge clk);
       end
       if (live_slots != '0 || pending_commits != '0) begin
@@ -1977,10 +2346,12 @@ module tb_wbuf;
     end
 
     // Commits of two LPAs whose map entries refuse every access, one of a stripe programmed before
-    // the dump and one still buffered at its start. Each slot is committed COMMIT_TRIES times and
-    // then kept, and nothing of it is programmed or committed after that.
+    // the dump and one still buffered at its start. The host commit of the first is answered with
+    // an error, which sends its slot to the dump queue. In the dump both slots are programmed in
+    // dump stripes and committed with the dump source, which keeps its outcome, and both are
+    // released.
     begin
-      int kept_slots[$];
+      int failing_slots[$];
       int stripes_at;
       longint quiet_since;
       rst_n   = 1'b0;
@@ -1997,26 +2368,30 @@ module tb_wbuf;
       for (int i = 0; i < 3; i++) begin
         write_lpa(20 + i, 1);
         if (20 + i == 21) begin
-          kept_slots.push_back(last_write_slot);
+          failing_slots.push_back(last_write_slot);
         end
       end
       flush_req = 1'b1;
       flush_stream = '1;
       started = cycle;
-      while (cycle < started + 5000 && commit_tries[kept_slots[0]] == 0) begin
+      while (cycle < started + 5000 && commit_count[failing_slots[0]] == 0) begin
         @(negedge clk);
       end
       wait_cycles(300);
       flush_req = 1'b0;
       flush_stream = '0;
-      if (commit_tries[kept_slots[0]] != 1 || phase[kept_slots[0]] != P_QUEUED) begin
-        fail($sformatf("the commit of LPA 21 before the dump: %0d tries, slot in phase %s",
-                       commit_tries[kept_slots[0]], phase[kept_slots[0]].name()));
+      if (commit_count[failing_slots[0]] != 1 || phase[failing_slots[0]] != P_QUEUED
+          || queue_stream[failing_slots[0]] != DUMP) begin
+        fail($sformatf("the commit of LPA 21 before the dump: %0d commits, slot in phase %s",
+                       commit_count[failing_slots[0]], phase[failing_slots[0]].name()));
+      end
+      if (live_slots != (SLOT_W + 1)'(1)) begin
+        fail($sformatf("%0d slots live after the failed host commit, expected 1", live_slots));
       end
       for (int i = 0; i < 2; i++) begin
         write_lpa(30 + i, 2);
         if (30 + i == 31) begin
-          kept_slots.push_back(last_write_slot);
+          failing_slots.push_back(last_write_slot);
         end
       end
       wait_cycles(200);
@@ -2037,31 +2412,40 @@ module tb_wbuf;
       end
       flush_req = 1'b0;
       flush_stream = '0;
-      foreach (kept_slots[k]) begin
+      foreach (failing_slots[k]) begin
         int n;
-        n = kept_slots[k];
-        if (commit_tries[n] != COMMIT_TRIES || phase[n] != P_KEPT) begin
-          fail($sformatf("slot %0d of LPA %0d: %0d commits, phase %s, expected %0d commits and kept",
-                         n, lpa_of[n], commit_tries[n], phase[n].name(), COMMIT_TRIES));
+        int lpa;
+        int expected;
+        n = failing_slots[k];
+        lpa = (k == 0) ? 21 : 31;
+        expected = (k == 0) ? 2 : 1;
+        if (commit_count[n] != expected || phase[n] != P_FREE) begin
+          fail($sformatf("slot %0d of LPA %0d: %0d commits, phase %s, expected %0d and released",
+                         n, lpa, commit_count[n], phase[n].name(), expected));
+        end
+        if (!expect_dump[n] || lpa_map[lpa] != expect_ppa[n]) begin
+          fail($sformatf("LPA %0d maps to %h after the dump, not to its dump stripe at %h", lpa,
+                         lpa_map[lpa], expect_ppa[n]));
         end
       end
       if (cycle >= started + 30000) begin
         fail($sformatf("programs still went on %0d cycles into the dump (%0d stripes)",
                        cycle - started, n_stripes));
       end
-      if (live_slots != (SLOT_W + 1)'(kept_slots.size()) || pending_commits != '0
-          || pool.size() != SLOTS - kept_slots.size()) begin
+      if (live_slots != '0 || pending_commits != '0 || pool.size() != SLOTS) begin
+        fail($sformatf("after the failing commits: live %0d, pending %0d, %0d slots back",
+                       live_slots, pending_commits, pool.size()));
+      end
+      if (commits.size() != 0 || in_map.size() != 0 || at_flash.size() != 0
+          || placing.size() != 0 || expect_return.size() != 0) begin
         fail($sformatf(
-             "after the failing commits: live %0d, pending %0d, %0d slots back, expected %0d live",
-             live_slots, pending_commits, pool.size(), kept_slots.size()));
+             "after the failing commits: %0d commits, %0d programs, %0d placements, %0d returns",
+             commits.size() + in_map.size(), at_flash.size(), placing.size(),
+             expect_return.size()));
       end
-      if (commits.size() != 0 || at_flash.size() != 0 || placing.size() != 0
-          || expect_return.size() != 0) begin
-        fail($sformatf("after the failing commits: %0d commits, %0d programs, %0d placements, %0d returns left",
-                       commits.size(), at_flash.size(), placing.size(), expect_return.size()));
-      end
-      $display("failing map entries: slots %0d and %0d kept after %0d commits each, %0d stripes",
-               kept_slots[0], kept_slots[1], COMMIT_TRIES, n_stripes);
+      $display("failing map entries: slots %0d and %0d committed %0d and %0d times, %0d stripes",
+               failing_slots[0], failing_slots[1], commit_count[failing_slots[0]],
+               commit_count[failing_slots[1]], n_stripes);
     end
 
     wait_cycles(20);
@@ -2071,8 +2455,21 @@ module tb_wbuf;
              c_both_lanes, c_bypass_reads, n_gc_dropped);
     $display("corner cases: partial closes checked in a dump %0d, installs dropped %0d",
              n_dump_closes, n_lost);
+    $display("corner cases: dump commits hit %0d missed %0d, slots committed twice %0d",
+             n_dump_hits, n_dump_misses, n_twice);
+    $display("corner cases: flags checked %0d (%0d after a reuse), drops %0d", n_flag_checks,
+             n_reused_reads, n_drops_seen);
+    $display("corner cases: commits read right after a supersede %0d", n_urgent);
+    $display("corner cases: flag bypass reads, event half %0d and %0d, unpin half %0d and %0d",
+             n_event_last, n_event_prior, n_unpin_last, n_unpin_prior);
+    $display("corner cases: flag bypass selects, event half %0d and %0d, unpin half %0d and %0d",
+             c_flag_paths[0], c_flag_paths[1], c_flag_paths[2], c_flag_paths[3]);
     if (n_dur_checks == 0 || n_hits == 0 || n_fails == 0 || n_pads == 0 || n_errors == 0
-        || n_lost == 0 || n_dump_closes == 0 || n_kept == 0
+        || n_lost == 0 || n_dump_closes == 0 || n_twice == 0 || n_dump_hits == 0
+        || n_dump_misses == 0 || n_flag_checks == 0 || n_drops_seen == 0 || n_urgent == 0
+        || n_event_last == 0 || n_event_prior == 0 || n_unpin_last == 0 || n_unpin_prior == 0
+        || c_flag_paths[0] == 0 || c_flag_paths[1] == 0 || c_flag_paths[2] == 0
+        || c_flag_paths[3] == 0
         || n_remaps == 0 || n_gc_stripes == 0 || n_gc_dropped == 0 || n_close_grants == 0
         || c_joint == 0
         || c_two_releases == 0
