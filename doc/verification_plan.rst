@@ -171,9 +171,14 @@ Only the primitives and the hardest units have testbenches of their own.
    * - ``wbuf_ledger``
      - ``ppl_wbuf`` alone: supersede and drop, pins, release gate, idle
        padding, program failure requeue, pending-commit accounting, dump mode,
-       and commits of two LPAs that fail on every try. Each of those slots
-       must be committed exactly ``COMMIT_TRIES`` times and then stay live,
-       with nothing of it programmed or committed after that
+       and commits of two LPAs whose map entries refuse every access. A host
+       commit answered with an error sends its slot to the dump queue, and the
+       slot must be committed exactly twice, the second time by the dump
+       without error, and then released. The dump must end with no live slot
+       and no pending commit. Every read of the map port is checked for the
+       durable entry and the superseded flag against the testbench's record,
+       including reads one and two cycles after an install that inherits the
+       slot, a trim, a commit or a drop, and the flag decides each dump commit
    * - ``nrg_estimator_every_code``
      - Every ADC code from 0 to 4,095 with 64 random ``CAP``, ``ADC_LSB`` and
        ``VMIN`` sets, against the double-precision model
