@@ -1477,6 +1477,11 @@ module ppl_top
       .gc_busy(gc_busy)
   );
 
+  // slot named by a supersede event
+  slot_t superseded_slot;
+
+  assign superseded_slot = (sevt.kind == SEV_INSTALL) ? sevt.superseded : sevt.slot;
+
   // verilog_format: off
   // A lock granted while the block is fatal is handed back unread. The op that failed keeps its
   // hazard entry until it retires, and it retires only once the map's fatal flag is up, so its
@@ -1491,6 +1496,14 @@ module ppl_top
   a_flash_status_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
       OwedW'(flash_answered) <= flash_owed_q + OwedW'(flash_taken));
+  // A dump commit is decided by the superseded flag read two cycles before, so no supersede of the
+  // slot may come in that time. The map retires the earlier ops of the LPA long before the read.
+  a_superseded_read_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sevt_valid && ((sevt.kind == SEV_INSTALL && sevt.inherit) || sevt.kind == SEV_TRIM_TAG) |->
+      !(dur_rd_valid && dur_rd_slot == superseded_slot) &&
+      !($past(dur_rd_valid) && $past(dur_rd_slot) == superseded_slot) &&
+      !($past(dur_rd_valid, 2) && $past(dur_rd_slot, 2) == superseded_slot));
   // verilog_format: on
 
 endmodule

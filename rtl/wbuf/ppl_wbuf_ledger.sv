@@ -478,8 +478,8 @@ module ppl_wbuf_ledger
 
   // Superseded flag of a slot for the map, read as a dump commit is decided. One copy of each
   // half's flag is kept, written with that half, and the newest two writes are bypassed. An event
-  // still in stage 0 is not seen, and none can concern the slot until the commit is decided,
-  // because the map retires the earlier ops of its LPA long before the commit reads its entry.
+  // still in stage 0 is not seen, and none can concern the slot, because the map retires the
+  // earlier ops of its LPA long before the commit reads its entry.
   logic event_sup_rd;
   logic unpin_sup_rd;
   logic sup_read_q;
@@ -671,33 +671,6 @@ module ppl_wbuf_ledger
       .rel_slot(rel_slot)
   );
 
-  // no supersede of a slot from its read to the commit's decision two cycles later
-  logic  settle_read1_q;
-  logic  settle_read2_q;
-  slot_t settle_slot1_q;
-  slot_t settle_slot2_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settle_read1_q <= 1'b0;
-      settle_read2_q <= 1'b0;
-    end else begin
-      settle_read1_q <= dur_rd_valid;
-      settle_read2_q <= settle_read1_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    settle_slot1_q <= dur_rd_slot;
-    settle_slot2_q <= settle_slot1_q;
-  end
-
-  a_superseded_read_settled :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      e_inherit || e_trim |-> !(dur_rd_valid && (e_ctrl_slot == dur_rd_slot)) &&
-      !(settle_read1_q && (e_ctrl_slot == settle_slot1_q)) &&
-      !(settle_read2_q && (e_ctrl_slot == settle_slot2_q)));
-
   a_no_event_during_init :
   assert property (@(posedge clk) disable iff (!rst_n)
       init_q |-> !sevt_valid && !unpin_valid && !wq_valid);
@@ -717,6 +690,9 @@ module ppl_wbuf_ledger
   a_lost_install :
   assert property (@(posedge clk) disable iff (!rst_n)
       install_error |-> sevt_valid && (sevt.kind == SEV_ERROR));
+  a_superseded_read_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dur_rd_valid && (e_inherit || e_trim) |-> e_ctrl_slot != dur_rd_slot);
   a_inherit_other_slot :
   assert property (@(posedge clk) disable iff (!rst_n) e_inherit |-> sevt.superseded != sevt.slot);
   a_host_stream :
