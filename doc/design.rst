@@ -204,10 +204,12 @@ top-level ports are in :doc:`interface`.
      - out
      - ``ppl_fop`` (host read port)
      - One-unit flash read, context = command id
-   * - ``dur_rd_valid``, ``dur_rd_slot``, ``dur_rd_data``
-     - out, out, in
+   * - ``dur_rd_valid``, ``dur_rd_slot``, ``dur_rd_data``,
+       ``dur_rd_superseded``
+     - out, out, in, in
      - ``ppl_wbuf``
-     - Durable old value of a slot, data exactly 2 cycles later
+     - Durable old value of a slot, and whether a later write or trim has
+       superseded it, both exactly 2 cycles later
    * - ``sevt_valid``, ``sevt``
      - out, push
      - ``ppl_wbuf``
@@ -230,11 +232,12 @@ top-level ports are in :doc:`interface`.
      - out
      - all
      - Set by a DRAM error, cleared by reset
-   * - ``op_write_error``
+   * - ``op_error``
      - out, push
      - ``ppl_dump``
      - Error answer to an operation's own map write, a cycle after the map
-       takes it. A write-back's answer gives none
+       takes it, or to its map read, a cycle after the operation leaves the
+       read queue. Write-backs and dump commits give none
    * - ``map_base``, ``inflight_count``
      - in, out
      - ``ppl_csr``
@@ -641,9 +644,9 @@ top-level ports are in :doc:`interface`.
    * - ``dram_error``
      - in
      - ``ppl_top``, ``ppl_map``
-     - Error responses at the DRAM port, except those of the map's write
-       responses, which come as ``op_write_error`` without the write-backs.
-       A second one ends a running dump
+     - Error responses at the DRAM port, except those on the map's ID, which
+       come as ``op_error`` without the write-backs and dump commits. A
+       second one ends a running dump
 
 .. list-table:: ``ppl_rcv``
    :header-rows: 1
@@ -737,7 +740,7 @@ program enters ``ppl_fop`` with 16 unit entries (slot address, unit index,
 LPA). When it succeeds, each unit becomes ``MOP_COMMIT`` with the new PPA. A
 commit that finds its own tag writes the PPA and emits a delta from the
 slot's durable value to the PPA. A commit that finds anything else changes
-nothing. The slot then leaves through the release gate, which requires zero
+nothing. A dump commit is decided by the ledger instead (section Dump). The slot then leaves through the release gate, which requires zero
 pins and no queue, stripe or pending commit referring to the slot, and a
 commit hit, a commit miss, or superseding.
 
@@ -795,8 +798,9 @@ so the pipeline retires in issue order.
        until the WRITE completion transfers
    * - ``MOP_COMMIT``
      - If it finds its own tag, writes the PPA and emits ``SEV_COMMIT_HIT``
-       and a delta (reason commit, or dump commit for the dump source).
-       Otherwise ``SEV_COMMIT_MISS``
+       and a delta with reason commit. Otherwise ``SEV_COMMIT_MISS``. A
+       commit of the dump source hits when the ledger has not marked its slot
+       superseded, whatever it finds, and its delta has reason dump commit
    * - ``MOP_REMAP``
      - If it finds the expected PPA, writes the new PPA and emits a delta
        with reason GC remap. Otherwise nothing
@@ -891,14 +895,23 @@ charged for the stream. An install that the map pipeline answers with an error
 after a DRAM error (``map_rsp.error`` on ``MOP_INSTALL``) leaves the count of
 writes on their way, so a write that will never arrive does not hold phase 2.
 
+A dump commit does not rely on the map entry. DRAM may have taken the write of
+a failed operation to it and refused the write-backs, or may refuse the entry
+itself, and the map is discarded after the dump. The map pipeline reads the
+slot's superseded flag from the ledger with its durable value, two cycles
+after ``dur_rd_valid``. The ledger keeps a one-bit copy of the flag in each
+control half for this read, written with the half and bypassed for the newest
+two writes like the halves themselves. A supersede of the slot cannot be
+in flight at the read, because the map retires the earlier operations of the
+LPA, and the ledger takes their events, long before the commit reads its
+entry. A slot that is not superseded is committed (``SEV_COMMIT_HIT``, a
+delta with reason dump commit), and a superseded one misses. An error answer
+to the dump commit's map read or write changes neither outcome nor delta, and
+no write-back follows it.
+
 A slot whose commit is answered with ``map_rsp.error`` goes back to the dump
-queue, and the dump programs and commits it again. The write buffer counts
-the failed commits of each slot from its install, and a slot is committed at
-most ``COMMIT_TRIES`` (2) times. After its last failed commit the slot is
-neither queued again nor released, and it stays live until reset. The second
-failure of a slot is always a DRAM error in a dump that has already seen one,
-so the dump has ended by then, and a map entry that refuses every access
-cannot keep the dump stream programming the same slot.
+queue, and the dump programs and commits it again. Only a commit of a host
+stream can fail, so a slot is committed at most twice.
 
 No GC stripe is handed to the scheduler in dump mode. A GC group still closes
 when its last unit arrives, and every GC stripe that has not reached the
@@ -1724,7 +1737,8 @@ The write-backs therefore add at most ``map_inflight`` × 4 DRAM write round
 trips to phase 1 (256 in production).
 
 A log writer that stops (a page past the rewrite limit) or a second DRAM
-error ends the dump in phase 7 without a commit page. A dump that starts
+error ends the dump in phase 7 without a commit page. Error answers to
+write-backs and to dump commits are not counted. A dump that starts
 with the log already stopped goes to phase 7 in its first cycle.
 ``DUMP_UNITS`` counts the dump commits that hit.
 
@@ -2156,14 +2170,18 @@ Errors and reset
 ----------------
 
 A DRAM error response on any client sets ``fatal``. The map operation that saw
-it writes nothing, emits ``SEV_ERROR`` and no delta, and releases no slot.
+it writes nothing, emits ``SEV_ERROR`` and no delta, and releases no slot,
+unless it is a dump commit, which keeps the outcome the ledger gives it.
 If the error answered its own map write, it first writes back the value it
-read (section Map pipeline and hazards). A write-back answered with an error
-sets ``fatal`` like any other DRAM error, but it repeats the error already
-seen at its entry, so it does not end a running dump. ``ppl_dump`` therefore
-takes the write responses of the map's ID from ``ppl_map`` (``op_write_error``,
-one cycle after the map takes the response, write-backs left out) and every
-other error response at the DRAM port.
+read (section Map pipeline and hazards), again except a dump commit. A
+write-back answered with an error sets ``fatal`` like any other DRAM error,
+but it repeats the error already seen at its entry, so it does not end a
+running dump, and neither does an error answer to a dump commit, which the
+dump does not need. ``ppl_dump`` therefore takes the errors of the map's ID
+from ``ppl_map`` (``op_error``, one cycle after the map takes a write
+response or after the operation of a read response leaves the read queue,
+write-backs and dump commits left out) and every other error response at the
+DRAM port.
 Every later map operation except those of the dump source
 is dropped with ``error`` set, so the hazard entries still free. An operation whose map write
 was issued before ``fatal`` set retires by its own write response instead,

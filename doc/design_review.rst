@@ -374,21 +374,26 @@ entry after a DRAM write error and of the snapshot stop that goes with it.
        returns older content after the mount. A commit or a trim in the same
        position leaves a PPA or unmapped and does the same
      - critical
-     - None in this version. The dump would have to commit a slot by the
-       write buffer's record of its owner instead of the value it reads from
-       the map, which changes the dump commit rule. The interface document
-       states the loss, and the README lists it
-     - None
+     - A dump commit is decided by the ledger's record of the slot. It
+       commits the slot and logs its delta unless a later write or trim has
+       superseded the slot, whatever the entry holds, because the map is
+       discarded after the dump
+     - ``top_map_error_refused_acked_written`` (DRAM takes the failed
+       install's write and refuses the rest, every LPA read back after the
+       mount), ``make test T=map``, ``make test T=wbuf``
    * - 30
      - DRAM refuses every read or write of one map beat, and an acknowledged
        slot's LPA lies in it. The dump commit of that slot meets the error,
        which is the dump's second, so the dump ends in phase 7 and every
        acknowledged slot not yet programmed to the dump superblock is lost
      - critical
-     - None in this version, for the same reason as row 29. The interface
-       document states that such a slot cannot be committed by the dump, and
-       the README lists the loss of the rest
-     - None
+     - As row 29, a dump commit keeps its outcome whatever DRAM answers to
+       its map read and write, and needs no write-back. The map leaves the
+       errors of dump commits out of those it reports to the dump, so they
+       never end it
+     - ``top_map_error_refused_acked`` (every write of the beat refused,
+       commit page and every LPA read back after the mount),
+       ``make test T=map``
    * - 31
      - A power-fail starts a dump with the block healthy, and the map write
        of a phase 1 commit is answered SLVERR. If that ended the dump, the

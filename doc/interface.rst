@@ -1444,11 +1444,12 @@ log writer and the block manager. When no new request is raised,
 in cycles is given, because the wait includes the flash operations in
 progress, erases among them, and a power-fail leaves the log writer running.
 The map operation that saw the error writes nothing, commits nothing and
-releases no slot, and every later map operation is dropped except those of a
-dump. An operation whose map write was already issued when the error arrived
-is not dropped. It completes by its own write response, because its entry has
-changed. When the error answers an operation's own map write, DRAM may or may
-not have taken that write. The block then writes the value that the operation
+releases no slot, unless it is a dump commit, and every later map operation is
+dropped except those of a dump. An operation whose map write was already
+issued when the error arrived is not dropped. It completes by its own write
+response, because its entry has changed. When the error answers the map write
+of an operation other than a dump commit, DRAM may or may not have taken that
+write. The block then writes the value that the operation
 read back to the same entry, with the same beat address and strobe on the
 map's ID, and issues this write-back at most 4 times. The operation completes
 once a write-back is answered OKAY, or once the fourth write-back is answered
@@ -1474,19 +1475,22 @@ operation is dropped, and every later descriptor, complete with ``ST_FATAL``.
 Reads whose flash read was already issued complete normally. The block then
 waits for firmware to request a shutdown. The dump that follows runs all five
 phases and writes every acknowledged slot that is not durable to the dump
-superblock, including slots whose commit was dropped. A slot is committed at
-most twice. One whose second commit also meets a DRAM error is not written
-again and stays in the block until reset. The first DRAM error that a dump
-meets, when none came before it, leaves the dump running. A second DRAM error
-ends it without a commit page (``DUMP_STATUS.PHASE`` = 7). An error response
-to a write-back is not a second error, because it repeats the error already
-seen at that entry, and it does not end the dump. Every other error response
-does, including one to the map write of a dump commit. An acknowledged slot
-whose map entry lies in a beat that DRAM refuses to write therefore cannot be
-committed by the dump. Nor can one whose LPA's entry DRAM changed with a
-write that it answered with an error and then refused all 4 write-backs,
-because the dump commit finds the failed operation's value in the entry and
-commits nothing.
+superblock, including slots whose commit was dropped. A dump commit does not
+depend on DRAM, because the map is discarded at the cut and recovery rebuilds
+it from flash. It is decided by the write buffer's record of the slot. The
+slot is committed, and its delta logged, unless a later WRITE or TRIM of the
+LPA whose map operation completed has superseded it. This holds whatever the
+entry holds, for example the tag of a WRITE that completed with ``ST_FATAL``
+after DRAM took its map write and refused the write-backs, and whatever DRAM
+answers to the dump commit's own map read and write. An error answer to
+either still makes the block fatal, but no write-back follows it. A slot
+whose commit was dropped is therefore committed once more, by the dump, and
+never more than twice. The first DRAM error that a dump meets, when none
+came before it, leaves the dump running. A second DRAM error ends it without
+a commit page (``DUMP_STATUS.PHASE`` = 7). Two kinds of error response are
+not counted and never end the dump: one to a write-back, because it repeats
+the error already seen at that entry, and one to the map read or write of a
+dump commit.
 
 A DRAM error on an access of the log writer itself (a snapshot read of the
 map or a write to a log page buffer) stops the log instead. No log page or

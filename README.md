@@ -280,18 +280,9 @@ does a listed run that passes.
 - The page check reads only the content and the trailer of a log page, and
   covers the zeros between them in the CRC-32C without reading them, so a
   change confined to those zeros is not detected. Nothing reads those bytes.
-- A map entry whose write DRAM answered with an error is written back at
-  most 4 times. If DRAM took the failed write and refused all 4 write-backs,
-  the entry keeps the failed operation's value, and a dump commit of an
-  earlier acknowledged slot of that LPA finds it, commits nothing, and that
-  write is lost although the dump ends normally. A dump commit whose own map
-  access DRAM refuses is the dump's second DRAM error and ends the dump, so
-  every acknowledged slot not yet in the dump superblock is lost (interface
-  document, section Errors; design review rows 29 and 30). Both need a dump
-  commit decided by the write buffer's record of the slot's owner rather
-  than by the map. The bounded map proof (depth 19) does not reach a
-  write-back, so the write-back and its bound are checked in simulation only
-  (`make test T=map`, the `top_map_error_*` chains).
+- The bounded map proof (depth 19) does not reach a write-back, so the
+  write-back and its bound of 4 are checked in simulation only (`make test
+  T=map`, the `top_map_error_*` chains).
 - After a fatal error every commit is dropped, and each slot leaves the
   debt's buffered count when its stripe closes while it stays live for the
   dump, so a cut long after the error can find dump stripes that the debt no
@@ -303,10 +294,6 @@ does a listed run that passes.
   must move `MAP_BASE` (row 34). What a TRIM that ends `ST_FATAL` leaves
   unmapped, and what becomes of the rest of its range, is not specified
   (row 35).
-- A slot whose commit meets a DRAM error is committed again by the dump at
-  most once. One whose second commit also fails stays in the block until
-  reset, and its acknowledged write is lost, which follows from the dump
-  having ended at that second error.
 - Once the block is fatal no snapshot starts. A WRITE or TRIM that passed
   its checks before the error and waits at intake for log space then
   completes with `ST_POWER_FAIL` at the dump instead of `ST_FATAL`, unless
