@@ -16,6 +16,10 @@ class ppl_cpl_monitor;
   longint last_beat_cycle;
   int media_errors;
 
+  // the token each READ returned by LPA, 0 when unmapped, kept while keep_reads is set
+  bit keep_reads;
+  longint read_of[int];
+
   function new(virtual ppl_cpl_if vif, virtual ppl_sys_if sys, ppl_tb_config cfg,
                ppl_dram_model dram);
     this.vif = vif;
@@ -65,6 +69,9 @@ class ppl_cpl_monitor;
           end else begin
             flash_reads++;
           end
+        end
+        if (keep_reads) begin
+          read_of[ppl_model_cmd_lpa(cmd_id)] = beat.unmapped ? 0 : token;
         end
       end
       host_beats++;

@@ -985,3 +985,314 @@ class ppl_test_map_error_read_refused extends ppl_test_map_error_refused_written
                          env.dram.refused_reads[DRAM_JRNL], env.dram.refuse_covering, LPA));
   endtask
 endclass
+
+// seven acknowledged rewrites wait in a partial stripe, and a map beat that refuses every write of
+// the map's ID is met by one more WRITE of one of them, which ends ST_FATAL; the shutdown dump must
+// still make all seven durable, because the next mount rebuilds the map from flash
+class ppl_test_map_error_refused_acked extends ppl_test_map_error;
+  localparam int WRITE_BACKS = 4;
+  localparam longint COMPLETION_TIMEOUT = 20_000;
+  localparam int SHUTDOWN_AFTER = 2000;
+  int lpas[$] = '{104, 109, 3586, 120, 127, 138, 147};
+  int stream = 0;
+  int refused_index = 2;
+  int acked_slot = 31;
+  int fatal_slot = 119;
+  bit [1:0] resp;
+  int lpa;
+  longint tokens[$];
+  int rewrite = -1;
+  longint sent_at;
+  longint fatal_set = -1;
+  longint gave_up = -1;
+  int commit_pages_at_shutdown;
+  int covering_at_shutdown;
+
+  function new(ppl_env env);
+    string name = "";
+    super.new(env);
+    env.cpl.stall = 0;
+    void'($value$plusargs("refuse_resp=%s", name));
+    if (name == "slverr" || name == "decerr") begin
+      resp = name == "slverr" ? ppl_dram_model::RESP_SLVERR : ppl_dram_model::RESP_DECERR;
+    end else begin
+      resp = ppl_tb_random::chance(50) ? ppl_dram_model::RESP_SLVERR : ppl_dram_model::RESP_DECERR;
+    end
+  endfunction
+
+  function string resp_name(bit [1:0] value);
+    return value == ppl_dram_model::RESP_SLVERR ? "SLVERR" : "DECERR";
+  endfunction
+
+  function int unsigned tag_of(int slot);
+    return int'(entry_from_tag(SLOT_W'(slot)));
+  endfunction
+
+  // writes are numbered in the order sent, so that a token read back names the write it came from
+  function string named(longint token);
+    foreach (tokens[n]) begin
+      if (tokens[n] == token) begin
+        return $sformatf("write #%0d", n);
+      end
+    end
+    return token == 0 ? "unmapped" : $sformatf("token %h", token);
+  endfunction
+
+  task body();
+    if (cfg.nand_load != "") begin
+      env.cpl.keep_reads = 1;
+      start_run();
+      check_read_back();
+      env.finish();
+    end
+    cfg.snap_interval = 16'hffff;
+    cfg.idle_timeout = 400;
+    start_run();
+    host.keep_status = 1;
+    error_run();
+    acked_shutdown();
+  endtask
+
+  task error_run();
+    lpa = lpas[refused_index];
+    foreach (lpas[i]) begin
+      if (i != refused_index && beat_addr(lpas[i]) == beat_addr(lpa)) begin
+        ppl_tb_report::error($sformatf("case not reached: LPA %0d shares the map beat of LPA %0d",
+                                       lpas[i], lpa));
+      end
+    end
+
+    // first round, durable with every slot back
+    foreach (lpas[i]) begin
+      write(lpas[i], stream);
+      tokens.push_back(last_token());
+    end
+    env.drain(1_000_000);
+    settle();
+
+    rewrites();
+    env.dram.refuse_writes(DRAM_MAP, map_entry_addr(lpa), resp, written);
+    host.write_slot(lpa, stream, fatal_slot);
+    rewrite = host.last_id;
+    tokens.push_back(last_token());
+    sent_at = env.sys.cycle;
+    wait_install_refused();
+
+    while (!host.status_of.exists(rewrite) && env.sys.cycle - sent_at < COMPLETION_TIMEOUT) begin
+      env.cycles(1);
+    end
+    if (env.dram.refused_bursts.size() > WRITE_BACKS) begin
+      gave_up = env.dram.refused_bursts[WRITE_BACKS].answered;
+    end
+    check_write_backs();
+    note_expected();
+  endtask
+
+  task reserve(int slot);
+    ppl_tb_report::check(!host.slot_reserved[slot] && ppl_model_slot_owner(slot) == 0, $sformatf(
+                         "case not reached: slot %0d is not free for the host", slot));
+    host.slot_reserved[slot] = 1;
+  endtask
+
+  // second round, left in a partial stripe, with the refused LPA's write in its given slot
+  task rewrites();
+    int ids[$];
+    int programs;
+    int unsigned entry;
+    env.reg_write(IDLE_TIMEOUT, 0);
+    programs = tally.requests[ppl_flash_tally::HOST_PROGRAM];
+    reserve(acked_slot);
+    reserve(fatal_slot);
+    foreach (lpas[i]) begin
+      if (i == refused_index) begin
+        host.write_slot(lpas[i], stream, acked_slot);
+      end else begin
+        write(lpas[i], stream);
+      end
+      ids.push_back(host.last_id);
+      tokens.push_back(last_token());
+    end
+    host.wait_idle(200_000);
+    env.cycles(3000);
+
+    foreach (ids[i]) begin
+      ppl_tb_report::check(status_of(ids[i]) == ST_OK, $sformatf(
+                           "case not reached: write #%0d of LPA %0d ended %0d, expected ST_OK",
+                           lpas.size() + i, lpas[i], status_of(ids[i])));
+    end
+    ppl_tb_report::check(tally.requests[ppl_flash_tally::HOST_PROGRAM] == programs, $sformatf(
+                         "case not reached: %0d host programs after the writes meant to stay in a partial stripe",
+                         tally.requests[ppl_flash_tally::HOST_PROGRAM] - programs));
+    ppl_tb_report::check(ppl_model_block_slots() == lpas.size(), $sformatf(
+                         "case not reached: the block holds %0d slots, %0d buffered writes expected",
+                         ppl_model_block_slots(), lpas.size()));
+    entry = env.dram.read32(map_entry_addr(lpa));
+    ppl_tb_report::check(entry == tag_of(acked_slot), $sformatf(
+                         "case not reached: the entry of LPA %0d holds %h, not the tag of slot %0d",
+                         lpa, entry, acked_slot));
+  endtask
+
+  // the first refused write must be the install's own single-beat write of the tag
+  task wait_install_refused();
+    ppl_dram_burst burst;
+    int entry = lpa % 8;
+    int unsigned sent;
+    int unsigned held;
+    int unsigned kept;
+    bit [31:0] status;
+    while ((env.dram.refused_bursts.size() == 0 || env.dram.refused_bursts[0].answered < 0) &&
+           env.sys.cycle - sent_at < 400_000) begin
+      env.cycles(1);
+    end
+    if (env.dram.refused_bursts.size() == 0 || env.dram.refused_bursts[0].answered < 0) begin
+      ppl_tb_report::error($sformatf("case not reached: no write of the map beat of LPA %0d in %0d cycles",
+                                     lpa, env.sys.cycle - sent_at));
+      return;
+    end
+    burst = env.dram.refused_bursts[0];
+    sent = burst.data[0][32*entry+:32];
+    held = env.dram.read32(map_entry_addr(lpa));
+    kept = written ? tag_of(fatal_slot) : tag_of(acked_slot);
+    fatal_set = burst.answered + 2;
+    ppl_tb_report::info($sformatf("%s at cycle %0d on the install of write #%0d of LPA %0d, entry %h, %s",
+                                  resp_name(resp), burst.answered, tokens.size() - 1, lpa, sent,
+                                  written ? "written" : "not written"));
+    ppl_tb_report::check(burst.id == DRAM_MAP && burst.beats == 1 && burst.addr == beat_addr(lpa) &&
+                         burst.strb[0] == (32'hf << (4 * entry)) && sent == tag_of(fatal_slot),
+                         $sformatf(
+                         "case not reached: the first refused write was a %0d-beat burst at %h, ID %0d, strobes %h, entry %h, not the install of slot %0d",
+                         burst.beats, burst.addr, burst.id, burst.strb[0], sent, fatal_slot));
+    ppl_tb_report::check(held == kept, $sformatf(
+                         "case not reached: entry of LPA %0d holds %h after the refusal, %h expected",
+                         lpa, held, kept));
+    env.cycles(8);
+    env.reg_read(STATUS, status);
+    ppl_tb_report::check((status & STATUS_FATAL_MASK) != 0, $sformatf(
+                         "STATUS %h after the refused map write, FATAL not set", status));
+  endtask
+
+  // each write-back repeats the install's address and strobe with the tag the entry held, and the
+  // WRITE completes ST_FATAL only once the fourth is refused
+  task check_write_backs();
+    int entry = lpa % 8;
+    int refused = env.dram.refused_bursts.size();
+    longint done = host.done_at.exists(rewrite) ? host.done_at[rewrite] : -1;
+    int unsigned held = env.dram.read32(map_entry_addr(lpa));
+    int unsigned kept = written ? tag_of(fatal_slot) : tag_of(acked_slot);
+    ppl_tb_report::info($sformatf(
+                        "%0d writes refused on the map beat of LPA %0d (%0d seen over it), write #%0d ended %0d at cycle %0d, %0d cycles after STATUS.FATAL set and %0d after the fourth write-back was refused",
+                        refused, lpa, env.dram.refuse_covering, tokens.size() - 1, status_of(rewrite),
+                        done, done - fatal_set, done - gave_up));
+    for (int i = 1; i < refused; i++) begin
+      ppl_dram_burst burst = env.dram.refused_bursts[i];
+      int unsigned carried = burst.data[0][32*entry+:32];
+      ppl_tb_report::check(burst.id == DRAM_MAP && burst.beats == 1 && burst.addr == beat_addr(lpa) &&
+                           burst.strb[0] == (32'hf << (4 * entry)) && carried == tag_of(acked_slot),
+                           $sformatf(
+                           "write-back %0d of LPA %0d: %0d beats at %h, ID %0d, strobes %h, entry %h, expected the tag of slot %0d",
+                           i, lpa, burst.beats, burst.addr, burst.id, burst.strb[0], carried, acked_slot));
+    end
+    ppl_tb_report::check(status_of(rewrite) == ST_FATAL, $sformatf(
+                         "write #%0d, whose install was refused, ended %0d (-1: no completion in %0d cycles), expected ST_FATAL",
+                         tokens.size() - 1, status_of(rewrite), COMPLETION_TIMEOUT));
+    ppl_tb_report::check(refused == 1 + WRITE_BACKS && env.dram.refuse_covering == 1 + WRITE_BACKS,
+                         $sformatf(
+                         "%0d writes refused and %0d seen over the map beat of LPA %0d by the WRITE's completion, the install and %0d write-backs expected",
+                         refused, env.dram.refuse_covering, lpa, WRITE_BACKS));
+    if (done >= 0) begin
+      ppl_tb_report::check(gave_up >= 0 && gave_up < done, $sformatf(
+                           "the WRITE completed at cycle %0d, before its fourth write-back was refused (%0d refused)",
+                           done, refused));
+    end
+    ppl_tb_report::check(held == kept, $sformatf(
+                         "case not reached: entry of LPA %0d holds %h after the write-backs, %h expected",
+                         lpa, held, kept));
+  endtask
+
+  // the model's content of each LPA goes to the next run, and must be its write of the second round
+  function void note_expected();
+    foreach (tokens[n]) begin
+      ppl_model_note_set($sformatf("acked_write%0d", n), tokens[n]);
+    end
+    foreach (lpas[i]) begin
+      longint expected = ppl_model_candidate(lpas[i], 0);
+      ppl_model_note_set($sformatf("acked_lpa%0d", i), lpas[i] + 1);
+      ppl_model_note_set($sformatf("acked_expected%0d", i), expected);
+      ppl_tb_report::check(ppl_model_candidate_count(lpas[i]) == 1 &&
+                           expected == tokens[lpas.size()+i], $sformatf(
+                           "the model holds %0d values for LPA %0d, the first %s, its last acknowledged write is #%0d",
+                           ppl_model_candidate_count(lpas[i]), lpas[i], named(expected),
+                           lpas.size() + i));
+    end
+  endfunction
+
+  task acked_shutdown();
+    host.wait_idle(200_000);
+    env.cycles(SHUTDOWN_AFTER);
+    held_at_shutdown = ppl_model_block_slots();
+    ppl_tb_report::info($sformatf("%0d acknowledged slots held by the block at the shutdown",
+                                  held_at_shutdown));
+    ppl_tb_report::check(held_at_shutdown == lpas.size(), $sformatf(
+                         "the block holds %0d acknowledged slots at the shutdown, %0d rewrites expected",
+                         held_at_shutdown, lpas.size()));
+    commit_pages_at_shutdown = tally.commit_pages;
+    covering_at_shutdown = env.dram.refuse_covering;
+    ppl_model_note_set("last_end", END_SHUTDOWN);
+    env.shutdown();
+    env.cycles(int'(cfg.watchdog_cycles));
+  endtask
+
+  // every acknowledged slot goes to the dump superblock and is committed under the commit page
+  task dump_ended();
+    int pages = tally.commit_pages - commit_pages_at_shutdown;
+    ppl_tb_report::info($sformatf("%0d writes over the map beat of LPA %0d during the dump",
+                                  env.dram.refuse_covering - covering_at_shutdown, lpa));
+    ppl_tb_report::check(env.dump_status[2:0] == 3'd6 && env.dump_status[3] && pages == 1, $sformatf(
+                         "DUMP_STATUS %h with %0d commit pages at the end of the shutdown dump, phase 6 and one commit page expected",
+                         env.dump_status, pages));
+    ppl_tb_report::check(env.dump_units == held_at_shutdown, $sformatf(
+                         "DUMP_UNITS %0d, %0d acknowledged slots were held at the shutdown",
+                         env.dump_units, held_at_shutdown));
+  endtask
+
+  // every LPA must read back the content the model noted, its last acknowledged write
+  task check_read_back();
+    int lost = 0;
+    for (int n = 0; n < 2 * lpas.size() + 1; n++) begin
+      tokens.push_back(ppl_model_note($sformatf("acked_write%0d", n)));
+    end
+    foreach (lpas[i]) begin
+      int noted = int'(ppl_model_note($sformatf("acked_lpa%0d", i))) - 1;
+      longint expected = ppl_model_note($sformatf("acked_expected%0d", i));
+      bit seen;
+      longint token;
+      if (noted < 0) begin
+        ppl_tb_report::error($sformatf("no note of LPA %0d from the run before", lpas[i]));
+        continue;
+      end
+      seen = env.cpl.read_of.exists(noted);
+      token = seen ? env.cpl.read_of[noted] : 0;
+      lost += !seen || token != expected;
+      ppl_tb_report::check(seen && token == expected, $sformatf(
+                           "LPA %0d reads %s after the mount, its last acknowledged write is %s",
+                           noted, seen ? named(token) : "nothing", named(expected)));
+    end
+    ppl_tb_report::info($sformatf("%0d of %0d LPAs lost their last acknowledged write", lost,
+                                  lpas.size()));
+  endtask
+endclass
+
+// the same on stream 1, with DRAM storing the first refused write, so that the entry keeps the tag
+// of the WRITE that ended ST_FATAL once its write-backs are refused
+class ppl_test_map_error_refused_acked_written extends ppl_test_map_error_refused_acked;
+  function new(ppl_env env);
+    super.new(env);
+    lpas = '{102, 112, 119, 128, 3370, 137, 146};
+    stream = 1;
+    refused_index = 4;
+    acked_slot = 114;
+    fatal_slot = 101;
+    written = 1;
+    resp = ppl_dram_model::RESP_SLVERR;
+  endfunction
+endclass

@@ -101,6 +101,8 @@ function automatic ppl_test create_test(string name, ppl_env env);
   ppl_test_map_error_refused map_error_refused;
   ppl_test_map_error_refused_written map_error_refused_written;
   ppl_test_map_error_read_refused map_error_read_refused;
+  ppl_test_map_error_refused_acked map_error_refused_acked;
+  ppl_test_map_error_refused_acked_written map_error_refused_acked_written;
 
   case (name)
     "top_smoke": begin
@@ -486,6 +488,14 @@ function automatic ppl_test create_test(string name, ppl_env env);
     "top_map_error_read_refused": begin
       map_error_read_refused = new(env);
       return map_error_read_refused;
+    end
+    "top_map_error_refused_acked": begin
+      map_error_refused_acked = new(env);
+      return map_error_refused_acked;
+    end
+    "top_map_error_refused_acked_written": begin
+      map_error_refused_acked_written = new(env);
+      return map_error_refused_acked_written;
     end
     "top_gc_failed_die", "top_gc_failed_die_long": begin
       gc_failed_die = new(env);
