@@ -673,6 +673,31 @@ initial state and with assertions on. Random tests run on fixed seeds.
        commit page, and after the mount every LPA is read, the six must
        return exactly their buffered rewrites and LPA 5,516 must read
        unmapped
+   * - ``top_map_error_refused_acked``
+     - Chain of a shutdown and a mount, on seeds 1 to 6, with
+       ``SNAP_INTERVAL`` 0xFFFF and every completion taken at once. WRITEs
+       #0 to #6 of LPAs 104, 109, 3,586, 120, 127, 138 and 147 on stream 0
+       become durable and their slots return. WRITEs #7 to #13 of the same
+       LPAs follow with ``IDLE_TIMEOUT`` 0, #9 of LPA 3,586 through slot 31,
+       and each must end ``ST_OK`` with no host program issued. From then on
+       DRAM answers every write burst of ID 0 over the map beat of LPAs
+       3,584 to 3,591 with SLVERR or DECERR (drawn by seed) and performs
+       none of them. WRITE #14 of LPA 3,586 through slot 119 follows. Its
+       install must be the first refused write, ``STATUS.FATAL`` must set,
+       each of its 4 write-backs must carry the tag of slot 31 with the
+       install's address and strobe, and it must end ``ST_FATAL`` after the
+       fourth. ``CTRL.SHUTDOWN`` follows 2,000 cycles after its completion.
+       The dump must end in phase 6 with one commit page and ``DUMP_UNITS``
+       equal to the 7 acknowledged slots that the model holds. After the
+       mount every LPA is read, and each of the seven must return the
+       content that the model held for it at the shutdown, which is its
+       write of #7 to #13
+   * - ``top_map_error_refused_acked_written``
+     - The same on stream 1 with LPAs 102, 112, 119, 128, 3,370, 137 and
+       146, where #11 of LPA 3,370 goes through slot 114 and #14 through
+       slot 101. DRAM stores the first refused write and answers every one
+       SLVERR, so the entry holds the tag of slot 101 once the write-backs
+       are refused, and LPA 3,370 must still return #11
    * - ``top_shutdown_remount``
      - Shutdown, reset, mount with valid counts from the summary
    * - ``top_powercut``
@@ -853,6 +878,11 @@ that reads the beat after the fatal error fails the run. Because the
 lookup's late answer holds back every later read of ID 0, no commit can
 stage a record while it waits, so that chain and ``top_map_error_snapshot``
 send their request only after a commit has made the next snapshot due.
+The two ``top_map_error_refused_acked`` chains hold acknowledged slots whose
+entry lies in such a beat, with the entry left at the slot's tag or changed
+to the tag of the failed WRITE. The dump must make every one of them durable
+all the same, because the next mount rebuilds the map from flash and not from
+DRAM.
 
 Log-space chains
 ~~~~~~~~~~~~~~~~
