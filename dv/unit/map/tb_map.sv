@@ -67,7 +67,7 @@ module tb_map;
   logic hrd_sts_ok;
   logic fatal;
   logic replay_written;
-  logic op_write_error;
+  logic op_error;
 
   // map unit ports
   axi_req_t dram_req;
@@ -75,6 +75,7 @@ module tb_map;
   logic dur_rd_valid;
   slot_t dur_rd_slot;
   entry_t dur_rd_data;
+  logic dur_rd_superseded;
   logic frd_req_valid;
   logic frd_req_ready = 1'b0;
   logic [FL_DATA_W-1:0] frd_req_data;
@@ -163,6 +164,7 @@ module tb_map;
       .dur_rd_valid(dur_rd_valid),
       .dur_rd_slot(dur_rd_slot),
       .dur_rd_data(dur_rd_data),
+      .dur_rd_superseded(dur_rd_superseded),
       .frd_req_valid(frd_req_valid),
       .frd_req_ready(frd_req_ready),
       .frd_req_data(frd_req_data),
@@ -186,7 +188,7 @@ module tb_map;
       .rec_drop_count(rec_drop_count),
       .read_skip_valid(read_skip_valid),
       .fatal(fatal),
-      .op_write_error(op_write_error),
+      .op_error(op_error),
       .inflight_count(map_in_flight),
       .replay_written(replay_written)
   );
@@ -208,6 +210,17 @@ module tb_map;
     tb_errors++;
     if (tb_errors <= 20) $display("ERROR tb [%s]: %s at cycle %0d", phase, message, cycle);
   endtask
+
+  // each phase in the log, with the errors found before it
+  string phase_logged = "";
+
+  always @(posedge clk) begin
+    if (phase != phase_logged) begin
+      $display("phase %s at cycle %0d, %0d model and %0d testbench errors before it", phase, cycle,
+               model.errors, tb_errors);
+      phase_logged = phase;
+    end
+  end
 
   // once intake reports idle in a dump, no host operation may still reach the map
   always @(posedge clk) begin
@@ -275,6 +288,7 @@ module tb_map;
     int unsigned due;
     logic [AXI_DATA_W-1:0] data;
     logic [1:0] resp;
+    op_rec op;
   } r_beat_t;
 
   typedef struct {
@@ -300,7 +314,7 @@ module tb_map;
 
   typedef enum int {
     ERR_NONE,
-    ERR_COMMIT_READ,
+    ERR_READ,
     ERR_WRITE
   } err_mode_e;
 
@@ -308,11 +322,19 @@ module tb_map;
   bit err_injected = 1'b0;
   bit op_error_taken_q = 1'b0;
   int unsigned op_errors_taken = 0;
+  int unsigned op_error_pulses = 0;
+  int unsigned dump_write_answers = 0;
+  int unsigned read_errors = 0;
 
-  // Write errors go to the first err_left writes of ops of kind err_op (and source err_src unless
-  // err_any_src) on LPAs from err_lpa_min up. err_performed says whether DRAM still takes such a
-  // write. The first restore_err_left write-backs are answered with an error too, and every
-  // other one of them is taken. With restore_refuse_all every write-back is refused and not taken.
+  // ops whose read was refused and whose op_error pulse is still owed
+  op_rec read_faults[$];
+  int unsigned read_fault_cycle[$];
+
+  // Read or write errors go to the first err_left reads or writes of ops of kind err_op (and
+  // source err_src unless err_any_src) on LPAs from err_lpa_min up. err_performed says whether
+  // DRAM still takes such a write. The first restore_err_left write-backs are answered with an
+  // error too, and every other one of them is taken. With restore_refuse_all every write-back is
+  // refused and not taken.
   map_op_e err_op = MOP_COMMIT;
   map_src_e err_src = MSRC_COMMIT;
   bit err_any_src = 1'b1;
@@ -327,6 +349,11 @@ module tb_map;
 
   function automatic bit err_target(op_rec o, int unsigned lpa);
     return err_mode == ERR_WRITE && err_left != 0 && lpa >= err_lpa_min && !o.written &&
+        o.req.op == err_op && (err_any_src || o.req.src == err_src);
+  endfunction
+
+  function automatic bit read_err_target(op_rec o);
+    return err_mode == ERR_READ && err_left != 0 && o != null && o.req.lpa >= err_lpa_min &&
         o.req.op == err_op && (err_any_src || o.req.src == err_src);
   endfunction
 
@@ -376,14 +403,19 @@ module tb_map;
       base = beat_lpa(dram_req.ar.addr);
       for (int k = 0; k < 8; k++) beat.data[k*32+:32] = (base + k < LPAS) ? dram[base+k] : '0;
       beat.resp = AXI_RESP_OKAY;
+      beat.op = null;
       reader = model.dram_read(base);
-      if (err_mode == ERR_COMMIT_READ && !err_injected && reader != null && reader.req.op == MOP_COMMIT) begin
+      if (read_err_target(reader)) begin
         beat.resp = 2'b10;
-        beat.data = {8{$urandom()}};
+        for (int k = 0; k < 8; k++) beat.data[k*32+:32] = $urandom();
+        beat.op = reader;
         err_injected = 1'b1;
-        model.err_seq = reader.seq;
+        err_left--;
+        read_errors++;
+        model.read_refused(reader, beat.data[(reader.req.lpa-base)*32+:32]);
         model.enter_fatal();
-        $display("  read error injected at lpa %0d, cycle %0d", reader.req.lpa, cycle);
+        $display("  read error injected at lpa %0d op %0d src %0d, cycle %0d", reader.req.lpa,
+                 reader.req.op, reader.req.src, cycle);
       end
       beat.due = cycle + LATENCY - 1 + $urandom_range(dram_jitter, 0);
       if (beat.due < last_r_due) beat.due = last_r_due;
@@ -445,6 +477,7 @@ module tb_map;
           if (taken) dram[lpa] = w.data[k*32+:32];
         end else if (model.by_lpa.exists(lpa) && err_target(model.by_lpa[lpa], lpa)) begin
           b.resp = 2'b10;
+          b.op = model.by_lpa[lpa];
           err_injected = 1'b1;
           err_left--;
           write_errors++;
@@ -452,6 +485,7 @@ module tb_map;
           model.enter_fatal();
           model.dram_write(lpa, w.data[k*32+:32]);
           model.by_lpa[lpa].write_error = 1'b1;
+          model.by_lpa[lpa].write_taken = err_performed;
           if (err_performed) dram[lpa] = w.data[k*32+:32];
           $display("  write error injected at lpa %0d op %0d (%s), cycle %0d", lpa,
                    model.by_lpa[lpa].req.op, err_performed ? "taken" : "not taken", cycle);
@@ -466,25 +500,44 @@ module tb_map;
       b_pend.push_back(b);
     end
 
-    // the map reports an error answer to an op's own write a cycle after taking it, and never
-    // one to a write-back
-    if (op_write_error != op_error_taken_q) begin
-      fail($sformatf("op write error reported %0d, an op write error answer taken %0d",
-                     op_write_error, op_error_taken_q));
+    // The map pulses op_error a cycle after an error answer to an op's own write, and after one to
+    // an op's own read before the op retires. Write-backs and dump commits never pulse it.
+    if (op_error) op_error_pulses++;
+    if (op_error && !op_error_taken_q) begin
+      if (read_faults.size() != 0 && read_fault_cycle[0] < cycle) begin
+        void'(read_faults.pop_front());
+        void'(read_fault_cycle.pop_front());
+      end else begin
+        fail("op_error pulse with no error answer to an op's own read or write to explain it");
+      end
+    end
+    if (!op_error && op_error_taken_q) begin
+      fail("no op_error pulse the cycle after an error answer to an op's own write");
     end
     op_error_taken_q = 1'b0;
 
     // responses taken
     if (r_valid_q && dram_req.r_ready) begin
-      void'(r_pend.pop_front());
+      r_beat_t beat;
+      beat = r_pend.pop_front();
+      if (beat.op != null && !beat.op.dump_commit()) begin
+        read_faults.push_back(beat.op);
+        read_fault_cycle.push_back(cycle);
+      end
     end
     if (b_valid_q && dram_req.b_ready) begin
       b_beat_t b;
       b = b_pend.pop_front();
       if (b.restore && b.resp == AXI_RESP_OKAY) b.op.restore_ok = 1'b1;
       if (b.restore && b.resp != AXI_RESP_OKAY) b.op.restores_refused++;
-      op_error_taken_q = !b.restore && b.resp != AXI_RESP_OKAY;
-      if (op_error_taken_q) op_errors_taken++;
+      if (!b.restore && b.resp != AXI_RESP_OKAY) begin
+        if (b.op != null && b.op.dump_commit()) begin
+          dump_write_answers++;
+        end else begin
+          op_error_taken_q = 1'b1;
+          op_errors_taken++;
+        end
+      end
     end
   endtask
 
@@ -637,6 +690,7 @@ module tb_map;
   wb_state_e wb_state[];
   int unsigned wb_pins[];
   entry_t wb_ledger[];
+  bit wb_superseded[];
   int unsigned wb_lpa[];
   int wb_commit_due[];
   bit wb_commit_sent[];
@@ -651,8 +705,10 @@ module tb_map;
   logic dur_stage1_valid = 1'b0;
   slot_t dur_stage1_slot = '0;
   entry_t dur_stage2 = '0;
+  logic dur_sup_stage2 = 1'b0;
 
   assign dur_rd_data = dur_stage2;
+  assign dur_rd_superseded = dur_sup_stage2;
 
   task automatic wbuf_event(slot_evt_t ev);
     int unsigned s;
@@ -662,6 +718,8 @@ module tb_map;
         if (wb_state[s] != WB_QUEUED)
           fail($sformatf("install of slot %0d that was never queued", s));
         wb_ledger[s] = ev.inherit ? wb_ledger[ev.superseded] : ev.durable;
+        wb_superseded[s] = 1'b0;
+        if (ev.inherit) wb_superseded[ev.superseded] = 1'b1;
         wb_state[s]  = WB_LIVE;
         wb_pins[s]++;
         wb_lpa[s] = ev.lpa;
@@ -675,6 +733,7 @@ module tb_map;
         wb_state[s] = WB_DONE;
       end
       SEV_TRIM_TAG: begin
+        wb_superseded[s] = 1'b1;
         if (wb_state[s] == WB_LIVE) wb_state[s] = WB_DEAD;
       end
       SEV_PIN: begin
@@ -879,6 +938,15 @@ module tb_map;
     if (map_req_valid && map_req_ready) model.issue(map_req);
     dram_sample();
     if (map_rsp_valid) begin
+      foreach (read_faults[i]) begin
+        if (model.rsp_q.size() != 0 && read_faults[i] == model.rsp_q[0]) begin
+          fail($sformatf("op %0d on lpa %0d retired before op_error reported its refused read",
+                         read_faults[i].req.op, read_faults[i].req.lpa));
+          read_faults.delete(i);
+          read_fault_cycle.delete(i);
+          break;
+        end
+      end
       model.retire(map_rsp);
       if (measuring) measure_rsp++;
     end
@@ -1018,6 +1086,7 @@ module tb_map;
     dur_stage1_valid <= dur_rd_valid;
     dur_stage1_slot <= dur_rd_slot;
     dur_stage2 <= dur_stage1_valid ? wb_ledger[dur_stage1_slot] : $urandom();
+    dur_sup_stage2 <= dur_stage1_valid ? wb_superseded[dur_stage1_slot] : 1'($urandom());
 
     // write buffer
     wbuf_step();
@@ -1239,6 +1308,7 @@ module tb_map;
       wb_state[s] = WB_FREE;
       wb_pins[s] = 0;
       wb_ledger[s] = ENTRY_UNMAPPED;
+      wb_superseded[s] = 1'b0;
       wb_commit_due[s] = -1;
       wb_commit_sent[s] = 1'b0;
       wb_hold[s] = 1'b0;
@@ -1267,6 +1337,8 @@ module tb_map;
     restore_err_left = 0;
     restore_refuse_all = 1'b0;
     op_error_taken_q = 1'b0;
+    read_faults.delete();
+    read_fault_cycle.delete();
   endfunction
 
   // Reset lands at a random point inside a cycle. The map is then recovered the way a
@@ -1428,6 +1500,176 @@ module tb_map;
     end
     drain();
     $display("  commit races: %0d misses", model.commit_misses - misses);
+  endtask
+
+  // The write buffer's record of a slot, set in the stand-in and in the model at once. Only called
+  // with nothing in flight, because the two take supersede events at different times.
+  function automatic void set_record(int unsigned s, bit superseded);
+    wb_superseded[s] = superseded;
+    model.superseded[s] = superseded;
+  endfunction
+
+  function automatic int live_slot(int unsigned lpa);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (wb_state[s] == WB_LIVE && wb_lpa[s] == lpa) return s;
+    end
+    return -1;
+  endfunction
+
+  function automatic void send_commit(int unsigned s, bit dump);
+    map_req_t r;
+    r = commit_req(s);
+    r.src = dump ? MSRC_DUMP : MSRC_COMMIT;
+    cq_q.push_back(r);
+    wb_commit_sent[s] = 1'b1;
+    wb_commit_due[s]  = -1;
+  endfunction
+
+  // Dump commits decided by the record of their slot, whatever the entry holds, and host commits
+  // decided by the entry, whatever the record says. Each LPA gets one case: a slot superseded by
+  // a later write or by a trim, a record superseded over the slot's own tag, a record not
+  // superseded over another slot's tag, and the last two for a host commit.
+  task automatic directed_dump_rule();
+    int unsigned base;
+    int first[6];
+    int dump_hits;
+    int dump_misses;
+    int foreign;
+    int deltas;
+    int host_sup;
+    int misses;
+    phase = "dump commit rule";
+    calm();
+    commit_delay_min = 1_000_000;
+    commit_delay_max = 1_000_000;
+    base = 1200;
+    for (int i = 0; i < 6; i++) void'(push_write(base + 4 * i));
+    drain(1'b0);
+    for (int i = 0; i < 6; i++) begin
+      first[i] = live_slot(base + 4 * i);
+      if (first[i] < 0) fail($sformatf("no live slot at lpa %0d", base + 4 * i));
+    end
+    void'(push_write(base));
+    push_trim(base + 4, 1);
+    void'(push_write(base + 12));
+    void'(push_write(base + 20));
+    drain(1'b0);
+    if (!wb_superseded[first[0]] || !wb_superseded[first[1]] || !wb_superseded[first[3]] ||
+        !wb_superseded[first[5]]) begin
+      fail("a rewrite or a trim did not supersede its slot in the stand-in");
+    end
+    set_record(first[2], 1'b1);
+    set_record(first[3], 1'b0);
+    set_record(first[4], 1'b1);
+    set_record(first[5], 1'b0);
+
+    dump_hits = model.dump_hits;
+    dump_misses = model.dump_misses;
+    foreign = model.dump_foreign_hits;
+    deltas = model.dump_deltas;
+    host_sup = model.host_commit_sup_hits;
+    misses = model.commit_misses;
+    for (int i = 0; i < 4; i++) send_commit(first[i], 1'b1);
+    send_commit(first[4], 1'b0);
+    send_commit(first[5], 1'b0);
+    drain(1'b0);
+    if (model.dump_misses - dump_misses != 3 || model.dump_hits - dump_hits != 1 ||
+        model.dump_foreign_hits - foreign != 1 || model.dump_deltas - deltas != 1) begin
+      fail($sformatf(
+           "dump commits: %0d missed, %0d applied, %0d over another tag, %0d deltas; 3, 1, 1, 1 wanted",
+           model.dump_misses - dump_misses, model.dump_hits - dump_hits,
+           model.dump_foreign_hits - foreign, model.dump_deltas - deltas));
+    end
+    if (model.host_commit_sup_hits - host_sup != 1 || model.commit_misses - misses != 4) begin
+      fail($sformatf("host commits: %0d applied on a superseded record, %0d misses in all",
+                     model.host_commit_sup_hits - host_sup, model.commit_misses - misses));
+    end
+
+    commit_delay_min = 20;
+    commit_delay_max = 400;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (wb_commit_due[s] > int'(cycle + 1000)) wb_commit_due[s] = cycle;
+    end
+    drain();
+  endtask
+
+  // An error answer to the map read of one op: a dump commit, whose slot the record holds
+  // superseded or not, or a host read. The dump commit keeps its outcome and does not pulse
+  // op_error, the host read fails and pulses it once.
+  int unsigned read_error_cases = 0;
+
+  task automatic read_error_case(map_op_e op, bit superseded);
+    int unsigned lpa;
+    int s;
+    int unsigned pulses_before;
+    int unsigned errors_before;
+    int unsigned hits_before;
+    int unsigned misses_before;
+    int unsigned deltas_before;
+    int unsigned refused_before;
+    map_req_t r;
+    phase = $sformatf("read error on %s%s", op.name(),
+                      (op == MOP_COMMIT) ? (superseded ? " of the dump, superseded" : " of the dump") : "");
+    calm();
+    commit_delay_min = 1_000_000;
+    commit_delay_max = 1_000_000;
+    lpa = 12000 + 16 * read_error_cases;
+    read_error_cases++;
+    s = -1;
+    if (op == MOP_COMMIT) begin
+      void'(push_write(lpa));
+      drain(1'b0);
+      s = live_slot(lpa);
+      if (s < 0) fail($sformatf("no live slot at lpa %0d", lpa));
+      else set_record(s, superseded);
+    end
+
+    pulses_before = op_error_pulses;
+    errors_before = read_errors;
+    hits_before = model.dump_hits;
+    misses_before = model.dump_misses;
+    deltas_before = model.dump_deltas;
+    refused_before = model.dump_read_refused;
+    err_op = op;
+    err_src = (op == MOP_COMMIT) ? MSRC_DUMP : MSRC_HOST;
+    err_any_src = 1'b0;
+    err_lpa_min = lpa;
+    err_left = 1;
+    err_mode = ERR_READ;
+    if (op == MOP_COMMIT && s >= 0) begin
+      r = commit_req(s);
+      r.src = MSRC_DUMP;
+      cq_q.push_back(r);
+      wb_commit_sent[s] = 1'b1;
+      wb_commit_due[s]  = -1;
+    end else begin
+      push_read(lpa);
+    end
+    drain(1'b0);
+    if (!fatal) fail("no fatal after a read error");
+    if (read_errors - errors_before != 1) fail("no read error injected");
+    if (op_error_pulses - pulses_before != ((op == MOP_COMMIT) ? 0 : 1)) begin
+      fail($sformatf("%0d op_error pulses for the refused read", op_error_pulses - pulses_before));
+    end
+    if (op == MOP_COMMIT) begin
+      if (model.dump_read_refused - refused_before != 1 ||
+          model.dump_hits - hits_before != !superseded ||
+          model.dump_misses - misses_before != superseded ||
+          model.dump_deltas - deltas_before != !superseded) begin
+        fail($sformatf("dump commit with a refused read: %0d applied, %0d missed, %0d deltas",
+                       model.dump_hits - hits_before, model.dump_misses - misses_before,
+                       model.dump_deltas - deltas_before));
+      end
+      if (dram[lpa] != (superseded ? entry_from_tag(slot_t'(s)) : r.ppa)) begin
+        fail($sformatf("lpa %0d holds %h after a dump commit with a refused read", lpa, dram[lpa]));
+      end
+    end
+
+    calm();
+    reset_dut(2);
+    release_reset();
+    push_read(lpa);
+    drain();
   endtask
 
   // a relocation that races a host write
@@ -1740,12 +1982,13 @@ module tb_map;
     release_reset();
   endtask
 
-  // DRAM error response on a commit's read or write
+  // DRAM error response on a host commit's read, or on any commit's write
   task automatic dram_error_test(err_mode_e mode);
     int unsigned start;
     int unsigned sent_before;
     int unsigned seen_before;
-    phase = (mode == ERR_COMMIT_READ) ? "read error" : "write error";
+    int unsigned pulses_before;
+    phase = (mode == ERR_READ) ? "read error" : "write error";
     rough();
     p_media_error = 0;
     commit_delay_min = 10;
@@ -1759,10 +2002,12 @@ module tb_map;
     gen_rate = 60;
     wait_cycles(1500);
     err_op = MOP_COMMIT;
-    err_any_src = 1'b1;
+    err_src = MSRC_COMMIT;
+    err_any_src = mode == ERR_WRITE;
     err_lpa_min = 0;
     err_performed = 1'b1;
     err_left = 1;
+    pulses_before = op_error_pulses;
     err_mode = mode;
     start = cycle;
     while (!err_injected && cycle - start < 20000) @(posedge clk);
@@ -1794,6 +2039,10 @@ module tb_map;
            ));
     end
     if (model.dump_after_fatal == 0) fail("no dump commit ran after the fatal error");
+    if (mode == ERR_READ && op_error_pulses - pulses_before != 1) begin
+      fail($sformatf("%0d op_error pulses for one refused host commit read",
+                     op_error_pulses - pulses_before));
+    end
     // a tag left in the map by an install reported as failed names a slot nobody will dump
     for (int unsigned l = 0; l < LPAS; l++) begin
       slot_t held_slot;
@@ -1813,6 +2062,7 @@ module tb_map;
   // An error answer to the map writes of count ops of one kind, each taken by DRAM or not, then
   // a later op of each LPA, a reset and a read. The earlier values come from the model. With
   // refuse_all DRAM refuses every write-back, so each op must give up after RESTORE_TRIES of them.
+  // A dump commit keeps its outcome instead, with no write-back and no op_error pulse.
   int unsigned write_error_cases = 0;
 
   task automatic write_error_case(map_op_e op, bit dump_src, bit performed, int unsigned count,
@@ -1826,6 +2076,12 @@ module tb_map;
     int unsigned answers_before;
     int unsigned lost_before;
     int unsigned restores_wanted;
+    int unsigned dump_answers_before;
+    int unsigned dump_hits_before;
+    int unsigned dump_deltas_before;
+    int unsigned foreign_before;
+    int unsigned foreign_wanted;
+    bit dump_commit;
     map_req_t r;
     phase = $sformatf("write error on %s%s, %s%s", op.name(), dump_src ? " of the dump" : "",
                       performed ? "taken" : "not taken", refuse_all ? ", write-backs refused" : "");
@@ -1854,10 +2110,14 @@ module tb_map;
     foreach (lpas[i]) earlier.push_back(model.map[lpas[i]]);
 
     // the ops whose writes are answered with an error
+    dump_commit = op == MOP_COMMIT && dump_src;
     errors_before = write_errors;
     restores_before = restores_seen;
     answers_before = op_errors_taken;
     lost_before = model.lost_ops;
+    dump_answers_before = dump_write_answers;
+    dump_hits_before = model.dump_hits;
+    dump_deltas_before = model.dump_deltas;
     err_op = op;
     err_src = dump_src ? MSRC_DUMP : MSRC_COMMIT;
     err_any_src = op != MOP_COMMIT;
@@ -1900,11 +2160,13 @@ module tb_map;
     if (write_errors - errors_before != count) begin
       fail($sformatf("%0d write errors injected, %0d wanted", write_errors - errors_before, count));
     end
-    if (op_errors_taken - answers_before != count) begin
-      fail($sformatf("%0d error answers to op writes, %0d wanted", op_errors_taken - answers_before,
+    if (op_errors_taken - answers_before != (dump_commit ? 0 : count) ||
+        dump_write_answers - dump_answers_before != (dump_commit ? count : 0)) begin
+      fail($sformatf("%0d error answers to op writes and %0d to dump commit writes, %0d wanted",
+                     op_errors_taken - answers_before, dump_write_answers - dump_answers_before,
                      count));
     end
-    restores_wanted = refuse_all ? count * RESTORE_TRIES : count + restore_fails;
+    restores_wanted = dump_commit ? 0 : refuse_all ? count * RESTORE_TRIES : count + restore_fails;
     if (restores_seen - restores_before != restores_wanted) begin
       fail($sformatf(
            "%0d write-backs for %0d write errors and %0d failed write-backs, %0d wanted",
@@ -1914,21 +2176,31 @@ module tb_map;
            restores_wanted
            ));
     end
-    if (model.lost_ops - lost_before != (refuse_all ? count : 0)) begin
+    if (model.lost_ops - lost_before != ((refuse_all && !dump_commit) ? count : 0)) begin
       fail($sformatf("%0d ops retired with their entry lost", model.lost_ops - lost_before));
+    end
+    if (dump_commit && (model.dump_hits - dump_hits_before != count ||
+                        model.dump_deltas - dump_deltas_before != count)) begin
+      fail($sformatf("%0d dump commits applied and %0d dump deltas for %0d refused writes",
+                     model.dump_hits - dump_hits_before, model.dump_deltas - dump_deltas_before,
+                     count));
     end
     foreach (lpas[i]) begin
       // a refused write-back is not taken, so the entry keeps whatever the op's own write left
-      if (refuse_all ? ((dram[lpas[i]] == earlier[i]) == performed) : (dram[lpas[i]] != earlier[i])) begin
+      if ((refuse_all || dump_commit) ? ((dram[lpas[i]] == earlier[i]) == performed) :
+          (dram[lpas[i]] != earlier[i])) begin
         fail($sformatf("lpa %0d holds %h after its failed op, the earlier value %h", lpas[i],
                        dram[lpas[i]], earlier[i]));
       end
     end
     restore_refuse_all = 1'b0;
 
-    // the dump commits every earlier slot, and each commit must find its own tag
-    if (op != MOP_REMAP && !refuse_all) begin
+    // The dump commits every earlier slot, and each commit applies, over the tag that a failed
+    // install left in the entry too. A dump commit that failed its write has applied already.
+    if (op != MOP_REMAP && !dump_commit) begin
       hits = model.commit_hits;
+      dump_deltas_before = model.dump_deltas;
+      foreign_before = model.dump_foreign_hits;
       foreach (lpas[i]) begin
         for (int s = 0; s < SLOTS; s++) begin
           if (entry_from_tag(slot_t'(s)) == earlier[i] && wb_lpa[s] == lpas[i]) begin
@@ -1940,9 +2212,14 @@ module tb_map;
         end
       end
       drain(1'b0);
-      if (model.commit_hits - hits != count) begin
-        fail($sformatf("%0d of %0d dump commits of the earlier slots hit", model.commit_hits - hits,
-                       count));
+      if (model.commit_hits - hits != count || model.dump_deltas - dump_deltas_before != count) begin
+        fail($sformatf("%0d of %0d dump commits of the earlier slots hit, %0d dump deltas",
+                       model.commit_hits - hits, count, model.dump_deltas - dump_deltas_before));
+      end
+      foreign_wanted = (op == MOP_INSTALL && refuse_all && performed) ? count : 0;
+      if (model.dump_foreign_hits - foreign_before != foreign_wanted) begin
+        fail($sformatf("%0d dump commits applied over the tag of a failed install, %0d wanted",
+                       model.dump_foreign_hits - foreign_before, foreign_wanted));
       end
     end
 
@@ -1985,6 +2262,7 @@ module tb_map;
     wb_state = new[SLOTS];
     wb_pins = new[SLOTS];
     wb_ledger = new[SLOTS];
+    wb_superseded = new[SLOTS];
     wb_lpa = new[SLOTS];
     wb_commit_due = new[SLOTS];
     wb_commit_sent = new[SLOTS];
@@ -2010,6 +2288,7 @@ module tb_map;
     directed_statuses();
     directed_same_lpa();
     directed_commit_races();
+    directed_dump_rule();
     directed_remap();
     directed_long_trim();
     directed_reads();
@@ -2021,7 +2300,7 @@ module tb_map;
     phase = "final compare";
     model.compare_dram(dram);
     power_fail_test();
-    dram_error_test(ERR_COMMIT_READ);
+    dram_error_test(ERR_READ);
     dram_error_test(ERR_WRITE);
     write_error_case(MOP_INSTALL, 1'b0, 1'b1, 1, 0);
     write_error_case(MOP_INSTALL, 1'b0, 1'b0, 1, 0);
@@ -2040,6 +2319,9 @@ module tb_map;
     write_error_case(MOP_INSTALL, 1'b0, 1'b0, 1, 0, 1'b1);
     write_error_case(MOP_COMMIT, 1'b1, 1'b1, 1, 0, 1'b1);
     write_error_case(MOP_TRIM, 1'b0, 1'b0, 1, 0, 1'b1);
+    read_error_case(MOP_COMMIT, 1'b0);
+    read_error_case(MOP_COMMIT, 1'b1);
+    read_error_case(MOP_LOOKUP, 1'b0);
     reset_test();
     phase = "end";
     drain();

@@ -23,9 +23,19 @@ package tb_map_ref_pkg;
     bit error;
     entry_t ledger_before;
     bit write_error;
+    bit write_taken;
+    bit read_error;
     bit restore_ok;
     int unsigned restores_sent;
     int unsigned restores_refused;
+    // superseded records this op changed, and their values before it
+    int sup_slot;
+    bit sup_slot_before;
+    bit own_sup_before;
+
+    function bit dump_commit();
+      return req.op == MOP_COMMIT && req.src == MSRC_DUMP;
+    endfunction
 
     function bit emits_sevt();
       if (error) begin
@@ -70,6 +80,7 @@ package tb_map_ref_pkg;
 
     entry_t map[];
     entry_t ledger[];
+    bit superseded[];
     op_rec flight[int unsigned];
     op_rec by_lpa[int unsigned];
     op_rec rsp_q[$];
@@ -117,6 +128,13 @@ package tb_map_ref_pkg;
     int unsigned written_after_fatal;
     int unsigned dump_in_range;
     int unsigned restores;
+    int unsigned dump_hits;
+    int unsigned dump_misses;
+    int unsigned dump_foreign_hits;
+    int unsigned dump_deltas;
+    int unsigned dump_read_refused;
+    int unsigned dump_write_refused;
+    int unsigned host_commit_sup_hits;
 
     // entries whose every write-back was refused, with the two values they can hold
     entry_t lost_pre[int unsigned];
@@ -129,6 +147,7 @@ package tb_map_ref_pkg;
       map = new[c.lpas];
       ledger = new[c.slots];
       foreach (ledger[i]) ledger[i] = ENTRY_UNMAPPED;
+      superseded = new[c.slots];
       chunk_limit = 0;
       err_lpa = -1;
       err_seq = -1;
@@ -397,7 +416,12 @@ package tb_map_ref_pkg;
 
       // the rules of each op
       cur = map[r.lpa];
+      if (lost_pre.exists(r.lpa)) begin
+        lost_pre.delete(r.lpa);
+        lost_post.delete(r.lpa);
+      end
       o = new();
+      o.sup_slot = -1;
       o.seq = seq++;
       o.req = r;
       o.pre = cur;
@@ -441,11 +465,29 @@ package tb_map_ref_pkg;
           if (entry_is_tag(cur)) inherits++;
           o.ledger_before = ledger[r.slot];
           ledger[r.slot]  = entry_is_tag(cur) ? ledger[entry_slot(cur)] : cur;
+          o.own_sup_before = superseded[r.slot];
+          superseded[r.slot] = 1'b0;
+          if (entry_is_tag(cur)) begin
+            o.sup_slot = entry_slot(cur);
+            o.sup_slot_before = superseded[o.sup_slot];
+            superseded[o.sup_slot] = 1'b1;
+          end
         end
         MOP_COMMIT: begin
+          bit hit;
           o.sevt_valid = 1'b1;
           o.sevt.slot  = r.slot;
-          if (cur == entry_from_tag(r.slot)) begin
+          // a dump commit follows the write buffer's record of its slot, any other its own tag
+          if (r.src == MSRC_DUMP) hit = !superseded[r.slot];
+          else hit = cur == entry_from_tag(r.slot);
+          if (r.src == MSRC_DUMP) begin
+            if (!hit) dump_misses++;
+            else if (cur != entry_from_tag(r.slot) && entry_is_tag(cur)) dump_foreign_hits++;
+            if (hit) dump_hits++;
+          end else if (hit && superseded[r.slot]) begin
+            host_commit_sup_hits++;
+          end
+          if (hit) begin
             o.writes = 1'b1;
             o.post = r.ppa;
             o.rsp.applied = 1'b1;
@@ -490,6 +532,9 @@ package tb_map_ref_pkg;
               o.sevt.slot = entry_slot(cur);
               o.delta_valid = !entry_is_unmapped(ledger[entry_slot(cur)]);
               o.delta.old_entry = ledger[entry_slot(cur)];
+              o.sup_slot = entry_slot(cur);
+              o.sup_slot_before = superseded[o.sup_slot];
+              superseded[o.sup_slot] = 1'b1;
               trim_tags++;
             end else begin
               o.delta_valid = 1'b1;
@@ -530,6 +575,18 @@ package tb_map_ref_pkg;
       return o;
     endfunction
 
+    // An error answer to an op's map read, with the data DRAM sent. A dump commit keeps its
+    // outcome and reports the entry it was sent, and every other op fails.
+    function void read_refused(op_rec o, entry_t sent);
+      o.read_error = 1'b1;
+      if (o.dump_commit()) begin
+        o.rsp.found = sent;
+        dump_read_refused++;
+      end else begin
+        err_seq = o.seq;
+      end
+    endfunction
+
     // a map entry was written in DRAM
     function void dram_write(int unsigned lpa, entry_t value);
       op_rec o;
@@ -540,6 +597,8 @@ package tb_map_ref_pkg;
       o = by_lpa[lpa];
       // after an error answer to its own write, the op writes back what it found
       if (o.written && o.write_error) begin
+        check(!o.dump_commit(), $sformatf(
+              "write-back of lpa %0d after an error answer to a dump commit's write", lpa));
         check(value == o.pre, $sformatf(
               "write-back of lpa %0d value %h, the op found %h", lpa, value, o.pre));
         o.restores_sent++;
@@ -558,9 +617,14 @@ package tb_map_ref_pkg;
             o.writes,
             o.written
             ));
-      if (o.req.op == MOP_COMMIT) begin
+      if (o.req.op == MOP_COMMIT && !o.dump_commit()) begin
         check(o.pre == entry_from_tag(o.req.slot),
               "commit overwrote something other than its own tag");
+      end
+      if (o.dump_commit()) begin
+        check(!superseded[o.req.slot], $sformatf(
+              "dump commit of lpa %0d wrote for slot %0d, which the write buffer holds superseded",
+              lpa, o.req.slot));
       end
       o.written = 1'b1;
     endfunction
@@ -584,8 +648,7 @@ package tb_map_ref_pkg;
             r.op == e.op && r.src == e.src && r.hz == e.hz && r.lpa == e.lpa && r.cmd_id == e.cmd_id &&
               !r.applied,
             $sformatf("errored map result of lpa %0d does not match its op", r.lpa));
-        check(r.src != MSRC_DUMP || int'(o.seq) == err_seq || o.write_error, $sformatf(
-              "dump op on lpa %0d dropped after a fatal error", r.lpa));
+        check(r.src != MSRC_DUMP, $sformatf("dump op on lpa %0d retired with error", r.lpa));
         // an op whose write landed has changed its entry, so only its own error may drop it
         check(!o.written || o.write_error, $sformatf(
               "op %0d on lpa %0d dropped after its map write landed", o.req.op, r.lpa));
@@ -595,13 +658,18 @@ package tb_map_ref_pkg;
         error_seen = 1'b1;
         // an errored op leaves the entry as it found it, whether or not DRAM took its write
         map[o.req.lpa] = o.pre;
-        // unless every write-back was refused, when it holds either value
+        // unless every write-back was refused, when it holds what the op's own write left
         if (o.write_error && !o.restore_ok) begin
           lost_pre[o.req.lpa] = o.pre;
           lost_post[o.req.lpa] = o.post;
           lost_ops++;
+          if (o.write_taken) map[o.req.lpa] = o.post;
         end
-        if (o.req.op == MOP_INSTALL) ledger[o.req.slot] = o.ledger_before;
+        if (o.req.op == MOP_INSTALL) begin
+          ledger[o.req.slot] = o.ledger_before;
+          superseded[o.req.slot] = o.own_sup_before;
+        end
+        if (o.sup_slot >= 0) superseded[o.sup_slot] = o.sup_slot_before;
       end else begin
         check(!error_seen || r.src == MSRC_DUMP || o.written, $sformatf(
               "map result for lpa %0d without error after an errored one", r.lpa));
@@ -620,8 +688,17 @@ package tb_map_ref_pkg;
               ));
         if (o.writes)
           check(o.written, $sformatf("op on lpa %0d retired before its DRAM write", r.lpa));
+        // a refused dump commit write needs no write-back, so the entry keeps what DRAM did
+        if (o.dump_commit() && o.write_error) begin
+          dump_write_refused++;
+          if (!o.write_taken) map[o.req.lpa] = o.pre;
+        end
       end
-      if (int'(o.seq) == err_seq || o.write_error) begin
+      if (o.dump_commit()) begin
+        check(!r.error, $sformatf("dump commit of lpa %0d retired with error", r.lpa));
+        check(o.restores_sent == 0, $sformatf("dump commit of lpa %0d wrote its entry back",
+                                              r.lpa));
+      end else if (int'(o.seq) == err_seq || o.write_error) begin
         check(r.error, $sformatf(
               "the op that saw the DRAM error (lpa %0d) retired without error", r.lpa));
       end
@@ -707,6 +784,7 @@ package tb_map_ref_pkg;
         return;
       end
       o = delta_q.pop_front();
+      if (d.reason == DR_DUMP) dump_deltas++;
       check(d == o.delta, $sformatf(
             "delta lpa %0d reason %0d old %h new %h, expected lpa %0d reason %0d old %h new %h",
             d.lpa,
@@ -900,6 +978,7 @@ package tb_map_ref_pkg;
       lock_held = 1'b0;
       lost_pre.delete();
       lost_post.delete();
+      foreach (superseded[s]) superseded[s] = 1'b0;
     endfunction
 
     function void compare_dram(ref entry_t dram[]);
