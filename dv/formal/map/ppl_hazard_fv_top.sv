@@ -163,8 +163,12 @@ module ppl_hazard_fv_top
       .map_rsp(map_rsp),
       .dram_req('0),
       .dram_rsp('0),
+      .dur_rd_valid(1'b0),
+      .dur_rd_slot('0),
+      .dur_rd_superseded(1'b0),
       .watched_issued(watched_issued),
       .watched_busy(watched_busy),
+      .watched_record(),
       .pairing_idle(pairing_idle)
   );
 

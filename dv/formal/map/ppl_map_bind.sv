@@ -8,5 +8,8 @@ bind ppl_map ppl_map_stale_sim u_stale_sim (
     .map_rsp_valid(map_rsp_valid),
     .map_rsp(map_rsp),
     .dram_req(dram_req),
-    .dram_rsp(dram_rsp)
+    .dram_rsp(dram_rsp),
+    .dur_rd_valid(dur_rd_valid),
+    .dur_rd_slot(dur_rd_slot),
+    .dur_rd_superseded(dur_rd_superseded)
 );

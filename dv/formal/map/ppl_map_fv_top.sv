@@ -14,6 +14,8 @@ module ppl_map_fv_top
     input logic mounted,
     input logic dump_active,
     input entry_t dur_rd_data,
+    input logic dur_rd_superseded,
+    input logic record_free,
     input logic frd_req_ready,
     input logic delta_credit,
 
@@ -49,6 +51,8 @@ module ppl_map_fv_top
   axi_rsp_t dram_rsp;
   logic delta_valid;
   logic replay_written;
+  logic dur_rd_valid;
+  slot_t dur_rd_slot;
 
   ppl_map_fv_dut u_dut (
       .clk(clk),
@@ -61,7 +65,10 @@ module ppl_map_fv_top
       .dram_req(dram_req),
       .dram_rsp(dram_rsp),
       .map_base(map_base),
+      .dur_rd_valid(dur_rd_valid),
+      .dur_rd_slot(dur_rd_slot),
       .dur_rd_data(dur_rd_data),
+      .dur_rd_superseded(dur_rd_superseded),
       .frd_req_ready(frd_req_ready),
       .delta_valid(delta_valid),
       .delta_credit(delta_credit),
@@ -101,6 +108,7 @@ module ppl_map_fv_top
 
   // property
   logic watched_busy;
+  logic watched_record;
 
   ppl_map_stale_props #(
       .WRITES_AHEAD(ppl_fv_pkg::MAP_WRITES_AHEAD)
@@ -118,10 +126,28 @@ module ppl_map_fv_top
       .map_rsp(map_rsp),
       .dram_req(dram_req),
       .dram_rsp(dram_rsp),
+      .dur_rd_valid(dur_rd_valid),
+      .dur_rd_slot(dur_rd_slot),
+      .dur_rd_superseded(dur_rd_superseded),
       .watched_issued(),
       .pairing_idle(),
-      .watched_busy(watched_busy)
+      .watched_busy(watched_busy),
+      .watched_record(watched_record)
   );
+
+  // The write buffer's record of the watched commit's slot is one free value for the whole op,
+  // drawn at its issue, because the hazard tracker holds every op that could supersede the slot
+  // until the commit retires. Records of other slots are free in every cycle.
+  logic watched_take;
+  logic record_q;
+
+  assign watched_take = map_req_valid && map_req_ready && map_req.lpa == watched_lpa;
+
+  always_ff @(posedge clk) begin
+    if (watched_take) begin
+      record_q <= record_free;
+    end
+  end
 
   // reset in the first cycle only
   logic first_q = 1'b1;
@@ -226,10 +252,12 @@ module ppl_map_fv_top
     assume (!dump_active_q || dump_active);
 
     assume (!delta_credit || deltas_q != '0);
+
+    assume (!watched_record || dur_rd_superseded == record_q);
   end
 
   // reachability: a commit and a remap that write the watched entry, a commit that misses it,
-  // and an install over a tag
+  // an install over a tag, and a dump commit that writes over the tag of another slot
   logic watched_rsp;
 
   assign watched_rsp = map_rsp_valid && map_rsp.lpa == watched_lpa && !map_rsp.error;
@@ -241,6 +269,9 @@ module ppl_map_fv_top
              entry_is_tag(map_rsp.found));
       cover (watched_rsp && map_rsp.op == MOP_REMAP && map_rsp.applied);
       cover (watched_rsp && map_rsp.op == MOP_INSTALL && entry_is_tag(map_rsp.found));
+      cover (watched_rsp && map_rsp.op == MOP_COMMIT && map_rsp.src == MSRC_DUMP &&
+             map_rsp.applied && entry_is_tag(map_rsp.found) &&
+             map_rsp.found != entry_from_tag(map_rsp.slot));
     end
   end
 

@@ -25,9 +25,16 @@ module ppl_map_stale_props
     input axi_req_t dram_req,
     input axi_rsp_t dram_rsp,
 
+    // the write buffer's record of a slot, answered two cycles after the read
+    input logic dur_rd_valid,
+    input slot_t dur_rd_slot,
+    input logic dur_rd_superseded,
+
     // an op on the watched LPA is in flight, and in flight and not retiring in this cycle
     output logic watched_issued,
     output logic watched_busy,
+    // the record answered in this cycle is that of the watched commit's slot
+    output logic watched_record,
     // no write is waiting for its other half
     output logic pairing_idle
 );
@@ -148,9 +155,50 @@ module ppl_map_stale_props
     end
   end
 
-  // Where the entry before the op was not known, the value written back is not checked here.
-  assign write_back = op_valid_q && op_wrote_q && op_q.op != MOP_REPLAY &&
+  // A dump commit decides by the record of its slot and never writes its entry back. Where the
+  // entry before the op was not known, the value written back is not checked here.
+  logic dump_commit;
+
+  assign dump_commit = op_q.op == MOP_COMMIT && op_q.src == MSRC_DUMP;
+  assign write_back = op_valid_q && op_wrote_q && op_q.op != MOP_REPLAY && !dump_commit &&
       (!before_known_q || written == before_q);
+
+  // the record of the watched commit's slot, as last answered while the commit is in flight
+  logic record_ask;
+  logic record_ask_q;
+  logic record_due_q;
+  logic record_known_q;
+  logic record_superseded_q;
+  logic record_known;
+  logic record_superseded;
+
+  assign record_ask = dur_rd_valid && op_valid_q && op_q.op == MOP_COMMIT &&
+      dur_rd_slot == op_q.slot;
+  assign watched_record = record_due_q && op_valid_q;
+  assign record_known = watched_record || record_known_q;
+  assign record_superseded = watched_record ? dur_rd_superseded : record_superseded_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_ask_q <= 1'b0;
+      record_due_q <= 1'b0;
+      record_known_q <= 1'b0;
+    end else begin
+      record_ask_q <= record_ask && !issue;
+      record_due_q <= record_ask_q && !issue;
+      if (issue) begin
+        record_known_q <= 1'b0;
+      end else if (watched_record) begin
+        record_known_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (watched_record) begin
+      record_superseded_q <= dur_rd_superseded;
+    end
+  end
 
   // what the op in flight may write over what the entry holds
   logic allowed;
@@ -164,7 +212,8 @@ module ppl_map_stale_props
         MOP_INSTALL: allowed = written == entry_from_tag(op_q.slot);
         MOP_TRIM: allowed = written == ENTRY_UNMAPPED;
         MOP_COMMIT:
-        allowed = (written == op_q.ppa) && (!known_q || entry_q == entry_from_tag(op_q.slot));
+        allowed = (written == op_q.ppa) && (dump_commit ? (record_known && !record_superseded) :
+            (!known_q || entry_q == entry_from_tag(op_q.slot)));
         MOP_REMAP: allowed = (written == op_q.ppa) && (!known_q || entry_q == op_q.expected);
         MOP_REPLAY: allowed = written == op_q.ppa;
         default: allowed = 1'b0;
@@ -199,9 +248,10 @@ module ppl_map_stale_props
   assign pairing_idle = (aw_count_q == '0) && (w_count_q == '0);
   assign watched_busy = op_valid_q && !retire;
 
-  // the watched entry changes only by an install, a trim, a commit that finds its own tag, a
+  // The watched entry changes only by an install, a trim, a commit that finds its own tag, a
   // remap that finds its expected PPA, or a replay, each writing its own value once, and then by
-  // write-backs of the value that the op's own write replaced
+  // write-backs of the value that the op's own write replaced. A dump commit writes its own PPA
+  // once, only after the record of its slot said not superseded, whatever the entry holds.
   a_no_stale_overwrite :
   assert property (@(posedge clk) disable iff (!rst_n) !watched_write || allowed);
 
@@ -220,7 +270,12 @@ module ppl_map_stale_props
   // the same rules as sequences, for simulation
   a_commit_finds_tag_seq :
   assert property (@(posedge clk) disable iff (!rst_n)
-      watched_write && !op_wrote_q && op_q.op == MOP_COMMIT && known_q |-> entry_q == entry_from_tag(op_q.slot));
+      watched_write && !op_wrote_q && op_q.op == MOP_COMMIT && !dump_commit && known_q |->
+      entry_q == entry_from_tag(op_q.slot));
+  a_dump_commit_record_seq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      watched_write && op_valid_q && dump_commit |->
+      !op_wrote_q && record_known && !record_superseded);
   a_remap_finds_expected_seq :
   assert property (@(posedge clk) disable iff (!rst_n)
       watched_write && !op_wrote_q && op_q.op == MOP_REMAP && known_q |-> entry_q == op_q.expected);

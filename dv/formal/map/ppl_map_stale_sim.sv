@@ -10,7 +10,10 @@ module ppl_map_stale_sim
     input logic map_rsp_valid,
     input map_rsp_t map_rsp,
     input axi_req_t dram_req,
-    input axi_rsp_t dram_rsp
+    input axi_rsp_t dram_rsp,
+    input logic dur_rd_valid,
+    input slot_t dur_rd_slot,
+    input logic dur_rd_superseded
 );
 
   // The watched LPA is the one named by +stale_watch_lpa, or else the LPA of the first install.
@@ -58,8 +61,12 @@ module ppl_map_stale_sim
       .map_rsp(map_rsp),
       .dram_req(dram_req),
       .dram_rsp(dram_rsp),
+      .dur_rd_valid(dur_rd_valid),
+      .dur_rd_slot(dur_rd_slot),
+      .dur_rd_superseded(dur_rd_superseded),
       .watched_issued(),
       .watched_busy(),
+      .watched_record(),
       .pairing_idle()
   );
 
