@@ -157,17 +157,28 @@ Only the primitives and the hardest units have testbenches of their own.
      - ``ppl_cmd`` hazard tracker with ``ppl_map`` over the DRAM model. Random
        operations of every kind and source on 8 LPAs with 64 in flight, segment
        lock and trim range, checked against the model's map after every retire.
-       Error responses to a commit's read and to the map writes of installs,
-       commits, dump commits, trims and remaps, with DRAM taking the errored
-       write or not, one to eight failing operations in flight and up to three
-       failed write-backs before one is answered OKAY. Each entry must hold the
-       model's value from before the failed operation, a later dump commit or
-       read of the LPA must find it, and the map must equal the model's after a
-       reset. Installs, a dump commit and a trim whose every write-back is
-       refused must issue exactly 4 write-backs each, retire dropped, and
-       let the operations behind them retire. ``op_write_error`` must pulse the cycle
-       after each error answer to an operation's own write and never for a
-       write-back
+       The testbench keeps a superseded record per slot, set by an install
+       that inherits the slot or a trim that finds its tag and cleared by the
+       slot's next install, and answers ``dur_rd_superseded`` from it. Error
+       responses to the map reads of a host commit and a host read, and to
+       the map writes of installs, commits, dump commits, trims and remaps,
+       with DRAM taking the errored write or not, one to eight failing
+       operations in flight and up to three failed write-backs before one is
+       answered OKAY. Each entry must hold the model's value from before the
+       failed operation, a later dump commit of the earlier slot must apply, a
+       read of the LPA must find the model's value, and the map must equal the
+       model's after a reset. Installs and a trim whose every write-back is refused must issue
+       exactly 4 write-backs each, retire dropped, and let the operations
+       behind them retire. A dump commit must apply exactly when its slot's
+       record says not superseded, also over the tag of another slot (a failed
+       install's, or a record set in the testbench), with its delta, and must
+       miss on a superseded record over its own tag. A host commit must keep
+       the tag rule whatever the record says. A dump commit whose map read or
+       write is refused must retire without error, with its outcome, its delta
+       and no write-back. ``op_error`` must pulse the cycle after each error
+       answer to an operation's own write, and between the answer to its own
+       read and its retire, exactly once each, and never for a write-back or
+       for either answer of a dump commit
    * - ``wbuf_ledger``
      - ``ppl_wbuf`` alone: supersede and drop, pins, release gate, idle
        padding, program failure requeue, pending-commit accounting, dump mode,
@@ -1357,9 +1368,11 @@ minimum.
   ready. Every FIFO: no push when full, no pop when empty.
 * Hazard tracker: no two operations in flight on one LPA. No operation issues
   into the locked segment or the trim range except the trim's own.
-* Map: an entry write has a strobe of exactly one entry. A commit writes only
-  when it found its own tag, a remap only when it found the expected PPA. A
-  replay never reads. Deltas never carry a tag.
+* Map: an entry write has a strobe of exactly one entry. A host commit writes
+  only when it found its own tag, a dump commit only when the write buffer's
+  record of its slot says not superseded, and a remap only when it found the
+  expected PPA. A dump commit never retires with error and never writes its
+  entry back. A replay never reads. Deltas never carry a tag.
 * Write buffer: a release only with zero pins and no queue, stripe or pending
   commit referring to the slot, and exactly one release per taken slot.
   Pending counts never go negative.
@@ -1421,8 +1434,9 @@ abstract DRAM holds 2 reads and 2 writes. Both are set in
    * - No stale overwrite
      - On ``ppl_cmd`` and ``ppl_map`` with an abstract DRAM of free latency and
        free commit and remap order, the entry of a watched LPA changes only
-       by an install, a trim, a commit whose slot's tag it holds, a remap that
-       finds its expected PPA, or a replay
+       by an install, a trim, a host commit whose slot's tag it holds, a dump
+       commit whose slot's record says not superseded, a remap that finds its
+       expected PPA, or a replay
      - The ordering part on ``ppl_cmd``: k-induction, depth 3. The entry
        rule on ``ppl_map``: bounded, depth 19, and PDR at
        ``PPL_CFG_MAP_PROOF``, which does not finish
@@ -1459,9 +1473,11 @@ constant entry for it at reset. The checker pairs the map's write addresses
 and data in order, as the memory does, keeps the entry as the writes have
 left it, and checks every write to the watched entry against the operation
 in flight on that LPA. An install must write its own tag, a trim unmapped, a
-replay its PPA, a commit its PPA over its own tag and a remap its PPA over
-the expected PPA. A lookup or a GC check must write nothing, and no
-operation writes twice.
+replay its PPA, a host commit its PPA over its own tag and a remap its PPA
+over the expected PPA. A dump commit must write its PPA, whatever the entry
+holds, and only after the ledger answered that its slot is not superseded,
+and it must not write the entry back. A lookup or a GC check must write
+nothing, and no operation writes twice.
 
 The abstract DRAM answers reads in order after any delay, with any response
 code. Writes are taken at any time, take effect in order at any later time,
@@ -1471,7 +1487,11 @@ value. Requests reach the map as the tracker's sources send them and are held
 until taken. Replays come only before the mount, the mount waits for the
 response of every replay write, and every other operation comes after it.
 Commits of the dump source come only after the dump started, and delta
-credits return only for deltas taken.
+credits return only for deltas taken. The ledger's superseded answer for the
+watched commit's slot is one free value for the whole operation, drawn at its
+issue, because the tracker holds every operation that could supersede the
+slot until the commit retires. Every other ledger answer is free in every
+cycle.
 
 The environment leaves out the following.
 
@@ -1632,12 +1652,12 @@ unbounded attempts stop at their own limits of 300 and 120 seconds.
    * - ``stale_overwrite_map``
      - Proved
      - Bounded, depth 19
-     - 4 of 4
+     - 5 of 5
      - 352 s
    * - ``stale_overwrite_map_pdr``
      - Undecided
      - PDR, stopped at 300 s
-     - 4 of 4
+     - 5 of 5
      - 325 s
    * - ``erase_safety``
      - Undecided
@@ -1655,7 +1675,14 @@ unbounded attempts stop at their own limits of 300 and 120 seconds.
      - 2 of 2
      - 133 s
 
-The bounded map proof stops at depth 19, the first depth at which all four
+The two map proofs gained a fifth cover statement, a dump commit applied
+over the tag of another slot, and were run again alone on a lightly loaded
+machine. The bounded proof passed in 114 seconds with every cover reached at
+step 18, and PDR stopped undecided at its limit after 321 seconds in all,
+with the same two assertions proved and all five covers reached. The times
+in the table are from the earlier run.
+
+The bounded map proof stops at depth 19, the first depth at which all five
 cover statements are reached (the last ones at step 18), because each step
 after it takes the SMT engine longer. ABC's ``bmc3`` is no faster on this
 proof, reaching step 18 after more than 200 seconds.
