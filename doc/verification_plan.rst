@@ -1526,6 +1526,13 @@ the rule that every retire matches an issue within its limit of 300
 seconds, nor in runs of up to half an hour on the shared machine, so the
 entry rule is proved to depth 19 only.
 
+The file of the unbounded proof also runs a bounded pass at
+``PPL_CFG_MAP_PROOF`` to depth 22. A copy of the map that writes a dump
+commit's entry back after a refused write fails the entry rule there at
+step 21, while the bounded proof at ``PPL_CFG_FORMAL`` passes on it, since
+the write-back comes after its depth. No cover shows that the pass reaches
+the write-back of any other operation.
+
 No erase of referenced block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1656,7 +1663,7 @@ unbounded attempts stop at their own limits of 300 and 120 seconds.
      - 352 s
    * - ``stale_overwrite_map_pdr``
      - Undecided
-     - PDR, stopped at 300 s
+     - PDR, stopped at 300 s, and bounded, depth 22, with no failure
      - 5 of 5
      - 325 s
    * - ``erase_safety``
@@ -1678,9 +1685,10 @@ unbounded attempts stop at their own limits of 300 and 120 seconds.
 The two map proofs gained a fifth cover statement, a dump commit applied
 over the tag of another slot, and were run again alone on a lightly loaded
 machine. The bounded proof passed in 114 seconds with every cover reached at
-step 18, and PDR stopped undecided at its limit after 321 seconds in all,
-with the same two assertions proved and all five covers reached. The times
-in the table are from the earlier run.
+step 18. PDR stopped undecided at its limit with the same two assertions
+proved, the bounded pass to depth 22 found no failure, and all five covers
+were reached, in 886 seconds in all. The times in the table are from the
+earlier run, before the bounded pass to depth 22 was added.
 
 The bounded map proof stops at depth 19, the first depth at which all five
 cover statements are reached (the last ones at step 18), because each step

@@ -1,15 +1,19 @@
 [tasks]
 prove
+bmc
 cover
 
 [options]
 prove: mode prove
 prove: timeout 300
+bmc: mode bmc
+bmc: depth 22
 cover: mode cover
 cover: depth 19
 
 [engines]
 prove: abc scorr; pdr
+bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
