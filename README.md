@@ -282,7 +282,19 @@ does a listed run that passes.
   change confined to those zeros is not detected. Nothing reads those bytes.
 - The bounded map proof (depth 19) does not reach a write-back, so the
   write-back and its bound of 4 are checked in simulation only (`make test
-  T=map`, the `top_map_error_*` chains).
+  T=map`, the `top_map_error_*` chains). A copy of the map that writes back
+  after a dump commit's refused write passes that proof and fails the map
+  unit test and the proof's bounded pass to depth 22, which runs outside CI.
+- The dump counts DRAM errors from one pulse per cycle, so two error answers
+  in the same cycle, for example a refused map read leaving the read queue as
+  a refused write of another client is answered, count as one. A dump that
+  has seen no error before then keeps running where the interface document
+  would end it. This follows from reading the RTL and no test makes it.
+- A dump commit reads its slot's superseded flag two cycles before it is
+  decided, and the flag is right only if no write or trim of the LPA
+  supersedes the slot in between. The hazard tracker's order of operations on
+  one LPA rules that out, and an assertion in the top checks it in every
+  top-level test. No proof covers it.
 - After a fatal error every commit is dropped, and each slot leaves the
   debt's buffered count when its stripe closes while it stays live for the
   dump, so a cut long after the error can find dump stripes that the debt no
