@@ -1226,10 +1226,10 @@ Targets
      - ``synth``, ``pnr``
      - Every unit laid out alone routed with no violation, was proved
        equal to its RTL and met setup and hold at both corners, the least
-       being 11.3 ps of setup in ``ppl_jrnl`` at the slow corner and 5.3 ps
+       being 11.3 ps of setup in ``ppl_jrnl`` at the slow corner and 4.0 ps
        of hold in ``ppl_wbuf`` at the fast one. ``ppl_top`` at production
-       size meets the clock in its bare netlist by 100.6 ps, and by the
-       layout estimate by 26 ps. The synthesized top passes ``top_smoke`` on
+       size meets the clock in its bare netlist by 132.2 ps, and by the
+       layout estimate by 17 ps. The synthesized top passes ``top_smoke`` on
        one seed from unknown state (``gates``)
    * - Map operations in flight
      - 64

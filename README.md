@@ -86,7 +86,7 @@ is missing and calls it. CI must end within 60 minutes on two cores, so it
 leaves out the runs listed below as outside CI, the erase-safety and
 unbounded map proofs, the equivalence proof of mutant row 15 and the runs
 named in `dv/top/regression_only`, and runs the top-level tests and chains on
-their first seed only. The previous version's CI passed in 1,700 s. This version's `.ci/run` passed in 1,431 s on a clean clone with an empty `HOME` on eight cores shared with other work. Pinned to two cores it passed in 4,165 s, over the 60 minutes (see the known issues). The tools behind each step, and
+their first seed only. This version's `.ci/run` passed in 1,895 s on a clean clone with an empty `HOME` on eight cores shared with a layout run. The previous version's passed in 1,431 s on eight cores and in 4,165 s pinned to two, over the 60 minutes (see the known issues). The tools behind each step, and
 their versions, are listed in `tools/README.rst`. The targets, and what CI
 leaves out with its reasons and figures, are described in `doc/build.rst`
 (Build and test flow, section CI time).
@@ -130,7 +130,7 @@ unless the row says otherwise. "This version" is the RTL of this README.
 | SLC stripes of a dump against the buffered slots that the debt charges, cost registers equal to the energy the flash model draws and a capacitor holding exactly the estimate at the cut | at most the sum of `ceil(B_s / 16)` plus one retry | equal to the sum of `ceil(B_s / 16)` on chain seeds 1 and 4 and on five more first-run seeds, 62% to 69% of the estimate used, every LPA read back after the mount. The previous version programmed 6 or 7 stripes for 5 on four seeds of seven | `make test T=chain/top_dump_stripe_debt` |
 | highest debt against the estimate times the headroom, saturating writes with GC and reads, sampled every 0 to 20 cycles | at most 1 | 0.998 and 0.996 (two seeds) with 256 GC slots before the admission hold; 0.844 with the hold and 32 GC slots | `make test T=top/top_admission_saturate_gc` |
 | admission after a change of `HEADROOM` or of `CAP` by a health test, one write reaching the command port at each offset of 0 to 44 cycles | no grant under the old value | none wrong: 90 writes after `HEADROOM` writes and 45 health tests on each of two seeds. Before the admission hold, writes at offsets 0 to 2 and 0 to 9 were acknowledged under the old ceiling. A cost write while mounted is refused with PSLVERR, and every write of the same sweep is admitted under the old cost | `make test T="top/top_admission_headroom_change top/top_admission_health_test top/top_admission_cost_change"` |
-| `make test` in CI: every unit test on every seed, every top-level test and chain on its first seed, without the runs of `dv/top/regression_only` | all pass | 157 passed, 0 failed, and the listed known failure `top_discarded_pages_remount` (its case check only), in `.ci/run` on a clean clone with an empty `HOME` on eight cores, 1,431 s for the whole of `make ci` | `make test` |
+| `make test` in CI: every unit test on every seed, every top-level test and chain on its first seed, without the runs of `dv/top/regression_only` | all pass | 159 passed, 0 failed, and the listed known failure `top_discarded_pages_remount` (its case check only), in `.ci/run` on a clean clone with an empty `HOME` on eight cores shared with a layout run, 1,895 s for the whole of `make ci` | `make test` |
 | power cuts, every acknowledged LPA read back after each mount | 2,000 cuts | 474 cuts made on earlier versions, all passed (222 with the present cut flow, each cutting after 32 to 480 acknowledged writes, and 252 with an older flow). A timing sample of the previous version's RTL on the present build flow, 5 cuts on each of seeds 1 and 2, all passed at 21.3 s of processor time a cut. The campaign has not been run on this version | `make powercut` |
 | stops in a row, every acknowledged LPA read back after the last mount | 30 before `MOUNTED` and 30 after | 30 stops before `MOUNTED`, at each mount step in turn from the log at the reserve, and 30 after `MOUNTED` with no host traffic, all mounts complete and every LPA read back | `make log_space_long` |
 | log-space replay window, log written with a snapshot in nearly every page | one round plus one log superblock | largest distance from the newest anchor to the next page number 82 pages, against 93 (a round of 13, a log superblock of 64 and the 16 pages that can be numbered ahead); largest replay window at a mount 69 pages against 77; lowest `LOG_FREE` 174 | `make test T=chain/top_log_space_window_long` |
@@ -139,9 +139,9 @@ unless the row says otherwise. "This version" is the RTL of this README.
 | mutants | every one killed | 26 killed, 1 proved equivalent by a proof (row 18, `formal/nrg_code_reset`), 2 waived, and row 15 proved equivalent by eqy on an earlier version and not run on this one, of 30 rows, in CI on a clean clone of this version | `make mutants` |
 | formal proofs | all proved | 4 of 6: hazard tracker ordering by k-induction (depth 3), map entry rule bounded (depth 19), dump progress bounded (depth 200), estimator code register reset by k-induction (depth 4). Not proved: the map entry rule without a bound (PDR at two operations in flight, undecided) and the block manager's erase safety (PDR at four superblocks, undecided; bounded to depth 24; its cover, an erase of a superblock that held data, reached at step 86) | `make formal` |
 | line and branch coverage of the RTL | 90% each | not run to the end. Partial runs: 97.7% of lines and 97.4% of branches from the unit tests and 23 top-level tests with 16 of 40 cover points (three versions back), and 93.0% and 89.9% with 7 cover points from 10 top-level runs alone (two versions back) | `make coverage` |
-| synthesis of each unit alone, production configuration, slow corner, bare netlist, sign-off constraints with clock uncertainty | 320 MHz | met in every unit. This version's runs: `ppl_nrg` +437.0 ps, `ppl_gc` +309.7 ps, `ppl_rcv` +295.2 ps, `ppl_cmd` +141.7 ps and `ppl_blk` +124.1 ps (port to port, `bevt_apply` to `sum_wr_ready`; every path between registers +198 ps or more). Units whose RTL did not change, from the previous version: `ppl_dump` +471.3 ps, `ppl_csr` +206.9 ps, `ppl_jrnl` +151.4 ps, `ppl_map` +94.0 ps, `ppl_fop` +92.0 ps and `ppl_wbuf` +3.4 ps (a register-to-port path, `cq_req`) | `make synth.UNIT` |
-| synthesis of `ppl_top`, production configuration, slow corner, bare netlist, sign-off constraints with clock uncertainty | 320 MHz | met: 681,070 cells, 378 macros, 242,823 um2, bare netlist +100.6 ps (the GC sweep's candidate compare), layout estimate +26 ps. Lowest units: `u_gc` +100.6, `u_cmd` +167.8, `u_rcv` +223.0, `u_nrg` +227.0 ps; every other unit +278.9 ps or more. The previous version missed by -46.9 ps in `ppl_nrg` | `make synth` |
-| gate-level test: the synthesized top at the test configuration in `top_smoke`, from unknown state | passes, every control output known after reset | passed on seed 1 (89,212 cycles, 95 checks, 543 s), with the summary of the RTL run | `make gates` |
+| synthesis of each unit alone, production configuration, slow corner, bare netlist, sign-off constraints with clock uncertainty | 320 MHz | met in every unit. This version's runs: `ppl_map` +72.8 ps and `ppl_wbuf` +2.8 ps (a register-to-port path, `cq_req`, as before). Units whose RTL did not change, from the previous version: `ppl_dump` +471.3 ps, `ppl_nrg` +437.0 ps, `ppl_gc` +309.7 ps, `ppl_rcv` +295.2 ps, `ppl_csr` +206.9 ps, `ppl_jrnl` +151.4 ps, `ppl_cmd` +141.7 ps, `ppl_blk` +124.1 ps (port to port, `bevt_apply` to `sum_wr_ready`; every path between registers +198 ps or more) and `ppl_fop` +92.0 ps | `make synth.UNIT` |
+| synthesis of `ppl_top`, production configuration, slow corner, bare netlist, sign-off constraints with clock uncertainty | 320 MHz | met: 693,417 cells, 378 macros, 244,344 um2, bare netlist +132.2 ps (from the erase engine of the block manager to the flash scheduler's intake), layout estimate +17 ps. Lowest units: `u_blk` +132.2, `u_gc` +139.4, `u_cmd` +212.7, `u_nrg` +235.5 ps; every other unit +247.2 ps or more. The previous version met by +100.6 ps | `make synth` |
+| gate-level test: the synthesized top at the test configuration in `top_smoke`, from unknown state | passes, every control output known after reset | passed on seed 1 (89,212 cycles, 95 checks, 541 s), with the summary of the RTL run | `make gates` |
 
 `make pnr` lays out each unit alone, one after another, against the sign-off
 constraints with clock uncertainty and early and late port latencies
@@ -149,12 +149,17 @@ constraints with clock uncertainty and early and late port latencies
 test. Units of more than 40,000 cells at production size are laid out at the
 reduced size described in `doc/build.rst` (section Layout sizes), except GC
 and the energy unit, which are laid out at production size. Every unit below
-was laid out on this version's RTL, routed with no router violation, met setup and hold at both corners, and
-its routed netlist was proved equal to its RTL. Slacks are in ps at the slow
-(WC) and fast (BC) corners. On a clean clone of this version's RTL and flow,
-plain `make synth` passed in 280 s and plain `make pnr` passed in 3,010 s on
-eight cores shared with other work, with the same figures for every unit and
-the gate-level test passing.
+was laid out on this version's RTL in a new run of the whole flow, without
+an ECO, routed with no router violation, met setup and hold at both corners,
+and its routed netlist was proved equal to its RTL. Slacks are in ps at the
+slow (WC) and fast (BC) corners. On a clean clone of this version's RTL and
+flow, plain `make synth` passed in 171 s and plain `make pnr` passed in
+3,001 s on eight cores shared with a CI run, with the figures below and the
+gate-level test passing. Only `ppl_map` and `ppl_wbuf` changed since the
+previous layout, and the other nine units gave the same figures as before.
+`ppl_wbuf` grew from 44,687 to 52,815 cells and by 4% in area. It keeps two
+copies of the superseded flags, each a memory of 2,048 bits, and memories of
+up to 4,096 bits are built from flops.
 
 | unit | size | cells | macros | setup WC / BC | hold WC / BC |
 |---|---|---|---|---|---|
@@ -165,10 +170,10 @@ the gate-level test passing.
 | `ppl_fop` | reduced | 46,148 | 24 | +756 / +1,134 | +19 / +7 |
 | `ppl_gc` | production | 54,879 | 81 | +130 / +871 | +49 / +11 |
 | `ppl_jrnl` | reduced | 89,360 | 33 | +11 / +137 | +6 / +8 |
-| `ppl_map` | production | 29,378 | 9 | +74 / +178 | +77 / +14 |
+| `ppl_map` | production | 31,148 | 9 | +88 / +187 | +67 / +20 |
 | `ppl_nrg` | production | 68,869 | 0 | +885 / +1,212 | +76 / +11 |
 | `ppl_rcv` | reduced | 114,013 | 12 | +619 / +1,064 | +42 / +8 |
-| `ppl_wbuf` | production | 44,687 | 89 | +143 / +216 | +15 / +5 |
+| `ppl_wbuf` | production | 52,815 | 89 | +107 / +197 | +46 / +4 |
 
 ## Known issues
 
@@ -179,11 +184,11 @@ does a listed run that passes.
 
 - The top's worst path in synthesis moves by 100 ps or more between runs of
   unrelated changes, because synthesis sizes every operator to its own layout
-  estimate. This version meets the clock by +100.6 ps in the bare netlist,
+  estimate. This version meets the clock by +132.2 ps in the bare netlist,
   and on the RTL of the branches that led to it single units fell to between
   -76 and -7 ps in runs before their own changes. A later change can
   therefore make `make synth` fail without touching the failing unit.
-  `ppl_wbuf` alone meets the clock by only +3.4 ps on a register-to-port path
+  `ppl_wbuf` alone meets the clock by only +2.8 ps on a register-to-port path
   (`cq_req`), and `ppl_blk` alone by +124.1 ps on two port-to-port paths of
   four and five cells (`bevt_apply` to `sum_wr_ready`, `place_req` to
   `place_req_ready`).
@@ -380,9 +385,11 @@ does a listed run that passes.
   At about 21 s of processor time per cut it takes about 12 hours of one
   core. The target reports a partial run, or a sample of fewer cuts, as
   failed.
-- CI does not fit 60 minutes on two cores. On a clean clone of this
-  version pinned to two cores with an empty `HOME`, `.ci/run` passed (157
-  passed, 0 failed, the one listed known failure) in 4,165 s, 69 minutes.
+- CI does not fit 60 minutes on two cores. On a clean clone of the
+  previous version pinned to two cores with an empty `HOME`, `.ci/run`
+  passed (157 passed, 0 failed, the one listed known failure) in 4,165 s,
+  69 minutes. This version adds two chains of about 35 s each and was not
+  timed on two cores.
   Lint to `coverage_sample` took 718 s (lint 108, formal 255, mutants 302),
   and at 60 minutes `make test` had finished 82 of its 158 runs. On eight
   cores the whole of `make ci` took 1,431 s, of which `make test` took
