@@ -86,7 +86,7 @@ is missing and calls it. CI must end within 60 minutes on two cores, so it
 leaves out the runs listed below as outside CI, the erase-safety and
 unbounded map proofs, the equivalence proof of mutant row 15 and the runs
 named in `dv/top/regression_only`, and runs the top-level tests and chains on
-their first seed only. This version's `.ci/run` passed in 1,895 s on a clean clone with an empty `HOME` on eight cores shared with a layout run. The previous version's passed in 1,431 s on eight cores and in 4,165 s pinned to two, over the 60 minutes (see the known issues). The tools behind each step, and
+their first seed only. This version's `.ci/run` passed in 1,895 s on a clean clone with an empty `HOME` on eight cores shared with a layout run. Pinned to two cores it passed in 4,195 s, over the 60 minutes (see the known issues). The tools behind each step, and
 their versions, are listed in `tools/README.rst`. The targets, and what CI
 leaves out with its reasons and figures, are described in `doc/build.rst`
 (Build and test flow, section CI time).
@@ -385,16 +385,14 @@ does a listed run that passes.
   At about 21 s of processor time per cut it takes about 12 hours of one
   core. The target reports a partial run, or a sample of fewer cuts, as
   failed.
-- CI does not fit 60 minutes on two cores. On a clean clone of the
-  previous version pinned to two cores with an empty `HOME`, `.ci/run`
-  passed (157 passed, 0 failed, the one listed known failure) in 4,165 s,
-  69 minutes. This version adds two chains of about 35 s each and was not
-  timed on two cores.
-  Lint to `coverage_sample` took 718 s (lint 108, formal 255, mutants 302),
-  and at 60 minutes `make test` had finished 82 of its 158 runs. On eight
-  cores the whole of `make ci` took 1,431 s, of which `make test` took
-  982 s. The chains and top-level tests are the bulk: the longest top-level
-  test took 150 s, and eleven more took 67 to 111 s each.
+- CI does not fit 60 minutes on two cores. On a clean clone of this
+  version pinned to two cores with an empty `HOME`, `.ci/run` passed (159
+  passed, 0 failed, the one listed known failure) in 4,195 s, 70 minutes.
+  Lint to `coverage_sample` took 952 s (lint 146, formal 426, mutants 331),
+  and `make test` took 3,243 s. On eight cores shared with a layout run the
+  whole of `make ci` took 1,895 s, of which `make test` took 1,367 s. The
+  chains and top-level tests are the bulk: on the previous version the
+  longest top-level test took 150 s, and eleven more took 67 to 111 s each.
 - CI runs the top-level tests and chains on their first seed only
   (`make regression` runs every seed), and leaves the erase-safety proof,
   the unbounded map proof and the equivalence proof of mutant row 15 to
